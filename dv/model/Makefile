@@ -1,0 +1,37 @@
+# ============================================================================
+# Makefile : reference model library and self-test
+# ============================================================================
+
+ROOT      ?= $(abspath ../..)
+BUILD     ?= $(ROOT)/build/model
+SVDPI_DIR ?= $(dir $(shell find /usr/share/verilator /opt -name svdpi.h -print -quit 2>/dev/null))
+CXX       ?= g++
+CXXFLAGS  ?= -O2 -std=c++17 -Wall -Wextra -fPIC -I$(SVDPI_DIR)
+
+SOURCES   := $(filter-out sit_model_selftest.cc,$(wildcard *.cc))
+OBJECTS   := $(patsubst %.cc,$(BUILD)/%.o,$(SOURCES))
+
+.PHONY: all selftest clean
+
+all: $(BUILD)/libsit_model.so $(BUILD)/libsit_model.a $(BUILD)/sit_model_selftest
+
+$(BUILD)/%.o: %.cc $(wildcard *.h) | $(BUILD)
+	$(CXX) $(CXXFLAGS) -c $< -o $@
+
+$(BUILD)/libsit_model.so: $(OBJECTS)
+	$(CXX) -shared -o $@ $^
+
+$(BUILD)/libsit_model.a: $(OBJECTS)
+	ar rcs $@ $^
+
+$(BUILD)/sit_model_selftest: sit_model_selftest.cc $(BUILD)/libsit_model.a
+	$(CXX) $(CXXFLAGS) $< $(BUILD)/libsit_model.a -o $@
+
+selftest: $(BUILD)/sit_model_selftest
+	$(BUILD)/sit_model_selftest
+
+$(BUILD):
+	mkdir -p $@
+
+clean:
+	rm -rf $(BUILD)

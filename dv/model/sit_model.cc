@@ -1,0 +1,106 @@
+// ============================================================================
+// sit_model.cc : DPI-C entry points of the reference model
+// ============================================================================
+
+#include "sit_model.h"
+
+#include <cstdio>
+#include <string>
+
+#include "sit_model_core.h"
+
+namespace {
+
+sit::Model g_model;
+std::string g_limits;
+
+}  // namespace
+
+extern "C" {
+
+void sit_model_init(int num_engines, int num_subcarriers, int queue_depth,
+                    int rob_depth, int rob_slack) {
+  sit::Config config;
+  config.num_engines     = num_engines;
+  config.num_subcarriers = num_subcarriers;
+  config.queue_depth     = queue_depth;
+  config.rob_depth       = rob_depth;
+  config.rob_slack       = rob_slack;
+  g_model.init(config);
+}
+
+void sit_model_reset(void) { g_model.reset(); }
+
+int sit_model_apb_write(int cycle, int addr, int data, int strb) {
+  return g_model.apb_write(static_cast<uint32_t>(cycle),
+                           static_cast<uint32_t>(addr),
+                           static_cast<uint32_t>(data),
+                           static_cast<uint32_t>(strb));
+}
+
+int sit_model_apb_read(int cycle, int addr, int* data) {
+  uint32_t value = 0;
+  int error = g_model.apb_read(static_cast<uint32_t>(cycle),
+                               static_cast<uint32_t>(addr), &value);
+  *data = static_cast<int>(value);
+  return error;
+}
+
+void sit_model_in_beat(int cycle, const svBitVecVal* tdata, int tuser) {
+  g_model.in_beat(static_cast<uint32_t>(cycle), tdata,
+                  static_cast<uint32_t>(tuser) & 0xffffu);
+}
+
+int sit_model_admit_cycle_ok(int cycle, int tuser) {
+  return g_model.admit_cycle_ok(static_cast<uint32_t>(cycle),
+                                static_cast<uint32_t>(tuser) & 0xffffu);
+}
+
+void sit_model_out_cycle(int cycle, int tvalid, int tready) {
+  g_model.out_cycle(static_cast<uint32_t>(cycle), tvalid != 0, tready != 0);
+}
+
+int sit_model_out_pop(svBitVecVal* tdata, int* tuser, int* tlast,
+                      int* t_show) {
+  sit::OutBeat beat;
+  if (!g_model.out_pop(&beat)) return 0;
+  for (int word = 0; word < 12; ++word) tdata[word] = beat.llr_words[word];
+  *tuser  = static_cast<int>(beat.tuser);
+  *tlast  = beat.tlast;
+  *t_show = static_cast<int>(beat.t_show);
+  return 1;
+}
+
+int sit_model_pending(void) { return g_model.pending(); }
+
+void sit_model_stats(int* vectors, int* ml_checked, int* passes_total) {
+  *vectors      = g_model.vectors_;
+  *ml_checked   = g_model.ml_checked_;
+  *passes_total = static_cast<int>(g_model.passes_total_);
+}
+
+int sit_model_ml_mismatches(void) { return g_model.ml_mismatch_; }
+
+int sit_model_assumed(void) { return g_model.assumed_; }
+
+const char* sit_model_limits(void) {
+  g_limits = "unit sections not yet implemented in the model\n";
+  return g_limits.c_str();
+}
+
+const char* sit_model_note(void) { return g_model.note_.c_str(); }
+
+int sit_model_counter(int index) {
+  return static_cast<int>(g_model.counter(index));
+}
+
+void sit_model_trace(int level) { g_model.trace_ = level; }
+
+void sit_model_qrd_one(const svBitVecVal*, int, int, int, const svBitVecVal*,
+                       const svBitVecVal*, svBitVecVal* qh,
+                       svBitVecVal* rrec) {
+  for (int word = 0; word < 32; ++word) qh[word] = 0;
+  for (int word = 0; word < 14; ++word) rrec[word] = 0;
+}
+
+}  // extern "C"

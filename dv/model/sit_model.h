@@ -1,0 +1,117 @@
+// ============================================================================
+// sit_model.h : Situla-SD reference model, DPI-C interface
+// ============================================================================
+//
+// Every time argument is the block's own cycle counter (0 in the first cycle
+// after the synchronized reset release). Calls must come in non-decreasing
+// cycle order. The model advances its own time to the cycle of each call
+// before acting on it, so a testbench that calls sit_model_out_cycle in
+// every cycle keeps the model in lock step with the design.
+//
+// Input vectors are 32-bit words, least significant word first, as the
+// simulator passes a packed bit vector (svBitVecVal).
+//
+// ============================================================================
+// Limits
+// ============================================================================
+//
+// Where the specification leaves a latency open, the model uses the value
+// returned by sit_model_limits() and counts every prediction that depends on
+// it. A testbench should report those predictions as unchecked rather than
+// as passed. The list is printed by sit_model_limits().
+
+#ifndef SIT_MODEL_H
+#define SIT_MODEL_H
+
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// ============================================================================
+// Lifecycle
+// ============================================================================
+
+// Build a model for one configuration; also resets it
+void sit_model_init(int num_engines, int num_subcarriers, int queue_depth,
+                    int rob_depth, int rob_slack);
+
+// Same as a reset of the block: descriptors, banks, vectors and counters
+void sit_model_reset(void);
+
+// ============================================================================
+// APB
+// ============================================================================
+
+// Returns the expected pslverr (0 or 1)
+int sit_model_apb_write(int cycle, int addr, int data, int strb);
+
+// Returns the expected pslverr; *data gets the expected read data
+int sit_model_apb_read(int cycle, int addr, int* data);
+
+// ============================================================================
+// Input stream
+// ============================================================================
+
+// Every input beat that transferred, in order; tdata holds 256 bits
+void sit_model_in_beat(int cycle, const svBitVecVal* tdata, int tuser);
+
+// 1 if a symbol-start beat offered in this cycle passes the admission rules
+int sit_model_admit_cycle_ok(int cycle, int tuser);
+
+// ============================================================================
+// Output stream
+// ============================================================================
+
+// Every cycle: the observed m_axis tvalid and tready
+void sit_model_out_cycle(int cycle, int tvalid, int tready);
+
+// Next expected output beat in order: 384 LLR bits, TUSER, TLAST and the
+// cycle in which it must first be shown. Returns 0 when none is known yet.
+int sit_model_out_pop(svBitVecVal* tdata, int* tuser, int* tlast,
+                      int* t_show);
+
+// Number of expected beats not yet popped
+int sit_model_pending(void);
+
+// ============================================================================
+// Statistics and helpers
+// ============================================================================
+
+// Vectors searched, vectors whose unlimited-budget decision was compared
+// against the exhaustive ML search, and search passes in total
+void sit_model_stats(int* vectors, int* ml_checked, int* passes_total);
+
+// Vectors whose unlimited-budget decision differed from exhaustive ML
+int sit_model_ml_mismatches(void);
+
+// Predictions that depend on a latency the model had to assume
+int sit_model_assumed(void);
+
+// One line per open limit of the model; returns a static string
+const char* sit_model_limits(void);
+
+// Last diagnostic message (empty if none); returns a static string
+const char* sit_model_note(void);
+
+// Event counter value as the model counts it (index as in sit_counter_e)
+int sit_model_counter(int index);
+
+// Trace level: 0 silent, 1 symbols and errors, 2 every vector
+void sit_model_trace(int level);
+
+// QRD of one matrix alone, for unit benches. h holds 16 words of the four
+// column beats (column j in words 8j..8j+7, one complex sample per word).
+// qh gets 4 x 8 words (row r, antenna i in word 8r+i), rrec gets the packed
+// sit_rrec_t (424 bits, 14 words). sigma2 and sigma hold four values each.
+void sit_model_qrd_one(const svBitVecVal* h, int n_streams, int n_antennas,
+                       int mmse_en, const svBitVecVal* sigma2,
+                       const svBitVecVal* sigma, svBitVecVal* qh,
+                       svBitVecVal* rrec);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
