@@ -1,1 +1,276 @@
+Tree search (sit_tse)
+---------------------
 
+Each search engine runs a depth-first single-tree search with Schnorr-Euchner
+enumeration for up to four vectors at a time, one per context. The contexts
+share a four-stage pass pipeline and take turns, so the engine completes one
+pass per cycle and each context one pass every four cycles. In hard mode the
+engine returns the leaf of smallest metric. The counter-hypothesis metrics
+``cbar`` are reserved for soft output and are zero.
+
+Every rule in this section is exact. A model that follows it reproduces every
+pass count, every result field and every cycle of the engine.
+
+Ports
+~~~~~
+
+The ports of ``sit_tse`` are listed in the following table. C is
+``CFG.NUM_CONTEXTS``, which must not exceed four.
+
+================  =====  =========  ===========================================
+Port              Width  Direction  Description
+================  =====  =========  ===========================================
+clk               1      in         clock
+rst_n             1      in         asynchronous reset, active low
+cycle_i           32     in         free-running cycle counter
+load_valid_i      1      in         context load, one cycle
+load_ctx_i        2      in         context to load
+load_i            load_t in         search problem and vector tag
+stop_i            2C     in         stop pulses per context (deadline, budget)
+ctx_free_o        C      out        context idle
+pass_valid_o      1      out        a pass issues in this cycle
+pass_ctx_o        2      out        context of that pass
+first_leaf_o      C      out        first leaf recorded, one cycle
+res_valid_o       1      out        result beat valid
+res_ready_i       1      in         result beat ready
+res_o             res_t  out        result beat
+================  =====  =========  ===========================================
+
+Tree and metric
+~~~~~~~~~~~~~~~
+
+The tree has :math:`L` = ``n_levels`` :math:`= 2 N_s` levels, numbered 0 to
+:math:`L-1`. Level :math:`2k+1` is the I axis and level :math:`2k` the Q axis
+of sorted stream k, and :math:`k(l) = \lfloor l/2 \rfloor` is the stream of
+level l. The search starts above level :math:`L-1` and ends at level 0,
+whose nodes are the leaves.
+
+Level l has :math:`M_l = 2^{p_l}` points, where :math:`p_l` =
+``pam_bits[l]``. Point index i runs from 0 to :math:`M_l - 1` and stands for
+the lattice point :math:`s = 2i - (M_l - 1)`. For :math:`p_l = 0` the level
+has the single point 0 (the BPSK Q axis), and it is still searched like any
+other level.
+
+Every node of the tree carries a vector of residuals :math:`z_m` (Z format,
+16 fraction bits) and centers :math:`c_m` (CTR format, 10 fraction bits) for
+the levels below it. The root carries ``resid`` and ``center`` from the load.
+All values below are the raw two's complement integers of their formats.
+
+The increment of point s at level l, with parent residual :math:`z_l` and
+:math:`g = g_{k(l)}` (``g[k]``, 16 fraction bits), is
+
+.. math::
+
+   d = z_l - g\,s, \qquad e = \min(\lfloor d^2 / 2^{20} \rfloor,\
+   \mathrm{PED_{MAX}})
+
+with d exact (no rounding, no saturation), and the PED of the node is
+:math:`T = \min(T_{parent} + e, \mathrm{PED_{MAX}})`, where
+:math:`\mathrm{PED_{MAX}} = 2^{32}-1` and the root has :math:`T = 0`. PEDs
+have 12 fraction bits.
+
+A node at level j with point :math:`s_j` passes to its children the parent's
+vector with every level m of a lower stream, :math:`k(m) < k(j)`, updated.
+Levels of the same or a higher stream are copied unchanged. The pair index
+p of streams :math:`(k(m), k(j))` is listed in the following table.
+
+========  =====  =====  =====  =====  =====  =====
+Pair      (0,1)  (0,2)  (0,3)  (1,2)  (1,3)  (2,3)
+========  =====  =====  =====  =====  =====  =====
+p         0      1      2      3      4      5
+========  =====  =====  =====  =====  =====  =====
+
+With :math:`a = ` ``a[p]`` (16 fraction bits) and :math:`\tilde a =`
+``a_norm[p]`` (10 fraction bits), index 0 being the real and index 1 the
+imaginary part, the coefficients u (for z) and v (for c) are given in the
+following table.
+
+=============  ==================  ==================
+Level j        Level m odd (I)     Level m even (Q)
+=============  ==================  ==================
+j odd (I)      u = Re a            u = Im a
+               v = Re ã            v = Im ã
+j even (Q)     u = −Im a           u = Re a
+               v = −Im ã           v = Re ã
+=============  ==================  ==================
+
+The update is :math:`z_m \leftarrow \mathrm{sat}_{28}(z_m - u\,s_j)` and
+:math:`c_m \leftarrow \mathrm{sat}_{20}(c_m - v\,s_j)`, with exact products,
+where :math:`\mathrm{sat}_n` clips to the n-bit two's complement range.
+
+Enumeration
+~~~~~~~~~~~
+
+The children of a node at level :math:`l+1` are the points of level l, taken
+in Schnorr-Euchner order from that node's :math:`z_l` and :math:`c_l`. Let
+:math:`M = M_l` and :math:`g = g_{k(l)}`.
+
+1. Start index: :math:`i_0 = 0` if :math:`M = 1`, otherwise
+   :math:`i_0 = \mathrm{clamp}(\lfloor c_l / 2^{11} \rfloor + M/2,\ 0,\
+   M-1)`. This is the odd integer :math:`2\lfloor c/2 \rfloor + 1` nearest
+   to the center, clamped to the constellation. Let :math:`s_0 = 2 i_0 -
+   (M-1)` and :math:`d_0 = z_l - g\,s_0`.
+2. Correction, one step: if :math:`d_0 > g` and :math:`i_0 < M-1`, the best
+   index is :math:`i_B = i_0 + 1`. Otherwise, if :math:`d_0 < -g` and
+   :math:`i_0 > 0`, it is :math:`i_B = i_0 - 1`. Otherwise :math:`i_B = i_0`.
+3. Direction: up if :math:`d_B = z_l - g\,s_B \ge 0`, down otherwise.
+4. Order: :math:`i_B, i_B + \delta, i_B - \delta, i_B + 2\delta, i_B -
+   2\delta, \dots` with :math:`\delta = +1` for up and :math:`-1` for down,
+   skipping indices outside :math:`[0, M-1]`.
+
+The engine keeps the order as an enumerator state (hi, lo, last), the
+highest and lowest index enumerated so far and the side of the last one. The
+best child has hi = lo = :math:`i_B` and last = down when the direction is up,
+and last = up when it is down. The next point prefers the side opposite to
+last. It is hi + 1 (side up) if :math:`hi < M-1` and either the preferred
+side is up or :math:`lo = 0`. Otherwise it is lo − 1 (side down) if
+:math:`lo > 0`. Otherwise there is no next point. The second child S is the
+next point after the best child B.
+
+When the error of the center is below one point spacing, :math:`i_B` is the
+point nearest to :math:`z_l / g` and the order is non-decreasing in e.
+Siblings then follow the same fixed-point PED that prunes them, and the
+search returns the leaf of an exhaustive search under the same metric. A
+center error of a spacing or more (for example a saturated center) does not
+break the search, but its result can differ from the exhaustive one.
+
+Context state
+~~~~~~~~~~~~~
+
+A context holds the state in the following table. A load sets the radius to
+:math:`\mathrm{PED_{MAX}}`, clears the leaf, the pass count, the stop flags
+and every buffer entry, and makes the root the forwarded node.
+
+==================  ===========================================================
+State               Contents
+==================  ===========================================================
+radius λ            PED of the best leaf, PED_MAX until the first leaf
+best leaf           point index of every level, leaf flag
+pass count          passes issued since the load, 24 bits, saturating
+forwarded node      level, PED, path indices, vector for its children
+buffer[l]           one stored node of level l: valid, enumerator state, PED,
+                    parent PED, path indices, the parent's vector and the
+                    node's own vector
+stop flags          deadline and budget pulses received since the load
+==================  ===========================================================
+
+Path indices are the point indices of the node and of its ancestors. Index
+vectors are compared as the unsigned number formed by ``ml_idx`` (level
+:math:`L-1` most significant), which is the lexicographic order from the top
+level. Unused levels are zero.
+
+Pass
+~~~~
+
+A pass expands one node X at level :math:`l+1`. X is the forwarded node if
+there is one, or else the valid buffer entry of the lowest level. The root
+(level L) is the node of the first pass. A pass does the following, where λ
+is the radius before the pass.
+
+1. If X came from ``buffer[l+1]``, its next sibling Y is formed from X's
+   enumerator state, with :math:`T_Y` from the parent's PED and residual
+   :math:`z_{l+1}` stored in the entry. ``buffer[l+1]`` takes Y if Y exists
+   and :math:`T_Y \le \lambda'`, and is invalid otherwise.
+2. If :math:`l \ge 0`, the best child B and second child S of X at level l
+   are formed with their PEDs.
+3. Leaf rule, for a leaf candidate F (B when :math:`l = 0`, X itself when X
+   is a leaf, :math:`l = -1`): F is accepted if there is no leaf yet, or
+   :math:`T_F < \lambda`, or :math:`T_F = \lambda` and F's index vector is
+   smaller than the best leaf's. Accepting sets the radius and the best leaf
+   to F's. The radius after the pass is λ'.
+4. If :math:`l = 0`, ``buffer[0]`` takes S if S exists and :math:`T_S \le
+   \lambda'`, and is invalid otherwise. Nothing is forwarded.
+5. If :math:`l > 0`, B is forwarded to the next pass if :math:`T_B \le
+   \lambda`. ``buffer[l]`` takes S if S exists, :math:`T_B \le \lambda` and
+   :math:`T_S \le \lambda`, and is invalid otherwise.
+6. Every other valid buffer entry with :math:`T > \lambda'` is invalidated.
+
+When a pass expands a node of level :math:`l+1`, every buffer entry below
+level :math:`l+1` is invalid, so steps 1 to 5 never overwrite a valid entry
+of another path. The search is complete when there is neither a forwarded
+node nor a valid entry.
+
+Pass timing
+~~~~~~~~~~~
+
+Context c can issue a pass only in the cycles with ``cycle_i`` mod 4 = c,
+its slot cycles. A context loaded in cycle :math:`t_L` (``load_valid_i``
+high) is busy from :math:`t_L + 1`, and ``ctx_free_o[c]`` is low from that
+cycle. In each slot cycle t from the first one at or after :math:`t_L + 1`
+the context issues a pass if it has a node and none of the following stop
+conditions holds, evaluated with the state after every earlier pass:
+
+- a deadline pulse arrived in a cycle before t,
+- a leaf exists and a budget pulse arrived in a cycle before t,
+- a leaf exists, ``cap_en`` is set and the pass count is at least ``cap``.
+
+A pass issued in cycle t raises ``pass_valid_o`` with ``pass_ctx_o`` = c in
+cycle t and counts at once. Its leaf, radius and buffer updates take effect
+at the end of cycle t + 3, and ``first_leaf_o[c]`` is high in cycle t + 3 if
+the pass records the first leaf. A context without a leaf keeps issuing
+passes after a budget pulse or at its cap until it records one.
+
+The first slot cycle :math:`t_F` in which a busy context issues no pass ends
+its search. A search ends naturally if the context has no node then, or by a
+stop otherwise. Stop pulses are taken only while the context is busy and its
+search has not ended, and a pulse in cycle :math:`t_F` itself has no effect.
+
+Result
+~~~~~~
+
+Beat 0 of the result is first offered in cycle :math:`t_F + 1` if the
+engine's result port is idle. Otherwise it waits until the port is idle and
+the context is chosen. An idle port chooses among the contexts whose search
+has ended the one with the lowest slot id, compared modulo :math:`2^{16}`
+over half the range. Contexts 0 and 1 and contexts 2 and 3 are compared
+first and the two winners last, and the lower context wins when the slots
+are equal. Once beat 0 is offered, the choice holds until beat 3 transfers.
+The four beats follow on consecutive cycles while ``res_ready_i`` is high.
+``ctx_free_o[c]`` rises in the cycle after beat 3 transfers, and the
+context can be loaded in that cycle.
+
+The result head fields are listed in the following table. Every beat carries
+the same head, ``beat`` counts 0 to 3 and ``cbar`` is zero.
+
+===============  ===========================================================
+Field            Value
+===============  ===========================================================
+tag, perm        copied from the load
+ml_idx           point index per level of the best leaf, zero above L − 1
+                 and zero without a leaf
+lambda_ml        radius λ, PED_MAX without a leaf
+passes           pass count
+no_leaf          no leaf was recorded
+erasure          equal to no_leaf
+deadline_stop    the search ended by a stop and a deadline pulse had arrived
+budget_stop      the search ended by a stop and deadline_stop is clear
+chan_bad, late   zero
+===============  ===========================================================
+
+A deadline pulse in cycle :math:`t_D` ends a busy search no later than the
+first slot cycle after :math:`t_D`, so beat 0 of an idle port follows the
+pulse within five cycles.
+
+Pipeline
+~~~~~~~~
+
+The four stages of a pass are listed in the following table. Each stage holds
+at most one multiplier or one carry-propagate adder on its critical path.
+
+=====  ========================================================================
+Stage  Work
+=====  ========================================================================
+1      context and node select, start index, next sibling index
+2      :math:`z - g s` for the start index and its neighbours, sibling
+       increment, update products :math:`u s_0`, :math:`v s_0` and
+       :math:`u s_Y`, :math:`v s_Y`
+3      correction and order select, squares of B, S and Y, vector updates
+       for B, S and Y
+4      PED sums and radius compares in carry-save form, leaf rule, buffer
+       write, forwarded node
+=====  ========================================================================
+
+The products of the children's updates are formed for :math:`s_0` in stage
+2 and corrected in stage 3 by adding :math:`2 (i - i_0)\,u` for the chosen
+index i. Stored PEDs are compared against the old radius and against the new
+leaf's PED in parallel.
