@@ -22,132 +22,132 @@ package sit_pkg;
   } sit_cfg_t;
 
   localparam sit_cfg_t SIT_CFG_DEFAULT = '{
-      NUM_ENGINES:        16,
-      NUM_CONTEXTS:       4,
-      MAX_STREAMS:        4,
-      MAX_ANTENNAS:       8,
-      NUM_SUBCARRIERS:    1024,
-      QUEUE_DEPTH:        1024,
-      ROB_DEPTH:          256,
-      ROB_SLACK:          16,
+      NUM_ENGINES: 16,
+      NUM_CONTEXTS: 4,
+      MAX_STREAMS: 4,
+      MAX_ANTENNAS: 8,
+      NUM_SUBCARRIERS: 1024,
+      QUEUE_DEPTH: 1024,
+      ROB_DEPTH: 256,
+      ROB_SLACK: 16,
       CHAN_FIFO_MATRICES: 2,
-      DATA_FIFO_VECTORS:  8
+      DATA_FIFO_VECTORS: 8
   };
 
   // Reduced build for most random tests
   localparam sit_cfg_t SIT_CFG_SMALL = '{
-      NUM_ENGINES:        2,
-      NUM_CONTEXTS:       4,
-      MAX_STREAMS:        4,
-      MAX_ANTENNAS:       8,
-      NUM_SUBCARRIERS:    64,
-      QUEUE_DEPTH:        64,
-      ROB_DEPTH:          64,
-      ROB_SLACK:          16,
+      NUM_ENGINES: 2,
+      NUM_CONTEXTS: 4,
+      MAX_STREAMS: 4,
+      MAX_ANTENNAS: 8,
+      NUM_SUBCARRIERS: 64,
+      QUEUE_DEPTH: 64,
+      ROB_DEPTH: 64,
+      ROB_SLACK: 16,
       CHAN_FIFO_MATRICES: 2,
-      DATA_FIFO_VECTORS:  8
+      DATA_FIFO_VECTORS: 8
   };
 
   // ==========================================================================
   // Sizes fixed by the ports
   // ==========================================================================
 
-  localparam int unsigned STREAMS      = 4;
-  localparam int unsigned ANTENNAS     = 8;
-  localparam int unsigned LEVELS       = 2 * STREAMS;
-  localparam int unsigned LLR_COUNT    = 48;
-  localparam int unsigned LLR_W        = 8;
+  localparam int unsigned STREAMS = 4;
+  localparam int unsigned ANTENNAS = 8;
+  localparam int unsigned LEVELS = 2 * STREAMS;
+  localparam int unsigned LLR_COUNT = 48;
+  localparam int unsigned LLR_W = 8;
   localparam int unsigned BITS_PER_STR = 12;
   localparam int unsigned MAX_PAM_BITS = 6;
-  localparam int unsigned LABEL_BITS   = 642;
+  localparam int unsigned LABEL_BITS = 642;
 
-  localparam int unsigned S_DATA_W     = 256;
-  localparam int unsigned S_USER_W     = 16;
-  localparam int unsigned M_DATA_W     = LLR_COUNT * LLR_W;
-  localparam int unsigned M_USER_W     = 32;
-  localparam int unsigned APB_ADDR_W   = 12;
-  localparam int unsigned APB_DATA_W   = 32;
+  localparam int unsigned S_DATA_W = 256;
+  localparam int unsigned S_USER_W = 16;
+  localparam int unsigned M_DATA_W = LLR_COUNT * LLR_W;
+  localparam int unsigned M_USER_W = 32;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
 
-  localparam int unsigned SAMPLE_W     = 16;
-  localparam int unsigned TIME_W       = 32;
-  localparam int unsigned SYM_W        = 16;
-  localparam int unsigned SC_W         = 10;
-  localparam int unsigned NVEC_W       = 11;
-  localparam int unsigned SLOT_W       = 16;
-  localparam int unsigned D_W          = 16;
-  localparam int unsigned C_W          = 8;
-  localparam int unsigned CAP_W        = 16;
-  localparam int unsigned POOL_W       = 24;
-  localparam int unsigned PASS_W       = 24;
+  localparam int unsigned SAMPLE_W = 16;
+  localparam int unsigned TIME_W = 32;
+  localparam int unsigned SYM_W = 16;
+  localparam int unsigned SC_W = 10;
+  localparam int unsigned NVEC_W = 11;
+  localparam int unsigned SLOT_W = 16;
+  localparam int unsigned D_W = 16;
+  localparam int unsigned C_W = 8;
+  localparam int unsigned CAP_W = 16;
+  localparam int unsigned POOL_W = 24;
+  localparam int unsigned PASS_W = 24;
 
   // ==========================================================================
   // Fixed-point formats (total width, fraction bits)
   // ==========================================================================
 
   // Input samples H and y, signed Q3.12
-  localparam int unsigned IN_FRAC      = 12;
+  localparam int unsigned IN_FRAC = 12;
 
   // Noise variance and its square root, unsigned Q4.16
-  localparam int unsigned SIGMA2_W     = 20;
-  localparam int unsigned SIGMA2_FRAC  = 16;
-  localparam int unsigned SIGMA_W      = 20;
-  localparam int unsigned SIGMA_FRAC   = 16;
+  localparam int unsigned SIGMA2_W = 20;
+  localparam int unsigned SIGMA2_FRAC = 16;
+  localparam int unsigned SIGMA_W = 20;
+  localparam int unsigned SIGMA_FRAC = 16;
 
   // Q^H entries, signed Q1.14
-  localparam int unsigned QH_W         = 16;
-  localparam int unsigned QH_FRAC      = 14;
+  localparam int unsigned QH_W = 16;
+  localparam int unsigned QH_FRAC = 14;
 
   // R entries, signed Q5.14, diagonal unsigned Q6.14
-  localparam int unsigned R_W          = 20;
-  localparam int unsigned R_FRAC       = 14;
+  localparam int unsigned R_W = 20;
+  localparam int unsigned R_FRAC = 14;
 
   // Reciprocal of the R diagonal, unsigned Q12.12, saturating
-  localparam int unsigned INV_R_W      = 24;
-  localparam int unsigned INV_R_FRAC   = 12;
+  localparam int unsigned INV_R_W = 24;
+  localparam int unsigned INV_R_FRAC = 12;
 
   // Metric domain: rotated samples, residuals and coefficients
-  localparam int unsigned Z_W          = 28;
-  localparam int unsigned Z_FRAC       = 16;
-  localparam int unsigned G_W          = 22;
-  localparam int unsigned G_FRAC       = 16;
-  localparam int unsigned A_W          = 24;
-  localparam int unsigned A_FRAC       = 16;
+  localparam int unsigned Z_W = 28;
+  localparam int unsigned Z_FRAC = 16;
+  localparam int unsigned G_W = 22;
+  localparam int unsigned G_FRAC = 16;
+  localparam int unsigned A_W = 24;
+  localparam int unsigned A_FRAC = 16;
 
   // Lattice domain: centers and normalized coefficients
-  localparam int unsigned CTR_W        = 20;
-  localparam int unsigned CTR_FRAC     = 10;
-  localparam int unsigned AN_W         = 24;
-  localparam int unsigned AN_FRAC      = 10;
+  localparam int unsigned CTR_W = 20;
+  localparam int unsigned CTR_FRAC = 10;
+  localparam int unsigned AN_W = 24;
+  localparam int unsigned AN_FRAC = 10;
 
   // Partial Euclidean distances and metrics, unsigned, saturating
-  localparam int unsigned PED_W        = 32;
-  localparam int unsigned PED_FRAC     = 12;
+  localparam int unsigned PED_W = 32;
+  localparam int unsigned PED_FRAC = 12;
   localparam logic [PED_W-1:0] PED_MAX = '1;
 
   // Lattice point, odd integer in [-(M-1), M-1], or 0
-  localparam int unsigned PT_W         = 8;
-  localparam int unsigned PT_IDX_W     = 6;
+  localparam int unsigned PT_W = 8;
+  localparam int unsigned PT_IDX_W = 6;
 
   // LLR scale Q8.8, multiplier Q20.12
-  localparam int unsigned SCALE_W      = 16;
-  localparam int unsigned SCALE_FRAC   = 8;
-  localparam int unsigned MULT_W       = 32;
-  localparam int unsigned MULT_FRAC    = 12;
-  localparam int unsigned CLIP_W       = 7;
+  localparam int unsigned SCALE_W = 16;
+  localparam int unsigned SCALE_FRAC = 8;
+  localparam int unsigned MULT_W = 32;
+  localparam int unsigned MULT_FRAC = 12;
+  localparam int unsigned CLIP_W = 7;
 
   // ==========================================================================
   // Timing constants (cycles)
   // ==========================================================================
 
-  localparam int unsigned PASS_STAGES     = 4;
-  localparam int unsigned STOP_BOUND      = 8;
-  localparam int unsigned RESULT_BEATS    = 4;
-  localparam int unsigned L_TAIL          = 40;
-  localparam int unsigned LEAF_BASE       = 16;
-  localparam int unsigned D_MIN           = 160;
-  localparam int unsigned C_MIN           = 4;
-  localparam int unsigned ROT_INTERVAL    = 4;
-  localparam int unsigned QRD_INTERVAL    = 25;
+  localparam int unsigned PASS_STAGES = 4;
+  localparam int unsigned STOP_BOUND = 8;
+  localparam int unsigned RESULT_BEATS = 4;
+  localparam int unsigned L_TAIL = 40;
+  localparam int unsigned LEAF_BASE = 16;
+  localparam int unsigned D_MIN = 160;
+  localparam int unsigned C_MIN = 4;
+  localparam int unsigned ROT_INTERVAL = 4;
+  localparam int unsigned QRD_INTERVAL = 25;
 
   function automatic logic [TIME_W-1:0] l_leaf(input logic [3:0] levels);
     return TIME_W'(LEAF_BASE) + TIME_W'(PASS_STAGES) * TIME_W'(levels);
@@ -203,7 +203,7 @@ package sit_pkg;
   endfunction
 
   // Constellation scale K = 1/sqrt(E), unsigned Q0.16
-  localparam int unsigned K_W    = 17;
+  localparam int unsigned K_W = 17;
   localparam int unsigned K_FRAC = 16;
 
   function automatic logic [K_W-1:0] k_mod(input sit_mod_e modulation);
@@ -219,7 +219,7 @@ package sit_pkg;
   endfunction
 
   // Inverse scale sqrt(E), unsigned Q6.10
-  localparam int unsigned INV_K_W    = 16;
+  localparam int unsigned INV_K_W = 16;
   localparam int unsigned INV_K_FRAC = 10;
 
   function automatic logic [INV_K_W-1:0] inv_k_mod(input sit_mod_e modulation);
@@ -239,25 +239,25 @@ package sit_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic [2:0]                      n_streams;
-    logic [3:0]                      n_antennas;
-    sit_mod_e [STREAMS-1:0]          modulation;
+    logic [2:0]                       n_streams;
+    logic [3:0]                       n_antennas;
+    sit_mod_e [STREAMS-1:0]           modulation;
     logic [STREAMS-1:0][SIGMA2_W-1:0] sigma2;
-    logic                            mmse_en;
-    logic                            soft_en;
-    logic                            early_keep;
-    logic [SCALE_W-1:0]              llr_scale;
-    logic [CLIP_W-1:0]               llr_clip;
-    logic [LABEL_BITS-1:0]           label_i;
-    logic [LABEL_BITS-1:0]           label_q;
-    sit_budget_e                     budget_policy;
-    logic [CAP_W-1:0]                budget_cap;
-    logic [POOL_W-1:0]               pool_size;
-    logic [D_W-1:0]                  latency_d;
-    logic [C_W-1:0]                  cadence_c;
-    logic [NVEC_W-1:0]               n_vec;
-    logic [SYM_W-1:0]                apply_idx;
-    logic                            new_channel;
+    logic                             mmse_en;
+    logic                             soft_en;
+    logic                             early_keep;
+    logic [SCALE_W-1:0]               llr_scale;
+    logic [CLIP_W-1:0]                llr_clip;
+    logic [LABEL_BITS-1:0]            label_i;
+    logic [LABEL_BITS-1:0]            label_q;
+    sit_budget_e                      budget_policy;
+    logic [CAP_W-1:0]                 budget_cap;
+    logic [POOL_W-1:0]                pool_size;
+    logic [D_W-1:0]                   latency_d;
+    logic [C_W-1:0]                   cadence_c;
+    logic [NVEC_W-1:0]                n_vec;
+    logic [SYM_W-1:0]                 apply_idx;
+    logic                             new_channel;
   } sit_desc_t;
 
   // Derived at commit
@@ -283,11 +283,11 @@ package sit_pkg;
 
   // Descriptor handoff between sit_regs and sit_ingress
   typedef struct packed {
-    logic            pending;
-    logic [SYM_W-1:0] apply_idx;
-    logic            new_channel;
-    logic [D_W-1:0]  latency_d;
-    logic [C_W-1:0]  cadence_c;
+    logic              pending;
+    logic [SYM_W-1:0]  apply_idx;
+    logic              new_channel;
+    logic [D_W-1:0]    latency_d;
+    logic [C_W-1:0]    cadence_c;
     logic [NVEC_W-1:0] n_vec;
   } sit_pending_t;
 
@@ -295,12 +295,12 @@ package sit_pkg;
   // Input framing
   // ==========================================================================
 
-  localparam int unsigned TU_KIND  = 0;
-  localparam int unsigned TU_SOS   = 1;
+  localparam int unsigned TU_KIND = 0;
+  localparam int unsigned TU_SOS = 1;
   localparam int unsigned TU_FIRST = 2;
-  localparam int unsigned TU_LAST  = 3;
-  localparam int unsigned TU_COL   = 4;
-  localparam int unsigned TU_SC    = 6;
+  localparam int unsigned TU_LAST = 3;
+  localparam int unsigned TU_COL = 4;
+  localparam int unsigned TU_SC = 6;
 
   typedef struct packed {
     logic [SC_W-1:0] subcarrier;
@@ -312,10 +312,10 @@ package sit_pkg;
   } sit_s_user_t;
 
   typedef struct packed {
-    logic       prev_dropped;
-    logic       early_stop;
-    logic       missing;
-    logic       erasure;
+    logic             prev_dropped;
+    logic             early_stop;
+    logic             missing;
+    logic             erasure;
     logic [SC_W-1:0]  vec_idx;
     logic [SYM_W-1:0] sym_idx;
   } sit_m_user_body_t;
@@ -352,20 +352,20 @@ package sit_pkg;
 
   // R record, one per bank and subcarrier
   typedef struct packed {
-    logic [STREAMS-1:0][R_W-1:0]            r_diag;
-    logic [STREAMS-1:0][INV_R_W-1:0]        inv_r;
-    logic [5:0][1:0][R_W-1:0]               r_off;
-    logic [STREAMS-1:0][1:0]                perm;
+    logic [STREAMS-1:0][R_W-1:0]     r_diag;
+    logic [STREAMS-1:0][INV_R_W-1:0] inv_r;
+    logic [5:0][1:0][R_W-1:0]        r_off;
+    logic [STREAMS-1:0][1:0]         perm;
   } sit_rrec_t;
 
   // qrd -> chmem: one matrix result, or an end token
   typedef struct packed {
     logic [STREAMS-1:0][ANTENNAS-1:0][1:0][QH_W-1:0] qh;
-    sit_rrec_t                                      rrec;
-    logic [SC_W-1:0]                                subcarrier;
-    logic                                           bank;
-    logic                                           end_only;
-    logic                                           upload_last;
+    sit_rrec_t                                       rrec;
+    logic [SC_W-1:0]                                 subcarrier;
+    logic                                            bank;
+    logic                                            end_only;
+    logic                                            upload_last;
   } sit_qrd_rsp_t;
 
   // ingress -> rot: one data vector
@@ -395,19 +395,19 @@ package sit_pkg;
 
   // sched -> tse: context load
   typedef struct packed {
-    logic [3:0]                         n_levels;
-    logic [LEVELS-1:0][2:0]             pam_bits;
-    logic [STREAMS-1:0][G_W-1:0]        g;
-    logic [5:0][1:0][A_W-1:0]           a;
-    logic [5:0][1:0][AN_W-1:0]          a_norm;
-    logic [LEVELS-1:0][CTR_W-1:0]       center;
-    logic [LEVELS-1:0][Z_W-1:0]         resid;
-    logic                               soft_en;
-    logic [PED_W-1:0]                   clip_metric_max;
-    logic [CAP_W-1:0]                   cap;
-    logic                               cap_en;
-    logic [STREAMS-1:0][1:0]            perm;
-    sit_tag_t                           tag;
+    logic [3:0]                   n_levels;
+    logic [LEVELS-1:0][2:0]       pam_bits;
+    logic [STREAMS-1:0][G_W-1:0]  g;
+    logic [5:0][1:0][A_W-1:0]     a;
+    logic [5:0][1:0][AN_W-1:0]    a_norm;
+    logic [LEVELS-1:0][CTR_W-1:0] center;
+    logic [LEVELS-1:0][Z_W-1:0]   resid;
+    logic                         soft_en;
+    logic [PED_W-1:0]             clip_metric_max;
+    logic [CAP_W-1:0]             cap;
+    logic                         cap_en;
+    logic [STREAMS-1:0][1:0]      perm;
+    sit_tag_t                     tag;
   } sit_ctx_load_t;
 
   // Stop causes
@@ -418,24 +418,24 @@ package sit_pkg;
 
   // Result header, repeated on every beat
   typedef struct packed {
-    sit_tag_t                          tag;
-    logic [STREAMS-1:0][1:0]           perm;
-    logic [LEVELS-1:0][PT_IDX_W-1:0]   ml_idx;
-    logic [PED_W-1:0]                  lambda_ml;
-    logic [PASS_W-1:0]                 passes;
-    logic                              erasure;
-    logic                              no_leaf;
-    logic                              chan_bad;
-    logic                              late;
-    logic                              deadline_stop;
-    logic                              budget_stop;
+    sit_tag_t                        tag;
+    logic [STREAMS-1:0][1:0]         perm;
+    logic [LEVELS-1:0][PT_IDX_W-1:0] ml_idx;
+    logic [PED_W-1:0]                lambda_ml;
+    logic [PASS_W-1:0]               passes;
+    logic                            erasure;
+    logic                            no_leaf;
+    logic                            chan_bad;
+    logic                            late;
+    logic                            deadline_stop;
+    logic                            budget_stop;
   } sit_res_head_t;
 
   // tse or sched -> llr: one of four result beats
   typedef struct packed {
-    sit_res_head_t                             head;
-    logic [1:0]                                beat;
-    logic [BITS_PER_STR-1:0][PED_W-1:0]        cbar;
+    sit_res_head_t                      head;
+    logic [1:0]                         beat;
+    logic [BITS_PER_STR-1:0][PED_W-1:0] cbar;
   } sit_result_t;
 
   // llr -> reorder: one output beat for its slot
@@ -468,20 +468,20 @@ package sit_pkg;
   } sit_events_t;
 
   typedef enum logic [3:0] {
-    CNT_FRAMING   = 4'd0,
-    CNT_BANK      = 4'd1,
-    CNT_CNR       = 4'd2,
-    CNT_HOLD      = 4'd3,
-    CNT_SYMBOLS   = 4'd4,
-    CNT_VEC_IN    = 4'd5,
-    CNT_LATE      = 4'd6,
-    CNT_DEADLINE  = 4'd7,
-    CNT_BUDGET    = 4'd8,
-    CNT_NO_LEAF   = 4'd9,
-    CNT_LATE_RES  = 4'd10,
-    CNT_MISSING   = 4'd11,
-    CNT_DROP      = 4'd12,
-    CNT_VEC_OUT   = 4'd13,
+    CNT_FRAMING    = 4'd0,
+    CNT_BANK       = 4'd1,
+    CNT_CNR        = 4'd2,
+    CNT_HOLD       = 4'd3,
+    CNT_SYMBOLS    = 4'd4,
+    CNT_VEC_IN     = 4'd5,
+    CNT_LATE       = 4'd6,
+    CNT_DEADLINE   = 4'd7,
+    CNT_BUDGET     = 4'd8,
+    CNT_NO_LEAF    = 4'd9,
+    CNT_LATE_RES   = 4'd10,
+    CNT_MISSING    = 4'd11,
+    CNT_DROP       = 4'd12,
+    CNT_VEC_OUT    = 4'd13,
     CNT_MIN_MARGIN = 4'd14
   } sit_counter_e;
 

@@ -7,21 +7,21 @@ module sit_top
 #(
     parameter sit_cfg_t CFG = SIT_CFG_DEFAULT
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Channel and data input
-    input  logic                  s_axis_tvalid,
-    output logic                  s_axis_tready,
-    input  logic [S_DATA_W-1:0]   s_axis_tdata,
-    input  logic [S_USER_W-1:0]   s_axis_tuser,
+    input  logic                s_axis_tvalid,
+    output logic                s_axis_tready,
+    input  logic [S_DATA_W-1:0] s_axis_tdata,
+    input  logic [S_USER_W-1:0] s_axis_tuser,
 
     // LLR output
-    output logic                  m_axis_tvalid,
-    input  logic                  m_axis_tready,
-    output logic [M_DATA_W-1:0]   m_axis_tdata,
-    output logic [M_USER_W-1:0]   m_axis_tuser,
-    output logic                  m_axis_tlast,
+    output logic                m_axis_tvalid,
+    input  logic                m_axis_tready,
+    output logic [M_DATA_W-1:0] m_axis_tdata,
+    output logic [M_USER_W-1:0] m_axis_tuser,
+    output logic                m_axis_tlast,
 
     // Configuration and status
     input  logic                  psel,
@@ -29,8 +29,8 @@ module sit_top
     input  logic                  pwrite,
     input  logic [APB_ADDR_W-1:0] paddr,
     input  logic [APB_DATA_W-1:0] pwdata,
-    input  logic [3:0]            pstrb,
-    input  logic [2:0]            pprot,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
     output logic [APB_DATA_W-1:0] prdata,
     output logic                  pready,
     output logic                  pslverr,
@@ -48,110 +48,110 @@ module sit_top
   logic rst_sync_n;
 
   sit_rst_sync u_rst_sync (
-      .clk       (clk),
-      .rst_in_n  (rst_n),
-      .rst_out_n (rst_sync_n)
+      .clk      (clk),
+      .rst_in_n (rst_n),
+      .rst_out_n(rst_sync_n)
   );
 
   // ==========================================================================
   // Shared signals
   // ==========================================================================
 
-  logic [TIME_W-1:0] cycle;
+  logic            [           TIME_W-1:0]               cycle;
 
-  sit_desc_full_t [1:0] applied_desc;
-  sit_pending_t         pending;
-  sit_qrd_params_t      qrd_params;
-  logic                 apply;
-  logic                 apply_slot;
-  logic [SYM_W-1:0]     cur_sym;
+  sit_desc_full_t  [                  1:0]               applied_desc;
+  sit_pending_t                                          pending;
+  sit_qrd_params_t                                       qrd_params;
+  logic                                                  apply;
+  logic                                                  apply_slot;
+  logic            [            SYM_W-1:0]               cur_sym;
 
-  sit_sym_info_t sym_info;
-  logic          sym_valid;
+  sit_sym_info_t                                         sym_info;
+  logic                                                  sym_valid;
 
-  sit_events_t events_ingress;
-  sit_events_t events_chmem;
-  sit_events_t events_sched;
-  sit_events_t events_llr;
-  sit_events_t events_reorder;
-  sit_events_t events_all;
+  sit_events_t                                           events_ingress;
+  sit_events_t                                           events_chmem;
+  sit_events_t                                           events_sched;
+  sit_events_t                                           events_llr;
+  sit_events_t                                           events_reorder;
+  sit_events_t                                           events_all;
 
-  logic              margin_valid;
-  logic [TIME_W-1:0] margin;
-  logic              cnt_clear;
-  logic [NUM_COUNTERS-1:0][31:0] counters;
+  logic                                                  margin_valid;
+  logic            [           TIME_W-1:0]               margin;
+  logic                                                  cnt_clear;
+  logic            [     NUM_COUNTERS-1:0][        31:0] counters;
 
   // Channel path
-  logic          chan_valid;
-  logic          chan_ready;
-  sit_chan_req_t chan_req;
-  logic          qrd_valid;
-  logic          qrd_ready;
-  sit_qrd_rsp_t  qrd_rsp;
-  logic          qrd_busy;
+  logic                                                  chan_valid;
+  logic                                                  chan_ready;
+  sit_chan_req_t                                         chan_req;
+  logic                                                  qrd_valid;
+  logic                                                  qrd_ready;
+  sit_qrd_rsp_t                                          qrd_rsp;
+  logic                                                  qrd_busy;
 
-  logic             upload_start;
-  logic             target_bank;
-  sit_bank_e        target_state;
-  logic             flip;
-  logic             active_bank;
-  logic             active_complete;
-  logic             chan_wr_busy;
-  sit_bank_e [1:0]  bank_state;
-  logic             vec_inc_valid;
-  logic             vec_inc_bank;
-  logic             vec_dec_valid;
-  logic             vec_dec_bank;
+  logic                                                  upload_start;
+  logic                                                  target_bank;
+  sit_bank_e                                             target_state;
+  logic                                                  flip;
+  logic                                                  active_bank;
+  logic                                                  active_complete;
+  logic                                                  chan_wr_busy;
+  sit_bank_e       [                  1:0]               bank_state;
+  logic                                                  vec_inc_valid;
+  logic                                                  vec_inc_bank;
+  logic                                                  vec_dec_valid;
+  logic                                                  vec_dec_bank;
 
   // Data path
-  logic         vec_valid;
-  logic         vec_ready;
-  sit_vec_req_t vec_req;
+  logic                                                  vec_valid;
+  logic                                                  vec_ready;
+  sit_vec_req_t                                          vec_req;
 
-  logic                    qh_rd_en;
-  logic                    qh_rd_bank;
-  logic [SC_W-1:0]         qh_rd_sc;
-  logic [1:0]              qh_rd_row;
-  logic [S_DATA_W-1:0]     qh_rd_data;
-  logic                    qh_rd_sc_valid;
+  logic                                                  qh_rd_en;
+  logic                                                  qh_rd_bank;
+  logic            [             SC_W-1:0]               qh_rd_sc;
+  logic            [                  1:0]               qh_rd_row;
+  logic            [         S_DATA_W-1:0]               qh_rd_data;
+  logic                                                  qh_rd_sc_valid;
 
-  logic      rvec_valid;
-  logic      rvec_ready;
-  sit_rvec_t rvec;
+  logic                                                  rvec_valid;
+  logic                                                  rvec_ready;
+  sit_rvec_t                                             rvec;
 
-  logic            rrec_rd_en;
-  logic            rrec_rd_bank;
-  logic [SC_W-1:0] rrec_rd_sc;
-  sit_rrec_t       rrec_rd_data;
-  logic            rrec_rd_sc_valid;
+  logic                                                  rrec_rd_en;
+  logic                                                  rrec_rd_bank;
+  logic            [             SC_W-1:0]               rrec_rd_sc;
+  sit_rrec_t                                             rrec_rd_data;
+  logic                                                  rrec_rd_sc_valid;
 
-  logic [SLOT_W-1:0] slot_ptr;
+  logic            [           SLOT_W-1:0]               slot_ptr;
 
   // Engines
-  logic                                  load_valid;
-  logic [$clog2(ENGINES+1)-1:0]          load_engine;
-  logic [1:0]                            load_ctx;
-  sit_ctx_load_t                         load;
-  sit_stop_t [ENGINES-1:0][CONTEXTS-1:0] stop;
-  logic [ENGINES-1:0][CONTEXTS-1:0]      ctx_free;
-  logic [ENGINES-1:0]                    pass_valid;
-  logic [ENGINES-1:0][1:0]               pass_ctx;
-  logic [ENGINES-1:0][CONTEXTS-1:0]      first_leaf;
+  logic                                                  load_valid;
+  logic            [$clog2(ENGINES+1)-1:0]               load_engine;
+  logic            [                  1:0]               load_ctx;
+  sit_ctx_load_t                                         load;
+  sit_stop_t       [          ENGINES-1:0][CONTEXTS-1:0] stop;
+  logic            [          ENGINES-1:0][CONTEXTS-1:0] ctx_free;
+  logic            [          ENGINES-1:0]               pass_valid;
+  logic            [          ENGINES-1:0][         1:0] pass_ctx;
+  logic            [          ENGINES-1:0][CONTEXTS-1:0] first_leaf;
 
-  logic [PORTS-1:0]              res_valid;
-  logic [PORTS-1:0]              res_ready;
-  sit_result_t [PORTS-1:0]       res;
+  logic            [            PORTS-1:0]               res_valid;
+  logic            [            PORTS-1:0]               res_ready;
+  sit_result_t     [            PORTS-1:0]               res;
 
-  logic          llr_valid;
-  logic          llr_ready;
-  sit_llr_beat_t llr_beat;
+  logic                                                  llr_valid;
+  logic                                                  llr_ready;
+  sit_llr_beat_t                                         llr_beat;
 
   // ==========================================================================
   // Configuration and status
   // ==========================================================================
 
   sit_regs #(
-      .CFG (CFG)
+      .CFG(CFG)
   ) u_regs (
       .clk           (clk),
       .rst_n         (rst_sync_n),
@@ -184,9 +184,9 @@ module sit_top
   // ==========================================================================
 
   sit_ingress #(
-      .CFG     (CFG),
-      .chan_t  (sit_chan_req_t),
-      .vec_t   (sit_vec_req_t)
+      .CFG   (CFG),
+      .chan_t(sit_chan_req_t),
+      .vec_t (sit_vec_req_t)
   ) u_ingress (
       .clk              (clk),
       .rst_n            (rst_sync_n),
@@ -226,8 +226,8 @@ module sit_top
   // ==========================================================================
 
   sit_qrd #(
-      .req_t (sit_chan_req_t),
-      .rsp_t (sit_qrd_rsp_t)
+      .req_t(sit_chan_req_t),
+      .rsp_t(sit_qrd_rsp_t)
   ) u_qrd (
       .clk        (clk),
       .rst_n      (rst_sync_n),
@@ -241,38 +241,38 @@ module sit_top
   );
 
   sit_chmem #(
-      .CFG   (CFG),
-      .wr_t  (sit_qrd_rsp_t)
+      .CFG (CFG),
+      .wr_t(sit_qrd_rsp_t)
   ) u_chmem (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .wr_valid_i       (qrd_valid),
-      .wr_ready_o       (qrd_ready),
-      .wr_i             (qrd_rsp),
-      .qh_rd_en_i       (qh_rd_en),
-      .qh_rd_bank_i     (qh_rd_bank),
-      .qh_rd_sc_i       (qh_rd_sc),
-      .qh_rd_row_i      (qh_rd_row),
-      .qh_rd_data_o     (qh_rd_data),
-      .qh_rd_sc_valid_o (qh_rd_sc_valid),
-      .rrec_rd_en_i     (rrec_rd_en),
-      .rrec_rd_bank_i   (rrec_rd_bank),
-      .rrec_rd_sc_i     (rrec_rd_sc),
-      .rrec_rd_data_o   (rrec_rd_data),
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .wr_valid_i        (qrd_valid),
+      .wr_ready_o        (qrd_ready),
+      .wr_i              (qrd_rsp),
+      .qh_rd_en_i        (qh_rd_en),
+      .qh_rd_bank_i      (qh_rd_bank),
+      .qh_rd_sc_i        (qh_rd_sc),
+      .qh_rd_row_i       (qh_rd_row),
+      .qh_rd_data_o      (qh_rd_data),
+      .qh_rd_sc_valid_o  (qh_rd_sc_valid),
+      .rrec_rd_en_i      (rrec_rd_en),
+      .rrec_rd_bank_i    (rrec_rd_bank),
+      .rrec_rd_sc_i      (rrec_rd_sc),
+      .rrec_rd_data_o    (rrec_rd_data),
       .rrec_rd_sc_valid_o(rrec_rd_sc_valid),
-      .upload_start_i   (upload_start),
-      .target_bank_o    (target_bank),
-      .target_state_o   (target_state),
-      .flip_i           (flip),
-      .active_bank_o    (active_bank),
-      .active_complete_o(active_complete),
-      .wr_busy_o        (chan_wr_busy),
-      .bank_state_o     (bank_state),
-      .vec_inc_valid_i  (vec_inc_valid),
-      .vec_inc_bank_i   (vec_inc_bank),
-      .vec_dec_valid_i  (vec_dec_valid),
-      .vec_dec_bank_i   (vec_dec_bank),
-      .events_o         (events_chmem)
+      .upload_start_i    (upload_start),
+      .target_bank_o     (target_bank),
+      .target_state_o    (target_state),
+      .flip_i            (flip),
+      .active_bank_o     (active_bank),
+      .active_complete_o (active_complete),
+      .wr_busy_o         (chan_wr_busy),
+      .bank_state_o      (bank_state),
+      .vec_inc_valid_i   (vec_inc_valid),
+      .vec_inc_bank_i    (vec_inc_bank),
+      .vec_dec_valid_i   (vec_dec_valid),
+      .vec_dec_bank_i    (vec_dec_bank),
+      .events_o          (events_chmem)
   );
 
   // ==========================================================================
@@ -280,68 +280,68 @@ module sit_top
   // ==========================================================================
 
   sit_rot #(
-      .req_t (sit_vec_req_t),
-      .rsp_t (sit_rvec_t)
+      .req_t(sit_vec_req_t),
+      .rsp_t(sit_rvec_t)
   ) u_rot (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .req_valid_i    (vec_valid),
-      .req_ready_o    (vec_ready),
-      .req_i          (vec_req),
-      .qh_rd_en_o     (qh_rd_en),
-      .qh_rd_bank_o   (qh_rd_bank),
-      .qh_rd_sc_o     (qh_rd_sc),
-      .qh_rd_row_o    (qh_rd_row),
-      .qh_rd_data_i   (qh_rd_data),
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .req_valid_i     (vec_valid),
+      .req_ready_o     (vec_ready),
+      .req_i           (vec_req),
+      .qh_rd_en_o      (qh_rd_en),
+      .qh_rd_bank_o    (qh_rd_bank),
+      .qh_rd_sc_o      (qh_rd_sc),
+      .qh_rd_row_o     (qh_rd_row),
+      .qh_rd_data_i    (qh_rd_data),
       .qh_rd_sc_valid_i(qh_rd_sc_valid),
-      .rsp_valid_o    (rvec_valid),
-      .rsp_ready_i    (rvec_ready),
-      .rsp_o          (rvec)
+      .rsp_valid_o     (rvec_valid),
+      .rsp_ready_i     (rvec_ready),
+      .rsp_o           (rvec)
   );
 
   sit_sched #(
-      .CFG    (CFG),
-      .vec_t  (sit_rvec_t),
-      .load_t (sit_ctx_load_t),
-      .res_t  (sit_result_t)
+      .CFG   (CFG),
+      .vec_t (sit_rvec_t),
+      .load_t(sit_ctx_load_t),
+      .res_t (sit_result_t)
   ) u_sched (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .cycle_i          (cycle),
-      .applied_desc_i   (applied_desc),
-      .sym_valid_i      (sym_valid),
-      .sym_i            (sym_info),
-      .vec_valid_i      (rvec_valid),
-      .vec_ready_o      (rvec_ready),
-      .vec_i            (rvec),
-      .rrec_rd_en_o     (rrec_rd_en),
-      .rrec_rd_bank_o   (rrec_rd_bank),
-      .rrec_rd_sc_o     (rrec_rd_sc),
-      .rrec_rd_data_i   (rrec_rd_data),
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .cycle_i           (cycle),
+      .applied_desc_i    (applied_desc),
+      .sym_valid_i       (sym_valid),
+      .sym_i             (sym_info),
+      .vec_valid_i       (rvec_valid),
+      .vec_ready_o       (rvec_ready),
+      .vec_i             (rvec),
+      .rrec_rd_en_o      (rrec_rd_en),
+      .rrec_rd_bank_o    (rrec_rd_bank),
+      .rrec_rd_sc_o      (rrec_rd_sc),
+      .rrec_rd_data_i    (rrec_rd_data),
       .rrec_rd_sc_valid_i(rrec_rd_sc_valid),
-      .vec_dec_valid_o  (vec_dec_valid),
-      .vec_dec_bank_o   (vec_dec_bank),
-      .slot_ptr_i       (slot_ptr),
-      .load_valid_o     (load_valid),
-      .load_engine_o    (load_engine),
-      .load_ctx_o       (load_ctx),
-      .load_o           (load),
-      .stop_o           (stop),
-      .ctx_free_i       (ctx_free),
-      .pass_valid_i     (pass_valid),
-      .pass_ctx_i       (pass_ctx),
-      .first_leaf_i     (first_leaf),
-      .ers_valid_o      (res_valid[ENGINES]),
-      .ers_ready_i      (res_ready[ENGINES]),
-      .ers_o            (res[ENGINES]),
-      .events_o         (events_sched)
+      .vec_dec_valid_o   (vec_dec_valid),
+      .vec_dec_bank_o    (vec_dec_bank),
+      .slot_ptr_i        (slot_ptr),
+      .load_valid_o      (load_valid),
+      .load_engine_o     (load_engine),
+      .load_ctx_o        (load_ctx),
+      .load_o            (load),
+      .stop_o            (stop),
+      .ctx_free_i        (ctx_free),
+      .pass_valid_i      (pass_valid),
+      .pass_ctx_i        (pass_ctx),
+      .first_leaf_i      (first_leaf),
+      .ers_valid_o       (res_valid[ENGINES]),
+      .ers_ready_i       (res_ready[ENGINES]),
+      .ers_o             (res[ENGINES]),
+      .events_o          (events_sched)
   );
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     sit_tse #(
-        .CFG    (CFG),
-        .load_t (sit_ctx_load_t),
-        .res_t  (sit_result_t)
+        .CFG   (CFG),
+        .load_t(sit_ctx_load_t),
+        .res_t (sit_result_t)
     ) u_tse (
         .clk         (clk),
         .rst_n       (rst_sync_n),
@@ -365,9 +365,9 @@ module sit_top
   // ==========================================================================
 
   sit_llr #(
-      .CFG   (CFG),
-      .res_t (sit_result_t),
-      .out_t (sit_llr_beat_t)
+      .CFG  (CFG),
+      .res_t(sit_result_t),
+      .out_t(sit_llr_beat_t)
   ) u_llr (
       .clk           (clk),
       .rst_n         (rst_sync_n),
@@ -382,26 +382,26 @@ module sit_top
   );
 
   sit_reorder #(
-      .CFG   (CFG),
-      .in_t  (sit_llr_beat_t)
+      .CFG (CFG),
+      .in_t(sit_llr_beat_t)
   ) u_reorder (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .cycle_i      (cycle),
-      .sym_valid_i  (sym_valid),
-      .sym_i        (sym_info),
-      .in_valid_i   (llr_valid),
-      .in_ready_o   (llr_ready),
-      .in_i         (llr_beat),
-      .slot_ptr_o   (slot_ptr),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tuser (m_axis_tuser),
-      .m_axis_tlast (m_axis_tlast),
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .cycle_i       (cycle),
+      .sym_valid_i   (sym_valid),
+      .sym_i         (sym_info),
+      .in_valid_i    (llr_valid),
+      .in_ready_o    (llr_ready),
+      .in_i          (llr_beat),
+      .slot_ptr_o    (slot_ptr),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tuser  (m_axis_tuser),
+      .m_axis_tlast  (m_axis_tlast),
       .margin_valid_o(margin_valid),
-      .margin_o     (margin),
-      .events_o     (events_reorder)
+      .margin_o      (margin),
+      .events_o      (events_reorder)
   );
 
   // ==========================================================================
