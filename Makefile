@@ -1,0 +1,48 @@
+# ============================================================================
+# Makefile : Situla-SD build, lint and test targets
+# ============================================================================
+
+SHELL     := bash
+BUILD     ?= build
+SIM       ?= poppy
+SEED      ?= 1
+RTL_F     := rtl/sit.f
+MACROS    := $(wildcard dv/macros/*.sv)
+VLT       := rtl/sit_lint.vlt
+TOP       := sit_top
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+
+# Team tool recipes: simulation, elaboration check, synthesis
+include tools/tools.mk
+
+.PHONY: all lint lint-verilator lint-slang test test-units test-top elab clean
+
+all: lint test elab
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall $(VLT) -f $(RTL_F) $(MACROS) --top-module $(TOP)
+
+lint-slang:
+	$(SLANG) -q --top $(TOP) -f $(RTL_F) $(MACROS)
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+test:
+	@bash dv/run_all.sh $(SIM)
+
+# ============================================================================
+# Housekeeping
+# ============================================================================
+
+clean:
+	rm -rf $(BUILD)
