@@ -17,24 +17,24 @@ Ports
 The ports of ``sit_tse`` are listed in the following table. C is
 ``CFG.NUM_CONTEXTS``, which must not exceed four.
 
-================  =====  =========  ===========================================
-Port              Width  Direction  Description
-================  =====  =========  ===========================================
-clk               1      in         clock
-rst_n             1      in         asynchronous reset, active low
-cycle_i           32     in         free-running cycle counter
-load_valid_i      1      in         context load, one cycle
-load_ctx_i        2      in         context to load
-load_i            load_t in         search problem and vector tag
-stop_i            2C     in         stop pulses per context (deadline, budget)
-ctx_free_o        C      out        context idle
-pass_valid_o      1      out        a pass issues in this cycle
-pass_ctx_o        2      out        context of that pass
-first_leaf_o      C      out        first leaf recorded, one cycle
-res_valid_o       1      out        result beat valid
-res_ready_i       1      in         result beat ready
-res_o             res_t  out        result beat
-================  =====  =========  ===========================================
+================  =======  =========  ===========================================
+Port              Width    Direction  Description
+================  =======  =========  ===========================================
+clk               1        in         clock
+rst_n             1        in         asynchronous reset, active low
+cycle_i           32       in         free-running cycle counter
+load_valid_i      1        in         context load, one cycle
+load_ctx_i        2        in         context to load
+load_i            load_t   in         search problem and vector tag
+stop_i            2C       in         stop pulses per context (deadline, budget)
+ctx_free_o        C        out        context idle
+pass_valid_o      1        out        a pass issues in this cycle
+pass_ctx_o        2        out        context of that pass
+first_leaf_o      C        out        first leaf recorded, one cycle
+res_valid_o       1        out        result beat valid
+res_ready_i       1        in         result beat ready
+res_o             res_t    out        result beat
+================  =======  =========  ===========================================
 
 Tree and metric
 ~~~~~~~~~~~~~~~
