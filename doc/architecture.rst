@@ -1,0 +1,143 @@
+==========================
+Situla-SD Architecture
+==========================
+
+.. sectnum::
+
+Design
+======
+
+Situla-SD is a depth-first sphere detector with soft output for up to four
+spatial streams and eight receive antennas. It detects every subcarrier
+vector of an OFDM symbol with its own tree search and hands the LLRs to the
+decoder on a fixed schedule. The detection itself follows the partial
+Euclidean distance recursion over the QR-reduced system of "A Multi-mode
+Sphere Detector Architecture for WLAN Applications" (section II), with one
+buffer per tree level, Schnorr-Euchner ordering, a radius that shrinks as
+leaves are found, pruning of stored nodes against the current radius,
+forwarding of the best child straight back into the pipeline and per-level
+modulation masks (section III). Sizes, modulations, buffers and the timing
+model differ from the paper and are described here.
+
+The block has one clock of 533 MHz and one active-low asynchronous reset.
+The data flow is shown below.
+
+.. code-block:: text
+
+    s_axis 256b --> sit_ingress --+--> sit_qrd -----------> sit_chmem (bank 0, bank 1)
+                                  |                          | Q^H rows     | R records
+                                  +--> sit_rot <-------------+              |
+                                          | rotated vectors                 |
+                                          v                                 v
+                                       sit_sched (vector queue, prepare, dispatch, deadlines)
+                                          | context loads, stops    ^ pass and leaf events
+                                          v                         |
+                                       sit_tse x 16 (4 contexts each)
+                                          | results, 4 beats each
+                                          v
+                                       sit_llr ---------> sit_reorder (ROB, timed egress) --> m_axis 384b
+    APB4 <--> sit_regs (descriptors, interrupt) <---- sit_mon (counters)
+
+Units
+=====
+
+The units, their rates and their storage are listed in the following
+table. Sizes come from one configuration struct, ``sit_cfg_t``. Units that
+pass transactions take the request and response structs of the package as
+type parameters.
+
+==============  ==========================================  ===========================  ========================
+Unit            Job                                         Rate                         Storage
+==============  ==========================================  ===========================  ========================
+sit_regs        APB4 slave, descriptor shadow, commit       one APB access per 2 cycles  flops
+                checks and derivation, interrupt
+sit_ingress     framing, cycle and symbol counters,         one beat per cycle           channel FIFO (2 matrices),
+                admission, timestamps, tags                                              data FIFO (8 vectors)
+sit_qrd         sorted MMSE QR, Q^H, R, 1/r_kk              one matrix per 25 cycles     flops
+sit_chmem       two banks of channel records, valid bits,   one Q^H row per cycle        SRAM macros
+                bank states
+sit_rot         Q^H y with eight complex multipliers        one vector per 4 cycles      none
+sit_sched       vector queue, prepare, dispatch, deadline   one dispatch per 2 cycles    SRAM (1,024 vectors)
+                stops, erasure results
+sit_tse (x16)   depth-first search, four contexts           one pass per cycle           flops
+sit_llr         oldest-first result arbiter, LLRs, labels,  one vector per 4 cycles      flops
+                permutation undo
+sit_reorder     reorder buffer, timed egress, drop          one beat per cadence         SRAM (256 beats)
+sit_mon         event counters, smallest result margin      one event per cycle          flops
+==============  ==========================================  ===========================  ========================
+
+Throughput
+----------
+
+A symbol of 1,024 vectors arrives every 6,400 cycles, one vector every 6.25
+cycles. Sixteen engines complete one pass each per cycle, so a symbol has a
+budget of 102,400 passes, 100 per vector. A 4x4 tree has eight real-valued
+levels, and the first leaf costs eight passes. The QRD accepts one matrix
+every 25 cycles, so a full channel of 1,024 subcarriers is decomposed in four
+symbol periods while the other bank serves detection.
+
+Timing model
+============
+
+Every output time is derived from the cycle at which a symbol's first data
+beat is accepted, its latency D and its cadence C. The beat of vector n
+leaves D + nC cycles after that acceptance. The scheduler stops every engine
+context at a deadline L_tail cycles before the vector's slot, and does not
+start a vector later than the cycles needed for a first leaf before that
+deadline. The search can therefore never move an output beat. A symbol that
+would break the schedule (overlapping output windows, more than two symbols
+in flight, a descriptor or channel not ready) is held at the input instead,
+which moves the whole symbol and keeps its own timing exact.
+
+Results are granted to the LLR unit oldest slot first across all engines,
+and each takes four cycles. Deadlines are at least C ≥ 4 cycles apart, so a
+result waits for at most one transfer in progress before its own.
+
+Search engine
+=============
+
+Each engine searches a real-valued tree of two levels per stream (the I and
+Q axes), up to eight levels, with a modulation per level. A pass expands one
+node. It slices the best child around the interference-cancelled center,
+forms the next child in Schnorr-Euchner order, forwards the best child into
+the context's next pass when it lies inside the radius, and stores the other
+in that level's buffer. A pass that takes a stored node also forms its next
+sibling. Stored nodes outside the radius are dropped at the end of every
+pass, and the deepest live stored node is taken when nothing is forwarded.
+
+The pass has four stages, and four contexts share the pipeline round-robin,
+so an engine completes one pass per cycle and a context passes every fourth
+cycle. No stage holds a multiply and a carry-propagate add in series. The
+metric is formed from a scaled residual z kept beside every center, as
+(z − g·s)², where g = r_kk·K. Centers only propose candidates, and the
+enumeration is corrected with the same fixed-point distance that prunes, so
+pruning never skips a candidate that an exhaustive search with the same
+metric would keep.
+
+Channel banks
+=============
+
+Two banks hold Q^H, the R record and a valid bit per subcarrier. An upload
+latches its bank at its first matrix and finishes there. A descriptor that
+carries a new channel flips the active bank at its apply symbol. The old bank
+drains until the scheduler, its last reader, has dispatched every vector
+tagged with it. Uploads are never held behind data that could only free
+their own bank, so the input cannot deadlock.
+
+Memories
+========
+
+Arrays over 4,096 bits sit behind the RAM wrappers, which map them to the
+ASAP7 fakeram macros (one read-write port, no write mask) or fakeregfile
+macros (one read and one write port). The memories are listed in the
+following table.
+
+==============  ==================================  ======================================
+Memory          Organization                        Access
+==============  ==================================  ======================================
+Q^H banks       2 x 4,096 words x 256 bits          rotation reads, QRD writes the other bank
+R record banks  2 x 1,024 records                   scheduler reads, QRD writes the other bank
+vector queue    1,024 rotated vectors with tags     one write per 4 cycles, one read per
+                                                    dispatch
+ROB             256 beats                           one write per LLR beat, one read per slot
+==============  ==================================  ======================================
