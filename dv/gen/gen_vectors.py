@@ -1,0 +1,433 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gen_vectors.py : Rayleigh channel and data vector generator
+# ============================================================================
+"""Rayleigh MIMO vector generator for Situla-SD.
+
+Draws i.i.d. CN(0,1) channels and unit-energy QAM symbols, adds complex
+Gaussian noise at the requested SNR, quantizes channel columns and received
+vectors to the input format (signed Q3.12, saturating) and writes one folder
+per case. Floating-point references are computed on the quantized samples:
+the sorted (MMSE) QR decomposition, the exhaustive ML decision and the
+max-log LLRs.
+
+SNR is the received signal power per antenna over the noise power per
+antenna, so the noise variance is sigma^2 = N_s / 10^(SNR/10) with N_s
+streams of unit average energy. Channel and received samples are multiplied
+by the channel scale (default 1.0) before quantization, and the descriptor's
+sigma^2 is multiplied by its square. With scale 1.0 a channel entry (standard
+deviation 0.71 per part) sits 11 deviations inside the +-8 input range, and a
+received sample of four streams (1.41 per part) sits 5.6 deviations inside
+it. Saturated samples are counted in meta.txt.
+
+File formats (every line starting with '#' is a comment)
+
+  beats.hex     one line per input beat, in transfer order:
+                  TTTT DDDD...DDDD
+                TTTT is TUSER (16 bits, 4 hex digits) and DDDD...DDDD is
+                TDATA (256 bits, 64 hex digits, most significant first).
+                Antenna i sits in bits 32i+31:32i, real part in the low half.
+  desc.txt      the descriptor, one "field value" pair per line, decimal
+                except label_i and label_q (642-bit tables, hex, most
+                significant first). Field names follow sit_desc_t.
+  expected.txt  one line per data vector, in input order:
+                  sym vec | idx[0] .. idx[2*N_s-1] | llr[0] .. llr[12*N_s-1]
+                idx[2k] and idx[2k+1] are the I and Q point indices of
+                input stream k of the exhaustive ML decision (0 is the most
+                negative point, the Q index of BPSK is 0). llr[12k+b] is the
+                float max-log LLR of bit b of stream k in the output bit
+                order, (d1 - d0) / sigma^2, where d0 and d1 are the smallest
+                metrics with the bit at 0 and 1. The metric is
+                |y - H x|^2, plus sum_j sigma_j^2 |x_j|^2 when MMSE is on.
+  channel.txt   one line per subcarrier: sc, then the float sorted QR
+                (permutation, |r_kk|), for reference only.
+  meta.txt      seed, command line, SNR, sigma^2, saturation counts.
+
+Example
+  python3 dv/gen/gen_vectors.py --out build/smoke --seed 1 --streams 2 \
+      --antennas 2 --mod 2 --subcarriers 8 --symbols 2 --snr 20
+"""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+# ============================================================================
+# Constants from the specification
+# ============================================================================
+
+IN_FRAC = 12
+IN_MAX = (1 << 15) - 1
+IN_MIN = -(1 << 15)
+SIGMA2_FRAC = 16
+SIGMA2_MAX = (1 << 20) - 1
+LABEL_BITS = 642
+LABEL_OFFSET = {1: 0, 2: 2, 3: 10, 4: 34, 5: 98, 6: 258}
+
+# Code: (bits I, bits Q, energy)
+MODULATION = {
+    0: (1, 0, 1),
+    1: (1, 1, 2),
+    2: (2, 2, 10),
+    3: (3, 3, 42),
+    4: (4, 4, 170),
+    5: (5, 5, 682),
+    6: (6, 6, 2730),
+}
+
+TU_KIND = 0
+TU_SOS = 1
+TU_FIRST = 2
+TU_LAST = 3
+TU_COL = 4
+TU_SC = 6
+
+# ============================================================================
+# Constellations and labels
+# ============================================================================
+
+
+def pam_points(bits):
+    """Odd-integer PAM points, index 0 most negative; [0] for no bits."""
+    if bits == 0:
+        return np.zeros(1)
+    size = 1 << bits
+    return np.arange(-(size - 1), size, 2, dtype=float)
+
+
+def gray_label(bits):
+    """Binary reflected Gray label of every point index."""
+    index = np.arange(1 << bits)
+    return index ^ (index >> 1)
+
+
+def label_table(labels_per_bits):
+    """Pack per-size label lists into the 642-bit axis table (int)."""
+    table = 0
+    for bits, labels in labels_per_bits.items():
+        for point, label in enumerate(labels):
+            table |= int(label) << (LABEL_OFFSET[bits] + bits * point)
+    return table
+
+
+def default_labels():
+    return {bits: gray_label(bits) for bits in range(1, 7)}
+
+
+def axis_label(table, bits, point):
+    if bits == 0:
+        return 0
+    shift = LABEL_OFFSET[bits] + bits * int(point)
+    return (table >> shift) & ((1 << bits) - 1)
+
+
+class Constellation:
+    """QAM as two PAM axes, points as odd integers, scale K = 1/sqrt(E)."""
+
+    def __init__(self, code, label_i, label_q):
+        self.code = code
+        self.bits_i, self.bits_q, self.energy = MODULATION[code]
+        self.scale = 1.0 / np.sqrt(self.energy)
+        self.axis_i = pam_points(self.bits_i)
+        self.axis_q = pam_points(self.bits_q)
+        self.size = len(self.axis_i) * len(self.axis_q)
+        index_i, index_q = np.meshgrid(
+            np.arange(len(self.axis_i)), np.arange(len(self.axis_q)),
+            indexing="ij")
+        self.index_i = index_i.ravel()
+        self.index_q = index_q.ravel()
+        self.points = (self.axis_i[self.index_i]
+                       + 1j * self.axis_q[self.index_q]) * self.scale
+        bits = self.bits_i + self.bits_q
+        self.bit_matrix = np.zeros((self.size, 12), dtype=np.int8)
+        for point in range(self.size):
+            lab_i = axis_label(label_i, self.bits_i, self.index_i[point])
+            lab_q = axis_label(label_q, self.bits_q, self.index_q[point])
+            word = lab_i | (lab_q << self.bits_i)
+            for bit in range(bits):
+                self.bit_matrix[point, bit] = (word >> bit) & 1
+        self.n_bits = bits
+
+
+# ============================================================================
+# Quantization and packing
+# ============================================================================
+
+
+def quantize(values, frac=IN_FRAC, low=IN_MIN, high=IN_MAX):
+    """Round to nearest, ties away from zero, and saturate."""
+    scaled = np.asarray(values, dtype=float) * (1 << frac)
+    rounded = np.sign(scaled) * np.floor(np.abs(scaled) + 0.5)
+    saturated = np.count_nonzero((rounded > high) | (rounded < low))
+    return np.clip(rounded, low, high).astype(np.int64), saturated
+
+
+def pack_samples(real_parts, imag_parts):
+    """Eight complex samples into a 256-bit integer."""
+    word = 0
+    for antenna in range(8):
+        real = int(real_parts[antenna]) & 0xFFFF
+        imag = int(imag_parts[antenna]) & 0xFFFF
+        word |= (real | (imag << 16)) << (32 * antenna)
+    return word
+
+
+def tuser_channel(subcarrier, column, first, last):
+    return ((1 << TU_KIND) | (int(first) << TU_FIRST) | (int(last) << TU_LAST)
+            | (column << TU_COL) | (subcarrier << TU_SC))
+
+
+def tuser_data(index, sos):
+    return (int(sos) << TU_SOS) | (index << TU_SC)
+
+
+# ============================================================================
+# Floating-point references
+# ============================================================================
+
+
+def sorted_qr(channel, sigma2, mmse):
+    """Sorted QR with the smallest remaining column norm taken first.
+
+    The MMSE form decomposes [H; diag(sigma)]. Returns (perm, R) where
+    perm[k] is the input stream of sorted stream k.
+    """
+    n_ant, n_str = channel.shape
+    if mmse:
+        extended = np.vstack([channel, np.diag(np.sqrt(sigma2[:n_str]))])
+    else:
+        extended = channel.copy()
+    q_matrix = extended.astype(complex)
+    r_matrix = np.zeros((n_str, n_str), dtype=complex)
+    perm = list(range(n_str))
+    for k in range(n_str):
+        norms = [np.linalg.norm(q_matrix[:, perm[j]]) for j in range(k, n_str)]
+        pick = k + int(np.argmin(norms))
+        perm[k], perm[pick] = perm[pick], perm[k]
+        column = q_matrix[:, perm[k]]
+        r_matrix[k, k] = np.linalg.norm(column)
+        if r_matrix[k, k] > 0:
+            q_matrix[:, perm[k]] = column / r_matrix[k, k]
+        for j in range(k + 1, n_str):
+            r_matrix[k, j] = np.vdot(q_matrix[:, perm[k]],
+                                     q_matrix[:, perm[j]])
+            q_matrix[:, perm[j]] -= r_matrix[k, j] * q_matrix[:, perm[k]]
+    return perm, r_matrix
+
+
+def candidate_grid(constellations):
+    """Every transmit vector of the product constellation."""
+    grids = np.meshgrid(*[np.arange(c.size) for c in constellations],
+                        indexing="ij")
+    return np.stack([g.ravel() for g in grids], axis=1)
+
+
+def exhaustive_ml(channel, received, sigma2, mmse, constellations,
+                  chunk=1 << 16):
+    """Exhaustive ML and max-log LLRs for one received vector."""
+    n_str = len(constellations)
+    grid = candidate_grid(constellations)
+    points = np.stack([constellations[k].points[grid[:, k]]
+                       for k in range(n_str)], axis=1)
+    metric = np.empty(len(grid))
+    for start in range(0, len(grid), chunk):
+        block = points[start:start + chunk]
+        error = received[None, :] - block @ channel.T
+        value = np.sum(np.abs(error) ** 2, axis=1)
+        if mmse:
+            value += np.sum(sigma2[None, :n_str] * np.abs(block) ** 2, axis=1)
+        metric[start:start + chunk] = value
+    best = int(np.argmin(metric))
+    llr = np.zeros(12 * n_str)
+    for k, const in enumerate(constellations):
+        bits = const.bit_matrix[grid[:, k]]
+        for bit in range(const.n_bits):
+            mask = bits[:, bit] == 1
+            d1 = np.min(metric[mask]) if mask.any() else np.inf
+            d0 = np.min(metric[~mask]) if (~mask).any() else np.inf
+            llr[12 * k + bit] = (d1 - d0) / sigma2[k]
+    indices = []
+    for k, const in enumerate(constellations):
+        point = grid[best, k]
+        indices += [int(const.index_i[point]), int(const.index_q[point])]
+    return indices, llr, metric[best]
+
+
+# ============================================================================
+# Case generation
+# ============================================================================
+
+
+def draw_case(rng, args):
+    n_str = args.streams
+    n_ant = args.antennas
+    codes = args.mod if len(args.mod) == n_str else args.mod[:1] * n_str
+    labels = default_labels()
+    table_i = label_table(labels)
+    table_q = label_table(labels)
+    constellations = [Constellation(c, table_i, table_q) for c in codes]
+
+    sigma2_float = n_str / 10 ** (args.snr / 10) * args.scale ** 2
+    sigma2_code = min(SIGMA2_MAX,
+                      int(np.floor(sigma2_float * (1 << SIGMA2_FRAC) + 0.5)))
+    sigma2_used = np.full(4, sigma2_code / (1 << SIGMA2_FRAC))
+
+    n_sc = args.subcarriers
+    channels = (rng.standard_normal((n_sc, n_ant, n_str))
+                + 1j * rng.standard_normal((n_sc, n_ant, n_str))) / np.sqrt(2)
+    channels *= args.scale
+
+    beats = []
+    saturated = 0
+    quant_channels = np.zeros_like(channels)
+    for sc in range(n_sc):
+        for column in range(4):
+            real = np.zeros(8)
+            imag = np.zeros(8)
+            if column < n_str:
+                real[:n_ant] = channels[sc, :, column].real
+                imag[:n_ant] = channels[sc, :, column].imag
+            q_real, sat_r = quantize(real)
+            q_imag, sat_i = quantize(imag)
+            saturated += sat_r + sat_i
+            if column < n_str:
+                quant_channels[sc, :, column] = (
+                    q_real[:n_ant] + 1j * q_imag[:n_ant]) / (1 << IN_FRAC)
+            first = sc == 0 and column == 0
+            last = sc == n_sc - 1 and column == 0
+            beats.append((tuser_channel(sc, column, first, last),
+                          pack_samples(q_real, q_imag)))
+
+    expected = []
+    for symbol in range(args.symbols):
+        for vec in range(n_sc):
+            sent = np.array([constellations[k].points[
+                rng.integers(constellations[k].size)] for k in range(n_str)])
+            noise = (rng.standard_normal(n_ant)
+                     + 1j * rng.standard_normal(n_ant)) * np.sqrt(
+                         sigma2_float / 2)
+            received = channels[vec] @ (sent * args.scale) + noise
+            real = np.zeros(8)
+            imag = np.zeros(8)
+            real[:n_ant] = received.real
+            imag[:n_ant] = received.imag
+            q_real, sat_r = quantize(real)
+            q_imag, sat_i = quantize(imag)
+            saturated += sat_r + sat_i
+            beats.append((tuser_data(vec, vec == 0),
+                          pack_samples(q_real, q_imag)))
+            quant_received = (q_real[:n_ant] + 1j * q_imag[:n_ant]) / (
+                1 << IN_FRAC)
+            indices, llr, _ = exhaustive_ml(
+                quant_channels[vec], quant_received, sigma2_used, args.mmse,
+                constellations)
+            expected.append((symbol, vec, indices, llr))
+
+    descriptor = {
+        "n_streams": n_str,
+        "n_antennas": n_ant,
+        "modulation": " ".join(str(c) for c in codes + [0] * (4 - n_str)),
+        "sigma2": " ".join([str(sigma2_code)] * 4),
+        "mmse_en": int(args.mmse),
+        "soft_en": int(args.soft),
+        "early_keep": 0,
+        "llr_scale": args.llr_scale,
+        "llr_clip": args.llr_clip,
+        "label_i": format(table_i, "0161x"),
+        "label_q": format(table_q, "0161x"),
+        "budget_policy": 0,
+        "budget_cap": 0,
+        "pool_size": 0,
+        "latency_d": args.latency,
+        "cadence_c": args.cadence,
+        "n_vec": n_sc,
+        "apply_idx": 0,
+        "new_channel": 1,
+    }
+    channel_info = []
+    for sc in range(n_sc):
+        perm, r_matrix = sorted_qr(quant_channels[sc], sigma2_used, args.mmse)
+        channel_info.append((sc, perm, np.abs(np.diag(r_matrix))))
+    return beats, descriptor, expected, channel_info, saturated, sigma2_float
+
+
+def write_case(folder, args, beats, descriptor, expected, channel_info,
+               saturated, sigma2_float):
+    os.makedirs(folder, exist_ok=True)
+    command = " ".join(["python3", "dv/gen/gen_vectors.py"] + sys.argv[1:])
+    header = "# Generated by: %s\n" % command
+    with open(os.path.join(folder, "beats.hex"), "w") as out:
+        out.write(header)
+        for tuser, tdata in beats:
+            out.write("%04x %064x\n" % (tuser, tdata))
+    with open(os.path.join(folder, "desc.txt"), "w") as out:
+        out.write(header)
+        for field, value in descriptor.items():
+            out.write("%s %s\n" % (field, value))
+    with open(os.path.join(folder, "expected.txt"), "w") as out:
+        out.write(header)
+        for symbol, vec, indices, llr in expected:
+            out.write("%d %d | %s | %s\n" % (
+                symbol, vec, " ".join(str(i) for i in indices),
+                " ".join("%.6g" % v for v in llr)))
+    with open(os.path.join(folder, "channel.txt"), "w") as out:
+        out.write(header)
+        for sc, perm, diag in channel_info:
+            out.write("%d perm %s rdiag %s\n" % (
+                sc, " ".join(str(p) for p in perm),
+                " ".join("%.6f" % d for d in diag)))
+    with open(os.path.join(folder, "meta.txt"), "w") as out:
+        out.write(header)
+        out.write("seed %d\nsnr_db %g\nsigma2 %.9g\nscale %g\n"
+                  "saturated_samples %d\nbeats %d\n" % (
+                      args.seed, args.snr, sigma2_float, args.scale,
+                      saturated, len(beats)))
+
+
+def parse_args(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
+    parser.add_argument("--out", required=True, help="output folder")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--streams", type=int, default=4)
+    parser.add_argument("--antennas", type=int, default=4)
+    parser.add_argument("--mod", type=int, nargs="+", default=[2],
+                        help="modulation code per stream, or one for all")
+    parser.add_argument("--subcarriers", type=int, default=16)
+    parser.add_argument("--symbols", type=int, default=1)
+    parser.add_argument("--snr", type=float, default=20.0)
+    parser.add_argument("--scale", type=float, default=1.0)
+    parser.add_argument("--mmse", type=int, default=0)
+    parser.add_argument("--soft", type=int, default=0)
+    parser.add_argument("--llr-scale", type=int, default=256)
+    parser.add_argument("--llr-clip", type=int, default=127)
+    parser.add_argument("--latency", type=int, default=400)
+    parser.add_argument("--cadence", type=int, default=8)
+    parser.add_argument("--max-candidates", type=int, default=1 << 20,
+                        help="largest product constellation searched")
+    args = parser.parse_args(argv)
+    if not 1 <= args.streams <= 4 or not args.streams <= args.antennas <= 8:
+        parser.error("need 1 <= streams <= 4 and streams <= antennas <= 8")
+    codes = args.mod if len(args.mod) == args.streams else args.mod[:1]
+    candidates = 1
+    for code in codes * (args.streams if len(codes) == 1 else 1):
+        candidates *= MODULATION[code][2] and (
+            1 << (MODULATION[code][0] + MODULATION[code][1]))
+    if candidates > args.max_candidates:
+        parser.error("product constellation too large for exhaustive ML")
+    return args
+
+
+def main(argv=None):
+    args = parse_args(argv)
+    rng = np.random.default_rng(args.seed)
+    result = draw_case(rng, args)
+    write_case(args.out, args, *result)
+    print("wrote %s (%d beats, %d vectors, %d saturated samples)" % (
+        args.out, len(result[0]), len(result[2]), result[4]))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
