@@ -1,1 +1,272 @@
+Dispatch
+--------
 
+The dispatch unit (``sit_sched``) receives rotated vectors from the rotation
+unit, keeps them in a queue in arrival order, prepares the search context of
+each one from its R record and its descriptor, and hands the queue head to a
+free engine context. A head that cannot be searched gets an erasure result on
+the unit's own result port instead. The unit also issues the deadline stop of
+every context that is still busy when its vector's stop time comes.
+
+The unit holds the following storage.
+
+==========================  ================================  ====================
+Store                       Size                              Implementation
+==========================  ================================  ====================
+vector queue                QUEUE_DEPTH rotated vectors       1R1W RAM
+prepare pipeline            6 register stages                 flops
+head buffer                 4 prepared contexts               flop FIFO
+stop times                  one per engine context            flops
+==========================  ================================  ====================
+
+Ports
+~~~~~
+
+The ports are listed in the following table. The engine arrays have
+``NUM_ENGINES`` by ``NUM_CONTEXTS`` entries, and context x is context
+x mod ``NUM_CONTEXTS`` of engine x div ``NUM_CONTEXTS``.
+
+========================  =========  ================================================
+Port                      Direction  Description
+========================  =========  ================================================
+cycle_i                   in         cycle counter
+applied_desc_i            in         both applied descriptors with derived values
+sym_valid_i, sym_i        in         symbol admission, reserved for budget pools
+vec_valid_i               in         rotated vector valid
+vec_ready_o               out        rotated vector ready
+vec_i                     in         rotated vector and its tag
+rrec_rd_en_o              out        R-record read request
+rrec_rd_bank_o            out        bank of the read
+rrec_rd_sc_o              out        subcarrier of the read
+rrec_rd_data_i            in         R record, one cycle after the request
+rrec_rd_sc_valid_i        in         subcarrier valid bit, with the record
+vec_dec_valid_o           out        a vector has left the queue
+vec_dec_bank_o            out        bank of that vector
+slot_ptr_i                in         oldest slot whose time has not come
+load_valid_o              out        context load, high in the dispatch cycle
+load_engine_o             out        engine of the load
+load_ctx_o                out        context of the load within its engine
+load_o                    out        prepared context
+stop_o                    out        stop pulse per context (deadline, budget)
+ctx_free_i                in         context idle
+pass_valid_i, pass_ctx_i  in         pass issue per engine, reserved
+first_leaf_i              in         first leaf per context, reserved
+ers_valid_o               out        erasure result valid
+ers_ready_i               in         erasure result ready
+ers_o                     out        erasure result beat
+events_o                  out        late_dispatch, chan_not_ready, deadline_stop
+========================  =========  ================================================
+
+Prepare arithmetic
+~~~~~~~~~~~~~~~~~~
+
+All quantities below are integer codes in the formats of the number format
+table, and every product is formed exactly before it is rounded. Two
+operators are used. :math:`\mathrm{rnd}_s(x) = \mathrm{sgn}(x)\,\lfloor
+(|x| + 2^{s-1}) / 2^s \rfloor` rounds to nearest with ties away from zero,
+and :math:`\mathrm{sat}_W` clamps to the range of a W-bit two's complement
+code (or of a W-bit unsigned code for g).
+
+Let :math:`N_s` be ``n_streams`` and :math:`\pi_k` be ``perm[k]`` of the R
+record, both from the vector's applied descriptor
+(``applied_desc_i[tag.desc_slot]``) and its R record. Sorted stream k uses
+the modulation :math:`m_k` of input stream :math:`\pi_k`, with the package
+constants :math:`K_k` = ``k_mod`` (Q0.16) and :math:`V_k` = ``inv_k_mod``
+(Q6.10). Sorted stream k is used when :math:`k < N_s`, and pair p = (k, j),
+taken in the order (0,1), (0,2), (0,3), (1,2), (1,3), (2,3), is used when
+:math:`j < N_s`. The load fields of a used stream or pair are computed as in
+the following table, and those of an unused stream, pair or level are zero.
+
+===================  ================================================================  ========
+Field                Value                                                             Format
+===================  ================================================================  ========
+g[k]                 :math:`\min(2^{22}-1,\ \mathrm{rnd}_{14}(r_{kk} K_k))`            G
+a[p][c]              :math:`\mathrm{sat}_{24}(\mathrm{rnd}_{14}(R_{p,c} K_j))`         A
+s_k (internal)       :math:`\mathit{inv\_r}_k \cdot V_k`, exact, 22 fraction bits      40 bits
+a_norm[p][c]         :math:`\mathrm{sat}_{24}(\mathrm{rnd}_{28}(a[p][c]\, s_k))`       AN
+resid[2k+1]          :math:`\mathrm{Re}\,\tilde y_k`                                   Z
+resid[2k]            :math:`\mathrm{Im}\,\tilde y_k`                                   Z
+center[l]            :math:`\mathrm{sat}_{20}(\mathrm{rnd}_{28}(\mathit{resid}[l]\,
+                     s_{\lfloor l/2 \rfloor}))`                                         CTR
+pam_bits[2k+1]       ``pam_bits_i`` of :math:`m_k`                                     3 bits
+pam_bits[2k]         ``pam_bits_q`` of :math:`m_k`                                     3 bits
+n_levels             :math:`2 N_s`                                                     4 bits
+===================  ================================================================  ========
+
+Here c is 0 for the real part and 1 for the imaginary part, and
+:math:`R_{p,c}` is ``r_off[p][c]`` of the R record. The normalized
+coefficient is thus :math:`a_p / g_k` formed as :math:`a_p \cdot
+(\mathit{inv\_r}_k \cdot 1/K_k)`, with the rounded :math:`a_p` and the exact
+inner product, so it is rounded twice in total (once in a, once at the end).
+The center is rounded once.
+
+The remaining load fields are copied or selected as in the following table.
+
+===================  ======================================================================
+Field                Value
+===================  ======================================================================
+soft_en              ``soft_en`` of the descriptor
+clip_metric_max      largest ``clip_metric[i]`` over input streams :math:`i < N_s`
+cap_en               1 when the budget policy is cap or pooled, otherwise 0
+cap                  ``budget_cap`` of the descriptor
+perm                 ``perm`` of the R record
+tag                  the vector's tag, unchanged
+===================  ======================================================================
+
+The pooled budget (per-symbol pools chosen by ``tag.pool_sel``, the reserve
+and the pool stops) is not implemented yet. A descriptor with the pooled
+policy therefore behaves exactly as one with the cap policy, ``stop_o`` never
+carries a budget stop, and the inputs ``sym_valid_i``, ``sym_i``,
+``pass_valid_i``, ``pass_ctx_i`` and ``first_leaf_i`` are kept unused for the
+pool accounting.
+
+Every vector also carries two times, computed from its tag.
+
+===================  ======================================================
+Time                 Value (modulo :math:`2^{32}`)
+===================  ======================================================
+t_stop               :math:`t_{slot} - 40`
+t_disp               :math:`t_{stop} - 16 - 8 N_s`
+===================  ======================================================
+
+A vector is marked for a channel erasure when ``tag.chan_bad`` is set, or
+when the subcarrier valid bit returned with its R record is clear. No R
+record is read for a vector whose ``tag.chan_bad`` is set.
+
+The descriptor is sampled two cycles after the queue read (below). A
+descriptor slot is rewritten only after the last slot of every symbol that
+used it has passed, so a vector that samples a rewritten slot is already
+past its latest dispatch time for any :math:`N_s` and is erased as late.
+
+Queue and prepare timing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The queue holds ``QUEUE_DEPTH`` vectors. Two counters describe the unit's
+state, the queue count Q (vectors written and not yet read) and the
+occupancy P (vectors read from the queue that have not yet left the head).
+Both are zero after reset. ``vec_ready_o`` is high in a cycle exactly when
+Q is below ``QUEUE_DEPTH`` in that cycle.
+
+A vector accepted in cycle w is written into the queue at the end of cycle w
+and counts in Q from cycle w + 1. The queue is read in order, one vector in
+a cycle t when Q(t) > 0 and P(t) < 4. The read vector leaves Q and enters P
+at the end of cycle t. The steps of a vector read in cycle r are listed in
+the following table.
+
+=========  ===================================================================
+Cycle      Step
+=========  ===================================================================
+r          queue read
+r + 2      R-record request (``rrec_rd_en_o``), descriptor sampled, t_stop
+r + 3      R record and valid bit received, modulation selected, t_disp
+r + 4      g, a and s_k products
+r + 5      g and a rounded
+r + 6      a_norm and center products
+r + 7      a_norm and center rounded, written into the head buffer
+r + 8      first cycle in which the vector can be decided at the head
+=========  ===================================================================
+
+With an empty queue and P < 4, a vector accepted in cycle w is therefore
+read in cycle w + 1, first decided in cycle w + 9, and loaded or presented
+on the erasure port from cycle w + 10.
+
+Dispatch rules
+~~~~~~~~~~~~~~
+
+The head is the oldest prepared vector in the head buffer. It is decided in
+the first cycle d, at or after cycle r + 8 of its read and after the cycle in
+which the previous head left, in which the rule of the following table for
+its case holds. The rows are tried from the top, and a head leaves in its
+decision cycle d (P drops by one at the end of d).
+
+======================  ==================================================  =======================
+Case at cycle d         Condition for leaving in cycle d                    Result
+======================  ==================================================  =======================
+channel erasure         gate open, erasure port free                        erasure, chan_bad = 1
+late                    gate open, erasure port free                        erasure, late = 1
+dispatch                gate open, a context free, no load in cycle d       load
+======================  ==================================================  =======================
+
+A head is late when cycle(d) ≥ t_disp, compared as signed numbers modulo
+:math:`2^{32}`, and the dispatch case applies to every other head.
+
+The terms are defined as follows.
+
+* The slot gate is open when :math:`\mathit{slot} - \mathit{slot\_ptr}`, taken
+  as a signed 16-bit number, is below ``ROB_DEPTH - ROB_SLACK``, with
+  ``slot_ptr_i`` sampled in cycle d. The difference is signed so that a vector
+  whose slot has already come is released (as a late erasure) instead of
+  blocking the queue; the reorder unit then discards its result as late.
+* The erasure port is free when ``ers_valid_o`` is low in cycle d, or when
+  the fourth beat of the previous erasure transfers in cycle d.
+* A context is free when any bit of ``ctx_free_i`` is high in cycle d. The
+  lowest free context index (engine × ``NUM_CONTEXTS`` + context) is taken.
+* "No load in cycle d" means ``load_valid_o`` is low in cycle d, so loads are
+  at least two cycles apart and the context loaded in cycle d + 1 is seen
+  busy at the next decision.
+
+A load decided in cycle d is presented in cycle d + 1, the dispatch cycle
+(``load_valid_o`` high, the engine latching ``load_o`` at the end of the
+cycle). Because cycle(d) < t_disp, every load happens no later than
+t_disp. An erasure decided in cycle d presents beat 0 in cycle d + 1 and
+each further beat in the cycle after the previous one transferred.
+``vec_dec_valid_o`` pulses with the vector's bank in cycle d + 1 for every
+load and every erasure, and the event of an erasure (``late_dispatch`` or
+``chan_not_ready``) is high in the same cycle.
+
+A channel erasure takes precedence over a late erasure, so a vector never
+raises both events. A head that waits for a closed gate, a busy erasure port
+or a busy context keeps its place and blocks the heads behind it.
+
+Erasure results
+~~~~~~~~~~~~~~~
+
+An erasure result is four beats with beat numbers 0 to 3 and the head fields
+of the following table. ``cbar`` is zero on every beat.
+
+==================  =========================================================
+Head field          Value
+==================  =========================================================
+tag                 the vector's tag
+perm                identity (``perm[k]`` = k)
+ml_idx              0
+lambda_ml           0
+passes              0
+erasure             1
+chan_bad            1 for a channel erasure, otherwise 0
+late                1 for a late erasure, otherwise 0
+no_leaf             0
+deadline_stop       0
+budget_stop         0
+==================  =========================================================
+
+Deadline stops
+~~~~~~~~~~~~~~
+
+The unit keeps, for every context, the stop time of the vector loaded into
+it and an armed flag that is set in the dispatch cycle. The flag is cleared
+by the stop, or at the end of any later cycle in which ``ctx_free_i`` of the
+context is high. ``stop_o[e][c].deadline`` is high for exactly one cycle, the
+cycle in which ``cycle`` equals the vector's t_stop, if the context is still
+armed and ``ctx_free_i`` of the context is low in that cycle. In other words
+a context is stopped at t_stop unless its last result beat has transferred
+before cycle t_stop. Every context has its own equality comparator, so stops
+of contexts that finish out of dispatch order are never held up behind one
+another. The ``deadline_stop`` event is high in the cycle of every stop.
+
+Every load precedes its t_stop by at least :math:`16 + 8 N_s` cycles, so the
+stop always falls in a cycle in which the context holds that vector.
+
+Events
+~~~~~~
+
+The unit drives three fields of ``events_o`` and keeps the others zero, as
+listed in the following table.
+
+=================  ==================================================
+Event              Raised (one cycle each)
+=================  ==================================================
+late_dispatch      in the cycle after a late erasure is decided
+chan_not_ready     in the cycle after a channel erasure is decided
+deadline_stop      in the cycle of every deadline stop
+=================  ==================================================
