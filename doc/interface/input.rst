@@ -1,1 +1,270 @@
+Input, channel memory and rotation (sit_ingress, sit_chmem, sit_rot)
+--------------------------------------------------------------------
 
+Three units carry a beat from ``s_axis`` to the scheduler. ``sit_ingress``
+checks the framing, admits symbols, tags every data vector and sends channel
+matrices to the QR decomposition. ``sit_chmem`` holds the two channel banks
+and their states. ``sit_rot`` computes :math:`\tilde y = Q_1^H y` for every
+data vector. In this section t is the cycle in which the beat in question
+transfers on ``s_axis``, and every cycle number is a value of ``cycle``.
+
+Input acceptance
+~~~~~~~~~~~~~~~~
+
+Every condition that drives ``s_axis_tready`` is held in a register, except
+the kind and sos bits of TUSER, which select between them, and a comparison
+of ``pending_o`` with its value in the previous cycle. The value of
+``s_axis_tready`` in cycle t is given in the following table.
+
+===================  =========================================================
+Beat offered         ``s_axis_tready`` is high in cycle t when
+===================  =========================================================
+channel beat         the channel FIFO can take a beat, fewer than two end
+                     tokens wait, no flip occurred in t-1 and the bank that
+                     is not active was not draining in t-1
+data beat, sos 0     fewer than 8 vectors are held in ingress after t-1
+data beat, sos 1     the admission rules below hold for cycle t
+===================  =========================================================
+
+The channel FIFO can take a beat when a matrix is being assembled or when
+fewer than ``CFG.CHAN_FIFO_MATRICES`` complete matrices are stored. A beat
+that is later found to be in error still needs this room to transfer. The
+8 vectors held in ingress are those in the data FIFO and in the two stages
+in front of it. Because channel beats wait while the target bank drains, an
+upload whose first beat must wait for a free bank holds every later beat of
+the stream, and so does any channel beat offered in that time.
+
+Data framing
+~~~~~~~~~~~~
+
+A data beat with sos set starts a symbol and closes the one before it. A
+start that finds no applied and no pending descriptor is discarded with a
+framing error, and it also closes the open symbol. Every other start is
+admitted, even when its own index is out of range. Vectors are then
+accepted in rising index order. The response to a data beat is given in the
+following table, where n is the index in TUSER, N the vector count of the
+open symbol and m the lowest index still accepted (0 at the start, then one
+above the last accepted index).
+
+===========================================  =================================
+Data beat                                    Response
+===========================================  =================================
+sos 1, no descriptor                         discarded, framing error, no
+                                             symbol open
+sos 1, :math:`n < N`                         symbol admitted, vector accepted
+sos 1, :math:`n \ge N`                       symbol admitted, beat discarded,
+                                             framing error
+sos 0, no open symbol                        discarded, framing error
+sos 0, :math:`m \le n < N`                   vector accepted, :math:`m = n+1`
+sos 0, :math:`n < m` or :math:`n \ge N`      discarded, framing error
+===========================================  =================================
+
+Channel framing
+~~~~~~~~~~~~~~~
+
+Channel beats are checked as uploads of matrices. Data beats may be placed
+between the columns of a matrix and do not disturb it. A matrix starts at
+its column 0 beat, which carries the first and last markers, and is complete
+when columns 1, 2 and 3 have followed in that order. A channel beat that is
+not the next column of the matrix being assembled discards that matrix with
+a framing error. If the discarded matrix carried the last marker, its upload
+ends there. The response to a channel beat is given in the following table.
+
+====================================  =========================================
+Channel beat                          Response
+====================================  =========================================
+column 0, first marker                an open upload ends (end token), then a
+                                      new upload opens: started if the bank
+                                      that is not active is free, discarded
+                                      with a bank error otherwise
+column 0, no first marker, upload     a new matrix starts
+open
+column 0, no first marker, no         discarded, framing error
+upload open
+next column of the matrix             stored; column 3 completes the matrix,
+                                      and a last marker ends the upload
+any other column                      discarded with the partial matrix,
+                                      framing error
+====================================  =========================================
+
+A column 0 beat that interrupts a partial matrix counts one framing error
+and is then handled as a column 0 beat. A discarded upload is checked in the
+same way, and its matrices are dropped instead of stored. It opens no bank,
+so it needs no end token.
+
+A started upload latches ``qrd_params_o`` and the target bank at its first
+beat, and ``upload_start_o`` pulses in cycle t. Complete matrices of a
+started upload are stored in the channel FIFO and forwarded as four column
+beats, with ``upload_last`` on every beat of the last matrix. An upload that
+ends in any other way, because its last matrix was discarded or a first
+marker arrived while it was open, queues an end token (``end_only`` and
+``upload_last`` set) behind the matrices already stored. Tokens wait in a
+queue of two. A complete matrix or token is offered to ``sit_qrd`` from
+cycle t+1 after the beat that completed it.
+
+Admission
+~~~~~~~~~
+
+The admission rules are evaluated one cycle ahead into a register. The sos
+beat offered in cycle t transfers only when every rule in the following
+table holds.
+
+====================  ========================================================
+Rule                  Condition
+====================  ========================================================
+spacing               no symbol was admitted in t-1 or t-2
+stable descriptor     ``pending_o`` has the same value in t-2, t-1 and t
+room                  fewer than 8 vectors are held in ingress after t-1
+windows in order      if the last slot of symbol k-1 is at or after t,
+                      :math:`t + D(k) \ge t_{last}(k-1) + C(k-1)`
+two symbols           the last slot of symbol k-2 is before t
+channel written       if the applying descriptor has a new channel: in cycle
+                      t-1 the channel FIFO held no complete matrix and no
+                      end token, none was added in t-1, and ``qrd_busy_i``
+                      and ``chan_wr_busy_i`` were low
+====================  ========================================================
+
+When no descriptor is applied or pending, only the first three rules apply
+and the beat is discarded. Otherwise the pending descriptor applies when it
+is pending and either none has been applied since reset or
+:math:`(s - a) \,\mathrm{mod}\, 2^{16} < 2^{15}`, where s is ``cur_sym_o`` and a its
+apply index. Every cycle in which a sos beat is offered and not taken
+raises ``admit_hold``. The window of a symbol is tracked by counters that
+start at admission and stop at the last slot, so no window reopens after an
+idle input. Partial matrices do not delay a new channel. Their remaining
+columns are written into the bank after it has become active, where its
+symbols are erased until the upload ends.
+
+Symbol and vector tags
+~~~~~~~~~~~~~~~~~~~~~~
+
+At admission in cycle t, ``apply_o`` pulses if the pending descriptor
+applies, with ``apply_slot_o`` naming the older applied slot, and
+``flip_o`` pulses if that descriptor has a new channel. ``cur_sym_o``
+increments at the end of cycle t. The symbol fields are given in the
+following table. They appear on ``sym_o`` with ``sym_valid_o`` in cycle
+t+1.
+
+==========  ==================================================================
+Field       Value
+==========  ==================================================================
+sym_idx     ``cur_sym_o`` in cycle t
+slot_base   0 for the first symbol after reset, then :math:`b(k-1) + N(k-1)`
+n_vec       N of the applying descriptor
+t_first     :math:`t + D`
+cadence_c   C of the applying descriptor
+desc_slot   ``apply_slot_o`` if a descriptor applies, else that of symbol k-1
+bank        ``active_bank_i`` in cycle t+1
+pool_sel    0 for the first symbol after reset, toggled at every admission
+chan_bad    ``active_complete_i`` low in cycle t+1
+==========  ==================================================================
+
+An accepted vector with index n carries the tag in the following table.
+
+==========  ==================================================================
+Field       Value
+==========  ==================================================================
+slot        :math:`b(k) + n \,\mathrm{mod}\, 2^{16}`
+sym_idx     that of its symbol
+vec_idx     n, also the subcarrier it is rotated with
+desc_slot   that of its symbol
+bank        that of its symbol
+pool_sel    that of its symbol
+chan_bad    that of its symbol
+t_slot      :math:`T_0 + D + nC \,\mathrm{mod}\, 2^{32}`
+==========  ==================================================================
+
+A vector that transfers in cycle t pulses ``vec_inc_valid_o`` with its bank
+in cycle t+1, passes a multiply stage and an add stage, and is written into
+the data FIFO at the end of cycle t+2. It is offered on ``vec_o`` from
+cycle t+3 when the FIFO was empty. Events ``framing_err``, ``bank_err``,
+``symbol_in`` and ``vector_in`` pulse in cycle t.
+
+Channel banks
+~~~~~~~~~~~~~
+
+Each bank holds ``CFG.NUM_SUBCARRIERS`` x 4 words of :math:`Q_1^H` rows, one
+R record per subcarrier, a valid bit per subcarrier, a complete flag and a
+count of vectors that ingress has tagged with it and the scheduler has not
+yet dispatched or erased. After reset both banks are free, bank 1 is active
+and the counts are zero. The transitions are given in the following table,
+each taking effect at the end of the cycle named.
+
+=========================================  ====================================
+Event in cycle x                           Effect from cycle x+1
+=========================================  ====================================
+``upload_start_i``                         target bank loading, valid bits and
+                                           complete flag cleared
+``flip_i``                                 target bank active, the old active
+                                           bank draining if it was active,
+                                           active pointer flipped
+end token transfers from ``sit_qrd``       complete flag of its bank set,
+                                           loading becomes loaded
+draining bank with a count of zero         free, valid bits and complete flag
+                                           cleared
+=========================================  ====================================
+
+A matrix result that transfers in cycle w is written as Q^H rows 0 to 3 in
+cycles w+1 to w+4 and its R record in cycle w+1. At the end of cycle w+4
+its valid bit is set and, when it carries ``upload_last``, the complete flag
+is set and loading becomes loaded. ``wr_busy_o`` is high in cycles w+1 to
+w+4 and ``wr_ready_o`` is low in them. A bank is never written in a cycle in
+which it is read. The states guarantee this, because a bank is written only
+while it is loading or while it is active and incomplete, and vectors of an
+incomplete bank issue no reads.
+
+Both read ports return data and the valid bit of the addressed subcarrier
+one cycle after the request. Reads of a subcarrier that was never written
+return undefined data with the valid bit clear.
+
+Rotation
+~~~~~~~~
+
+For every vector ``sit_rot`` reads rows 0 to 3 of :math:`Q_1^H` at
+subcarrier ``vec_idx`` of the vector's bank in four consecutive cycles and
+forms, for each row k, the sum of eight complex products
+:math:`\sum_i q_{ki} y_i`. A product of a Q1.14 entry and a Q3.12 sample has
+26 fraction bits, and the sums are exact. Each real and imaginary sum x is
+rounded to 16 fraction bits as :math:`\lfloor (x + 2^9) / 2^{10} \rfloor`
+for :math:`x \ge 0` and :math:`\lfloor (x + 2^9 - 1) / 2^{10} \rfloor` for
+:math:`x < 0`, which rounds half away from zero, and saturated to 28 bits.
+The result is placed in ``ytilde[k]`` in sorted stream order.
+
+A vector with ``chan_bad`` set issues no read and leaves with every
+``ytilde`` zero. A vector whose valid bit, read with row 0, is clear leaves
+with ``chan_bad`` set and every ``ytilde`` zero.
+
+The pipeline has a read stage, a register for the read data, a multiply
+stage, a stage that forms the real and imaginary parts, three adder tree
+stages and a rounding stage. A vector accepted in cycle a issues its reads
+in cycles a+1 to a+4, and its result is written into a four-entry output
+FIFO at the end of cycle a+11, so it is offered on ``rsp_o`` from cycle
+a+12 when that FIFO was empty. ``req_ready_o`` is high again in cycle a+4,
+so vectors are accepted at most once every four cycles. A vector is
+accepted only while the vectors in flight and those in the output FIFO
+number fewer than four.
+
+Latencies
+~~~~~~~~~
+
+The cycle at which each output follows its input is given in the following
+table.
+
+=============================================  ====================  =====
+From                                           To                    Cycle
+=============================================  ====================  =====
+sos beat transfers in cycle t                  ``apply_o``           t
+sos beat transfers in cycle t                  ``flip_o``            t
+first beat of a started upload in cycle t      ``upload_start_o``    t
+data beat transfers in cycle t                 ``vec_inc_valid_o``   t+1
+sos beat transfers in cycle t                  ``sym_valid_o``       t+1
+data beat in cycle t, data FIFO empty          ``vec_valid_o``       t+3
+column 3 or token queued in t, FIFO head       ``chan_valid_o``      t+1
+rot accepts a vector in cycle a                ``rsp_valid_o``       a+12
+read request in cycle x                        read data             x+1
+matrix result transfers in cycle w             valid bit             w+5
+end token transfers in cycle w                 complete flag         w+1
+=============================================  ====================  =====
+
+With every ready high, a vector whose beat transfers in cycle t reaches
+``sit_sched`` in cycle t+15.
