@@ -1,1 +1,197 @@
+Sorted MMSE QR decomposition
+----------------------------
 
+The QR unit (``sit_qrd``) turns every channel matrix of an upload into the
+rows of :math:`Q_1^H` and the R record that the channel memory stores. The
+columns are first put in order of ascending augmented norm. The matrix is then
+decomposed by a row-wise complex Givens update, in which the rows of
+:math:`H`, each extended by a row of the 8 by 8 identity, are rotated one by
+one into an upper-triangular R that starts as the diagonal of the noise
+deviations. Four row processors, one per row k of R, form a systolic chain.
+Each processor keeps the state of five matrices at once, because the
+reciprocal square root in the diagonal cell takes longer than the interval
+between two rows.
+
+Ports
+~~~~~
+
+The ports of the unit are listed in the following table.
+
+=============  =========  ==============  ======================================
+Port           Direction  Type            Description
+=============  =========  ==============  ======================================
+clk            in         logic           clock
+rst_n          in         logic           asynchronous reset, active low
+req_valid_i    in         logic           column beat or end token valid
+req_ready_o    out        logic           column beat or end token accepted
+req_i          in         req_t           ``sit_chan_req_t``
+rsp_valid_o    out        logic           result valid
+rsp_ready_i    in         logic           result accepted
+rsp_o          out        rsp_t           ``sit_qrd_rsp_t``
+busy_o         out        logic           a matrix or token is inside the unit
+=============  =========  ==============  ======================================
+
+Column order
+~~~~~~~~~~~~
+
+Samples of antennas at or above ``n_antennas`` and of streams at or above
+``n_streams`` are replaced by zero when the beat is accepted. For stream
+:math:`j < N_s` the augmented norm is the exact integer
+
+.. math::
+
+   n_j = \sum_{i < N_a} \left(h_{ij,re}^2 + h_{ij,im}^2\right)
+         + \text{mmse\_en} \cdot 2^8 \sigma^2_j
+
+in units of :math:`2^{-24}`, where :math:`h` are the Q3.12 samples and
+:math:`\sigma^2_j` the Q4.16 variance. The streams below :math:`N_s` are
+sorted by ascending :math:`n_j` with ties kept in index order, and the streams
+at or above :math:`N_s` follow in index order. ``perm[k]`` is the input stream
+at sorted position k.
+
+Working formats
+~~~~~~~~~~~~~~~
+
+The integer formats inside the unit are listed in the following table. Every
+shift named "round" below adds half an LSB and then shifts right with floor
+(round half up). A shift named "floor" truncates towards minus infinity.
+Every saturation clamps to the range of the stated width.
+
+=====================  ======  =======  ======  =================================
+Quantity               Signed  Width    Frac    Note
+=====================  ======  =======  ======  =================================
+R entry, Q^H entry     yes     24       16      lane state and lane input x
+R diagonal r           no      23       16      diagonal cell state
+c, s (each part)       yes     18       16      rotation coefficients
+square norm v          no      48       32      exact
+mantissa M             no      24       24      :math:`2^{22} \le M < 2^{24}`
+seed y0                no      17       16      table entry
+root y1                no      20       18      after one Newton step
+scaled operand         yes     23       22      r, x_re, x_im times :math:`2^{-e}`
+=====================  ======  =======  ======  =================================
+
+Rotation schedule
+~~~~~~~~~~~~~~~~~
+
+The state of row processor k (k = 0 to 3) is a diagonal value :math:`r_k` and
+twelve complex lane values :math:`R_{k,p}`, p = 0 to 11. Positions 0 to 3 are
+the columns of R in sorted order, and position 4 + i is column i of
+:math:`Q_1^H`. At the start of a matrix, :math:`r_k = \sigma_{perm[k]}` (the
+Q4.16 deviation read as a value with 16 fraction bits) when MMSE is enabled
+and zero otherwise, and every :math:`R_{k,p}` is zero.
+
+Rows i = 0 to 7 are processed in order. The input row x of row i has
+:math:`x_k = h_{i,perm[k]} \cdot 2^4` for k = 0 to 3, :math:`x_{4+i} =
+2^{16}` and zero elsewhere. It passes through processors k = 0, 1, 2, 3 in
+turn, and each processor hands on its output row x'. Processor k skips row i
+when :math:`i \ge N_a` or :math:`k \ge N_s`. A skipped row leaves the state
+unchanged, and the processor still computes the reciprocal below with
+:math:`x_k` taken as zero.
+
+The diagonal cell of processor k computes, from :math:`r = r_k` and
+:math:`x_k = (x_{re}, x_{im})`:
+
+1. :math:`v = r^2 + x_{re}^2 + x_{im}^2`, exact. If :math:`v = 0`, then
+   :math:`c = 2^{16}`, :math:`s = 0`, the new :math:`r_k` is 0 and the
+   reciprocal is :math:`2^{24} - 1`. The remaining steps are skipped.
+2. b is the bit length of v, :math:`q = b` rounded up to even, and
+   :math:`e = q/2 - 16`. :math:`M` is v shifted left by :math:`24 - q`
+   (floor shift right when negative).
+3. :math:`y_0` is the table entry at index :math:`M \gg 15` (128 to 511).
+4. :math:`t_1 = (y_0^2) \gg 8`, :math:`t_2 = (M t_1) \gg 24`,
+   :math:`t_3 = 3 \cdot 2^{24} - t_2`, and :math:`y_1 = (y_0 t_3 + 2^{22})
+   \gg 23`, all floor.
+5. The scaled operands are r, :math:`x_{re}` and :math:`x_{im}` shifted left
+   by :math:`6 - e`, with a floor shift right by :math:`e - 6` when
+   :math:`e > 6`.
+6. c, :math:`s_{re}` and :math:`s_{im}` are the scaled operands times
+   :math:`y_1`, round shifted right by 24 and saturated to 18 bits.
+7. The new :math:`r_k` is :math:`M y_1` round shifted right by
+   :math:`26 - e` and saturated to 23 bits.
+8. The reciprocal is :math:`y_1` round shifted right by :math:`6 + e` (left
+   when negative) and saturated to 24 bits, Q12.12.
+
+On a skipped row, c is :math:`2^{16}`, s is zero and :math:`r_k` keeps its
+value. For lane positions p > k, with :math:`R = R_{k,p}` and :math:`x =
+x_p`, the lane cell computes, with a rounding term :math:`2^{15}` and a floor
+shift right by 16 on each sum,
+
+.. math::
+
+   R'_{re} &= c R_{re} + s_{re} x_{re} + s_{im} x_{im} \\
+   R'_{im} &= c R_{im} + s_{re} x_{im} - s_{im} x_{re} \\
+   x'_{re} &= c x_{re} - s_{re} R_{re} + s_{im} R_{im} \\
+   x'_{im} &= c x_{im} - s_{re} R_{im} - s_{im} R_{re}
+
+and saturates each to 24 bits. :math:`R'` replaces the state and
+:math:`x'_p` is passed on. Positions :math:`p \le k` keep zero state and
+pass on zero. With c = 0 (MMSE off and :math:`r_k = 0`) the rotation moves
+the row into R with :math:`s = x_k/|x_k|`, and a skipped row is the exact
+identity.
+
+Reciprocal square root table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The seed table has 384 entries of 17 bits. Entry n (n = 128 to 511) is
+
+.. math::
+
+   y_0[n] = \operatorname{round}\left(2^{16} \Big/ \sqrt{(n + 0.5)/512}\right)
+
+rounded to nearest. It is generated together with the bit-exact model of
+this section.
+
+Result record
+~~~~~~~~~~~~~
+
+The fields of one result are listed in the following table. They are formed
+from the state after row 7, and every rounding is a round shift right by 2
+followed by saturation.
+
+=================  ========================================================
+Field              Value
+=================  ========================================================
+qh[k][i]           :math:`R_{k,4+i}`, saturated to 16 bits (Q1.14)
+r_diag[k]          :math:`r_k`, saturated to 20 bits unsigned (Q6.14)
+r_off[p]           :math:`R_{k,j}` of pair p, saturated to 20 bits (Q5.14)
+inv_r[k]           the reciprocal from the diagonal cell at row 7
+perm[k]            the input stream at sorted position k
+subcarrier, bank   copied from the column 0 beat
+upload_last        copied from the column 0 beat
+end_only           0
+=================  ========================================================
+
+The pairs p = 0 to 5 are (k, j) = (0,1), (0,2), (0,3), (1,2), (1,3) and
+(2,3). For sorted positions :math:`k \ge N_s`, the Q^H row, r_diag and inv_r
+are zero, and every pair whose j is at or above :math:`N_s` is zero. The
+Q^H entries of antennas at or above :math:`N_a` are zero. An end token
+produces a result with end_only set, subcarrier, bank and upload_last
+copied, and every other field zero. Results and tokens leave in the order
+in which they were accepted.
+
+Timing
+~~~~~~
+
+A column beat of a new matrix (col_idx 0) is accepted while one of six
+matrix buffers is free. Beats 1 to 3 are accepted in any cycle, and an end
+token or a column 3 beat is accepted while the eight-entry order queue has
+room. A matrix whose column 3 beat transfers in cycle t can start in cycle
+t + 5 at the earliest.
+
+Matrices start on a frame of 15 cycles that runs from reset. A start is
+possible only in a cycle u with :math:`u \bmod 3 = 0` (counting from 0 in
+the first cycle after reset, so u is the value of ``cycle`` modulo 15 in
+that cycle), for the slot :math:`(u \bmod 15)/3`. In such a cycle an idle
+slot starts the oldest waiting matrix when one of eight result entries is
+free and no end token waits ahead of it. Row i of that matrix enters
+processor 0 in cycle :math:`u + 1 + 15 i`. The slot is idle again after row 7
+has been issued, so a slot starts a matrix at most every 120 cycles and five
+slots give one matrix every 24 cycles. An end token at the head of the queue
+takes a result entry in any cycle.
+
+The result of a matrix started in cycle u is offered on ``rsp_o`` in cycle
+u + 165, or later if earlier results wait for ``rsp_ready_i``. A token that
+takes its entry in cycle u is offered in cycle u + 1 at the earliest.
+``busy_o`` is high from the cycle after the first accepted beat of a matrix
+or token until the cycle in which its result transfers, and low in the cycle
+after.
