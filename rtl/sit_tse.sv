@@ -1,0 +1,563 @@
+// ============================================================================
+// sit_tse.sv : Single-tree search engine, four interleaved contexts
+// ============================================================================
+
+module sit_tse
+  import sit_pkg::*;
+#(
+    parameter sit_cfg_t CFG    = SIT_CFG_DEFAULT,
+    parameter type      load_t = sit_ctx_load_t,
+    parameter type      res_t  = sit_result_t
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // Only the phase of the cycle counter selects the context slot.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      [          TIME_W-1:0] cycle_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             load_valid_i,
+    input  logic      [                 1:0] load_ctx_i,
+    input  load_t                            load_i,
+    input  sit_stop_t [CFG.NUM_CONTEXTS-1:0] stop_i,
+    output logic      [CFG.NUM_CONTEXTS-1:0] ctx_free_o,
+    output logic                             pass_valid_o,
+    output logic      [                 1:0] pass_ctx_o,
+    output logic      [CFG.NUM_CONTEXTS-1:0] first_leaf_o,
+    output logic                             res_valid_o,
+    input  logic                             res_ready_i,
+    output res_t                             res_o
+);
+
+  // ==========================================================================
+  // Types and constants
+  // ==========================================================================
+
+  localparam int unsigned CONTEXTS = CFG.NUM_CONTEXTS;
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned ORDER_W = 2 * PT_IDX_W + 1;
+
+  typedef struct packed {
+    logic [PT_IDX_W-1:0] hi;
+    logic [PT_IDX_W-1:0] lo;
+    logic                last_up;
+  } order_t;
+
+  typedef logic [LEVELS-1:0][PT_IDX_W-1:0] path_t;
+  typedef logic [LEVELS-1:0][Z_W-1:0] resid_t;
+  typedef logic [LEVELS-1:0][CTR_W-1:0] center_t;
+
+  typedef struct packed {
+    order_t           order;
+    logic [PED_W-1:0] ped;
+    logic [PED_W-1:0] parent_ped;
+    path_t            path;
+    resid_t           parent_z;
+    center_t          parent_c;
+    resid_t           own_z;
+    center_t          own_c;
+  } entry_t;
+
+  typedef struct packed {
+    logic [3:0]       level;
+    logic [PED_W-1:0] ped;
+    path_t            path;
+    resid_t           own_z;
+    center_t          own_c;
+  } forward_t;
+
+  function automatic logic [PT_IDX_W-1:0] index_of(input order_t order);
+    return order.last_up ? order.hi : order.lo;
+  endfunction
+
+  function automatic path_t with_index(input path_t path, input logic [2:0] level,
+                                       input logic [PT_IDX_W-1:0] index);
+    path_t result;
+    result = path;
+    result[level] = index;
+    return result;
+  endfunction
+
+  function automatic logic slot_before(input logic [SLOT_W-1:0] a, input logic [SLOT_W-1:0] b);
+    logic [SLOT_W-1:0] diff;
+    diff = a - b;
+    return diff[SLOT_W-1];
+  endfunction
+
+  // ==========================================================================
+  // Context state
+  // ==========================================================================
+
+  logic     [SLOTS-1:0]                                 busy_q;
+  logic     [SLOTS-1:0]                                 ended_q;
+  logic     [SLOTS-1:0]                                 leaf_q;
+  logic     [SLOTS-1:0]                                 deadline_q;
+  logic     [SLOTS-1:0]                                 budget_q;
+  logic     [SLOTS-1:0]                                 deadline_stop_q;
+  logic     [SLOTS-1:0]                                 budget_stop_q;
+  logic     [SLOTS-1:0][  PED_W-1:0]                    radius_q;
+  path_t    [SLOTS-1:0]                                 best_q;
+  logic     [SLOTS-1:0][ PASS_W-1:0]                    passes_q;
+  logic     [SLOTS-1:0]                                 forward_valid_q;
+  forward_t [SLOTS-1:0]                                 forward_q;
+  logic     [SLOTS-1:0][ LEVELS-1:0]                    buffer_valid_q;
+  entry_t   [SLOTS-1:0][ LEVELS-1:0]                    buffer_q;
+
+  // Search problem, held while the context is busy
+  logic     [SLOTS-1:0][        3:0]                    levels_q;
+  logic     [SLOTS-1:0][ LEVELS-1:0][    2:0]           level_bits_q;
+  logic     [SLOTS-1:0][STREAMS-1:0][G_W-1:0]           g_q;
+  logic     [SLOTS-1:0][        5:0][    1:0][ A_W-1:0] a_q;
+  logic     [SLOTS-1:0][        5:0][    1:0][AN_W-1:0] a_norm_q;
+  logic     [SLOTS-1:0][  CAP_W-1:0]                    cap_q;
+  logic     [SLOTS-1:0]                                 cap_en_q;
+  logic     [SLOTS-1:0][STREAMS-1:0][    1:0]           perm_q;
+  sit_tag_t [SLOTS-1:0]                                 tag_q;
+
+  // Soft-output fields of the load are not used by the hard-output search.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                 load_soft_en;
+  logic     [PED_W-1:0]                                 load_clip_metric_max;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign load_soft_en         = load_i.soft_en;
+  assign load_clip_metric_max = load_i.clip_metric_max;
+
+  logic [SLOTS-1:0] load_hit;
+  logic [SLOTS-1:0] stop_deadline;
+  logic [SLOTS-1:0] stop_budget;
+
+  always_comb begin
+    for (int c = 0; c < SLOTS; c++) begin
+      load_hit[c]      = load_valid_i && (load_ctx_i == 2'(c)) && (c < CONTEXTS);
+      stop_deadline[c] = 1'b0;
+      stop_budget[c]   = 1'b0;
+      if (c < CONTEXTS) begin
+        stop_deadline[c] = stop_i[c].deadline;
+        stop_budget[c]   = stop_i[c].budget;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1: context slot and node select
+  // ==========================================================================
+
+  logic    [       1:0] slot_ctx;
+  logic                 slot_active;
+  logic                 has_node;
+  logic                 cap_reached;
+  logic                 stop_now;
+  logic                 issue;
+  logic                 finish;
+  logic                 from_buffer;
+  logic    [       2:0] deepest;
+  logic    [       3:0] select_level;
+  logic    [ PED_W-1:0] select_ped;
+  resid_t               select_own_z;
+  center_t              select_own_c;
+  logic    [ PED_W-1:0] select_parent_ped;
+  resid_t               select_parent_z;
+  center_t              select_parent_c;
+  order_t               select_order;
+  logic    [PASS_W-1:0] passes_next;
+
+  always_comb begin
+    slot_ctx    = cycle_i[1:0];
+    slot_active = busy_q[slot_ctx] && !ended_q[slot_ctx];
+    has_node    = forward_valid_q[slot_ctx] || (|buffer_valid_q[slot_ctx]);
+    cap_reached = cap_en_q[slot_ctx] && (passes_q[slot_ctx] >= PASS_W'(cap_q[slot_ctx]));
+    stop_now    = deadline_q[slot_ctx] || (leaf_q[slot_ctx] && (budget_q[slot_ctx] || cap_reached));
+    issue       = slot_active && has_node && !stop_now;
+    finish      = slot_active && !issue;
+    from_buffer = !forward_valid_q[slot_ctx];
+
+    // Lowest valid level of the buffer
+    deepest     = '0;
+    for (int level = LEVELS - 1; level >= 0; level--) begin
+      if (buffer_valid_q[slot_ctx][level]) deepest = 3'(level);
+    end
+
+    select_level      = from_buffer ? {1'b0, deepest} : forward_q[slot_ctx].level;
+    select_ped        = from_buffer ? buffer_q[slot_ctx][deepest].ped : forward_q[slot_ctx].ped;
+    select_own_z      = from_buffer ? buffer_q[slot_ctx][deepest].own_z : forward_q[slot_ctx].own_z;
+    select_own_c      = from_buffer ? buffer_q[slot_ctx][deepest].own_c : forward_q[slot_ctx].own_c;
+    select_parent_ped = buffer_q[slot_ctx][deepest].parent_ped;
+    select_parent_z   = buffer_q[slot_ctx][deepest].parent_z;
+    select_parent_c   = buffer_q[slot_ctx][deepest].parent_c;
+    select_order      = buffer_q[slot_ctx][deepest].order;
+    passes_next       = (&passes_q[slot_ctx]) ? passes_q[slot_ctx] : passes_q[slot_ctx] + 1'b1;
+  end
+
+  assign pass_valid_o = issue;
+  assign pass_ctx_o   = slot_ctx;
+
+  // ==========================================================================
+  // Stages 2 and 3: children and sibling arithmetic
+  // ==========================================================================
+
+  logic                   exp_valid;
+  logic    [         1:0] exp_ctx;
+  logic    [         3:0] exp_level;
+  logic                   exp_from_buffer;
+  logic    [   PED_W-1:0] exp_ped;
+  resid_t                 exp_own_z;
+  center_t                exp_own_c;
+  logic                   exp_sibling_exists;
+  order_t                 exp_sibling_order;
+  logic    [   PED_W-1:0] exp_sibling_ped;
+  resid_t                 exp_sibling_z;
+  center_t                exp_sibling_c;
+  logic    [PT_IDX_W-1:0] exp_best_index;
+  logic    [   PED_W-1:0] exp_best_ped;
+  resid_t                 exp_best_z;
+  center_t                exp_best_c;
+  logic                   exp_second_exists;
+  order_t                 exp_second_order;
+  logic    [   PED_W-1:0] exp_second_ped;
+  resid_t                 exp_second_z;
+  center_t                exp_second_c;
+
+  sit_tse_expand #(
+      .CONTEXTS(SLOTS)
+  ) u_expand (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .sel_valid_i         (issue),
+      .sel_ctx_i           (slot_ctx),
+      .sel_level_i         (select_level),
+      .sel_from_buffer_i   (from_buffer),
+      .sel_ped_i           (select_ped),
+      .sel_own_z_i         (select_own_z),
+      .sel_own_c_i         (select_own_c),
+      .sel_parent_ped_i    (select_parent_ped),
+      .sel_parent_z_i      (select_parent_z),
+      .sel_parent_c_i      (select_parent_c),
+      .sel_order_i         (ORDER_W'(select_order)),
+      .level_bits_i        (level_bits_q),
+      .g_i                 (g_q),
+      .a_i                 (a_q),
+      .a_norm_i            (a_norm_q),
+      .exp_valid_o         (exp_valid),
+      .exp_ctx_o           (exp_ctx),
+      .exp_level_o         (exp_level),
+      .exp_from_buffer_o   (exp_from_buffer),
+      .exp_ped_o           (exp_ped),
+      .exp_own_z_o         (exp_own_z),
+      .exp_own_c_o         (exp_own_c),
+      .exp_sibling_exists_o(exp_sibling_exists),
+      .exp_sibling_order_o (exp_sibling_order),
+      .exp_sibling_ped_o   (exp_sibling_ped),
+      .exp_sibling_z_o     (exp_sibling_z),
+      .exp_sibling_c_o     (exp_sibling_c),
+      .exp_best_index_o    (exp_best_index),
+      .exp_best_ped_o      (exp_best_ped),
+      .exp_best_z_o        (exp_best_z),
+      .exp_best_c_o        (exp_best_c),
+      .exp_second_exists_o (exp_second_exists),
+      .exp_second_order_o  (exp_second_order),
+      .exp_second_ped_o    (exp_second_ped),
+      .exp_second_z_o      (exp_second_z),
+      .exp_second_c_o      (exp_second_c)
+  );
+
+  // ==========================================================================
+  // Stage 4: leaf rule, radius compares and buffer write
+  // ==========================================================================
+
+  logic  [       3:0] child_level;
+  logic               node_is_leaf;
+  logic               children_are_leaves;
+  path_t              node_path;
+  path_t              best_path;
+  logic  [ PED_W-1:0] radius;
+  logic  [ PED_W-1:0] leaf_ped;
+  path_t              leaf_path;
+  logic               accept;
+  logic               sibling_keep;
+  logic               second_keep;
+  logic               forward_keep;
+  logic  [LEVELS-1:0] prune;
+
+  // Compare every stored and new PED against the old radius and against the
+  // candidate leaf in parallel, then combine with the leaf decision.
+  function automatic logic within_new_radius(
+      input logic [PED_W-1:0] ped, input logic [PED_W-1:0] old_radius, input logic [PED_W-1:0] leaf,
+      input logic leaf_accepted);
+    return (ped <= old_radius) && !(leaf_accepted && (ped > leaf));
+  endfunction
+
+  always_comb begin
+    child_level = exp_level - 4'd1;
+    node_is_leaf = exp_level == 4'd0;
+    children_are_leaves = exp_level == 4'd1;
+    node_path = exp_from_buffer ? buffer_q[exp_ctx][exp_level[2:0]].path : forward_q[exp_ctx].path;
+    best_path = with_index(node_path, child_level[2:0], exp_best_index);
+    radius = radius_q[exp_ctx];
+    leaf_ped = node_is_leaf ? exp_ped : exp_best_ped;
+    leaf_path = node_is_leaf ? node_path : best_path;
+
+    accept = exp_valid && (node_is_leaf || children_are_leaves) &&
+        (!leaf_q[exp_ctx] || (leaf_ped < radius) ||
+         ((leaf_ped == radius) && (leaf_path < best_q[exp_ctx])));
+
+    sibling_keep = exp_from_buffer && exp_sibling_exists &&
+        within_new_radius(exp_sibling_ped, radius, leaf_ped, accept);
+    forward_keep = !node_is_leaf && !children_are_leaves && (exp_best_ped <= radius);
+    if (children_are_leaves) begin
+      second_keep = exp_second_exists &&
+          within_new_radius(exp_second_ped, radius, leaf_ped, accept);
+    end else begin
+      second_keep = forward_keep && exp_second_exists && (exp_second_ped <= radius);
+    end
+
+    for (int level = 0; level < LEVELS; level++) begin
+      prune[level] = accept && (buffer_q[exp_ctx][level].ped > leaf_ped);
+    end
+  end
+
+  always_comb begin
+    first_leaf_o = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      first_leaf_o[c] = accept && (exp_ctx == 2'(c)) && !leaf_q[c];
+    end
+  end
+
+  // ==========================================================================
+  // Result port
+  // ==========================================================================
+
+  logic             lock_q;
+  logic [      1:0] lock_ctx_q;
+  logic [      1:0] beat_q;
+  logic [SLOTS-1:0] waiting;
+  logic [      1:0] winner_low;
+  logic [      1:0] winner_high;
+  logic [      1:0] choice;
+  logic [      1:0] out_ctx;
+  logic             fire;
+
+  always_comb begin
+    waiting = busy_q & ended_q;
+    winner_low = (waiting[0] && (!waiting[1] || !slot_before(tag_q[1].slot, tag_q[0].slot))) ?
+        2'd0 : 2'd1;
+    winner_high = (waiting[2] && (!waiting[3] || !slot_before(tag_q[3].slot, tag_q[2].slot))) ?
+        2'd2 : 2'd3;
+    choice = (waiting[winner_low] && (!waiting[winner_high] || !slot_before(
+                                      tag_q[winner_high].slot, tag_q[winner_low].slot))) ?
+        winner_low : winner_high;
+    out_ctx = lock_q ? lock_ctx_q : choice;
+  end
+
+  assign res_valid_o = lock_q || (|waiting);
+  assign fire        = res_valid_o && res_ready_i;
+
+  always_comb begin
+    res_o                    = '0;
+    res_o.beat               = beat_q;
+    res_o.head.tag           = tag_q[out_ctx];
+    res_o.head.perm          = perm_q[out_ctx];
+    res_o.head.ml_idx        = best_q[out_ctx];
+    res_o.head.lambda_ml     = radius_q[out_ctx];
+    res_o.head.passes        = passes_q[out_ctx];
+    res_o.head.erasure       = !leaf_q[out_ctx];
+    res_o.head.no_leaf       = !leaf_q[out_ctx];
+    res_o.head.deadline_stop = deadline_stop_q[out_ctx];
+    res_o.head.budget_stop   = budget_stop_q[out_ctx];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_q     <= 1'b0;
+      lock_ctx_q <= '0;
+      beat_q     <= '0;
+    end else if (fire) begin
+      lock_ctx_q <= out_ctx;
+      if (beat_q == 2'd3) begin
+        lock_q <= 1'b0;
+        beat_q <= '0;
+      end else begin
+        lock_q <= 1'b1;
+        beat_q <= beat_q + 1'b1;
+      end
+    end else if (res_valid_o) begin
+      lock_q     <= 1'b1;
+      lock_ctx_q <= out_ctx;
+    end
+  end
+
+  assign ctx_free_o = ~busy_q[CONTEXTS-1:0];
+
+  // ==========================================================================
+  // Context control
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q          <= '0;
+      ended_q         <= '0;
+      leaf_q          <= '0;
+      deadline_q      <= '0;
+      budget_q        <= '0;
+      deadline_stop_q <= '0;
+      budget_stop_q   <= '0;
+      radius_q        <= '0;
+      best_q          <= '0;
+      passes_q        <= '0;
+      forward_valid_q <= '0;
+      buffer_valid_q  <= '0;
+    end else begin
+      // Stop pulses
+      for (int c = 0; c < SLOTS; c++) begin
+        if (busy_q[c] && !ended_q[c]) begin
+          deadline_q[c] <= deadline_q[c] || stop_deadline[c];
+          budget_q[c]   <= budget_q[c] || stop_budget[c];
+        end
+      end
+
+      // Pass issue and end of search
+      if (issue) passes_q[slot_ctx] <= passes_next;
+      if (finish) begin
+        ended_q[slot_ctx]         <= 1'b1;
+        deadline_stop_q[slot_ctx] <= has_node && deadline_q[slot_ctx];
+        budget_stop_q[slot_ctx]   <= has_node && !deadline_q[slot_ctx];
+      end
+
+      // Pass results
+      if (exp_valid) begin
+        for (int level = 0; level < LEVELS; level++) begin
+          if (prune[level]) buffer_valid_q[exp_ctx][level] <= 1'b0;
+        end
+        if (exp_from_buffer) buffer_valid_q[exp_ctx][exp_level[2:0]] <= sibling_keep;
+        if (!node_is_leaf) buffer_valid_q[exp_ctx][child_level[2:0]] <= second_keep;
+        forward_valid_q[exp_ctx] <= forward_keep;
+        if (accept) begin
+          leaf_q[exp_ctx]   <= 1'b1;
+          radius_q[exp_ctx] <= leaf_ped;
+          best_q[exp_ctx]   <= leaf_path;
+        end
+      end
+
+      // Result sent
+      if (fire && (beat_q == 2'd3)) busy_q[out_ctx] <= 1'b0;
+
+      // Load
+      for (int c = 0; c < SLOTS; c++) begin
+        if (load_hit[c]) begin
+          busy_q[c]          <= 1'b1;
+          ended_q[c]         <= 1'b0;
+          leaf_q[c]          <= 1'b0;
+          deadline_q[c]      <= 1'b0;
+          budget_q[c]        <= 1'b0;
+          deadline_stop_q[c] <= 1'b0;
+          budget_stop_q[c]   <= 1'b0;
+          radius_q[c]        <= PED_MAX;
+          best_q[c]          <= '0;
+          passes_q[c]        <= '0;
+          forward_valid_q[c] <= 1'b1;
+          buffer_valid_q[c]  <= '0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Context data
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (exp_valid) begin
+      if (exp_from_buffer) begin
+        buffer_q[exp_ctx][exp_level[2:0]].order <= exp_sibling_order;
+        buffer_q[exp_ctx][exp_level[2:0]].ped <= exp_sibling_ped;
+        buffer_q[exp_ctx][exp_level[2:0]].path <= with_index(
+            node_path, exp_level[2:0], index_of(exp_sibling_order)
+        );
+        buffer_q[exp_ctx][exp_level[2:0]].own_z <= exp_sibling_z;
+        buffer_q[exp_ctx][exp_level[2:0]].own_c <= exp_sibling_c;
+      end
+      if (!node_is_leaf) begin
+        buffer_q[exp_ctx][child_level[2:0]] <= '{
+            order: exp_second_order,
+            ped: exp_second_ped,
+            parent_ped: exp_ped,
+            path: with_index(node_path, child_level[2:0], index_of(exp_second_order)),
+            parent_z: exp_own_z,
+            parent_c: exp_own_c,
+            own_z: exp_second_z,
+            own_c: exp_second_c
+        };
+        forward_q[exp_ctx] <= '{
+            level: child_level,
+            ped: exp_best_ped,
+            path: best_path,
+            own_z: exp_best_z,
+            own_c: exp_best_c
+        };
+      end
+    end
+
+    for (int c = 0; c < SLOTS; c++) begin
+      if (load_hit[c]) begin
+        forward_q[c] <= '{
+            level: load_i.n_levels,
+            ped: '0,
+            path: '0,
+            own_z: load_i.resid,
+            own_c: load_i.center
+        };
+        levels_q[c] <= load_i.n_levels;
+        level_bits_q[c] <= load_i.pam_bits;
+        g_q[c] <= load_i.g;
+        a_q[c] <= load_i.a;
+        a_norm_q[c] <= load_i.a_norm;
+        cap_q[c] <= load_i.cap;
+        cap_en_q[c] <= load_i.cap_en;
+        perm_q[c] <= load_i.perm;
+        tag_q[c] <= load_i.tag;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    if (CONTEXTS < 1 || CONTEXTS > SLOTS) $error("sit_tse: NUM_CONTEXTS must be 1 to 4");
+  end
+
+  a_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_valid_i |-> (32'(load_ctx_i) < CONTEXTS) && !busy_q[load_ctx_i]);
+  a_load_levels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_valid_i |-> load_i.n_levels inside {4'd2, 4'd4, 4'd6, 4'd8});
+  a_result_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   res_valid_o && !res_ready_i |=> res_valid_o && $stable(
+      res_o
+  ));
+  a_result_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fire && beat_q != 2'd3 |=> res_valid_o && lock_q);
+  a_pass_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   exp_valid |-> exp_ctx == 2'(cycle_i[1:0] - 2'd3));
+  a_pass_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   issue |-> select_level <= levels_q[slot_ctx] &&
+                   (!from_buffer || select_level < levels_q[slot_ctx]));
+  a_lower_levels_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   issue |-> (buffer_valid_q[slot_ctx] &
+                              LEVELS'((9'd1 << select_level) - 9'd1)) == '0);
+  a_buffer_within_radius :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   issue && from_buffer |-> select_ped <= radius_q[slot_ctx]);
+  a_ended_not_issuing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   issue |-> !ended_q[slot_ctx] && busy_q[slot_ctx]);
+`endif
+
+endmodule
