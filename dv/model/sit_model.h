@@ -101,7 +101,7 @@ int sit_model_counter(int index);
 // Trace level: 0 silent, 1 symbols and errors, 2 every vector
 void sit_model_trace(int level);
 
-// QRD of one matrix alone, for unit benches. h holds 16 words of the four
+// QRD of one matrix alone, for unit benches. h holds 32 words of the four
 // column beats (column j in words 8j..8j+7, one complex sample per word).
 // qh gets 4 x 8 words (row r, antenna i in word 8r+i), rrec gets the packed
 // sit_rrec_t (424 bits, 14 words). sigma2 and sigma hold four values each.

@@ -1,0 +1,150 @@
+// ============================================================================
+// sit_model_search.h : prepare, tree search and exhaustive ML of the model
+// ============================================================================
+
+#ifndef SIT_MODEL_SEARCH_H
+#define SIT_MODEL_SEARCH_H
+
+#include <cstdint>
+
+#include "sit_model_fixed.h"
+
+namespace sit {
+
+// ============================================================================
+// Records
+// ============================================================================
+
+struct Tag {
+  uint16_t slot      = 0;
+  uint16_t sym_idx   = 0;
+  uint16_t vec_idx   = 0;
+  int      desc_slot = 0;
+  int      bank      = 0;
+  int      pool_sel  = 0;
+  int      chan_bad  = 0;
+  uint32_t t_slot    = 0;
+};
+
+struct RRecord {
+  uint32_t r_diag[4]   = {};
+  uint32_t inv_r[4]    = {};
+  int32_t  r_off[6][2] = {};
+  int      perm[4]     = {0, 1, 2, 3};
+};
+
+struct CtxLoad {
+  int      n_levels        = 0;
+  int      pam_bits[8]     = {};
+  uint32_t g[4]            = {};
+  int64_t  a[6][2]         = {};
+  int64_t  a_norm[6][2]    = {};
+  int64_t  center[8]       = {};
+  int64_t  resid[8]        = {};
+  int      soft_en         = 0;
+  uint32_t clip_metric_max = 0;
+  uint32_t cap             = 0;
+  int      cap_en          = 0;
+  int      perm[4]         = {0, 1, 2, 3};
+  Tag      tag;
+};
+
+struct ResultHead {
+  Tag      tag;
+  int      perm[4]       = {0, 1, 2, 3};
+  int      ml_idx[8]     = {};
+  uint32_t lambda_ml     = 0;
+  uint32_t passes        = 0;
+  bool     erasure       = false;
+  bool     no_leaf       = false;
+  bool     chan_bad      = false;
+  bool     late          = false;
+  bool     deadline_stop = false;
+  bool     budget_stop   = false;
+};
+
+// Descriptor fields the prepare step reads
+struct PrepareDesc {
+  int      n_streams       = 1;
+  int      modulation[4]   = {};
+  int      soft_en         = 0;
+  int      budget_policy   = 0;
+  uint32_t budget_cap      = 0;
+  uint32_t clip_metric[4]  = {};
+};
+
+// Pair index of sorted streams (k, j), k < j
+int pair_index(int k, int j);
+
+// Package constants per modulation code
+int      pam_bits_i(int code);
+int      pam_bits_q(int code);
+uint32_t k_mod(int code);
+uint32_t inv_k_mod(int code);
+
+// ============================================================================
+// Prepare
+// ============================================================================
+
+CtxLoad prepare(const PrepareDesc& desc, const RRecord& rrec,
+                const int64_t ytilde[4][2], const Tag& tag);
+
+// ============================================================================
+// Tree search, one context
+// ============================================================================
+
+class Search {
+ public:
+  void load(const CtxLoad& load);
+  bool has_node() const;
+  void pass();
+
+  bool     has_leaf() const { return leaf_; }
+  uint32_t radius() const { return radius_; }
+  uint32_t passes() const { return passes_; }
+  const int* best() const { return best_; }
+  const CtxLoad& problem() const { return load_; }
+
+ private:
+  struct Vec {
+    int64_t z[8];
+    int64_t c[8];
+  };
+  struct Node {
+    bool     valid = false;
+    int      level = 0;
+    uint32_t ped   = 0;
+    uint32_t parent_ped = 0;
+    int      path[8] = {};
+    Vec      parent_vec{};
+    Vec      own_vec{};
+    int      hi = 0;
+    int      lo = 0;
+    int      last_up = 0;
+  };
+
+  Node child(const Node& parent, int level, int index) const;
+  Node first_child(const Node& parent, int level) const;
+  bool next_sibling(const Node& node, Node* sibling) const;
+  bool path_less(const int* a, const int* b) const;
+
+  CtxLoad  load_;
+  bool     leaf_   = false;
+  uint32_t radius_ = PED_MAX;
+  uint32_t passes_ = 0;
+  int      best_[8] = {};
+  Node     forward_;
+  Node     buffer_[8];
+};
+
+// Run a search without any stop; returns the pass count
+uint32_t search_unlimited(const CtxLoad& load, ResultHead* head);
+
+// Exhaustive search under the same fixed-point metric. Returns false when
+// the tree has more than max_leaves leaves.
+bool exhaustive_ml(const CtxLoad& load, long max_leaves, int* ml_idx,
+                   uint32_t* lambda);
+
+}  // namespace sit
+
+#endif
