@@ -1,0 +1,351 @@
+// ============================================================================
+// sit_rot.sv : Q^H y rotation, one vector per four cycles
+// ============================================================================
+
+module sit_rot
+  import sit_pkg::*;
+#(
+    parameter type req_t = sit_vec_req_t,
+    parameter type rsp_t = sit_rvec_t
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                req_valid_i,
+    output logic                req_ready_o,
+    input  req_t                req_i,
+    output logic                qh_rd_en_o,
+    output logic                qh_rd_bank_o,
+    output logic [    SC_W-1:0] qh_rd_sc_o,
+    output logic [         1:0] qh_rd_row_o,
+    input  logic [S_DATA_W-1:0] qh_rd_data_i,
+    input  logic                qh_rd_sc_valid_i,
+    output logic                rsp_valid_o,
+    input  logic                rsp_ready_i,
+    output rsp_t                rsp_o
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned TAG_W = $bits(sit_tag_t);
+  localparam int unsigned RSP_W = $bits(rsp_t);
+  localparam int unsigned PROD_W = 2 * SAMPLE_W;
+  localparam int unsigned PART_W = PROD_W + 1;
+  localparam int unsigned SUM4_W = PART_W + 1;
+  localparam int unsigned SUM2_W = PART_W + 2;
+  localparam int unsigned SUM_W = PART_W + 3;
+  localparam int unsigned SHIFT = QH_FRAC + IN_FRAC - Z_FRAC;
+  localparam int unsigned ROUNDED_W = SUM_W - SHIFT + 1;
+  localparam int unsigned ROW_LAST = STREAMS - 1;
+
+  typedef logic signed [SAMPLE_W-1:0] sample_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [PART_W-1:0] part_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [Z_W-1:0] z_t;
+  typedef logic [ANTENNAS-1:0][1:0][SAMPLE_W-1:0] samples_t;
+
+  localparam logic signed [ROUNDED_W-1:0] Z_MAX = ROUNDED_W'((1 << (Z_W - 1)) - 1);
+  localparam logic signed [ROUNDED_W-1:0] Z_MIN = -ROUNDED_W'(1 << (Z_W - 1));
+  localparam logic signed [SUM_W:0] BIAS_POS = (SUM_W + 1)'(1 << (SHIFT - 1));
+  localparam logic signed [SUM_W:0] BIAS_NEG = (SUM_W + 1)'((1 << (SHIFT - 1)) - 1);
+
+  // Round half away from zero, then saturate to the Z format
+  function automatic z_t round_sat(input sum_t value);
+    logic signed [SUM_W:0] biased;
+    logic signed [ROUNDED_W-1:0] rounded;
+    biased  = (SUM_W + 1)'(value) + (value[SUM_W-1] ? BIAS_NEG : BIAS_POS);
+    rounded = ROUNDED_W'(biased >>> SHIFT);
+    if (rounded > Z_MAX) return z_t'(Z_MAX);
+    if (rounded < Z_MIN) return z_t'(Z_MIN);
+    return z_t'(rounded);
+  endfunction
+
+  // ==========================================================================
+  // Issue stage
+  // ==========================================================================
+
+  logic                   vec_valid;
+  samples_t               vec_y;
+  logic                   vec_bank;
+  logic     [   SC_W-1:0] vec_sc;
+  logic                   vec_bad;
+  logic     [        1:0] vec_row;
+  logic                   take;
+  logic                   push;
+  logic     [COUNT_W-1:0] in_flight;
+  logic     [COUNT_W-1:0] out_count;
+
+  assign req_ready_o = (!vec_valid || (vec_row == 2'(ROW_LAST)))
+      && ((in_flight + out_count) < COUNT_W'(OUT_DEPTH));
+  assign take = req_valid_i && req_ready_o;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vec_valid <= 1'b0;
+      vec_row   <= '0;
+    end else begin
+      if (take) begin
+        vec_valid <= 1'b1;
+        vec_row   <= '0;
+      end else if (vec_valid) begin
+        vec_valid <= (vec_row != 2'(ROW_LAST));
+        vec_row   <= vec_row + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      vec_y    <= req_i.y;
+      vec_bank <= req_i.tag.bank;
+      vec_sc   <= req_i.tag.vec_idx;
+      vec_bad  <= req_i.tag.chan_bad;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      case ({
+        take, push
+      })
+        2'b10:   in_flight <= in_flight + 1'b1;
+        2'b01:   in_flight <= in_flight - 1'b1;
+        default: in_flight <= in_flight;
+      endcase
+    end
+  end
+
+  assign qh_rd_en_o   = vec_valid && !vec_bad;
+  assign qh_rd_bank_o = vec_bank;
+  assign qh_rd_sc_o   = vec_sc;
+  assign qh_rd_row_o  = vec_row;
+
+  // ==========================================================================
+  // Read data stages
+  // ==========================================================================
+
+  logic           read_valid;
+  logic     [1:0] read_row;
+  logic           read_bad;
+  samples_t       read_y;
+  logic           row_zero;
+  logic           vec_invalid;
+
+  logic           data_valid;
+  logic     [1:0] data_row;
+  logic           data_zero;
+  samples_t       data_y;
+  samples_t       data_q;
+
+  assign row_zero = read_bad || ((read_row == '0) ? !qh_rd_sc_valid_i : vec_invalid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid  <= 1'b0;
+      data_valid  <= 1'b0;
+      vec_invalid <= 1'b0;
+    end else begin
+      read_valid <= vec_valid;
+      data_valid <= read_valid;
+      if (read_valid && (read_row == '0)) vec_invalid <= !read_bad && !qh_rd_sc_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_row  <= vec_row;
+    read_bad  <= vec_bad;
+    read_y    <= vec_y;
+    data_row  <= read_row;
+    data_zero <= row_zero;
+    data_y    <= read_y;
+    data_q    <= qh_rd_data_i;
+  end
+
+  // ==========================================================================
+  // Multiply and sum
+  // ==========================================================================
+
+  logic [ANTENNAS-1:0][      3:0][PROD_W-1:0] product;
+  logic                                       product_valid;
+  logic [         1:0]                        product_row;
+  logic                                       product_zero;
+
+  logic [ANTENNAS-1:0][      1:0][PART_W-1:0] part;
+  logic                                       part_valid;
+  logic [         1:0]                        part_row;
+  logic                                       part_zero;
+
+  logic [         3:0][      1:0][SUM4_W-1:0] sum4;
+  logic [         1:0][      1:0][SUM2_W-1:0] sum2;
+  logic [         1:0][SUM_W-1:0]             sum1;
+  logic [         2:0]                        tree_valid;
+  logic [         2:0][      1:0]             tree_row;
+  logic [         2:0]                        tree_zero;
+
+  // Four real products per entry: rr, ii, ri, ir
+  always_ff @(posedge clk) begin
+    for (int ant = 0; ant < ANTENNAS; ant++) begin
+      product[ant][0] <= sample_t'(data_q[ant][0]) * sample_t'(data_y[ant][0]);
+      product[ant][1] <= sample_t'(data_q[ant][1]) * sample_t'(data_y[ant][1]);
+      product[ant][2] <= sample_t'(data_q[ant][0]) * sample_t'(data_y[ant][1]);
+      product[ant][3] <= sample_t'(data_q[ant][1]) * sample_t'(data_y[ant][0]);
+    end
+    product_row  <= data_row;
+    product_zero <= data_zero;
+  end
+
+  // Real and imaginary parts
+  always_ff @(posedge clk) begin
+    for (int ant = 0; ant < ANTENNAS; ant++) begin
+      part[ant][0] <= part_t'(prod_t'(product[ant][0])) - part_t'(prod_t'(product[ant][1]));
+      part[ant][1] <= part_t'(prod_t'(product[ant][2])) + part_t'(prod_t'(product[ant][3]));
+    end
+    part_row  <= product_row;
+    part_zero <= product_zero;
+  end
+
+  // Adder tree, one level per stage
+  always_ff @(posedge clk) begin
+    for (int pair = 0; pair < 4; pair++) begin
+      for (int axis = 0; axis < 2; axis++) begin
+        sum4[pair][axis] <= SUM4_W'($signed(part[2*pair][axis])) +
+            SUM4_W'($signed(part[2*pair+1][axis]));
+      end
+    end
+    for (int pair = 0; pair < 2; pair++) begin
+      for (int axis = 0; axis < 2; axis++) begin
+        sum2[pair][axis] <= SUM2_W'($signed(sum4[2*pair][axis])) +
+            SUM2_W'($signed(sum4[2*pair+1][axis]));
+      end
+    end
+    for (int axis = 0; axis < 2; axis++) begin
+      sum1[axis] <= SUM_W'($signed(sum2[0][axis])) + SUM_W'($signed(sum2[1][axis]));
+    end
+    tree_row  <= {tree_row[1:0], part_row};
+    tree_zero <= {tree_zero[1:0], part_zero};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_valid <= 1'b0;
+      part_valid    <= 1'b0;
+      tree_valid    <= '0;
+    end else begin
+      product_valid <= data_valid;
+      part_valid    <= product_valid;
+      tree_valid    <= {tree_valid[1:0], part_valid};
+    end
+  end
+
+  // ==========================================================================
+  // Rounding and collection
+  // ==========================================================================
+
+  logic     [        1:0][Z_W-1:0]          row_result;
+  logic     [STREAMS-2:0][    1:0][Z_W-1:0] collected;
+  logic                                     collected_bad;
+  logic                                     row_valid;
+  logic     [        1:0]                   row_index;
+  logic                                     row_is_zero;
+  sit_tag_t                                 out_tag;
+  logic                                     tag_valid;
+  rsp_t                                     result;
+  logic                                     tag_room;
+  logic                                     out_room;
+  logic     [COUNT_W-1:0]                   tag_count;
+  logic     [  RSP_W-1:0]                   out_data;
+
+  assign row_valid   = tree_valid[2];
+  assign row_index   = tree_row[2];
+  assign row_is_zero = tree_zero[2];
+  assign push        = row_valid && (row_index == 2'(ROW_LAST));
+
+  for (genvar axis = 0; axis < 2; axis++) begin : g_round
+    assign row_result[axis] = row_is_zero ? '0 : round_sat(sum_t'(sum1[axis]));
+  end
+
+  // Rows 0 to 2 wait for row 3; row 0 decides the channel flag
+  always_ff @(posedge clk) begin
+    if (row_valid && (row_index != 2'(ROW_LAST))) collected[row_index] <= row_result;
+    if (row_valid && (row_index == '0)) collected_bad <= row_is_zero;
+  end
+
+  always_comb begin
+    result = '0;
+    for (int row = 0; row < STREAMS - 1; row++) result.ytilde[row] = collected[row];
+    result.ytilde[ROW_LAST] = row_result;
+    result.tag              = out_tag;
+    result.tag.chan_bad     = out_tag.chan_bad || collected_bad;
+  end
+
+  sit_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_tag_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (take),
+      .in_ready (tag_room),
+      .in_data  (req_i.tag),
+      .out_valid(tag_valid),
+      .out_ready(push),
+      .out_data (out_tag),
+      .count    (tag_count)
+  );
+
+  sit_fifo #(
+      .WIDTH(RSP_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push),
+      .in_ready (out_room),
+      .in_data  (result),
+      .out_valid(rsp_valid_o),
+      .out_ready(rsp_ready_i),
+      .out_data (out_data),
+      .count    (out_count)
+  );
+
+  assign rsp_o = rsp_t'(out_data);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_valid_i && !req_ready_o |=> req_valid_i && $stable(
+      req_i
+  ));
+  a_rsp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
+      rsp_o
+  ));
+  a_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (in_flight + out_count) <= COUNT_W'(OUT_DEPTH));
+  a_tag_room :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> tag_room);
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> out_room);
+  a_tags_match :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_count == in_flight);
+  a_push_has_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> tag_valid);
+  a_interval :
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> !take [* 3]);
+  a_no_read_for_bad :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_valid && vec_bad |-> !qh_rd_en_o);
+`endif
+
+endmodule
