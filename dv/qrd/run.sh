@@ -1,0 +1,103 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : Builds and runs the QR unit bench with Verilator
+# ============================================================================
+set -u
+cd "$(dirname "$0")/../.."
+
+build=build/qrd
+ref=dv/qrd/qrd_ref.py
+seed="${SEED:-1}"
+passed=0
+failed=0
+mkdir -p "$build"
+
+record() {
+  if [ "$2" -eq 0 ]; then
+    echo "PASS $1"
+    passed=$((passed + 1))
+  else
+    echo "FAIL $1"
+    failed=$((failed + 1))
+  fi
+}
+
+finish() {
+  echo "qrd: ${passed} passed, ${failed} failed"
+  [ "$failed" -eq 0 ]
+  exit $?
+}
+
+# ============================================================================
+# Generated seed table matches its generator
+# ============================================================================
+
+python3 "$ref" rom "$build/rom_check.sv"
+diff -q "$build/rom_check.sv" rtl/sit_qrd_rsqrt_rom.sv >/dev/null
+record "seed table up to date" $?
+
+# ============================================================================
+# Vectors
+# ============================================================================
+
+gen_ok=0
+python3 "$ref" gen "$build/random" --seed "$seed" --count 400 || gen_ok=1
+python3 "$ref" gen "$build/stress" --seed $((seed + 1)) --count 150 --token-rate 0.15 || gen_ok=1
+python3 "$ref" gen "$build/throughput" --seed $((seed + 2)) --count 1024 --token-rate 0 || gen_ok=1
+python3 "$ref" gen "$build/latency" --seed $((seed + 3)) --count 60 --token-rate 0.1 || gen_ok=1
+record "vector generation" $gen_ok
+[ "$gen_ok" -eq 0 ] || finish
+
+# ============================================================================
+# Build
+# ============================================================================
+
+verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+  --top-module tb_qrd -Mdir "$build/obj" -o tb_qrd \
+  -CFLAGS -O2 \
+  rtl/sit_pkg.sv rtl/common/sit_fifo.sv rtl/sit_qrd_rsqrt_rom.sv rtl/sit_qrd_row.sv \
+  rtl/sit_qrd.sv dv/qrd/tb_qrd.sv >"$build/build.log" 2>&1
+status=$?
+record "bench build" $status
+if [ "$status" -ne 0 ]; then
+  tail -n 30 "$build/build.log"
+  finish
+fi
+
+# ============================================================================
+# Runs
+# ============================================================================
+
+run_mode() {
+  local name="$1"
+  local dir="$2"
+  shift 2
+  local log="$build/$name.log"
+  "$build/obj/tb_qrd" +verilator+seed+"$seed" +req="$build/$dir/req.hex" \
+    +rsp="$build/$dir/rsp.hex" "$@" >"$log" 2>&1
+  local status=$?
+  grep -E "^(random|stress|throughput|latency):" "$log"
+  if [ "$status" -ne 0 ] || ! grep -q "TEST PASSED" "$log"; then
+    grep -E "differs|expected|watchdog|Assertion|%Error" "$log" | head -n 10
+    record "$name" 1
+  else
+    record "$name" 0
+  fi
+}
+
+run_mode random random +mode=random +valid_pct=70 +ready_pct=70 \
+  +got="$build/random/got.hex"
+run_mode stress stress +mode=stress +valid_pct=30 +ready_pct=10
+run_mode throughput throughput +mode=throughput +valid_pct=100 +ready_pct=100 \
+  +limit=25600
+run_mode latency latency +mode=latency +valid_pct=100 +ready_pct=100
+
+# Error of the design's results against a floating-point sorted QR
+if [ -f "$build/random/got.hex" ]; then
+  python3 "$ref" check "$build/random"
+  record "float accuracy" $?
+else
+  record "float accuracy" 1
+fi
+
+finish

@@ -1,0 +1,272 @@
+// ============================================================================
+// tb_qrd.sv : Unit testbench of the QR decomposition
+// ============================================================================
+
+module tb_qrd;
+  import sit_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int unsigned REQ_W = $bits(sit_chan_req_t);
+  localparam int unsigned RSP_W = $bits(sit_qrd_rsp_t);
+  localparam int unsigned MAX_BEATS = 8192;
+  localparam int unsigned MAX_RESULTS = 2048;
+
+  // Cycle from the start of a matrix to its result, and from its column 3
+  // beat to the earliest start, as stated in the unit section
+  localparam int unsigned START_TO_RESULT = 165;
+  localparam int unsigned COL3_TO_START = 4;
+  localparam int unsigned FRAME = 15;
+
+  string         req_path;
+  string         rsp_path;
+  string         got_path;
+  string         mode;
+  int unsigned   valid_pct;
+  int unsigned   ready_pct;
+  int unsigned   watchdog;
+  int unsigned   throughput_limit;
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+
+  logic          clk;
+  logic          rst_n;
+  logic          req_valid;
+  logic          req_ready;
+  sit_chan_req_t req;
+  logic          rsp_valid;
+  logic          rsp_ready;
+  sit_qrd_rsp_t  rsp;
+  logic          busy;
+
+  sit_qrd #(
+      .req_t(sit_chan_req_t),
+      .rsp_t(sit_qrd_rsp_t)
+  ) dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_valid_i(req_valid),
+      .req_ready_o(req_ready),
+      .req_i      (req),
+      .rsp_valid_o(rsp_valid),
+      .rsp_ready_i(rsp_ready),
+      .rsp_o      (rsp),
+      .busy_o     (busy)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ==========================================================================
+  // Vectors
+  // ==========================================================================
+
+  logic        [REQ_W-1:0] beats       [  MAX_BEATS];
+  logic        [RSP_W-1:0] expected    [MAX_RESULTS];
+  int unsigned             num_beats;
+  int unsigned             num_results;
+
+  task automatic load_vectors();
+    int fd;
+    int code;
+    logic [REQ_W-1:0] beat;
+    logic [RSP_W-1:0] result;
+    num_beats = 0;
+    num_results = 0;
+    fd = $fopen(req_path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", req_path);
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(fd, "%h\n", beat);
+      if (code == 1) begin
+        beats[num_beats] = beat;
+        num_beats++;
+      end
+    end
+    $fclose(fd);
+    fd = $fopen(rsp_path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", rsp_path);
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(fd, "%h\n", result);
+      if (code == 1) begin
+        expected[num_results] = result;
+        num_results++;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // ==========================================================================
+  // Stimulus and checks
+  // ==========================================================================
+
+  int unsigned cycle;
+  int unsigned beat_idx;
+  int unsigned result_idx;
+  int unsigned mismatches;
+  int unsigned timing_errors;
+  int unsigned first_accept;
+  int unsigned last_result;
+  int unsigned col3_cycle;
+  int unsigned hold_until;
+  int unsigned expected_cycle;
+  logic        expect_timed;
+  int          got_fd;
+  logic        done;
+
+  function automatic logic chance(input int unsigned pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  // Earliest start cycle u of an isolated matrix and its result cycle
+  function automatic int unsigned isolated_result(input int unsigned col3);
+    int unsigned u;
+    u = col3 + COL3_TO_START;
+    while (u % 3 != 0) u++;
+    return u + START_TO_RESULT;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("req=%s", req_path)) $fatal(1, "+req missing");
+    if (!$value$plusargs("rsp=%s", rsp_path)) $fatal(1, "+rsp missing");
+    if (!$value$plusargs("got=%s", got_path)) got_path = "";
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    if (!$value$plusargs("valid_pct=%d", valid_pct)) valid_pct = 70;
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 400000;
+    if (!$value$plusargs("limit=%d", throughput_limit)) throughput_limit = 0;
+    load_vectors();
+    got_fd = 0;
+    if (got_path != "") got_fd = $fopen(got_path, "w");
+
+    rst_n         = 1'b0;
+    req_valid     = 1'b0;
+    req           = '0;
+    rsp_ready     = 1'b0;
+    cycle         = 0;
+    beat_idx      = 0;
+    result_idx    = 0;
+    mismatches    = 0;
+    timing_errors = 0;
+    first_accept  = 0;
+    last_result   = 0;
+    hold_until    = 0;
+    expect_timed  = 1'b0;
+    done          = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !done) begin
+      // Input transfer
+      if (req_valid && req_ready) begin
+        if (beat_idx == 0) first_accept = cycle;
+        if (!req.end_only && (req.col_idx == 2'd3)) begin
+          col3_cycle = cycle;
+          if (mode == "latency") begin
+            expected_cycle = isolated_result(cycle);
+            expect_timed   = 1'b1;
+          end
+        end
+        beat_idx++;
+      end
+
+      // Output transfer
+      if (rsp_valid && rsp_ready) begin
+        if (result_idx >= num_results) begin
+          $error("unexpected result %0d", result_idx);
+          mismatches++;
+        end else if (rsp !== expected[result_idx]) begin
+          mismatches++;
+          if (mismatches <= 5) begin
+            $display("result %0d differs:\n got %h\n exp %h", result_idx, rsp,
+                     expected[result_idx]);
+          end
+        end
+        if (got_fd != 0) $fwrite(got_fd, "%h\n", rsp);
+        last_result = cycle;
+        result_idx++;
+      end
+
+      // Exact result cycle of isolated matrices
+      if (mode == "latency" && expect_timed && rsp_valid && !rsp.end_only) begin
+        if (cycle != expected_cycle) begin
+          timing_errors++;
+          $display("result %0d offered in cycle %0d, expected %0d", result_idx, cycle,
+                   expected_cycle);
+        end
+        expect_timed = 1'b0;
+        hold_until   = cycle + 2 + ($urandom % FRAME);
+      end
+
+      // Next input beat
+      if (!(req_valid && !req_ready)) begin
+        logic go;
+        go = (beat_idx < num_beats) && chance(valid_pct);
+        if (mode == "latency" && (beat_idx < num_beats)) begin
+          // One matrix at a time, released at a random frame offset
+          sit_chan_req_t next_req;
+          next_req = sit_chan_req_t'(beats[beat_idx]);
+          if (next_req.end_only || (next_req.col_idx == 2'd0)) begin
+            go = !busy && !expect_timed && (cycle >= hold_until);
+          end else begin
+            go = 1'b1;
+          end
+        end
+        req_valid <= go;
+        if (go) req <= sit_chan_req_t'(beats[beat_idx]);
+        else req <= sit_chan_req_t'({REQ_W{1'bx}});
+      end
+      rsp_ready <= chance(ready_pct);
+
+      if (result_idx == num_results && beat_idx == num_beats) done = 1'b1;
+      if (cycle > watchdog) begin
+        $display("watchdog: %0d of %0d beats, %0d of %0d results after %0d cycles", beat_idx,
+                 num_beats, result_idx, num_results, cycle);
+        done = 1'b1;
+      end
+      cycle++;
+    end
+  end
+
+  // ==========================================================================
+  // Report
+  // ==========================================================================
+
+  initial begin
+    int unsigned span;
+    wait (done);
+    repeat (4) @(posedge clk);
+    if (busy) begin
+      $display("busy still high after the last result");
+      timing_errors++;
+    end
+    if (got_fd != 0) $fclose(got_fd);
+    span = last_result - first_accept + 1;
+    $display("%s: %0d beats, %0d of %0d results, %0d mismatches, %0d timing errors", mode,
+             beat_idx, result_idx, num_results, mismatches, timing_errors);
+    $display("%s: first accept %0d, last result %0d, span %0d cycles", mode, first_accept,
+             last_result, span);
+    if (throughput_limit != 0 && span > throughput_limit) begin
+      $display("%s: span above the limit of %0d cycles", mode, throughput_limit);
+      timing_errors++;
+    end
+    if (mismatches == 0 && timing_errors == 0 && result_idx == num_results) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

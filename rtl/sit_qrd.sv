@@ -1,0 +1,629 @@
+// ============================================================================
+// sit_qrd.sv : Sorted MMSE QR decomposition, five matrices interleaved
+// ============================================================================
+
+module sit_qrd
+  import sit_pkg::*;
+#(
+    parameter type req_t = sit_chan_req_t,
+    parameter type rsp_t = sit_qrd_rsp_t
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  logic req_valid_i,
+    output logic req_ready_o,
+    input  req_t req_i,
+    output logic rsp_valid_o,
+    input  logic rsp_ready_i,
+    output rsp_t rsp_o,
+    output logic busy_o
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned NUM_SLOTS = 5;
+  localparam int unsigned NUM_BUF = 6;
+  localparam int unsigned NUM_RES = 8;
+  localparam int unsigned ORDER_DEPTH = 8;
+  localparam int unsigned ROWS = ANTENNAS;
+  localparam int unsigned LAST_ROW = ROWS - 1;
+  localparam int unsigned PAIRS = 6;
+
+  localparam int unsigned SLOT_IDX_W = $clog2(NUM_SLOTS);
+  localparam int unsigned BUF_IDX_W = $clog2(NUM_BUF);
+  localparam int unsigned RES_IDX_W = $clog2(NUM_RES);
+  localparam int unsigned ROW_IDX_W = $clog2(ROWS);
+  localparam int unsigned LANE_W = 24;
+  localparam int unsigned DIAG_W = 23;
+  localparam int unsigned SQUARE_W = 31;
+  localparam int unsigned PART_W = 33;
+  localparam int unsigned NORM_W = 35;
+
+  localparam logic signed [LANE_W-1:0] LANE_ONE = LANE_W'(1 << 16);
+
+  typedef struct packed {
+    logic [SLOT_IDX_W-1:0] ctx;
+    logic [RES_IDX_W-1:0]  res;
+    logic [ROW_IDX_W-1:0]  row;
+    logic [2:0]            n_streams;
+    logic [3:0]            n_antennas;
+  } row_tag_t;
+
+  typedef struct packed {
+    logic                 token;
+    logic [BUF_IDX_W-1:0] buf_idx;
+    logic [SC_W-1:0]      subcarrier;
+    logic                 bank;
+    logic                 upload_last;
+  } order_t;
+
+  typedef logic signed [LANE_W-1:0] lane_t;
+  typedef logic [STREAMS-1:0][1:0][LANE_W-1:0] group_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic logic [QH_W-1:0] round_qh(input lane_t value);
+    logic signed [LANE_W-2:0] rounded;
+    rounded = (LANE_W - 1)'((25'(value) + 25'sd2) >>> 2);
+    if (rounded > (LANE_W - 1)'(2 ** (QH_W - 1) - 1)) return {1'b0, {(QH_W - 1) {1'b1}}};
+    if (rounded < -(LANE_W - 1)'(2 ** (QH_W - 1))) return {1'b1, {(QH_W - 1) {1'b0}}};
+    return rounded[QH_W-1:0];
+  endfunction
+
+  function automatic logic [R_W-1:0] round_r(input lane_t value);
+    logic signed [LANE_W-2:0] rounded;
+    rounded = (LANE_W - 1)'((25'(value) + 25'sd2) >>> 2);
+    if (rounded > (LANE_W - 1)'(2 ** (R_W - 1) - 1)) return {1'b0, {(R_W - 1) {1'b1}}};
+    if (rounded < -(LANE_W - 1)'(2 ** (R_W - 1))) return {1'b1, {(R_W - 1) {1'b0}}};
+    return rounded[R_W-1:0];
+  endfunction
+
+  function automatic logic [R_W-1:0] round_diag(input logic [DIAG_W-1:0] value);
+    logic [DIAG_W-2:0] rounded;
+    rounded = (DIAG_W - 1)'(({1'b0, value} + 24'd2) >> 2);
+    if (rounded > (DIAG_W - 1)'({R_W{1'b1}})) return '1;
+    return rounded[R_W-1:0];
+  endfunction
+
+  function automatic int unsigned pair_index(input int unsigned k, input int unsigned j);
+    return k * (7 - k) / 2 + j - k - 1;
+  endfunction
+
+  // ==========================================================================
+  // Matrix buffers and column collection
+  // ==========================================================================
+
+  logic [  NUM_BUF-1:0]                                           buf_used;
+  logic [  NUM_BUF-1:0]                                           buf_sorted;
+  logic [  STREAMS-1:0][ANTENNAS-1:0][         1:0][SAMPLE_W-1:0] buf_h            [NUM_BUF];
+  logic [  STREAMS-1:0][  NORM_W-1:0]                             buf_norm         [NUM_BUF];
+  logic [  STREAMS-1:0][         1:0]                             buf_perm         [NUM_BUF];
+  logic [          2:0]                                           buf_n_streams    [NUM_BUF];
+  logic [          3:0]                                           buf_n_antennas   [NUM_BUF];
+  logic                                                           buf_mmse         [NUM_BUF];
+  logic [  STREAMS-1:0][ SIGMA_W-1:0]                             buf_sigma        [NUM_BUF];
+
+  logic                                                           collecting;
+  logic [BUF_IDX_W-1:0]                                           collect_buf;
+  logic [          1:0]                                           collect_next_col;
+
+  logic                                                           free_any;
+  logic [BUF_IDX_W-1:0]                                           free_idx;
+  logic                                                           accept;
+  logic                                                           accept_token;
+  logic                                                           accept_col;
+  logic [BUF_IDX_W-1:0]                                           write_buf;
+  logic [ ANTENNAS-1:0][         1:0][SAMPLE_W-1:0]               masked_col;
+
+  always_comb begin
+    free_any = 1'b0;
+    free_idx = '0;
+    for (int b = NUM_BUF - 1; b >= 0; b--) begin
+      if (!buf_used[b]) begin
+        free_any = 1'b1;
+        free_idx = BUF_IDX_W'(b);
+      end
+    end
+  end
+
+  // Unused antennas and streams read as zero
+  always_comb begin
+    for (int i = 0; i < ANTENNAS; i++) begin
+      if ((32'(req_i.col_idx) < 32'(req_i.params.n_streams))
+          && (i < 32'(req_i.params.n_antennas))) begin
+        masked_col[i] = req_i.column[i];
+      end else begin
+        masked_col[i] = '0;
+      end
+    end
+  end
+
+  // Order queue
+  logic order_in_valid;
+  logic order_in_ready;
+  order_t order_in;
+  logic order_out_valid;
+  logic order_out_ready;
+  order_t order_head;
+  logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;
+
+  always_comb begin
+    if (req_i.end_only) req_ready_o = order_in_ready;
+    else if (req_i.col_idx == 2'd0) req_ready_o = free_any;
+    else if (req_i.col_idx == 2'd3) req_ready_o = order_in_ready;
+    else req_ready_o = 1'b1;
+  end
+
+  assign accept               = req_valid_i && req_ready_o;
+  assign accept_token         = accept && req_i.end_only;
+  assign accept_col           = accept && !req_i.end_only;
+  assign write_buf            = (req_i.col_idx == 2'd0) ? free_idx : collect_buf;
+
+  assign order_in_valid       = accept_token || (accept_col && (req_i.col_idx == 2'd3));
+  assign order_in.token       = req_i.end_only;
+  assign order_in.buf_idx     = write_buf;
+  assign order_in.subcarrier  = req_i.subcarrier;
+  assign order_in.bank        = req_i.bank;
+  assign order_in.upload_last = req_i.upload_last;
+
+  sit_fifo #(
+      .WIDTH($bits(order_t)),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (order_in_valid),
+      .in_ready (order_in_ready),
+      .in_data  (order_in),
+      .out_valid(order_out_valid),
+      .out_ready(order_out_ready),
+      .out_data (order_head),
+      .count    (order_count)
+  );
+
+  // ==========================================================================
+  // Column norms and sort
+  // ==========================================================================
+
+  logic                                           norm1_valid;
+  logic [BUF_IDX_W-1:0]                           norm1_buf;
+  logic [          1:0]                           norm1_col;
+  logic [ ANTENNAS-1:0][       1:0][SQUARE_W-1:0] norm1_square;
+  logic [   NORM_W-1:0]                           norm1_sigma;
+  logic                                           norm2_valid;
+  logic [BUF_IDX_W-1:0]                           norm2_buf;
+  logic [          1:0]                           norm2_col;
+  logic [          3:0][PART_W-1:0]               norm2_part;
+  logic [   NORM_W-1:0]                           norm2_sigma;
+  logic                                           sort_valid;
+  logic [BUF_IDX_W-1:0]                           sort_buf;
+  logic [  STREAMS-1:0][       1:0]               sort_perm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm1_valid <= 1'b0;
+      norm2_valid <= 1'b0;
+      sort_valid  <= 1'b0;
+    end else begin
+      norm1_valid <= accept_col;
+      norm2_valid <= norm1_valid;
+      sort_valid  <= norm2_valid && (norm2_col == 2'd3);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    // Squares
+    if (accept_col) begin
+      norm1_buf <= write_buf;
+      norm1_col <= req_i.col_idx;
+      for (int i = 0; i < ANTENNAS; i++) begin
+        for (int part = 0; part < 2; part++) begin
+          norm1_square[i][part] <=
+              SQUARE_W'($signed(masked_col[i][part]) * $signed(masked_col[i][part]));
+        end
+      end
+      if (req_i.params.mmse_en && (32'(req_i.col_idx) < 32'(req_i.params.n_streams))) begin
+        norm1_sigma <= NORM_W'(req_i.params.sigma2[req_i.col_idx]) << 8;
+      end else begin
+        norm1_sigma <= '0;
+      end
+    end
+
+    // Partial sums
+    if (norm1_valid) begin
+      norm2_buf   <= norm1_buf;
+      norm2_col   <= norm1_col;
+      norm2_sigma <= norm1_sigma;
+      for (int p = 0; p < 4; p++) begin
+        norm2_part[p] <= PART_W'(norm1_square[2*p][0]) + PART_W'(norm1_square[2*p][1])
+            + PART_W'(norm1_square[2*p+1][0]) + PART_W'(norm1_square[2*p+1][1]);
+      end
+    end
+
+    // Norm
+    if (norm2_valid) begin
+      buf_norm[norm2_buf][norm2_col] <= NORM_W'(norm2_part[0]) + NORM_W'(norm2_part[1])
+          + NORM_W'(norm2_part[2]) + NORM_W'(norm2_part[3]) + norm2_sigma;
+    end
+    if (norm2_valid && (norm2_col == 2'd3)) sort_buf <= norm2_buf;
+  end
+
+  // Stable ascending sort, unused streams last in index order
+  always_comb begin
+    logic [STREAMS-1:0][NORM_W:0] key;
+    logic [STREAMS-1:0][1:0] rank;
+    for (int j = 0; j < STREAMS; j++) begin
+      key[j] = {(32'(j) >= 32'(buf_n_streams[sort_buf])), buf_norm[sort_buf][j]};
+    end
+    for (int j = 0; j < STREAMS; j++) begin
+      rank[j] = '0;
+      for (int i = 0; i < STREAMS; i++) begin
+        if ((key[i] < key[j]) || ((key[i] == key[j]) && (i < j))) rank[j] = rank[j] + 1'b1;
+      end
+    end
+    sort_perm = '0;
+    for (int j = 0; j < STREAMS; j++) sort_perm[rank[j]] = 2'(j);
+  end
+
+  // ==========================================================================
+  // Slots and row feeder
+  // ==========================================================================
+
+  logic     [           1:0]             frame_phase;
+  logic     [SLOT_IDX_W-1:0]             frame_slot;
+  logic                                  issue;
+
+  logic     [ NUM_SLOTS-1:0]             slot_busy;
+  logic     [ BUF_IDX_W-1:0]             slot_buf      [NUM_SLOTS];
+  logic     [ ROW_IDX_W-1:0]             slot_row      [NUM_SLOTS];
+  logic     [ RES_IDX_W-1:0]             slot_res      [NUM_SLOTS];
+  logic     [   STREAMS-1:0][DIAG_W-1:0] slot_init     [NUM_SLOTS];
+
+  logic     [ RES_IDX_W-1:0]             res_write_ptr;
+  logic     [ RES_IDX_W-1:0]             res_read_ptr;
+  logic     [   RES_IDX_W:0]             res_count;
+  logic                                  res_free;
+  logic                                  res_pop;
+
+  logic                                  token_go;
+  logic                                  start_go;
+  logic                                  row_go;
+  logic     [ BUF_IDX_W-1:0]             feed_buf;
+  logic     [ ROW_IDX_W-1:0]             feed_row;
+  logic     [ RES_IDX_W-1:0]             feed_res;
+
+  logic                                  feed_valid;
+  logic     [           1:0]             feed_phase;
+  row_tag_t                              feed_tag;
+  group_t                                feed_x;
+
+  assign issue = (frame_phase == 2'd0);
+  assign res_free = (res_count != (RES_IDX_W + 1)'(NUM_RES));
+  assign token_go = order_out_valid && order_head.token && res_free;
+  assign start_go = issue && !slot_busy[frame_slot] && order_out_valid && !order_head.token
+                    && buf_sorted[order_head.buf_idx] && res_free;
+  assign row_go = issue && slot_busy[frame_slot];
+  assign order_out_ready = token_go || start_go;
+
+  assign feed_buf = row_go ? slot_buf[frame_slot] : order_head.buf_idx;
+  assign feed_row = row_go ? slot_row[frame_slot] : '0;
+  assign feed_res = row_go ? slot_res[frame_slot] : res_write_ptr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_phase      <= '0;
+      frame_slot       <= '0;
+      slot_busy        <= '0;
+      buf_used         <= '0;
+      buf_sorted       <= '0;
+      collecting       <= 1'b0;
+      collect_buf      <= '0;
+      collect_next_col <= '0;
+      feed_valid       <= 1'b0;
+      feed_phase       <= '0;
+      for (int s = 0; s < NUM_SLOTS; s++) slot_row[s] <= '0;
+    end else begin
+      // Frame of five slots, three cycles each
+      if (frame_phase == 2'd2) begin
+        frame_phase <= '0;
+        frame_slot  <= (frame_slot == SLOT_IDX_W'(NUM_SLOTS - 1)) ? '0 : frame_slot + 1'b1;
+      end else begin
+        frame_phase <= frame_phase + 1'b1;
+      end
+
+      // Collection
+      if (accept_col) begin
+        collect_next_col <= req_i.col_idx + 1'b1;
+        if (req_i.col_idx == 2'd0) begin
+          buf_used[free_idx]   <= 1'b1;
+          buf_sorted[free_idx] <= 1'b0;
+          collect_buf          <= free_idx;
+          collecting           <= 1'b1;
+        end
+        if (req_i.col_idx == 2'd3) collecting <= 1'b0;
+      end
+      if (sort_valid) buf_sorted[sort_buf] <= 1'b1;
+
+      // Slot bookkeeping
+      if (start_go) begin
+        slot_busy[frame_slot] <= 1'b1;
+        slot_row[frame_slot]  <= ROW_IDX_W'(1);
+      end
+      if (row_go) begin
+        slot_row[frame_slot] <= slot_row[frame_slot] + 1'b1;
+        if (slot_row[frame_slot] == ROW_IDX_W'(LAST_ROW)) begin
+          slot_busy[frame_slot]          <= 1'b0;
+          buf_used[slot_buf[frame_slot]] <= 1'b0;
+        end
+      end
+
+      // Feeder phases: H row, then two groups of the identity row
+      if (row_go || start_go) begin
+        feed_valid <= 1'b1;
+        feed_phase <= '0;
+      end else if (feed_valid && (feed_phase != 2'd2)) begin
+        feed_phase <= feed_phase + 1'b1;
+      end else begin
+        feed_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    // Buffer contents
+    if (accept_col) begin
+      buf_h[write_buf][req_i.col_idx] <= masked_col;
+      if (req_i.col_idx == 2'd0) begin
+        buf_n_streams[write_buf]  <= req_i.params.n_streams;
+        buf_n_antennas[write_buf] <= req_i.params.n_antennas;
+        buf_mmse[write_buf]       <= req_i.params.mmse_en;
+        buf_sigma[write_buf]      <= req_i.params.sigma;
+      end
+    end
+    if (sort_valid) buf_perm[sort_buf] <= sort_perm;
+
+    // Slot contents
+    if (start_go) begin
+      slot_buf[frame_slot] <= order_head.buf_idx;
+      slot_res[frame_slot] <= res_write_ptr;
+      for (int k = 0; k < STREAMS; k++) begin
+        if (buf_mmse[order_head.buf_idx]) begin
+          slot_init[frame_slot][k] <= DIAG_W'(
+              buf_sigma[order_head.buf_idx][buf_perm[order_head.buf_idx][k]]);
+        end else begin
+          slot_init[frame_slot][k] <= '0;
+        end
+      end
+    end
+
+    // Row beats
+    if (row_go || start_go) begin
+      feed_tag.ctx        <= frame_slot;
+      feed_tag.res        <= feed_res;
+      feed_tag.row        <= feed_row;
+      feed_tag.n_streams  <= buf_n_streams[feed_buf];
+      feed_tag.n_antennas <= buf_n_antennas[feed_buf];
+      for (int k = 0; k < STREAMS; k++) begin
+        for (int part = 0; part < 2; part++) begin
+          feed_x[k][part] <= {
+            {(LANE_W - SAMPLE_W - 4) {buf_h[feed_buf][buf_perm[feed_buf][k]][feed_row][part][SAMPLE_W-1]}},
+            buf_h[feed_buf][buf_perm[feed_buf][k]][feed_row][part],
+            4'd0
+          };
+        end
+      end
+    end else if (feed_valid && (feed_phase != 2'd2)) begin
+      for (int l = 0; l < STREAMS; l++) begin
+        feed_x[l][0] <= (32'(feed_tag.row) == 4 * 32'(feed_phase) + 32'(l)) ? LANE_ONE : '0;
+        feed_x[l][1] <= '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Row processors
+  // ==========================================================================
+
+  logic     [  STREAMS:0]             row_valid;
+  logic     [  STREAMS:0][       1:0] row_phase;
+  row_tag_t [  STREAMS:0]             row_tag;
+  group_t   [  STREAMS:0]             row_x;
+  group_t   [STREAMS-1:0]             row_state;
+  logic     [STREAMS-1:0]             diag_valid;
+  row_tag_t [STREAMS-1:0]             diag_tag;
+  logic     [STREAMS-1:0][DIAG_W-1:0] diag_r;
+  logic     [STREAMS-1:0][      23:0] diag_inv;
+
+  assign row_valid[0] = feed_valid;
+  assign row_phase[0] = feed_phase;
+  assign row_tag[0]   = feed_tag;
+  assign row_x[0]     = feed_x;
+
+  // The last processor hands on an all-zero row that nothing reads
+  // verilator lint_off UNUSEDSIGNAL
+  group_t last_x;
+  // verilator lint_on UNUSEDSIGNAL
+  assign last_x = row_x[STREAMS];
+
+  for (genvar k = 0; k < STREAMS; k++) begin : g_row
+    sit_qrd_row #(
+        .ROW      (k),
+        .NUM_SLOTS(NUM_SLOTS),
+        .tag_t    (row_tag_t)
+    ) u_row (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid_i  (row_valid[k]),
+        .in_phase_i  (row_phase[k]),
+        .in_tag_i    (row_tag[k]),
+        .in_x_i      (row_x[k]),
+        .init_r_i    (slot_init[row_tag[k].ctx][k]),
+        .out_valid_o (row_valid[k+1]),
+        .out_phase_o (row_phase[k+1]),
+        .out_tag_o   (row_tag[k+1]),
+        .out_x_o     (row_x[k+1]),
+        .out_state_o (row_state[k]),
+        .diag_valid_o(diag_valid[k]),
+        .diag_tag_o  (diag_tag[k]),
+        .diag_r_o    (diag_r[k]),
+        .diag_inv_o  (diag_inv[k])
+    );
+  end
+
+  // ==========================================================================
+  // Result entries
+  // ==========================================================================
+
+  logic [NUM_RES-1:0] res_done;
+  logic [NUM_RES-1:0] res_token;
+  logic [SC_W-1:0] res_subcarrier[NUM_RES];
+  logic res_bank[NUM_RES];
+  logic res_last[NUM_RES];
+  logic [STREAMS-1:0][1:0] res_perm[NUM_RES];
+  logic [STREAMS-1:0][ANTENNAS-1:0][1:0][QH_W-1:0] res_qh[NUM_RES];
+  logic [STREAMS-1:0][R_W-1:0] res_r_diag[NUM_RES];
+  logic [STREAMS-1:0][INV_R_W-1:0] res_inv_r[NUM_RES];
+  logic [PAIRS-1:0][1:0][R_W-1:0] res_r_off[NUM_RES];
+  logic res_complete;
+
+  assign res_pop = rsp_valid_o && rsp_ready_i;
+  assign res_complete = row_valid[STREAMS] && (row_phase[STREAMS] == 2'd2)
+                        && (row_tag[STREAMS].row == ROW_IDX_W'(LAST_ROW));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_write_ptr <= '0;
+      res_read_ptr  <= '0;
+      res_count     <= '0;
+      res_done      <= '0;
+    end else begin
+      if (token_go || start_go) begin
+        res_write_ptr           <= res_write_ptr + 1'b1;
+        res_done[res_write_ptr] <= token_go;
+      end
+      if (res_complete) res_done[row_tag[STREAMS].res] <= 1'b1;
+      if (res_pop) res_read_ptr <= res_read_ptr + 1'b1;
+      case ({
+        token_go || start_go, res_pop
+      })
+        2'b10:   res_count <= res_count + 1'b1;
+        2'b01:   res_count <= res_count - 1'b1;
+        default: res_count <= res_count;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    // Allocation in queue order
+    if (token_go || start_go) begin
+      res_token[res_write_ptr]      <= token_go;
+      res_subcarrier[res_write_ptr] <= order_head.subcarrier;
+      res_bank[res_write_ptr]       <= order_head.bank;
+      res_last[res_write_ptr]       <= order_head.upload_last;
+      res_perm[res_write_ptr]       <= buf_perm[order_head.buf_idx];
+    end
+
+    // Row k of R and Q^H, formed from the state after the last row
+    for (int k = 0; k < STREAMS; k++) begin
+      if (diag_valid[k] && (diag_tag[k].row == ROW_IDX_W'(LAST_ROW))) begin
+        if (k < 32'(diag_tag[k].n_streams)) begin
+          res_r_diag[diag_tag[k].res][k] <= round_diag(diag_r[k]);
+          res_inv_r[diag_tag[k].res][k]  <= diag_inv[k];
+        end else begin
+          res_r_diag[diag_tag[k].res][k] <= '0;
+          res_inv_r[diag_tag[k].res][k]  <= '0;
+        end
+      end
+      if (row_valid[k+1] && (row_tag[k+1].row == ROW_IDX_W'(LAST_ROW))) begin
+        if (row_phase[k+1] == 2'd0) begin
+          for (int j = k + 1; j < STREAMS; j++) begin
+            for (int part = 0; part < 2; part++) begin
+              if (j < 32'(row_tag[k+1].n_streams)) begin
+                res_r_off[row_tag[k+1].res][pair_index(k, j)][part] <=
+                    round_r(row_state[k][j][part]);
+              end else begin
+                res_r_off[row_tag[k+1].res][pair_index(k, j)][part] <= '0;
+              end
+            end
+          end
+        end else begin
+          int unsigned qh_base;
+          qh_base = (row_phase[k+1] == 2'd1) ? 0 : STREAMS;
+          for (int l = 0; l < STREAMS; l++) begin
+            for (int part = 0; part < 2; part++) begin
+              if (k < 32'(row_tag[k+1].n_streams)) begin
+                res_qh[row_tag[k+1].res][k][qh_base+l][part] <= round_qh(row_state[k][l][part]);
+              end else begin
+                res_qh[row_tag[k+1].res][k][qh_base+l][part] <= '0;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign rsp_valid_o = (res_count != '0) && res_done[res_read_ptr];
+  assign busy_o      = collecting || (order_count != '0) || (res_count != '0);
+
+  always_comb begin
+    rsp_o             = '0;
+    rsp_o.subcarrier  = res_subcarrier[res_read_ptr];
+    rsp_o.bank        = res_bank[res_read_ptr];
+    rsp_o.upload_last = res_last[res_read_ptr];
+    rsp_o.end_only    = res_token[res_read_ptr];
+    if (!res_token[res_read_ptr]) begin
+      rsp_o.qh          = res_qh[res_read_ptr];
+      rsp_o.rrec.r_diag = res_r_diag[res_read_ptr];
+      rsp_o.rrec.inv_r  = res_inv_r[res_read_ptr];
+      rsp_o.rrec.r_off  = res_r_off[res_read_ptr];
+      rsp_o.rrec.perm   = res_perm[res_read_ptr];
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_valid_i && !req_ready_o |=> req_valid_i && $stable(
+      req_i
+  ));
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
+      rsp_o
+  ));
+  a_column_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   accept_col |-> req_i.col_idx == (collecting ? collect_next_col : 2'd0));
+  a_no_token_in_matrix :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_token |-> !collecting);
+  a_buffer_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   accept_col && (req_i.col_idx == 2'd0) |-> !buf_used[free_idx]);
+  a_result_room :
+  assert property (@(posedge clk) disable iff (!rst_n) res_count <= (RES_IDX_W + 1)'(NUM_RES));
+  a_slot_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start_go |-> !slot_busy[frame_slot]);
+  a_feed_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (row_go || start_go) |-> !feed_valid || (feed_phase == 2'd2));
+  a_complete_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   res_complete |-> !res_done[row_tag[STREAMS].res]);
+  a_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_o |-> busy_o);
+`endif
+
+endmodule

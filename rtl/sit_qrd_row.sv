@@ -1,0 +1,508 @@
+// ============================================================================
+// sit_qrd_row.sv : One Givens row processor of the QR unit
+// ============================================================================
+
+module sit_qrd_row
+  import sit_pkg::*;
+#(
+    parameter int unsigned ROW       = 0,
+    parameter int unsigned NUM_SLOTS = 5,
+    parameter type         tag_t     = logic
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Row beats, one four-lane group per cycle
+    input logic                          in_valid_i,
+    input logic [        1:0]            in_phase_i,
+    input tag_t                          in_tag_i,
+    input logic [STREAMS-1:0][1:0][23:0] in_x_i,
+    input logic [       22:0]            init_r_i,
+
+    // Rotated row towards the next processor, and the new lane state
+    output logic                          out_valid_o,
+    output logic [        1:0]            out_phase_o,
+    output tag_t                          out_tag_o,
+    output logic [STREAMS-1:0][1:0][23:0] out_x_o,
+    output logic [STREAMS-1:0][1:0][23:0] out_state_o,
+
+    // New diagonal value and reciprocal of every row
+    output logic        diag_valid_o,
+    output tag_t        diag_tag_o,
+    output logic [22:0] diag_r_o,
+    output logic [23:0] diag_inv_o
+);
+
+  // ==========================================================================
+  // Widths
+  // ==========================================================================
+
+  localparam int unsigned LANE_W = 24;
+  localparam int unsigned DIAG_W = 23;
+  localparam int unsigned CS_W = 18;
+  localparam int unsigned SQ_W = 48;
+  localparam int unsigned MANT_W = 24;
+  localparam int unsigned SEED_W = 17;
+  localparam int unsigned T1_W = 26;
+  localparam int unsigned T3_W = 27;
+  localparam int unsigned ROOT_W = 20;
+  localparam int unsigned SCALED_W = 23;
+  localparam int unsigned PROD_W = LANE_W + CS_W;
+  localparam int unsigned SUM_W = PROD_W + 2;
+  localparam int unsigned ROOT_P_W = MANT_W + ROOT_W;
+  localparam int unsigned INV_W = 24;
+  localparam int unsigned X_DELAY = 11;
+  localparam int unsigned LANES = STREAMS;
+  localparam int unsigned PHASES = 3;
+  localparam int unsigned SLOT_IDX_W = $clog2(NUM_SLOTS);
+
+  localparam logic signed [CS_W-1:0] CS_ONE = CS_W'(1 << 16);
+  localparam logic signed [CS_W-1:0] CS_MAX = {1'b0, {(CS_W - 1) {1'b1}}};
+  localparam logic signed [CS_W-1:0] CS_MIN = {1'b1, {(CS_W - 1) {1'b0}}};
+  localparam logic signed [LANE_W-1:0] LANE_MAX = {1'b0, {(LANE_W - 1) {1'b1}}};
+  localparam logic signed [LANE_W-1:0] LANE_MIN = {1'b1, {(LANE_W - 1) {1'b0}}};
+
+  typedef logic signed [LANE_W-1:0] lane_t;
+  typedef logic signed [CS_W-1:0] cs_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic cs_t sat_cs(input logic signed [47:0] value);
+    if (value > 48'(CS_MAX)) return CS_MAX;
+    if (value < 48'(CS_MIN)) return CS_MIN;
+    return value[CS_W-1:0];
+  endfunction
+
+  function automatic lane_t sat_lane(input sum_t value);
+    logic signed [SUM_W-17:0] shifted;
+    shifted = (SUM_W - 16)'(value >>> 16);
+    if (shifted > (SUM_W - 16)'(LANE_MAX)) return LANE_MAX;
+    if (shifted < (SUM_W - 16)'(LANE_MIN)) return LANE_MIN;
+    return shifted[LANE_W-1:0];
+  endfunction
+
+  function automatic logic [5:0] even_length(input logic [SQ_W-1:0] value);
+    logic [5:0] bits;
+    bits = '0;
+    for (int b = 0; b < SQ_W; b++) begin
+      if (value[b]) bits = 6'(b + 1);
+    end
+    return bits + {5'd0, bits[0]};
+  endfunction
+
+  // ==========================================================================
+  // Diagonal cell
+  // ==========================================================================
+
+  logic        [        22:0] diag_state  [NUM_SLOTS];
+
+  // Stage valid bits and tags
+  logic        [        12:1] d_valid;
+  tag_t                       d_tag       [     12:1];
+  logic                       d_skip      [     11:1];
+  logic                       d_zero      [     11:5];
+
+  // Operands, squares, norm
+  logic        [  DIAG_W-1:0] d1_r;
+  lane_t                      d1_xr;
+  lane_t                      d1_xi;
+  logic        [  DIAG_W-1:0] d_r         [     11:2];
+  lane_t                      d_xr        [      4:2];
+  lane_t                      d_xi        [      4:2];
+  logic        [        45:0] d2_rr;
+  logic        [        46:0] d2_xrr;
+  logic        [        46:0] d2_xii;
+  logic        [    SQ_W-1:0] d3_v;
+  logic        [    SQ_W-1:0] d4_v;
+  logic        [         5:0] d4_q;
+
+  // Normalized mantissa, exponent e = q/2 - 16, scaled operands
+  logic        [  MANT_W-1:0] d_mant      [     10:5];
+  logic signed [         5:0] d_exp       [     11:5];
+  logic signed [SCALED_W-1:0] d_scaled    [     10:5] [3];
+
+  // Newton step
+  logic        [  SEED_W-1:0] d_seed      [      9:6];
+  logic        [    T1_W-1:0] d7_t1;
+  logic        [    T1_W-1:0] d8_t2;
+  logic        [    T3_W-1:0] d9_t3;
+  logic        [  ROOT_W-1:0] d_root      [    11:10];
+
+  // Coefficients and root product
+  cs_t                        d11_c;
+  cs_t                        d11_sr;
+  cs_t                        d11_si;
+  logic        [ROOT_P_W-1:0] d11_root_p;
+  logic        [  DIAG_W-1:0] d12_rho;
+  logic        [   INV_W-1:0] d12_inv;
+
+  logic        [  SEED_W-1:0] seed;
+  logic                       in_row_skip;
+  logic        [  DIAG_W-1:0] in_r;
+
+  assign in_row_skip = (32'(in_tag_i.row) >= 32'(in_tag_i.n_antennas))
+                       || (ROW >= 32'(in_tag_i.n_streams));
+  assign in_r = (in_tag_i.row == '0) ? init_r_i : diag_state[in_tag_i.ctx];
+
+  sit_qrd_rsqrt_rom u_rom (
+      .index_i(d_mant[5][MANT_W-1:MANT_W-9]),
+      .seed_o (seed)
+  );
+
+  // Valid and tag pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_valid <= '0;
+    end else begin
+      d_valid <= {d_valid[11:1], in_valid_i && (in_phase_i == 2'd0)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    // Operands
+    if (in_valid_i && (in_phase_i == 2'd0)) begin
+      d_tag[1]  <= in_tag_i;
+      d_skip[1] <= in_row_skip;
+      d1_r      <= in_r;
+      d1_xr     <= in_row_skip ? '0 : in_x_i[ROW][0];
+      d1_xi     <= in_row_skip ? '0 : in_x_i[ROW][1];
+    end
+
+    // Squares
+    if (d_valid[1]) begin
+      d_tag[2]  <= d_tag[1];
+      d_skip[2] <= d_skip[1];
+      d_r[2]    <= d1_r;
+      d_xr[2]   <= d1_xr;
+      d_xi[2]   <= d1_xi;
+      d2_rr     <= d1_r * d1_r;
+      d2_xrr    <= 47'(48'(d1_xr) * 48'(d1_xr));
+      d2_xii    <= 47'(48'(d1_xi) * 48'(d1_xi));
+    end
+
+    // Square norm
+    if (d_valid[2]) begin
+      d_tag[3]  <= d_tag[2];
+      d_skip[3] <= d_skip[2];
+      d_r[3]    <= d_r[2];
+      d_xr[3]   <= d_xr[2];
+      d_xi[3]   <= d_xi[2];
+      d3_v      <= SQ_W'(d2_rr) + SQ_W'(d2_xrr) + SQ_W'(d2_xii);
+    end
+
+    // Even bit length
+    if (d_valid[3]) begin
+      d_tag[4]  <= d_tag[3];
+      d_skip[4] <= d_skip[3];
+      d_r[4]    <= d_r[3];
+      d_xr[4]   <= d_xr[3];
+      d_xi[4]   <= d_xi[3];
+      d4_v      <= d3_v;
+      d4_q      <= even_length(d3_v);
+    end
+
+    // Normalize
+    if (d_valid[4]) begin
+      logic signed [5:0] e;
+      logic signed [6:0] scale;
+      e = signed'(6'(d4_q >> 1)) - 6'sd16;
+      scale = 7'sd6 - 7'(e);
+      d_tag[5]  <= d_tag[4];
+      d_skip[5] <= d_skip[4];
+      d_zero[5] <= (d4_v == '0);
+      d_r[5]    <= d_r[4];
+      d_exp[5]  <= e;
+      if (d4_q <= 6'd24) d_mant[5] <= MANT_W'(d4_v << (6'd24 - d4_q));
+      else d_mant[5] <= MANT_W'(d4_v >> (d4_q - 6'd24));
+      if (scale >= 0) begin
+        d_scaled[5][0] <= SCALED_W'({1'b0, d_r[4]} << scale);
+        d_scaled[5][1] <= SCALED_W'(d_xr[4] <<< scale);
+        d_scaled[5][2] <= SCALED_W'(d_xi[4] <<< scale);
+      end else begin
+        d_scaled[5][0] <= SCALED_W'({1'b0, d_r[4]} >> (-scale));
+        d_scaled[5][1] <= SCALED_W'(d_xr[4] >>> (-scale));
+        d_scaled[5][2] <= SCALED_W'(d_xi[4] >>> (-scale));
+      end
+    end
+
+    // Seed
+    if (d_valid[5]) begin
+      d_tag[6]    <= d_tag[5];
+      d_skip[6]   <= d_skip[5];
+      d_zero[6]   <= d_zero[5];
+      d_r[6]      <= d_r[5];
+      d_exp[6]    <= d_exp[5];
+      d_mant[6]   <= d_mant[5];
+      d_scaled[6] <= d_scaled[5];
+      d_seed[6]   <= seed;
+    end
+
+    // Newton step, y0^2
+    if (d_valid[6]) begin
+      d_tag[7]    <= d_tag[6];
+      d_skip[7]   <= d_skip[6];
+      d_zero[7]   <= d_zero[6];
+      d_r[7]      <= d_r[6];
+      d_exp[7]    <= d_exp[6];
+      d_mant[7]   <= d_mant[6];
+      d_scaled[7] <= d_scaled[6];
+      d_seed[7]   <= d_seed[6];
+      d7_t1       <= T1_W'((34'(d_seed[6]) * 34'(d_seed[6])) >> 8);
+    end
+
+    // Newton step, m y0^2
+    if (d_valid[7]) begin
+      d_tag[8]    <= d_tag[7];
+      d_skip[8]   <= d_skip[7];
+      d_zero[8]   <= d_zero[7];
+      d_r[8]      <= d_r[7];
+      d_exp[8]    <= d_exp[7];
+      d_mant[8]   <= d_mant[7];
+      d_scaled[8] <= d_scaled[7];
+      d_seed[8]   <= d_seed[7];
+      d8_t2       <= T1_W'((50'(d_mant[7]) * 50'(d7_t1)) >> 24);
+    end
+
+    // Newton step, 3 - m y0^2
+    if (d_valid[8]) begin
+      d_tag[9]    <= d_tag[8];
+      d_skip[9]   <= d_skip[8];
+      d_zero[9]   <= d_zero[8];
+      d_r[9]      <= d_r[8];
+      d_exp[9]    <= d_exp[8];
+      d_mant[9]   <= d_mant[8];
+      d_scaled[9] <= d_scaled[8];
+      d_seed[9]   <= d_seed[8];
+      d9_t3       <= T3_W'(27'd50331648 - T3_W'(d8_t2));
+    end
+
+    // Newton step, y1
+    if (d_valid[9]) begin
+      d_tag[10]    <= d_tag[9];
+      d_skip[10]   <= d_skip[9];
+      d_zero[10]   <= d_zero[9];
+      d_r[10]      <= d_r[9];
+      d_exp[10]    <= d_exp[9];
+      d_mant[10]   <= d_mant[9];
+      d_scaled[10] <= d_scaled[9];
+      d_root[10]   <= ROOT_W'((44'(d_seed[9]) * 44'(d9_t3) + 44'(1 << 22)) >> 23);
+    end
+
+    // Coefficients and root product
+    if (d_valid[10]) begin
+      logic signed [47:0] prod_c;
+      logic signed [47:0] prod_sr;
+      logic signed [47:0] prod_si;
+      prod_c  = (48'(d_scaled[10][0]) * signed'({28'd0, d_root[10]}) + 48'sd8388608) >>> 24;
+      prod_sr = (48'(d_scaled[10][1]) * signed'({28'd0, d_root[10]}) + 48'sd8388608) >>> 24;
+      prod_si = (48'(d_scaled[10][2]) * signed'({28'd0, d_root[10]}) + 48'sd8388608) >>> 24;
+      d_tag[11]  <= d_tag[10];
+      d_skip[11] <= d_skip[10];
+      d_zero[11] <= d_zero[10];
+      d_r[11]    <= d_r[10];
+      d_exp[11]  <= d_exp[10];
+      d_root[11] <= d_root[10];
+      d11_root_p <= ROOT_P_W'(d_mant[10]) * ROOT_P_W'(d_root[10]);
+      if (d_skip[10] || d_zero[10]) begin
+        d11_c  <= CS_ONE;
+        d11_sr <= '0;
+        d11_si <= '0;
+      end else begin
+        d11_c  <= sat_cs(prod_c);
+        d11_sr <= sat_cs(prod_sr);
+        d11_si <= sat_cs(prod_si);
+      end
+    end
+
+    // Root and reciprocal
+    if (d_valid[11]) begin
+      logic [6:0] root_shift;
+      logic signed [6:0] inv_shift;
+      logic [ROOT_P_W:0] rho_wide;
+      logic [ROOT_W+9:0] inv_wide;
+      root_shift = 7'(7'sd26 - 7'(d_exp[11]));
+      inv_shift  = 7'sd6 + 7'(d_exp[11]);
+      rho_wide   = ((ROOT_P_W + 1)'(d11_root_p) >> (root_shift - 7'd1)) + 1'b1;
+      rho_wide   = rho_wide >> 1;
+      if (inv_shift > 0) begin
+        inv_wide = (ROOT_W + 10)'(d_root[11]) >> (inv_shift - 7'sd1);
+        inv_wide = (inv_wide + 1'b1) >> 1;
+      end else begin
+        inv_wide = (ROOT_W + 10)'(d_root[11]) << (-inv_shift);
+      end
+      d_tag[12] <= d_tag[11];
+      if (d_zero[11]) begin
+        d12_rho <= '0;
+        d12_inv <= '1;
+      end else begin
+        if (d_skip[11]) d12_rho <= d_r[11];
+        else if (rho_wide > (ROOT_P_W + 1)'({DIAG_W{1'b1}})) d12_rho <= '1;
+        else d12_rho <= DIAG_W'(rho_wide);
+        if (inv_wide > (ROOT_W + 10)'({INV_W{1'b1}})) d12_inv <= '1;
+        else d12_inv <= INV_W'(inv_wide);
+      end
+    end
+
+    // Diagonal state
+    if (d_valid[12]) diag_state[d_tag[12].ctx] <= d12_rho;
+  end
+
+  assign diag_valid_o = d_valid[12];
+  assign diag_tag_o   = d_tag[12];
+  assign diag_r_o     = d12_rho;
+  assign diag_inv_o   = d12_inv;
+
+  // ==========================================================================
+  // Lane cells
+  // ==========================================================================
+
+  lane_t                  lane_state[NUM_SLOTS] [PHASES] [LANES] [2];
+
+  // Input delay to meet the coefficients
+  logic  [   X_DELAY-1:0] x_valid;
+  logic  [           1:0] x_phase   [  X_DELAY];
+  tag_t                   x_tag     [  X_DELAY];
+  lane_t                  x_data    [  X_DELAY] [ LANES] [    2];
+
+  // Products, sums, results
+  logic                   l1_valid;
+  logic  [           1:0] l1_phase;
+  tag_t                   l1_tag;
+  prod_t                  l1_prod   [    LANES] [    12];
+  logic                   l2_valid;
+  logic  [           1:0] l2_phase;
+  tag_t                   l2_tag;
+  sum_t                   l2_sum    [    LANES] [     4];
+  logic                   l3_valid;
+  logic  [           1:0] l3_phase;
+  tag_t                   l3_tag;
+  lane_t                  l3_state  [    LANES] [     2];
+  lane_t                  l3_x      [    LANES] [     2];
+
+  logic  [SLOT_IDX_W-1:0] x_ctx;
+  assign x_ctx = x_tag[X_DELAY-1].ctx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_valid  <= '0;
+      l1_valid <= 1'b0;
+      l2_valid <= 1'b0;
+      l3_valid <= 1'b0;
+    end else begin
+      x_valid  <= {x_valid[X_DELAY-2:0], in_valid_i};
+      l1_valid <= x_valid[X_DELAY-1];
+      l2_valid <= l1_valid;
+      l3_valid <= l2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    // Delay line
+    if (in_valid_i) begin
+      x_phase[0] <= in_phase_i;
+      x_tag[0]   <= in_tag_i;
+      for (int l = 0; l < LANES; l++) begin
+        x_data[0][l][0] <= in_x_i[l][0];
+        x_data[0][l][1] <= in_x_i[l][1];
+      end
+    end
+    for (int d = 1; d < X_DELAY; d++) begin
+      if (x_valid[d-1]) begin
+        x_phase[d] <= x_phase[d-1];
+        x_tag[d]   <= x_tag[d-1];
+        x_data[d]  <= x_data[d-1];
+      end
+    end
+
+    // Products
+    if (x_valid[X_DELAY-1]) begin
+      l1_phase <= x_phase[X_DELAY-1];
+      l1_tag   <= x_tag[X_DELAY-1];
+      for (int l = 0; l < LANES; l++) begin
+        lane_t state_re;
+        lane_t state_im;
+        lane_t in_re;
+        lane_t in_im;
+        // A matrix starts from zero state at its first row
+        if (x_tag[X_DELAY-1].row == '0) begin
+          state_re = '0;
+          state_im = '0;
+        end else begin
+          state_re = lane_state[x_ctx][x_phase[X_DELAY-1]][l][0];
+          state_im = lane_state[x_ctx][x_phase[X_DELAY-1]][l][1];
+        end
+        in_re = x_data[X_DELAY-1][l][0];
+        in_im = x_data[X_DELAY-1][l][1];
+        l1_prod[l][0]  <= d11_c * state_re;
+        l1_prod[l][1]  <= d11_sr * in_re;
+        l1_prod[l][2]  <= d11_si * in_im;
+        l1_prod[l][3]  <= d11_c * state_im;
+        l1_prod[l][4]  <= d11_sr * in_im;
+        l1_prod[l][5]  <= d11_si * in_re;
+        l1_prod[l][6]  <= d11_c * in_re;
+        l1_prod[l][7]  <= d11_sr * state_re;
+        l1_prod[l][8]  <= d11_si * state_im;
+        l1_prod[l][9]  <= d11_c * in_im;
+        l1_prod[l][10] <= d11_sr * state_im;
+        l1_prod[l][11] <= d11_si * state_re;
+      end
+    end
+
+    // Sums with the rounding term
+    if (l1_valid) begin
+      l2_phase <= l1_phase;
+      l2_tag   <= l1_tag;
+      for (int l = 0; l < LANES; l++) begin
+        l2_sum[l][0] <= SUM_W'(l1_prod[l][0]) + SUM_W'(l1_prod[l][1]) + SUM_W'(l1_prod[l][2])
+            + SUM_W'(32768);
+        l2_sum[l][1] <= SUM_W'(l1_prod[l][3]) + SUM_W'(l1_prod[l][4]) - SUM_W'(l1_prod[l][5])
+            + SUM_W'(32768);
+        l2_sum[l][2] <= SUM_W'(l1_prod[l][6]) - SUM_W'(l1_prod[l][7]) + SUM_W'(l1_prod[l][8])
+            + SUM_W'(32768);
+        l2_sum[l][3] <= SUM_W'(l1_prod[l][9]) - SUM_W'(l1_prod[l][10]) - SUM_W'(l1_prod[l][11])
+            + SUM_W'(32768);
+      end
+    end
+
+    // Shift, saturate, mask the eliminated positions, update the state
+    if (l2_valid) begin
+      l3_phase <= l2_phase;
+      l3_tag   <= l2_tag;
+      for (int l = 0; l < LANES; l++) begin
+        if ((l2_phase == 2'd0) && (l <= ROW)) begin
+          l3_state[l][0]                         <= '0;
+          l3_state[l][1]                         <= '0;
+          l3_x[l][0]                             <= '0;
+          l3_x[l][1]                             <= '0;
+          lane_state[l2_tag.ctx][l2_phase][l][0] <= '0;
+          lane_state[l2_tag.ctx][l2_phase][l][1] <= '0;
+        end else begin
+          l3_state[l][0]                         <= sat_lane(l2_sum[l][0]);
+          l3_state[l][1]                         <= sat_lane(l2_sum[l][1]);
+          l3_x[l][0]                             <= sat_lane(l2_sum[l][2]);
+          l3_x[l][1]                             <= sat_lane(l2_sum[l][3]);
+          lane_state[l2_tag.ctx][l2_phase][l][0] <= sat_lane(l2_sum[l][0]);
+          lane_state[l2_tag.ctx][l2_phase][l][1] <= sat_lane(l2_sum[l][1]);
+        end
+      end
+    end
+  end
+
+  assign out_valid_o = l3_valid;
+  assign out_phase_o = l3_phase;
+  assign out_tag_o   = l3_tag;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      out_x_o[l][0]     = l3_x[l][0];
+      out_x_o[l][1]     = l3_x[l][1];
+      out_state_o[l][0] = l3_state[l][0];
+      out_state_o[l][1] = l3_state[l][1];
+    end
+  end
+
+endmodule
