@@ -1,0 +1,160 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_tests.sh : Builds the top-level bench and runs the listed tests
+# ============================================================================
+#
+# Usage: dv/run_tests.sh SIMULATOR [TEST...]
+#   SIMULATOR is verilator, or the name of a simulator whose command the make
+#   include defines as <NAME>_SIM (upper case). With TEST names, only those
+#   tests of the list run.
+set -u
+cd "$(dirname "$0")/.."
+
+sim="${1:-verilator}"
+shift || true
+only=("$@")
+list="dv/tests/tests.list"
+build="build/tb/${sim}"
+mkdir -p "$build"
+
+# ============================================================================
+# Commands from the make variables
+# ============================================================================
+
+make_var() {
+  local probe="$build/print_var.mk"
+  printf 'print-var:\n\t@echo $(%s)\n' "$1" >"$probe"
+  make -s --no-print-directory -f Makefile -f "$probe" print-var 2>/dev/null
+}
+
+if [ "$sim" = "verilator" ]; then
+  sim_cmd="${VERILATOR:-$(make_var VERILATOR)}"
+else
+  var="$(echo "$sim" | tr '[:lower:]' '[:upper:]')_SIM"
+  sim_cmd="${!var:-$(make_var "$var")}"
+  rand_var="$(echo "$sim" | tr '[:lower:]' '[:upper:]')_RAND_INIT"
+  rand_init="${!rand_var:-$(make_var "$rand_var")}"
+fi
+
+passed=0
+failed=0
+
+result() {
+  # name status detail
+  if [ "$2" = "PASS" ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  printf '%-4s %-22s %s\n' "$2" "$1" "$3"
+}
+
+# ============================================================================
+# Sources
+# ============================================================================
+
+rtl_list="rtl/sit.f"
+macros=(dv/macros/*.sv)
+[ -e "${macros[0]}" ] || macros=()
+model=()
+for f in dv/model/*.cc; do
+  case "$f" in
+    *selftest*) ;;
+    *) model+=("$f") ;;
+  esac
+done
+
+missing=""
+[ -n "$sim_cmd" ] || missing="no command for simulator $sim in the make variables"
+[ -f "$rtl_list" ] || missing="${missing:+$missing; }$rtl_list is missing"
+[ -f dv/model/sit_model.h ] || missing="${missing:+$missing; }reference model is missing"
+
+# ============================================================================
+# Verilator builds, one per configuration
+# ============================================================================
+
+declare -A built
+build_verilator() {
+  local cfg="$1"
+  local dir="$build/$cfg"
+  local defines=()
+  [ "$cfg" = "small" ] && defines=(-DSIT_CFG_SMALL)
+  mkdir -p "$dir"
+  if $sim_cmd --binary --timing --assert -j 0 --timescale 1ns/1ps \
+      -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+      "${defines[@]}" --top-module tb -Mdir "$dir/obj" \
+      -CFLAGS -O2 -CFLAGS "-I$PWD/dv/model" \
+      -f "$rtl_list" "${macros[@]}" -f dv/tb/tb.f "${model[@]/#/$PWD/}" \
+      >"$dir/build.log" 2>&1; then
+    built[$cfg]=ok
+  else
+    built[$cfg]=failed
+  fi
+}
+
+# ============================================================================
+# Test loop
+# ============================================================================
+
+while read -r name cfg seed options; do
+  case "$name" in
+    '' | \#*) continue ;;
+  esac
+  if [ "${#only[@]}" -gt 0 ]; then
+    match=0
+    for o in "${only[@]}"; do [ "$o" = "$name" ] && match=1; done
+    [ "$match" -eq 1 ] || continue
+  fi
+  log="$build/${name}.log"
+  if [ -n "$missing" ]; then
+    result "$name" FAIL "($missing)"
+    continue
+  fi
+
+  plusargs=("+TEST=${name%%@*}")
+  rand=0
+  for opt in $options; do
+    case "$opt" in
+      rand_init) rand=1 ;;
+      +*) plusargs+=("$opt") ;;
+    esac
+  done
+
+  if [ "$sim" = "verilator" ]; then
+    [ -n "${built[$cfg]:-}" ] || build_verilator "$cfg"
+    if [ "${built[$cfg]}" != "ok" ]; then
+      result "$name" FAIL "(build of the $cfg configuration failed, see $build/$cfg/build.log)"
+      continue
+    fi
+    runargs=("+verilator+seed+$seed")
+    [ "$rand" -eq 1 ] && runargs+=("+verilator+rand+reset+2")
+    timeout 1800 "$build/$cfg/obj/Vtb" "${runargs[@]}" "${plusargs[@]}" >"$log" 2>&1
+    status=$?
+  else
+    defines=()
+    [ "$cfg" = "small" ] && defines=(-DSIT_CFG_SMALL)
+    extra=()
+    if [ "$rand" -eq 1 ]; then
+      if [ -z "$rand_init" ]; then
+        result "$name" FAIL "(no random initial state option ${rand_var} in the make variables)"
+        continue
+      fi
+      read -r -a extra <<<"$rand_init"
+    fi
+    timeout 1800 $sim_cmd "${defines[@]}" "${extra[@]}" -f "$rtl_list" "${macros[@]}" \
+      -f dv/tb/tb.f "${model[@]}" --top tb --seed "$seed" "${plusargs[@]}" >"$log" 2>&1
+    status=$?
+  fi
+
+  if [ "$status" -eq 0 ] && grep -q "^TEST PASSED: ${name%%@*}\$" "$log" \
+      && ! grep -q "TEST FAILED" "$log"; then
+    result "$name" PASS "($cfg, seed $seed)"
+  else
+    reason=$(grep -m1 -E "ERROR|TEST FAILED|%Error|Assertion" "$log" | cut -c1-150)
+    [ "$status" -eq 124 ] && reason="wall-clock time-out"
+    result "$name" FAIL "($cfg, seed $seed, exit $status) ${reason:-no result line}"
+  fi
+done <"$list"
+
+echo "${passed} passed, ${failed} failed"
+[ "$failed" -eq 0 ]

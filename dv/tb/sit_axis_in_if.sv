@@ -1,0 +1,64 @@
+// ============================================================================
+// sit_axis_in_if.sv : Input stream pins and handshake checks
+// ============================================================================
+
+interface sit_axis_in_if
+  import sit_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  logic                tvalid;
+  logic                tready;
+  logic [S_DATA_W-1:0] tdata;
+  logic [S_USER_W-1:0] tuser;
+
+  // Set by the bench while the synchronized reset is released
+  logic                released;
+
+  // ==========================================================================
+  // Handshake assertions
+  // ==========================================================================
+
+  property p_valid_held;
+    @(posedge clk) disable iff (!rst_n || !released) tvalid && !tready |=> tvalid;
+  endproperty
+
+  property p_payload_held;
+    @(posedge clk) disable iff (!rst_n || !released) tvalid && !tready |=> $stable(
+        tdata
+    ) && $stable(
+        tuser
+    );
+  endproperty
+
+  property p_no_x;
+    @(posedge clk) disable iff (!rst_n || !released) tvalid |-> !$isunknown(
+        {tdata, tuser}
+    );
+  endproperty
+
+  property p_ready_known;
+    @(posedge clk) disable iff (!rst_n || !released) !$isunknown(
+        tready
+    );
+  endproperty
+
+  a_valid_held :
+  assert property (p_valid_held)
+  else $error("s_axis: tvalid dropped before the transfer");
+
+  a_payload_held :
+  assert property (p_payload_held)
+  else $error("s_axis: payload changed before the transfer");
+
+  a_no_x :
+  assert property (p_no_x)
+  else $error("s_axis: unknown payload while tvalid");
+
+  a_ready_known :
+  assert property (p_ready_known)
+  else $error("s_axis: tready unknown");
+
+endinterface

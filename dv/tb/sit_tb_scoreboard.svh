@@ -1,0 +1,445 @@
+// ============================================================================
+// sit_tb_scoreboard.svh : Port monitor, model calls and output checks
+// ============================================================================
+
+class sit_scoreboard;
+  virtual sit_tb_ctl_if   ctl;
+  virtual sit_apb_if      apb;
+  virtual sit_axis_in_if  src;
+  virtual sit_axis_out_if snk;
+  sit_sink                sink;
+
+  sit_symbol              symbols[longint];
+  int unsigned            epoch;
+  int                     errors;
+  int                     max_errors        = 20;
+  bit                     verbose;
+
+  // APB access in flight
+  bit                     apb_open;
+  int unsigned            apb_setup;
+  bit                     apb_is_write;
+  int                     apb_addr;
+  int                     exp_slverr;
+  int                     exp_rdata;
+
+  // Output stream state
+  bit                     showing;
+  bit                     have_last;
+  int                     last_sym;
+  int                     last_vec;
+  bit                     last_tlast;
+  bit                     seen[longint];
+
+  // Statistics
+  int unsigned            beats;
+  int unsigned            erased;
+  int unsigned            missing;
+  int unsigned            early;
+  int unsigned            dropped_marks;
+  int unsigned            tx_checked;
+  int unsigned            llr_checked;
+  int unsigned            unknown_symbol;
+  int unsigned            in_beats;
+  int unsigned            holds;
+  int unsigned            apb_accesses;
+  int unsigned            timing_beats;
+  int                     d_dev_min;
+  int                     d_dev_max;
+  int                     c_dev_min;
+  int                     c_dev_max;
+  int unsigned            prev_show;
+  int                     prev_show_vec;
+  int                     prev_show_sym;
+
+  function new(virtual sit_tb_ctl_if ctl_vif, virtual sit_apb_if apb_vif,
+               virtual sit_axis_in_if in_vif, virtual sit_axis_out_if out_vif,
+               sit_sink sink_handle);
+    ctl = ctl_vif;
+    apb = apb_vif;
+    src = in_vif;
+    snk = out_vif;
+    sink = sink_handle;
+    prev_show_sym = -1;
+  endfunction
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+
+  function void fail(string message);
+    errors++;
+    $display("[%0t] ERROR cycle %0d: %s", $time, ctl.cycle, message);
+    if (errors >= max_errors) begin
+      $display("[%0t] too many errors, stopping", $time);
+      $error("scoreboard error limit reached");
+      $finish;
+    end
+  endfunction
+
+  function longint key(int unsigned at_epoch, int sym);
+    return (longint'(at_epoch) << 16) | longint'(sym & 'hFFFF);
+  endfunction
+
+  function void add_symbol(sit_symbol symbol);
+    symbol.epoch = epoch;
+    symbols[key(epoch, symbol.sym_idx)] = symbol;
+  endfunction
+
+  function void on_reset();
+    epoch++;
+    apb_open = 1'b0;
+    showing = 1'b0;
+    have_last = 1'b0;
+    prev_show_sym = -1;
+  endfunction
+
+  // ==========================================================================
+  // Cycle loop
+  // ==========================================================================
+
+  task run();
+    forever begin
+      @(posedge ctl.clk);
+      if (!ctl.rst_n || !ctl.released) begin
+        check_reset_outputs();
+        apb_open = 1'b0;
+        showing  = 1'b0;
+      end else if (ctl.live()) begin
+        sample (ctl.cycle);
+      end
+    end
+  endtask
+
+  function void check_reset_outputs();
+    if (src.tready !== 1'b0) fail("s_axis_tready not low in reset");
+    if (snk.tvalid !== 1'b0) fail("m_axis_tvalid not low in reset");
+    if (apb.pready !== 1'b0) fail("pready not low in reset");
+    if (apb.pslverr !== 1'b0) fail("pslverr not low in reset");
+    if (apb.irq !== 1'b0) fail("irq not low in reset");
+  endfunction
+
+  function void sample (int unsigned cycle);
+    sample_apb(cycle);
+    sample_input(cycle);
+    sample_output(cycle);
+  endfunction
+
+  // ==========================================================================
+  // APB against the model
+  // ==========================================================================
+
+  // The model is told of an access in its setup cycle, before any other
+  // call of that cycle, and predicts the response.
+  function void sample_apb(int unsigned cycle);
+    if (apb.psel && !apb.penable) begin
+      if (apb_open) fail("APB setup while an access is open");
+      apb_open = 1'b1;
+      apb_setup = cycle;
+      apb_is_write = apb.pwrite;
+      apb_addr = int'(apb.paddr);
+      apb_accesses++;
+      if (apb.pwrite) begin
+        exp_slverr =
+            sit_model_apb_write(int'(cycle), int'(apb.paddr), int'(apb.pwdata), int'(apb.pstrb));
+      end else begin
+        exp_slverr = sit_model_apb_read(int'(cycle), int'(apb.paddr), exp_rdata);
+      end
+    end else if (apb.psel && apb.penable && apb.pready) begin
+      int unsigned took;
+      int unsigned expected_took;
+      if (!apb_open) begin
+        fail("APB completion without a setup cycle");
+        return;
+      end
+      apb_open = 1'b0;
+      took = cycle - apb_setup;
+      expected_took = APB_DONE_NORMAL;
+      if (apb_is_write && apb_addr[11:0] == 12'(REG_COMMIT))
+        expected_took = (exp_slverr != 0) ? APB_DONE_FAIL : APB_DONE_COMMIT;
+      if (took != expected_took)
+        fail($sformatf(
+             "APB %s 0x%03h completed %0d cycles after setup, expected %0d",
+             apb_is_write ? "write" : "read",
+             apb_addr,
+             took,
+             expected_took
+             ));
+      if (int'(apb.pslverr) != exp_slverr)
+        fail($sformatf(
+             "APB %s 0x%03h pslverr %0d, model %0d",
+             apb_is_write ? "write" : "read",
+             apb_addr,
+             apb.pslverr,
+             exp_slverr
+             ));
+      if (!apb_is_write && int'(apb.prdata) != exp_rdata)
+        fail($sformatf(
+             "APB read 0x%03h data 0x%08h, model 0x%08h (%s)",
+             apb_addr,
+             apb.prdata,
+             exp_rdata,
+             sit_model_note()
+             ));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Input stream against the model
+  // ==========================================================================
+
+  function void sample_input(int unsigned cycle);
+    if (src.tvalid && !src.tuser[0] && src.tuser[1]) begin
+      int ok = sit_model_admit_cycle_ok(int'(cycle), int'(src.tuser));
+      if (!src.tready) holds++;
+      if ((ok != 0) != (src.tready == 1'b1))
+        fail($sformatf(
+             "symbol start index %0d: tready %0d, admission rules say %0d (%s)",
+             src.tuser[15:6],
+             src.tready,
+             ok,
+             sit_model_note()
+             ));
+    end
+    if (src.tvalid && src.tready) begin
+      in_beats++;
+      sit_model_in_beat(int'(cycle), src.tdata, int'(src.tuser));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Output stream against the model and the rules
+  // ==========================================================================
+
+  function void sample_output(int unsigned cycle);
+    sit_model_out_cycle(int'(cycle), int'(snk.tvalid), int'(snk.tready));
+    if (snk.tvalid && !showing) new_beat(cycle);
+    showing = snk.tvalid && !snk.tready;
+  endfunction
+
+  function void new_beat(int unsigned cycle);
+    bit        [383:0] exp_data;
+    int                exp_user;
+    int                exp_last;
+    int                exp_show;
+    int                sym;
+    int                vec;
+    bit                erasure_flag;
+    bit                missing_flag;
+    bit                early_flag;
+    bit                dropped_flag;
+    longint            beat_key;
+    sit_symbol         symbol;
+
+    beats++;
+    sym = int'(snk.tuser[15:0]);
+    vec = int'(snk.tuser[25:16]);
+    erasure_flag = snk.tuser[26];
+    missing_flag = snk.tuser[27];
+    early_flag = snk.tuser[28];
+    dropped_flag = snk.tuser[29];
+    if (erasure_flag) erased++;
+    if (missing_flag) missing++;
+    if (early_flag) early++;
+    if (dropped_flag) dropped_marks++;
+    if (verbose)
+      $display(
+          "[%0t] out cycle %0d sym %0d vec %0d user 0x%08h last %0d",
+          $time,
+          cycle,
+          sym,
+          vec,
+          snk.tuser,
+          snk.tlast
+      );
+
+    // Model prediction
+    if (sit_model_out_pop(exp_data, exp_user, exp_last, exp_show) == 0) begin
+      fail($sformatf("beat sym %0d vec %0d shown, model predicts none", sym, vec));
+    end else begin
+      if (exp_show != int'(cycle))
+        fail($sformatf(
+             "beat sym %0d vec %0d first shown in cycle %0d, model %0d", sym, vec, cycle, exp_show
+             ));
+      if (exp_user != int'(snk.tuser))
+        fail($sformatf(
+             "beat sym %0d vec %0d tuser 0x%08h, model 0x%08h", sym, vec, snk.tuser, exp_user));
+      if (exp_last != int'(snk.tlast))
+        fail($sformatf("beat sym %0d vec %0d tlast %0d, model %0d", sym, vec, snk.tlast, exp_last));
+      if (exp_data != snk.tdata)
+        fail($sformatf(
+             "beat sym %0d vec %0d LLRs differ\n  seen  %h\n  model %h",
+             sym,
+             vec,
+             snk.tdata,
+             exp_data
+             ));
+    end
+
+    // One beat per slot, in order, never duplicated
+    beat_key = (key(epoch, sym) << 11) | longint'(vec);
+    if (seen.exists(beat_key)) fail($sformatf("beat sym %0d vec %0d shown twice", sym, vec));
+    seen[beat_key] = 1'b1;
+    if (have_last) begin
+      if (sym == last_sym) begin
+        if (vec != last_vec + 1)
+          fail($sformatf("beat sym %0d vec %0d follows vec %0d", sym, vec, last_vec));
+        if (last_tlast) fail($sformatf("beat sym %0d vec %0d follows tlast", sym, vec));
+      end else begin
+        int step = (sym - last_sym) & 'hFFFF;
+        if (step == 0 || step >= 'h8000)
+          fail($sformatf("symbol %0d shown after symbol %0d", sym, last_sym));
+        if ((step != 1 || !last_tlast) && !dropped_flag)
+          fail($sformatf(
+               "symbol %0d follows symbol %0d vec %0d without prev_dropped", sym, last_sym, last_vec
+               ));
+        if (vec != 0) fail($sformatf("symbol %0d starts at vec %0d", sym, vec));
+      end
+    end
+    have_last  = 1'b1;
+    last_sym   = sym;
+    last_vec   = vec;
+    last_tlast = snk.tlast;
+
+    // Flags and LLR range
+    if (missing_flag && !erasure_flag)
+      fail($sformatf("missing beat sym %0d vec %0d not erased", sym, vec));
+    if (erasure_flag && snk.tdata != '0)
+      fail($sformatf("erased beat sym %0d vec %0d has LLRs", sym, vec));
+
+    symbol = symbols.exists(key(epoch, sym)) ? symbols[key(epoch, sym)] : null;
+    if (symbol == null) begin
+      unknown_symbol++;
+      return;
+    end
+    if (int'(snk.tlast) != int'(vec == int'(symbol.desc.n_vec) - 1))
+      fail($sformatf(
+           "beat sym %0d vec %0d tlast %0d with N = %0d", sym, vec, snk.tlast, symbol.desc.n_vec));
+    if (vec >= int'(symbol.desc.n_vec))
+      fail($sformatf("beat sym %0d vec %0d beyond N = %0d", sym, vec, symbol.desc.n_vec));
+    if (!erasure_flag) check_llrs(symbol, vec, early_flag);
+    check_timing(symbol, vec, cycle);
+  endfunction
+
+  function void check_llrs(sit_symbol symbol, int vec, bit early_flag);
+    sit_desc desc = symbol.desc;
+    llr_checked++;
+    for (int k = 0; k < 4; k++) begin
+      int used = (k < int'(desc.n_streams)) ? bits_i(
+          desc.modulation[k]
+      ) + bits_q(
+          desc.modulation[k]
+      ) : 0;
+      for (int b = 0; b < 12; b++) begin
+        byte value = byte'(snk.tdata[8*(12*k+b)+:8]);
+        int  magnitude = (value < 0) ? -int'(value) : int'(value);
+        if (b >= used) begin
+          if (value != 0)
+            fail(
+                $sformatf(
+                "sym %0d vec %0d unused LLR byte %0d is %0d", symbol.sym_idx, vec, 12 * k + b, value
+                ));
+        end else begin
+          if (value == 0 || magnitude > int'(desc.llr_clip))
+            fail($sformatf(
+                 "sym %0d vec %0d LLR byte %0d is %0d, clip %0d",
+                 symbol.sym_idx,
+                 vec,
+                 12 * k + b,
+                 value,
+                 desc.llr_clip
+                 ));
+          else if (magnitude != int'(desc.llr_clip))
+            fail($sformatf(
+                 "sym %0d vec %0d hard LLR byte %0d is %0d, not +-%0d",
+                 symbol.sym_idx,
+                 vec,
+                 12 * k + b,
+                 value,
+                 desc.llr_clip
+                 ));
+        end
+      end
+    end
+
+    // Sign against the bits the vector was built from
+    if (symbol.check_tx && !early_flag && vec < symbol.vectors.size()) begin
+      sit_vector vector = symbol.vectors[vec];
+      tx_checked++;
+      for (int b = 0; b < 48; b++) begin
+        byte value = byte'(snk.tdata[8*b+:8]);
+        if (vector.tx_bit[b] >= 0 && int'(value < 0) != vector.tx_bit[b])
+          fail($sformatf(
+               "sym %0d vec %0d LLR byte %0d is %0d, sent bit %0d",
+               symbol.sym_idx,
+               vec,
+               b,
+               value,
+               vector.tx_bit[b]
+               ));
+      end
+    end
+  endfunction
+
+  // With the sink always ready every beat is shown exactly at its slot
+  function void check_timing(sit_symbol symbol, int vec, int unsigned cycle);
+    int d_dev;
+    int c_dev;
+    if (sink.ever_stalled || !symbol.started || dropped_marks != 0) return;
+    d_dev = int'(cycle - symbol.t0 - symbol.desc.latency_d - vec * symbol.desc.cadence_c);
+    if (timing_beats == 0) begin
+      d_dev_min = d_dev;
+      d_dev_max = d_dev;
+    end
+    if (d_dev < d_dev_min) d_dev_min = d_dev;
+    if (d_dev > d_dev_max) d_dev_max = d_dev;
+    if (prev_show_sym == symbol.sym_idx && prev_show_vec == vec - 1) begin
+      c_dev = int'(cycle - prev_show) - int'(symbol.desc.cadence_c);
+      if (c_dev < c_dev_min) c_dev_min = c_dev;
+      if (c_dev > c_dev_max) c_dev_max = c_dev;
+    end
+    timing_beats++;
+    if (d_dev != 0)
+      fail($sformatf(
+           "beat sym %0d vec %0d shown %0d cycles off T0 + D + nC", symbol.sym_idx, vec, d_dev));
+    prev_show = cycle;
+    prev_show_vec = vec;
+    prev_show_sym = symbol.sym_idx;
+  endfunction
+
+  // ==========================================================================
+  // Report
+  // ==========================================================================
+
+  function void report(string test_name);
+    int vectors;
+    int ml_checked;
+    int passes;
+    sit_model_stats(vectors, ml_checked, passes);
+    $display("scoreboard: %0d input beats, %0d APB accesses, %0d hold cycles", in_beats,
+             apb_accesses, holds);
+    $display(
+        "scoreboard: %0d output beats (%0d erased, %0d missing, %0d early stop, %0d prev_dropped)",
+        beats, erased, missing, early, dropped_marks);
+    $display(
+        "scoreboard: %0d beats range-checked, %0d sign-checked against sent bits, %0d of unknown symbols",
+        llr_checked, tx_checked, unknown_symbol);
+    $display("model: %0d vectors searched, %0d compared to exhaustive ML (%0d differ), %0d passes",
+             vectors, ml_checked, sit_model_ml_mismatches(), passes);
+    if (sit_model_assumed() != 0)
+      $display(
+          "model: %0d predictions rest on assumed latencies and are unchecked", sit_model_assumed()
+      );
+    if (timing_beats != 0)
+      $display(
+          "timing (%s): %0d beats, D deviation %0d to %0d, C deviation %0d to %0d cycles",
+          test_name,
+          timing_beats,
+          d_dev_min,
+          d_dev_max,
+          c_dev_min,
+          c_dev_max
+      );
+    else $display("timing (%s): no beat measured with the sink always ready", test_name);
+  endfunction
+endclass
