@@ -64,7 +64,6 @@ module sit_reorder
   // Write path
   // ==========================================================================
 
-  logic                in_ready_q;
   logic                in_take;
   logic   [TIME_W-1:0] margin;
   logic                accept;
@@ -76,20 +75,19 @@ module sit_reorder
   logic   [ DEPTH-1:0] valid_q;
   upper_t [ DEPTH-1:0] upper_q;
 
-  assign in_ready_o = in_ready_q;
-  assign in_take    = in_valid_i && in_ready_q;
+  // Every beat is taken, late ones are dropped here
+  assign in_ready_o = 1'b1;
+  assign in_take    = in_valid_i;
   assign margin     = in_i.tag.t_slot - cycle_i;
   assign accept     = ($signed(margin) >= $signed(TIME_W'(LATE_LIMIT)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_ready_q <= 1'b0;
-      write_q    <= 1'b0;
-      late_q     <= 1'b0;
+      write_q <= 1'b0;
+      late_q  <= 1'b0;
     end else begin
-      in_ready_q <= 1'b1;
-      write_q    <= in_take && accept;
-      late_q     <= in_take && !accept;
+      write_q <= in_take && accept;
+      late_q  <= in_take && !accept;
     end
   end
 

@@ -152,8 +152,8 @@ The ROB has ``CFG.ROB_DEPTH`` entries, and slot s uses entry
 :math:`s \bmod` ``ROB_DEPTH``. The LLRs and the erasure and early_stop flags
 of an entry are held in a RAM with one read port and one write port, so a
 write and a read never compete. A valid bit and the upper slot bits of every
-entry are held in flops that are cleared by reset. ``in_ready_o`` is high in
-every cycle after reset.
+entry are held in flops that are cleared by reset. ``in_ready_o`` is always
+high, because a late beat is discarded inside the unit.
 
 A beat that transfers into ``sit_reorder`` in cycle w, for slot s with time
 ``tag.t_slot``, is accepted when :math:`t_{slot} - w \ge 6`, as a signed
