@@ -85,7 +85,7 @@ int sit_model_ml_mismatches(void) { return g_model.ml_mismatch_; }
 int sit_model_assumed(void) { return g_model.assumed_; }
 
 const char* sit_model_limits(void) {
-  g_limits = "unit sections not yet implemented in the model\n";
+  g_limits = g_model.limits();
   return g_limits.c_str();
 }
 

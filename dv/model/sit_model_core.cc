@@ -1,10 +1,102 @@
 // ============================================================================
-// sit_model_core.cc : Situla-SD reference model, top-level behaviour
+// sit_model_core.cc : Situla-SD reference model, cycle behaviour
 // ============================================================================
 
 #include "sit_model_core.h"
 
+#include <cstdio>
+#include <cstring>
+
 namespace sit {
+
+// ============================================================================
+// Constants
+// ============================================================================
+
+namespace {
+
+enum Counter {
+  kFraming = 0,
+  kBank = 1,
+  kChanNotReady = 2,
+  kHold = 3,
+  kSymbols = 4,
+  kVectorsIn = 5,
+  kLateDispatch = 6,
+  kDeadline = 7,
+  kBudget = 8,
+  kNoLeaf = 9,
+  kLateResult = 10,
+  kMissing = 11,
+  kDrop = 12,
+  kVectorsOut = 13,
+  kMinMargin = 14
+};
+
+enum BankState { kFree = 0, kLoading = 1, kLoaded = 2, kActive = 3, kDraining = 4 };
+
+constexpr uint32_t kRegId = 0x000;
+constexpr uint32_t kRegVersion = 0x004;
+constexpr uint32_t kRegParams = 0x008;
+constexpr uint32_t kRegStatus = 0x010;
+constexpr uint32_t kRegIrqStatus = 0x014;
+constexpr uint32_t kRegIrqEnable = 0x018;
+constexpr uint32_t kRegSymbol = 0x01C;
+constexpr uint32_t kRegBank = 0x020;
+constexpr uint32_t kRegCommit = 0x024;
+constexpr uint32_t kRegCommitStatus = 0x028;
+constexpr uint32_t kRegCounterClear = 0x02C;
+constexpr uint32_t kRegCfg = 0x040;
+constexpr uint32_t kRegMod = 0x044;
+constexpr uint32_t kRegSigma2 = 0x048;
+constexpr uint32_t kRegLlr = 0x058;
+constexpr uint32_t kRegLatency = 0x05C;
+constexpr uint32_t kRegCadence = 0x060;
+constexpr uint32_t kRegCap = 0x064;
+constexpr uint32_t kRegPool = 0x068;
+constexpr uint32_t kRegLabelI = 0x080;
+constexpr uint32_t kRegLabelQ = 0x100;
+constexpr uint32_t kRegCounter = 0x200;
+
+constexpr uint32_t kIrqMask = 0x00031FC7u;
+constexpr uint32_t kIrqApplied = 16;
+constexpr uint32_t kIrqCommitError = 17;
+
+constexpr int kCommitChecked = 1;   // check in s + 1
+constexpr int kCommitDone = 76;     // derived at the edge ending s + 76
+
+// Writable bits of the shadow registers
+uint32_t rw_mask(uint32_t addr) {
+  if (addr == kRegCfg) return 0x000037F7u;
+  if (addr == kRegMod) return 0x00007777u;
+  if (addr >= kRegSigma2 && addr < kRegSigma2 + 16) return 0x000FFFFFu;
+  if (addr == kRegLlr) return 0x007FFFFFu;
+  if (addr == kRegLatency) return 0x0000FFFFu;
+  if (addr == kRegCadence) return 0x07FF00FFu;
+  if (addr == kRegCap) return 0x0000FFFFu;
+  if (addr == kRegPool) return 0x00FFFFFFu;
+  if (addr >= kRegLabelI && addr < kRegLabelI + 84) {
+    return addr == kRegLabelI + 80 ? 0x3u : 0xFFFFFFFFu;
+  }
+  if (addr >= kRegLabelQ && addr < kRegLabelQ + 84) {
+    return addr == kRegLabelQ + 80 ? 0x3u : 0xFFFFFFFFu;
+  }
+  return 0;
+}
+
+uint32_t strobe_mask(uint32_t strb) {
+  uint32_t mask = 0;
+  for (int byte = 0; byte < 4; ++byte) {
+    if ((strb >> byte) & 1u) mask |= 0xFFu << (8 * byte);
+  }
+  return mask;
+}
+
+}  // namespace
+
+// ============================================================================
+// Lifecycle
+// ============================================================================
 
 void Model::init(const Config& config) {
   config_ = config;
@@ -12,53 +104,482 @@ void Model::init(const Config& config) {
 }
 
 void Model::reset() {
+  Config config = config_;
+  int trace = trace_;
+  *this = Model();
+  config_ = config;
+  trace_ = trace;
+  valid_.assign(2, std::vector<bool>(1024, false));
+  data_.assign(2, std::vector<QrdResult>(1024));
+  contexts_.assign(config_.num_engines * config_.num_contexts, Context());
+  ports_.assign(config_.num_engines + 1, Port());
+  rob_.assign(config_.rob_depth, RobEntry());
+  counters_[kMinMargin] = 0xFFFFFFFFu;
   now_ = 0;
-  expected_.clear();
-  counters_.assign(15, 0);
-  counters_[14] = 0xffffffffu;
-  vectors_ = ml_checked_ = ml_mismatch_ = assumed_ = 0;
-  passes_total_ = 0;
-  note_.clear();
+  started_ = true;
+  pending_hist_[0] = pending_hist_[1] = pending_hist_[2] = false;
+  begin_cycle();
 }
 
-void Model::advance(uint32_t cycle) {
-  while (static_cast<int32_t>(cycle - now_) > 0) {
-    ++now_;
-  }
+void Model::assume(const std::string& what) {
+  ++assumed_;
+  note_ = what;
 }
 
-int Model::apb_write(uint32_t cycle, uint32_t, uint32_t, uint32_t) {
-  advance(cycle);
-  return 0;
-}
-
-int Model::apb_read(uint32_t cycle, uint32_t, uint32_t* data) {
-  advance(cycle);
-  *data = 0;
-  return 0;
-}
-
-void Model::in_beat(uint32_t cycle, const uint32_t*, uint32_t) {
-  advance(cycle);
-}
-
-int Model::admit_cycle_ok(uint32_t cycle, uint32_t) {
-  advance(cycle);
-  return 1;
-}
-
-void Model::out_cycle(uint32_t cycle, int, int) { advance(cycle); }
-
-bool Model::out_pop(OutBeat* beat) {
-  if (expected_.empty()) return false;
-  *beat = expected_.front();
-  expected_.pop_front();
-  return true;
-}
+void Model::event(uint32_t cycle, int index) { events_[cycle].push_back(index); }
 
 uint32_t Model::counter(int index) const {
-  if (index < 0 || index >= static_cast<int>(counters_.size())) return 0;
+  if (index < 0 || index >= 15) return 0;
   return counters_[index];
 }
 
+std::string Model::limits() const {
+  return
+      "qrd: matrix buffers are taken to be released when the slot is idle "
+      "again (start + 107)\n"
+      "qrd: end tokens are taken to wait for the channel memory write port "
+      "like matrix results\n"
+      "qrd: an order-queue entry is taken to be held until its result "
+      "transfers\n"
+      "ingress: the channel FIFO holds a matrix until its column 3 beat is "
+      "accepted by the QRD\n"
+      "ingress: the first applied descriptor is taken to go to slot 0\n"
+      "ingress: s_axis_tready of channel and non-start data beats is not "
+      "predicted\n"
+      "tse: an idle result port is taken to choose in the cycle after the "
+      "previous beat 3 transferred\n"
+      "regs: a commit whose setup cycle is the cycle of an apply is "
+      "predicted before that beat is known (counted as assumed)\n"
+      "regs: a failed commit is taken to record its code at the edge that "
+      "ends s + 1\n"
+      "pooled budget: not specified yet, modelled as the cap policy like "
+      "the dispatch unit\n"
+      "soft output: not specified yet, hard LLRs for every descriptor\n";
+}
+
+// ============================================================================
+// Time
+// ============================================================================
+
+void Model::advance(uint32_t cycle) {
+  while (before(now_, cycle)) {
+    end_cycle();
+    ++now_;
+    begin_cycle();
+  }
+}
+
+void Model::begin_cycle() {
+  pending_hist_[0] = pending_hist_[1];
+  pending_hist_[1] = pending_hist_[2];
+  pending_hist_[2] = pending_;
+  admit_now_ = false;
+  apply_now_ = false;
+  flip_now_ = false;
+  upload_start_now_ = false;
+  chan_added_now_ = false;
+  tready_now_ = 1;
+  tvalid_now_ = 0;
+  writes_now_.clear();
+  irq_clear_now_ = 0;
+  show_decision(now_);
+}
+
+void Model::end_cycle() {
+  uint32_t t = now_;
+
+  // Readers of registered state first, writers last
+  step_engines(t);
+  step_rot(t);
+  step_sched(t);
+  step_reorder(t);
+  step_qrd(t);
+  step_chmem(t);
+
+  // Symbol fields sampled in t + 1 are those after this edge
+  if (cur_info_.bank < 0 && admit_now_) {
+    cur_info_.bank = active_;
+    cur_info_.chan_bad = complete_[active_] ? 0 : 1;
+    rob_syms_.push_back(cur_info_);
+  }
+  for (auto& vec : held_) {
+    if (vec.tag.bank < 0) {
+      vec.tag.bank = cur_info_.bank;
+      vec.tag.chan_bad = cur_info_.chan_bad;
+      count_delta_[vec.tag.bank][t + 1] += 1;
+    }
+  }
+
+  // Registers
+  for (auto& write : writes_now_) {
+    uint32_t addr = write.first;
+    shadow_[addr] = write.second;
+  }
+  if (irq_clear_now_ != 0) irq_status_ &= ~irq_clear_now_;
+
+  if (commit_check_pending_ && commit_check_cycle_ == t) {
+    commit_check_pending_ = false;
+    int code = commit_check(commit_check_strb_, commit_check_apply_, pending_,
+                            cur_sym_);
+    if (code != commit_check_code_) {
+      assume("commit check at setup cycle differs from the check in s + 1");
+    }
+    if (code != 0) {
+      commit_code_ = code;
+      irq_status_ |= 1u << kIrqCommitError;
+      commit_busy_ = false;
+    }
+  }
+  if (commit_busy_ && commit_done_ == t) {
+    commit_busy_ = false;
+    pending_ = true;
+    pending_desc_ = commit_desc_;
+    commit_code_ = 0;
+    qrd_params_.n_streams = commit_desc_.n_streams;
+    qrd_params_.n_antennas = commit_desc_.n_antennas;
+    qrd_params_.mmse_en = commit_desc_.mmse_en;
+    for (int k = 0; k < 4; ++k) {
+      qrd_params_.sigma2[k] = commit_desc_.sigma2[k];
+      qrd_params_.sigma[k] = commit_desc_.sigma[k];
+    }
+  }
+  if (apply_now_) {
+    applied_[apply_slot_now_] = pending_desc_;
+    pending_ = false;
+    applied_any_ = true;
+    last_slot_ = apply_slot_now_;
+    desc_ptr_ = apply_slot_now_;
+    irq_status_ |= 1u << kIrqApplied;
+  }
+  if (admit_now_) {
+    ++cur_sym_;
+    last_admit_ = t;
+    any_admit_ = true;
+  }
+
+  // Windows
+  for (auto& window : win_) {
+    if (window.in_flight && window.t_last == t) window.in_flight = false;
+  }
+
+  // Events and counters
+  bool clearing = clear_armed_ && clear_cycle_ == t;
+  auto found = events_.find(t);
+  if (found != events_.end()) {
+    for (int index : found->second) {
+      if (!clearing && counters_[index] != 0xFFFFFFFFu) ++counters_[index];
+      if (index <= 12 && ((kIrqMask >> index) & 1u)) irq_status_ |= 1u << index;
+    }
+    events_.erase(found);
+  }
+  auto margin = margins_.find(t);
+  if (margin != margins_.end()) {
+    if (!clearing && margin->second < counters_[kMinMargin]) {
+      counters_[kMinMargin] = margin->second;
+    }
+    margins_.erase(margin);
+  }
+  if (clearing) {
+    clear_armed_ = false;
+    for (int i = 0; i < 14; ++i) counters_[i] = 0;
+    counters_[kMinMargin] = 0xFFFFFFFFu;
+  }
+}
+
+// ============================================================================
+// Registers
+// ============================================================================
+
+Desc Model::desc_from_shadow(uint16_t apply_idx, int new_channel) const {
+  auto reg = [this](uint32_t addr) {
+    auto it = shadow_.find(addr);
+    return it == shadow_.end() ? 0u : it->second;
+  };
+  Desc desc;
+  uint32_t cfg = reg(kRegCfg);
+  desc.n_streams = cfg & 7;
+  desc.n_antennas = (cfg >> 4) & 15;
+  desc.mmse_en = (cfg >> 8) & 1;
+  desc.soft_en = (cfg >> 9) & 1;
+  desc.early_keep = (cfg >> 10) & 1;
+  desc.budget_policy = (cfg >> 12) & 3;
+  uint32_t mod = reg(kRegMod);
+  for (int k = 0; k < 4; ++k) desc.modulation[k] = (mod >> (4 * k)) & 7;
+  for (int k = 0; k < 4; ++k) desc.sigma2[k] = reg(kRegSigma2 + 4 * k) & 0xFFFFFu;
+  uint32_t llr = reg(kRegLlr);
+  desc.llr_scale = llr & 0xFFFFu;
+  desc.llr_clip = (llr >> 16) & 0x7Fu;
+  desc.latency_d = reg(kRegLatency) & 0xFFFFu;
+  uint32_t cadence = reg(kRegCadence);
+  desc.cadence_c = cadence & 0xFFu;
+  desc.n_vec = (cadence >> 16) & 0x7FFu;
+  desc.budget_cap = reg(kRegCap) & 0xFFFFu;
+  desc.pool_size = reg(kRegPool) & 0xFFFFFFu;
+  for (int w = 0; w < 21; ++w) {
+    desc.label_i[w] = reg(kRegLabelI + 4 * w);
+    desc.label_q[w] = reg(kRegLabelQ + 4 * w);
+  }
+  desc.apply_idx = apply_idx;
+  desc.new_channel = new_channel;
+  for (int k = 0; k < 4; ++k) {
+    if (k < desc.n_streams) {
+      desc.sigma[k] = derive_sigma(desc.sigma2[k]);
+      desc.llr_mult[k] = derive_mult(desc.llr_scale, desc.sigma2[k]);
+      desc.clip_metric[k] = derive_clip(desc.llr_clip, desc.llr_mult[k]);
+    }
+  }
+  return desc;
+}
+
+int Model::commit_check(uint32_t strb, uint16_t apply_idx, bool pending,
+                        uint16_t symbol) const {
+  Desc desc = desc_from_shadow(apply_idx, 0);
+  int n_s = desc.n_streams;
+  if ((strb & 7u) != 7u) return 1;
+  if (pending) return 2;
+  if (n_s == 0 || n_s > 4 || desc.n_antennas == 0 || desc.n_antennas > 8 ||
+      n_s > desc.n_antennas) {
+    return 3;
+  }
+  for (int k = 0; k < n_s; ++k) {
+    if (desc.modulation[k] == 7) return 4;
+  }
+  if (desc.soft_en || desc.mmse_en) {
+    for (int k = 0; k < n_s; ++k) {
+      if (desc.sigma2[k] == 0) return 5;
+    }
+  }
+  if (desc.latency_d < 160 || desc.cadence_c < 4 || desc.n_vec == 0 ||
+      desc.n_vec > static_cast<uint32_t>(config_.num_subcarriers)) {
+    return 6;
+  }
+  if (desc.llr_clip == 0) return 7;
+  if (desc.budget_policy == 3) return 8;
+  if ((desc.budget_policy == 1 || desc.budget_policy == 2) &&
+      desc.budget_cap < static_cast<uint32_t>(2 * n_s)) {
+    return 8;
+  }
+  if (desc.budget_policy == 2 &&
+      desc.pool_size < static_cast<uint32_t>(2 * n_s) * desc.n_vec) {
+    return 8;
+  }
+  if (static_cast<uint16_t>(apply_idx - symbol) >= 0x8000u) return 9;
+  return 0;
+}
+
+int Model::apb_write(uint32_t cycle, uint32_t addr, uint32_t data,
+                     uint32_t strb) {
+  advance(cycle);
+  addr &= 0xFFCu;
+  uint32_t smask = strobe_mask(strb);
+
+  if (addr == kRegCommit) {
+    uint16_t apply_idx = static_cast<uint16_t>(data & 0xFFFFu);
+    int new_channel = (data >> 16) & 1;
+    // Pending flag and SYMBOL of s + 1, as far as known in cycle s
+    bool pending = pending_ && !apply_now_;
+    uint16_t symbol = static_cast<uint16_t>(cur_sym_ + (admit_now_ ? 1 : 0));
+    int code = commit_check(strb, apply_idx, pending, symbol);
+    commit_check_pending_ = true;
+    commit_check_cycle_ = cycle + kCommitChecked;
+    commit_check_code_ = code;
+    commit_check_strb_ = strb;
+    commit_check_apply_ = apply_idx;
+    if (code == 0) {
+      commit_busy_ = true;
+      commit_done_ = cycle + kCommitDone;
+      commit_desc_ = desc_from_shadow(apply_idx, new_channel);
+    }
+    return code != 0 ? 1 : 0;
+  }
+  if (addr == kRegCounterClear) {
+    if ((strb & 1u) && (data & 1u)) {
+      clear_armed_ = true;
+      clear_cycle_ = cycle + 1;
+    }
+    return 0;
+  }
+  if (addr == kRegIrqStatus) {
+    irq_clear_now_ = data & smask & kIrqMask;
+    return 0;
+  }
+  if (addr == kRegIrqEnable) {
+    irq_enable_ = (irq_enable_ & ~smask) | (data & smask & kIrqMask);
+    return 0;
+  }
+  uint32_t mask = rw_mask(addr);
+  if (mask != 0) {
+    uint32_t old = shadow_.count(addr) ? shadow_[addr] : 0u;
+    writes_now_.push_back({addr, (old & ~(smask & mask)) | (data & smask & mask)});
+    return 0;
+  }
+  // Read-only and unmapped addresses both answer with an error
+  return 1;
+}
+
+int Model::apb_read(uint32_t cycle, uint32_t addr, uint32_t* data) {
+  advance(cycle);
+  addr &= 0xFFCu;
+  *data = 0;
+  switch (addr) {
+    case kRegId: *data = 0x53495453u; return 0;
+    case kRegVersion: *data = 0x00010000u; return 0;
+    case kRegParams:
+      *data = (config_.num_engines & 0xFF) | ((config_.num_contexts & 0xFF) << 8) |
+              ((config_.num_subcarriers & 0xFFFF) << 16);
+      return 0;
+    case kRegStatus:
+      *data = (pending_ ? 1u : 0u) | (applied_any_ ? 2u : 0u) |
+              (static_cast<uint32_t>(last_slot_) << 2) |
+              (static_cast<uint32_t>(commit_code_) << 8);
+      return 0;
+    case kRegIrqStatus: *data = irq_status_; return 0;
+    case kRegIrqEnable: *data = irq_enable_; return 0;
+    case kRegSymbol: *data = cur_sym_; return 0;
+    case kRegBank:
+      *data = static_cast<uint32_t>(bank_state_[0]) |
+              (static_cast<uint32_t>(bank_state_[1]) << 4) |
+              (static_cast<uint32_t>(active_) << 8);
+      return 0;
+    case kRegCommit: return 0;
+    case kRegCommitStatus: *data = static_cast<uint32_t>(commit_code_); return 0;
+    case kRegCounterClear: return 0;
+    default: break;
+  }
+  if (rw_mask(addr) != 0) {
+    auto it = shadow_.find(addr);
+    *data = it == shadow_.end() ? 0u : it->second;
+    return 0;
+  }
+  if (addr >= kRegCounter && addr < kRegCounter + 60) {
+    *data = counters_[(addr - kRegCounter) / 4];
+    return 0;
+  }
+  return 1;
+}
+
+// ============================================================================
+// Ingress: admission
+// ============================================================================
+
+bool Model::pending_applies() const {
+  if (!pending_) return false;
+  if (!applied_any_) return true;
+  return static_cast<uint16_t>(cur_sym_ - pending_desc_.apply_idx) < 0x8000u;
+}
+
+bool Model::admission_rules(uint32_t t, bool* discard_only) const {
+  *discard_only = false;
+  bool spacing = !(any_admit_ && (last_admit_ == t - 1 || last_admit_ == t - 2));
+  bool stable = pending_hist_[0] == pending_hist_[1] &&
+                pending_hist_[1] == pending_hist_[2];
+  bool room = held_.size() < 8;
+  if (!spacing || !stable || !room) return false;
+  if (!applied_any_ && !pending_) {
+    *discard_only = true;
+    return true;
+  }
+  const Desc& desc = pending_applies() ? pending_desc_ : applied_[desc_ptr_];
+  if (win_[0].in_flight) {
+    uint32_t lhs = t + desc.latency_d;
+    uint32_t rhs = win_[0].t_last + win_[0].cadence;
+    if (before(lhs, rhs)) return false;
+  }
+  if (win_[1].in_flight) return false;
+  if (pending_applies() && desc.new_channel && !chan_quiet_prev_) return false;
+  return true;
+}
+
+int Model::admit_cycle_ok(uint32_t cycle, uint32_t tuser) {
+  advance(cycle);
+  (void)tuser;
+  bool discard_only = false;
+  bool ok = admission_rules(cycle, &discard_only);
+  if (!ok) event(cycle, kHold);
+  return ok ? 1 : 0;
+}
+
+// ============================================================================
+// Ingress: beats
+// ============================================================================
+
+void Model::in_beat(uint32_t cycle, const uint32_t* tdata, uint32_t tuser) {
+  advance(cycle);
+  if (tuser & 1u) {
+    chan_beat(cycle, tdata, tuser);
+  } else {
+    data_beat(cycle, tdata, tuser);
+  }
+}
+
+void Model::data_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser) {
+  bool sos = (tuser >> 1) & 1u;
+  uint32_t index = (tuser >> 6) & 0x3FFu;
+
+  if (sos) {
+    bool discard_only = false;
+    admission_rules(t, &discard_only);
+    if (!applied_any_ && !pending_) {
+      event(t, kFraming);
+      sym_open_ = false;
+      return;
+    }
+    bool applies = pending_applies();
+    const Desc& desc = applies ? pending_desc_ : applied_[desc_ptr_];
+    SymInfo info;
+    info.sym_idx = cur_sym_;
+    info.slot_base = next_base_;
+    info.n_vec = desc.n_vec;
+    info.t0 = t;
+    info.t_first = t + desc.latency_d;
+    info.cadence = desc.cadence_c;
+    info.desc_slot = applies ? 1 - desc_ptr_ : desc_ptr_;
+    info.pool_sel = pool_next_;
+    info.known = t + 1;
+    info.bank = -1;
+    if (applies) {
+      apply_now_ = true;
+      apply_slot_now_ = 1 - desc_ptr_;
+      if (desc.new_channel) flip_now_ = true;
+    }
+    admit_now_ = true;
+    event(t, kSymbols);
+    next_base_ = static_cast<uint16_t>(next_base_ + desc.n_vec);
+    pool_next_ ^= 1;
+    win_[1] = win_[0];
+    win_[0].t_last = info.t_first + (desc.n_vec - 1) * desc.cadence_c;
+    win_[0].cadence = desc.cadence_c;
+    win_[0].in_flight = true;
+    cur_info_ = info;
+    sym_open_ = true;
+    sym_n_ = desc.n_vec;
+    sym_m_ = 0;
+  } else if (!sym_open_) {
+    event(t, kFraming);
+    return;
+  }
+
+  if (index < sym_m_ || index >= sym_n_) {
+    event(t, kFraming);
+    return;
+  }
+  sym_m_ = index + 1;
+  event(t, kVectorsIn);
+  Vector vec;
+  for (int i = 0; i < 8; ++i) {
+    vec.y[i][0] = static_cast<int16_t>(tdata[i] & 0xFFFFu);
+    vec.y[i][1] = static_cast<int16_t>(tdata[i] >> 16);
+  }
+  vec.tag.slot = static_cast<uint16_t>(cur_info_.slot_base + index);
+  vec.tag.sym_idx = cur_info_.sym_idx;
+  vec.tag.vec_idx = static_cast<uint16_t>(index);
+  vec.tag.desc_slot = cur_info_.desc_slot;
+  vec.tag.bank = cur_info_.bank;
+  vec.tag.pool_sel = cur_info_.pool_sel;
+  vec.tag.chan_bad = cur_info_.chan_bad;
+  vec.tag.t_slot = cur_info_.t_first + index * cur_info_.cadence;
+  vec.avail = t + 3;
+  if (vec.tag.bank >= 0) count_delta_[vec.tag.bank][t + 1] += 1;
+  held_.push_back(vec);
+}
 }  // namespace sit

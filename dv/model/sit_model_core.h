@@ -7,8 +7,12 @@
 
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <string>
 #include <vector>
+
+#include "sit_model_arith.h"
+#include "sit_model_search.h"
 
 namespace sit {
 
@@ -23,10 +27,11 @@ struct Config {
   int queue_depth     = 1024;
   int rob_depth       = 256;
   int rob_slack       = 16;
+  int chan_fifo       = 2;
 };
 
 // ============================================================================
-// Expected output beat
+// Records
 // ============================================================================
 
 struct OutBeat {
@@ -34,6 +39,160 @@ struct OutBeat {
   uint32_t tuser         = 0;
   int      tlast         = 0;
   uint32_t t_show        = 0;
+};
+
+struct Desc {
+  int      n_streams      = 0;
+  int      n_antennas     = 0;
+  int      modulation[4]  = {};
+  uint32_t sigma2[4]      = {};
+  int      mmse_en        = 0;
+  int      soft_en        = 0;
+  int      early_keep     = 0;
+  uint32_t llr_scale      = 0;
+  uint32_t llr_clip       = 0;
+  uint32_t label_i[21]    = {};
+  uint32_t label_q[21]    = {};
+  int      budget_policy  = 0;
+  uint32_t budget_cap     = 0;
+  uint32_t pool_size      = 0;
+  uint32_t latency_d      = 0;
+  uint32_t cadence_c      = 0;
+  uint32_t n_vec          = 0;
+  uint16_t apply_idx      = 0;
+  int      new_channel    = 0;
+  uint32_t sigma[4]       = {};
+  uint32_t llr_mult[4]    = {};
+  uint32_t clip_metric[4] = {};
+};
+
+struct QrdParams {
+  int      n_streams  = 0;
+  int      n_antennas = 0;
+  int      mmse_en    = 0;
+  uint32_t sigma2[4]  = {};
+  uint32_t sigma[4]   = {};
+};
+
+struct Window {
+  uint32_t t_last    = 0;
+  uint32_t cadence   = 0;
+  bool     in_flight = false;
+};
+
+// Channel item in the ingress FIFO and the QRD order queue
+struct ChanItem {
+  bool      token     = false;
+  int       sc        = 0;
+  int       bank      = 0;
+  bool      last      = false;
+  int32_t   h[8][4][2] = {};
+  QrdParams params;
+  uint32_t  ready     = 0;   // first cycle offered to the QRD
+  int       beats_out = 0;   // column beats accepted by the QRD
+  uint32_t  first_beat = 0;  // cycle of the first accepted beat
+  uint32_t  col3      = 0;   // cycle the last beat was accepted
+  bool      started   = false;
+  uint32_t  start     = 0;
+  bool      has_entry = false;
+  uint32_t  offer     = 0;   // first cycle the result may be offered
+  bool      released  = false;
+  QrdResult result;
+};
+
+struct Vector {
+  int32_t  y[8][2] = {};
+  Tag      tag;
+  uint32_t avail   = 0;
+};
+
+struct RotJob {
+  Vector   vec;
+  uint32_t accept = 0;
+  bool     done   = false;
+  int64_t  ytilde[4][2] = {};
+};
+
+struct SchedItem {
+  Tag      tag;
+  int64_t  ytilde[4][2] = {};
+  uint32_t write  = 0;
+  uint32_t read   = 0;
+  bool     prepared = false;
+  bool     chan_erase = false;
+  uint32_t t_stop = 0;
+  uint32_t t_disp = 0;
+  CtxLoad  load;
+  int      n_streams = 1;
+};
+
+struct Context {
+  bool       busy       = false;  // between load and the cycle after beat 3
+  bool       ended      = false;
+  bool       sending    = false;
+  uint32_t   t_load     = 0;
+  uint32_t   t_end      = 0;
+  uint32_t   free_from  = 0;
+  bool       deadline   = false;
+  bool       armed      = false;
+  uint32_t   t_stop     = 0;
+  int        n_streams  = 1;
+  Search     search;
+  ResultHead head;
+};
+
+struct Port {
+  bool       active  = false;   // a result is offered
+  int        context = -1;
+  int        beat    = 0;
+  ResultHead head;
+  uint32_t   offered = 0;       // cycle beat 0 was first offered
+  bool       beat0_now  = false;
+  bool       beat0_prev = false;
+};
+
+struct LlrResult {
+  ResultHead head;
+  uint32_t   arrive = 0;        // cycle the beat reaches the reorder unit
+  uint32_t   beat0  = 0;
+};
+
+struct RobEntry {
+  bool     valid = false;
+  uint16_t slot  = 0;
+  uint8_t  llr[48] = {};
+  bool     erasure = false;
+  bool     early   = false;
+};
+
+struct SymInfo {
+  uint16_t sym_idx   = 0;
+  uint16_t slot_base = 0;
+  uint32_t n_vec     = 0;
+  uint32_t t_first   = 0;
+  uint32_t cadence   = 0;
+  int      desc_slot = 0;
+  int      bank      = 0;
+  int      pool_sel  = 0;
+  int      chan_bad  = 0;
+  uint32_t t0        = 0;
+  uint32_t known     = 0;   // cycle of sym_valid
+  uint32_t next_close = 0;  // vector index of the next close
+  bool     dropped   = false;
+};
+
+struct EgressBeat {
+  uint16_t slot     = 0;
+  uint16_t sym_idx  = 0;
+  uint16_t vec      = 0;
+  uint32_t t_slot   = 0;
+  uint8_t  llr[48]  = {};
+  bool     erasure  = false;
+  bool     missing  = false;
+  bool     early    = false;
+  bool     tlast    = false;
+  bool     discarded = false;
+  int      symbol_id = 0;
 };
 
 // ============================================================================
@@ -53,23 +212,188 @@ class Model {
   bool out_pop(OutBeat* beat);
   int  pending() const { return static_cast<int>(expected_.size()); }
 
-  int vectors_      = 0;
-  int ml_checked_   = 0;
-  int ml_mismatch_  = 0;
-  long passes_total_ = 0;
-  int assumed_      = 0;
-  std::string note_;
-  int trace_ = 0;
-
   uint32_t counter(int index) const;
+  std::string limits() const;
+
+  int  vectors_      = 0;
+  int  ml_checked_   = 0;
+  int  ml_mismatch_  = 0;
+  long passes_total_ = 0;
+  int  assumed_      = 0;
+  int  trace_        = 0;
+  std::string note_;
 
  private:
+  // Time
   void advance(uint32_t cycle);
+  void begin_cycle();
+  void end_cycle();
+  void event(uint32_t cycle, int index);
+  void assume(const std::string& what);
 
-  Config config_;
+  // Units
+  Desc desc_from_shadow(uint16_t apply_idx, int new_channel) const;
+  int  commit_check(uint32_t strb, uint16_t apply_idx, bool pending,
+                    uint16_t symbol) const;
+  bool admission_rules(uint32_t t, bool* discard_only) const;
+  bool pending_applies() const;
+  void data_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser);
+  void chan_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser);
+  void end_upload(uint32_t t);
+  void step_qrd(uint32_t t);
+  void step_chmem(uint32_t t);
+  void step_rot(uint32_t t);
+  void step_sched(uint32_t t);
+  void step_engines(uint32_t t);
+  void step_llr(uint32_t t);
+  void step_reorder(uint32_t t);
+  void show_decision(uint32_t t);
+  bool ctx_free(int index, uint32_t t) const;
+  void finish_context(int index, uint32_t t, bool stopped);
+  void check_ml(const Context& ctx);
+
+  Config   config_;
   uint32_t now_ = 0;
+  bool     started_ = false;
+
+  // Registers
+  std::map<uint32_t, uint32_t> shadow_;
+  bool     pending_ = false;
+  Desc     pending_desc_;
+  bool     commit_busy_ = false;
+  uint32_t commit_done_ = 0;
+  Desc     commit_desc_;
+  Desc     applied_[2];
+  bool     applied_any_ = false;
+  int      last_slot_ = 0;
+  int      commit_code_ = 0;
+  uint32_t irq_status_ = 0;
+  uint32_t irq_enable_ = 0;
+  QrdParams qrd_params_;
+  uint32_t counters_[15] = {};
+  bool     clear_armed_ = false;
+  uint32_t clear_cycle_ = 0;
+  std::map<uint32_t, std::vector<int>> events_;
+  std::map<uint32_t, uint32_t> margins_;
+  bool     commit_check_pending_ = false;
+  uint32_t commit_check_cycle_ = 0;
+  int      commit_check_code_ = 0;
+  uint32_t commit_check_strb_ = 0;
+  uint16_t commit_check_apply_ = 0;
+  std::vector<std::pair<uint32_t, uint32_t>> writes_now_;
+  uint32_t irq_clear_now_ = 0;
+
+  // Ingress
+  bool     sym_open_ = false;
+  uint32_t sym_n_ = 0;
+  uint32_t sym_m_ = 0;
+  SymInfo  cur_info_;
+  uint16_t cur_sym_ = 0;
+  uint16_t next_base_ = 0;
+  int      pool_next_ = 0;
+  int      desc_ptr_ = 1;       // slot of the current applied descriptor
+  bool     admit_now_ = false;
+  bool     apply_now_ = false;
+  bool     flip_now_ = false;
+  int      apply_slot_now_ = 0;
+  bool     pending_hist_[3] = {};  // pending_o in t-2, t-1, t
+  uint32_t last_admit_ = 0;
+  bool     any_admit_ = false;
+  Window   win_[2];             // [0] symbol k-1, [1] symbol k-2
+  bool     chan_quiet_prev_ = true;
+  bool     chan_added_now_ = false;
+  std::deque<Vector> held_;     // stages and data FIFO
+  std::vector<Vector> tag_fill_;
+
+  // Uploads
+  bool      upload_open_ = false;
+  bool      upload_started_ = false;
+  int       upload_bank_ = 0;
+  QrdParams upload_params_;
+  bool      asm_active_ = false;
+  int       asm_next_ = 0;
+  int       asm_sc_ = 0;
+  bool      asm_last_ = false;
+  int32_t   asm_h_[8][4][2] = {};
+  std::deque<ChanItem> chan_fifo_;
+  bool      upload_start_now_ = false;
+  int       upload_start_bank_ = 0;
+
+  // QRD
+  std::deque<ChanItem> qrd_items_;
+  int       qrd_buffers_ = 0;
+  std::deque<uint32_t> qrd_buffer_release_;
+  uint32_t  qrd_slot_idle_[5] = {};
+  int       qrd_entries_ = 0;
+  uint32_t  qrd_last_transfer_ = 0;
+  bool      qrd_any_transfer_ = false;
+  int       qrd_col_next_ = 0;
+
+  // Channel memory
+  int       bank_state_[2] = {0, 0};
+  bool      complete_[2] = {false, false};
+  int       active_ = 1;
+  int       count_[2] = {0, 0};
+  std::vector<std::vector<bool>> valid_;
+  std::vector<std::vector<QrdResult>> data_;
+  struct Write {
+    uint32_t at;
+    int bank;
+    int sc;
+    bool last;
+    bool token;
+    QrdResult result;
+  };
+  std::deque<Write> writes_;
+  uint32_t wr_busy_until_ = 0;
+  bool     wr_busy_any_ = false;
+  std::map<uint32_t, int> count_delta_[2];
+
+  // Rotation
+  std::deque<RotJob> rot_jobs_;
+  std::deque<RotJob> rot_out_;
+  uint32_t rot_last_accept_ = 0;
+  bool     rot_any_ = false;
+
+  // Scheduler
+  std::deque<SchedItem> queue_;
+  std::deque<SchedItem> prep_;
+  bool     load_decided_prev_ = false;
+  bool     load_decided_now_ = false;
+  int      load_ctx_ = -1;
+  SchedItem load_item_;
+  bool     load_pending_ = false;
+  std::deque<ResultHead> ers_queue_;
+  uint32_t ers_ready_ = 0;
+  bool     ers_beat3_now_ = false;
+
+  // Engines
+  std::vector<Context> contexts_;
+  std::vector<Port>    ports_;
+
+  // LLR
+  bool     llr_any_grant_ = false;
+  uint32_t llr_grant_ = 0;
+  int      llr_port_ = -1;
+  ResultHead llr_head_;
+  std::deque<LlrResult> llr_out_;
+
+  // Reorder and egress
+  std::vector<RobEntry> rob_;
+  std::deque<std::pair<uint32_t, RobEntry>> rob_writes_;
+  std::deque<SymInfo> rob_syms_;
+  uint16_t slot_ptr_ = 0;
+  std::deque<EgressBeat> egress_;
+  bool     showing_ = false;
+  EgressBeat shown_;
+  bool     prev_transferred_ = true;
+  uint32_t last_drop_ = 0;
+  bool     any_drop_ = false;
+  bool     drop_flag_ = false;
+  int      tready_now_ = 1;
+  int      tvalid_now_ = 0;
+  int      symbol_serial_ = 0;
   std::deque<OutBeat> expected_;
-  std::vector<uint32_t> counters_;
 };
 
 }  // namespace sit

@@ -1,18 +1,322 @@
 // ============================================================================
-// sit_model_selftest.cc : standalone checks of the reference model
+// sit_model_selftest.cc : standalone end-to-end checks of the model
 // ============================================================================
 
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdint>
 #include <cstdio>
+#include <cstring>
+#include <random>
+#include <vector>
 
 #include "sit_model.h"
 
-int main() {
-  sit_model_init(2, 64, 64, 64, 16);
+namespace {
+
+// ============================================================================
+// Register map
+// ============================================================================
+
+constexpr int kCfg = 0x040;
+constexpr int kMod = 0x044;
+constexpr int kSigma2 = 0x048;
+constexpr int kLlr = 0x058;
+constexpr int kLatency = 0x05C;
+constexpr int kCadence = 0x060;
+constexpr int kCap = 0x064;
+constexpr int kLabelI = 0x080;
+constexpr int kLabelQ = 0x100;
+constexpr int kCommit = 0x024;
+constexpr int kStatus = 0x010;
+constexpr int kCounter = 0x200;
+
+int failures = 0;
+int checks = 0;
+
+void expect(bool condition, const char* what) {
+  ++checks;
+  if (!condition) {
+    ++failures;
+    std::printf("FAIL: %s (%s)\n", what, sit_model_note());
+  }
+}
+
+// ============================================================================
+// Scenario
+// ============================================================================
+
+struct Scenario {
+  int streams = 4;
+  int antennas = 4;
+  int modulation = 2;
+  int mmse = 1;
+  int n_vec = 16;
+  int symbols = 3;
+  int latency = 400;
+  int cadence = 8;
+  int budget = 0;
+  int cap = 0;
+  double snr_db = 40.0;
+  int engines = 2;
+  unsigned seed = 1;
+  bool pace_data = true;
+  int trace = 0;
+};
+
+struct Outcome {
+  int beats = 0;
+  int timing_errors = 0;
+  int sign_errors = 0;
+  int erased = 0;
+  int early = 0;
   int vectors = 0;
-  int checked = 0;
-  int passes  = 0;
-  sit_model_stats(&vectors, &checked, &passes);
-  int failures = 0;
-  std::printf("%d passed, %d failed\n", 1 - failures, failures);
+  int ml_checked = 0;
+  int ml_mismatch = 0;
+  int passes = 0;
+};
+
+int pam_bits(int code) { return code <= 1 ? 1 : code; }
+
+Outcome run(const Scenario& sc) {
+  Outcome out;
+  sit_model_init(sc.engines, 64, 64, 64, 16);
+  sit_model_trace(sc.trace);
+  std::mt19937 rng(sc.seed);
+  std::normal_distribution<double> normal(0.0, 1.0);
+
+  int cycle = 0;
+  std::vector<int> sent_bits;
+  std::vector<int> beat_sym;
+  int beats_seen = 0;
+  std::vector<int> t0(sc.symbols, 0);
+
+  auto tick = [&](int cycles) {
+    for (int i = 0; i < cycles; ++i) {
+      sit_model_out_cycle(cycle, 0, 1);
+      svBitVecVal data[12];
+      int tuser = 0;
+      int tlast = 0;
+      int show = 0;
+      while (sit_model_out_pop(data, &tuser, &tlast, &show)) {
+        int sym = tuser & 0xFFFF;
+        int vec = (tuser >> 16) & 0x3FF;
+        ++out.beats;
+        if (show != t0[sym] + sc.latency + vec * sc.cadence) ++out.timing_errors;
+        if ((tuser >> 26) & 1) {
+          ++out.erased;
+        } else if ((tuser >> 28) & 1) {
+          ++out.early;
+        } else {
+          int index = sym * sc.n_vec + vec;
+          for (int b = 0; b < 48; ++b) {
+            int sent = sent_bits[48 * index + b];
+            int8_t value = static_cast<int8_t>((data[b / 4] >> (8 * (b % 4))) & 0xFF);
+            if (sent < 0) {
+              if (value != 0) ++out.sign_errors;
+            } else if ((value < 0) != (sent == 1) || value == 0) {
+              ++out.sign_errors;
+            }
+          }
+        }
+        ++beats_seen;
+      }
+      ++cycle;
+    }
+  };
+  auto apb = [&](int addr, uint32_t data) {
+    int err = sit_model_apb_write(cycle, addr, static_cast<int>(data), 0xF);
+    tick(addr == kCommit ? 78 : 2);
+    return err;
+  };
+
+  // Descriptor with Gray labels
+  uint32_t cfg = sc.streams | (sc.antennas << 4) | (sc.mmse << 8) | (sc.budget << 12);
+  apb(kCfg, cfg);
+  uint32_t mod = 0;
+  for (int k = 0; k < 4; ++k) mod |= static_cast<uint32_t>(sc.modulation) << (4 * k);
+  apb(kMod, mod);
+  int bits = pam_bits(sc.modulation);
+  double energy = sc.modulation == 0 ? 1.0 : 2.0 * ((1 << (2 * bits)) - 1) / 3.0;
+  double sigma2 = sc.streams / std::pow(10.0, sc.snr_db / 10.0);
+  uint32_t sigma2_code = static_cast<uint32_t>(std::lround(sigma2 * 65536.0));
+  if (sigma2_code == 0) sigma2_code = 1;
+  for (int k = 0; k < 4; ++k) apb(kSigma2 + 4 * k, sigma2_code);
+  apb(kLlr, 256u | (100u << 16));
+  apb(kLatency, static_cast<uint32_t>(sc.latency));
+  apb(kCadence, static_cast<uint32_t>(sc.cadence) | (static_cast<uint32_t>(sc.n_vec) << 16));
+  apb(kCap, static_cast<uint32_t>(sc.cap));
+  static const int offsets[7] = {0, 0, 2, 10, 34, 98, 258};
+  uint32_t table[21] = {};
+  for (int p = 1; p <= 6; ++p) {
+    for (int i = 0; i < (1 << p); ++i) {
+      int gray = i ^ (i >> 1);
+      for (int b = 0; b < p; ++b) {
+        int pos = offsets[p] + p * i + b;
+        if ((gray >> b) & 1) table[pos / 32] |= 1u << (pos % 32);
+      }
+    }
+  }
+  for (int w = 0; w < 21; ++w) {
+    apb(kLabelI + 4 * w, table[w]);
+    apb(kLabelQ + 4 * w, table[w]);
+  }
+  expect(apb(kCommit, 0x10000u) == 0, "commit accepted");
+  int status = 0;
+  sit_model_apb_read(cycle, kStatus, &status);
+  tick(2);
+  expect((status & 1) == 1, "descriptor pending after commit");
+
+  // Channel upload, one matrix every 30 cycles
+  std::vector<std::vector<std::complex<double>>> channel(sc.n_vec);
+  auto q312 = [](double v) {
+    long code = std::lround(v * 4096.0);
+    if (code > 32767) code = 32767;
+    if (code < -32768) code = -32768;
+    return static_cast<uint32_t>(code) & 0xFFFFu;
+  };
+  for (int s = 0; s < sc.n_vec; ++s) {
+    channel[s].assign(32, 0.0);
+    for (int j = 0; j < 4; ++j) {
+      svBitVecVal beat[8] = {};
+      for (int i = 0; i < sc.antennas; ++i) {
+        std::complex<double> h(normal(rng) / std::sqrt(2.0), normal(rng) / std::sqrt(2.0));
+        if (j < sc.streams) {
+          uint32_t re = q312(h.real());
+          uint32_t im = q312(h.imag());
+          beat[i] = re | (im << 16);
+          channel[s][8 * j + i] = std::complex<double>(
+              static_cast<int16_t>(re) / 4096.0, static_cast<int16_t>(im) / 4096.0);
+        }
+      }
+      int tuser = 1 | (j << 4) | (s << 6);
+      if (j == 0 && s == 0) tuser |= 1 << 2;
+      if (j == 0 && s == sc.n_vec - 1) tuser |= 1 << 3;
+      sit_model_in_beat(cycle, beat, tuser);
+      tick(1);
+    }
+    tick(26);
+  }
+
+  // Symbols
+  sent_bits.assign(48 * sc.n_vec * sc.symbols, -1);
+  for (int sym = 0; sym < sc.symbols; ++sym) {
+    int waited = 0;
+    while (!sit_model_admit_cycle_ok(cycle, 2)) {
+      tick(1);
+      if (++waited > 5000) break;
+    }
+    expect(waited <= 5000, "symbol admitted");
+    t0[sym] = cycle;
+    for (int n = 0; n < sc.n_vec; ++n) {
+      std::complex<double> x[4];
+      int size = 1 << bits;
+      for (int k = 0; k < sc.streams; ++k) {
+        int ii = static_cast<int>(rng() % size);
+        int qi = sc.modulation == 0 ? 0 : static_cast<int>(rng() % size);
+        double si = 2 * ii - (size - 1);
+        double sq = sc.modulation == 0 ? 0.0 : 2 * qi - (size - 1);
+        x[k] = std::complex<double>(si, sq) / std::sqrt(energy);
+        int gi = ii ^ (ii >> 1);
+        int gq = qi ^ (qi >> 1);
+        int base = 48 * (sym * sc.n_vec + n) + 12 * k;
+        for (int b = 0; b < bits; ++b) sent_bits[base + b] = (gi >> b) & 1;
+        if (sc.modulation != 0) {
+          for (int b = 0; b < bits; ++b) sent_bits[base + bits + b] = (gq >> b) & 1;
+        }
+      }
+      svBitVecVal beat[8] = {};
+      for (int i = 0; i < sc.antennas; ++i) {
+        std::complex<double> y(normal(rng) * std::sqrt(sigma2 / 2),
+                               normal(rng) * std::sqrt(sigma2 / 2));
+        for (int k = 0; k < sc.streams; ++k) y += channel[n][8 * k + i] * x[k];
+        beat[i] = q312(y.real()) | (q312(y.imag()) << 16);
+      }
+      int tuser = (n == 0 ? 2 : 0) | (n << 6);
+      sit_model_in_beat(cycle, beat, tuser);
+      tick(sc.pace_data ? 4 : 1);
+    }
+    tick(std::max(0, sc.latency + sc.cadence * sc.n_vec - 3 * sc.n_vec));
+  }
+  tick(sc.latency + 200);
+  sit_model_stats(&out.vectors, &out.ml_checked, &out.passes);
+  out.ml_mismatch = sit_model_ml_mismatches();
+  return out;
+}
+
+void report(const char* name, const Outcome& got) {
+  std::printf("%-28s beats %4d timing %d signs %d erased %d early %d vectors %d "
+              "ml %d/%d passes %d\n",
+              name, got.beats, got.timing_errors, got.sign_errors, got.erased,
+              got.early, got.vectors, got.ml_checked - got.ml_mismatch,
+              got.ml_checked, got.passes);
+}
+
+}  // namespace
+
+int main() {
+  {
+    Scenario sc;
+    sc.trace = 2;
+    Outcome got = run(sc);
+    report("4x4 16-QAM MMSE 40 dB", got);
+    expect(got.beats == sc.symbols * sc.n_vec, "every beat shown");
+    expect(got.timing_errors == 0, "beats at T0 + D + nC");
+    expect(got.sign_errors == 0, "hard LLR signs equal the sent bits");
+    expect(got.ml_mismatch == 0, "search equals exhaustive ML");
+    expect(got.ml_checked == sc.symbols * sc.n_vec, "every vector checked");
+  }
+  {
+    Scenario sc;
+    sc.streams = 2;
+    sc.antennas = 3;
+    sc.modulation = 3;
+    sc.mmse = 0;
+    sc.seed = 2;
+    Outcome got = run(sc);
+    report("2x3 64-QAM ZF 40 dB", got);
+    expect(got.sign_errors == 0, "64-QAM signs");
+    expect(got.ml_mismatch == 0, "64-QAM search equals exhaustive ML");
+  }
+  {
+    Scenario sc;
+    sc.streams = 4;
+    sc.antennas = 4;
+    sc.modulation = 2;
+    sc.snr_db = 8.0;
+    sc.seed = 3;
+    Outcome got = run(sc);
+    report("4x4 16-QAM MMSE 8 dB", got);
+    expect(got.ml_mismatch == 0, "low SNR search equals exhaustive ML");
+    expect(got.timing_errors == 0, "low SNR timing");
+  }
+  {
+    Scenario sc;
+    sc.streams = 4;
+    sc.antennas = 4;
+    sc.modulation = 4;
+    sc.snr_db = 12.0;
+    sc.latency = 160;
+    sc.cadence = 4;
+    sc.engines = 1;
+    sc.seed = 4;
+    sc.pace_data = true;
+    Outcome got = run(sc);
+    report("4x4 256-QAM D=160 C=4 1 eng", got);
+    expect(got.timing_errors == 0, "tight timing shows every beat at its slot");
+    expect(got.beats == sc.symbols * sc.n_vec, "tight timing beats");
+  }
+  {
+    Scenario sc;
+    sc.streams = 1;
+    sc.antennas = 1;
+    sc.modulation = 0;
+    sc.seed = 5;
+    Outcome got = run(sc);
+    report("1x1 BPSK", got);
+    expect(got.sign_errors == 0, "BPSK signs");
+  }
+  std::printf("%d passed, %d failed\n", checks - failures, failures);
   return failures != 0;
 }

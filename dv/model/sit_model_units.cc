@@ -1,0 +1,795 @@
+// ============================================================================
+// sit_model_units.cc : model of channel, search and output units
+// ============================================================================
+
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+
+#include "sit_model_core.h"
+
+namespace sit {
+
+// ============================================================================
+// Constants
+// ============================================================================
+
+namespace {
+
+enum Counter {
+  kFraming = 0,
+  kBank = 1,
+  kChanNotReady = 2,
+  kLateDispatch = 6,
+  kDeadline = 7,
+  kBudget = 8,
+  kNoLeaf = 9,
+  kLateResult = 10,
+  kMissing = 11,
+  kDrop = 12,
+  kVectorsOut = 13
+};
+
+enum BankState { kFree = 0, kLoading = 1, kLoaded = 2, kActive = 3, kDraining = 4 };
+
+constexpr uint32_t kQrdResultDelay = 165;
+constexpr uint32_t kQrdSlotBusy    = 107;
+constexpr int      kQrdBuffers     = 6;
+constexpr int      kQrdEntries     = 8;
+constexpr int      kQrdOrder       = 8;
+constexpr uint32_t kTail           = 40;
+constexpr int32_t  kRobMargin      = 6;
+
+bool slot_lower(uint16_t a, uint16_t b) {
+  return static_cast<uint16_t>(a - b) >= 0x8000u;
+}
+
+uint32_t l_leaf(int n_streams) { return 16 + 8 * static_cast<uint32_t>(n_streams); }
+
+}  // namespace
+
+// ============================================================================
+// Channel framing
+// ============================================================================
+
+void Model::end_upload(uint32_t t) {
+  if (upload_open_ && upload_started_) {
+    ChanItem token;
+    token.token = true;
+    token.bank  = upload_bank_;
+    token.last  = true;
+    token.ready = t + 1;
+    chan_fifo_.push_back(token);
+    chan_added_now_ = true;
+  }
+  upload_open_    = false;
+  upload_started_ = false;
+}
+
+void Model::chan_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser) {
+  bool first   = (tuser >> 2) & 1u;
+  bool last    = (tuser >> 3) & 1u;
+  int  column  = (tuser >> 4) & 3;
+  int  sc      = (tuser >> 6) & 0x3FF;
+  bool framing = false;
+
+  if (column == 0) {
+    if (asm_active_) {
+      framing = true;
+      asm_active_ = false;
+      if (asm_last_) end_upload(t);
+    }
+    if (first) {
+      end_upload(t);
+      upload_open_ = true;
+      int target = 1 - active_;
+      if (bank_state_[target] == kFree) {
+        upload_started_    = true;
+        upload_bank_       = target;
+        upload_params_     = qrd_params_;
+        upload_start_now_  = true;
+        upload_start_bank_ = target;
+      } else {
+        upload_started_ = false;
+        event(t, kBank);
+      }
+    }
+    if (!upload_open_) {
+      framing = true;
+    } else {
+      asm_active_ = true;
+      asm_next_   = 1;
+      asm_sc_     = sc;
+      asm_last_   = last;
+      std::memset(asm_h_, 0, sizeof(asm_h_));
+      for (int i = 0; i < 8; ++i) {
+        asm_h_[i][0][0] = static_cast<int16_t>(tdata[i] & 0xFFFFu);
+        asm_h_[i][0][1] = static_cast<int16_t>(tdata[i] >> 16);
+      }
+    }
+  } else if (asm_active_ && column == asm_next_) {
+    for (int i = 0; i < 8; ++i) {
+      asm_h_[i][column][0] = static_cast<int16_t>(tdata[i] & 0xFFFFu);
+      asm_h_[i][column][1] = static_cast<int16_t>(tdata[i] >> 16);
+    }
+    ++asm_next_;
+    if (column == 3) {
+      asm_active_ = false;
+      if (upload_started_) {
+        ChanItem item;
+        item.sc     = asm_sc_;
+        item.bank   = upload_bank_;
+        item.last   = asm_last_;
+        item.params = upload_params_;
+        item.ready  = t + 1;
+        std::memcpy(item.h, asm_h_, sizeof(item.h));
+        chan_fifo_.push_back(item);
+        chan_added_now_ = true;
+        if (asm_last_) {
+          upload_open_    = false;
+          upload_started_ = false;
+        }
+      } else if (asm_last_) {
+        upload_open_ = false;
+      }
+    }
+  } else {
+    // Out of order: the partial matrix goes with the beat
+    framing = true;
+    if (asm_active_) {
+      asm_active_ = false;
+      if (asm_last_) end_upload(t);
+    }
+  }
+  if (framing) event(t, kFraming);
+}
+
+// ============================================================================
+// QR decomposition timing
+// ============================================================================
+
+void Model::step_qrd(uint32_t t) {
+  // Channel-written state of this cycle, sampled by an admission in t + 1
+  bool fifo_holds = !chan_fifo_.empty();
+  bool busy = false;
+  for (const auto& item : chan_fifo_) {
+    if (item.beats_out > 0 && before(item.first_beat, t)) busy = true;
+  }
+  for (const auto& item : qrd_items_) {
+    if (before(item.first_beat, t)) busy = true;
+  }
+  bool wr_busy = wr_busy_any_ && !before(wr_busy_until_, t) &&
+                 !before(t, wr_busy_until_ - 3);
+  chan_quiet_prev_ = !fifo_holds && !chan_added_now_ && !busy && !wr_busy;
+
+  // Matrix buffers
+  while (!qrd_buffer_release_.empty() &&
+         !before(t, qrd_buffer_release_.front())) {
+    qrd_buffer_release_.pop_front();
+    --qrd_buffers_;
+  }
+
+  // Result transfer to the channel memory
+  if (!qrd_items_.empty()) {
+    ChanItem& head = qrd_items_.front();
+    if (head.started && !before(t, head.offer) && !wr_busy) {
+      Write write;
+      write.bank   = head.bank;
+      write.sc     = head.sc;
+      write.last   = head.last;
+      write.token  = head.token;
+      write.result = head.result;
+      write.at     = head.token ? t : t + 4;
+      writes_.push_back(write);
+      if (!head.token) {
+        wr_busy_any_   = true;
+        wr_busy_until_ = t + 4;
+      }
+      --qrd_entries_;
+      qrd_items_.pop_front();
+    }
+  }
+
+  // Starts on the 15-cycle frame, tokens in any cycle, in order
+  for (auto& item : qrd_items_) {
+    if (item.started) continue;
+    if (item.token) {
+      if (qrd_entries_ < kQrdEntries) {
+        item.started = true;
+        item.start   = t;
+        item.offer   = t + 1;
+        ++qrd_entries_;
+      }
+    } else if (t % 3 == 0) {
+      int slot = static_cast<int>((t % 15) / 3);
+      bool idle = !before(t, qrd_slot_idle_[slot]);
+      if (idle && qrd_entries_ < kQrdEntries && !before(t, item.col3 + 5)) {
+        item.started = true;
+        item.start   = t;
+        item.offer   = t + kQrdResultDelay;
+        ++qrd_entries_;
+        qrd_slot_idle_[slot] = t + kQrdSlotBusy;
+        qrd_buffer_release_.push_back(t + kQrdSlotBusy);
+        item.result = qrd_matrix(item.h, item.params.n_antennas,
+                                 item.params.n_streams, item.params.mmse_en,
+                                 item.params.sigma2, item.params.sigma);
+      }
+    }
+    break;
+  }
+
+  // Column beats and tokens from the ingress channel FIFO
+  if (!chan_fifo_.empty()) {
+    ChanItem& head = chan_fifo_.front();
+    if (!before(t, head.ready)) {
+      int order_used = static_cast<int>(qrd_items_.size());
+      if (head.token) {
+        if (order_used < kQrdOrder) {
+          head.first_beat = t;
+          head.col3 = t;
+          qrd_items_.push_back(head);
+          chan_fifo_.pop_front();
+        }
+      } else if (head.beats_out == 0) {
+        if (qrd_buffers_ < kQrdBuffers) {
+          head.first_beat = t;
+          head.beats_out = 1;
+          ++qrd_buffers_;
+        }
+      } else if (head.beats_out < 3) {
+        ++head.beats_out;
+      } else if (order_used < kQrdOrder) {
+        head.beats_out = 4;
+        head.col3 = t;
+        qrd_items_.push_back(head);
+        chan_fifo_.pop_front();
+      }
+    }
+  }
+}
+
+// ============================================================================
+// Channel memory
+// ============================================================================
+
+void Model::step_chmem(uint32_t t) {
+  while (!writes_.empty() && !before(t, writes_.front().at)) {
+    Write write = writes_.front();
+    writes_.pop_front();
+    int bank = write.bank;
+    if (!write.token && write.sc < static_cast<int>(valid_[bank].size())) {
+      data_[bank][write.sc]  = write.result;
+      valid_[bank][write.sc] = true;
+    }
+    if (write.token || write.last) {
+      complete_[bank] = true;
+      if (bank_state_[bank] == kLoading) bank_state_[bank] = kLoaded;
+    }
+  }
+
+  for (int bank = 0; bank < 2; ++bank) {
+    if (bank_state_[bank] == kDraining && count_[bank] == 0) {
+      bank_state_[bank] = kFree;
+      complete_[bank] = false;
+      std::fill(valid_[bank].begin(), valid_[bank].end(), false);
+    }
+  }
+
+  if (upload_start_now_) {
+    int bank = upload_start_bank_;
+    bank_state_[bank] = kLoading;
+    complete_[bank] = false;
+    std::fill(valid_[bank].begin(), valid_[bank].end(), false);
+  }
+  if (flip_now_) {
+    int target = 1 - active_;
+    if (bank_state_[active_] == kActive) bank_state_[active_] = kDraining;
+    bank_state_[target] = kActive;
+    active_ = target;
+  }
+
+  for (int bank = 0; bank < 2; ++bank) {
+    auto it = count_delta_[bank].find(t);
+    if (it != count_delta_[bank].end()) {
+      count_[bank] += it->second;
+      count_delta_[bank].erase(it);
+    }
+  }
+}
+
+// ============================================================================
+// Rotation
+// ============================================================================
+
+void Model::step_rot(uint32_t t) {
+  int  in_use = static_cast<int>(rot_jobs_.size() + rot_out_.size());
+  bool spaced = !rot_any_ || !before(t, rot_last_accept_ + 4);
+
+  // Reads in a + 1 see the channel memory of that cycle
+  for (auto& job : rot_jobs_) {
+    if (job.accept + 1 != t) continue;
+    std::memset(job.ytilde, 0, sizeof(job.ytilde));
+    if (job.vec.tag.chan_bad) continue;
+    int bank = job.vec.tag.bank;
+    int sc   = job.vec.tag.vec_idx;
+    if (sc >= static_cast<int>(valid_[bank].size()) || !valid_[bank][sc]) {
+      job.vec.tag.chan_bad = 1;
+      continue;
+    }
+    rotate(data_[bank][sc], job.vec.y, job.ytilde);
+  }
+
+  // Output FIFO written at the end of a + 11
+  while (!rot_jobs_.empty() && rot_jobs_.front().accept + 11 == t) {
+    RotJob job = rot_jobs_.front();
+    rot_jobs_.pop_front();
+    job.vec.avail = t + 1;
+    rot_out_.push_back(job);
+  }
+
+  if (!held_.empty() && !before(t, held_.front().avail) && spaced &&
+      in_use < 4) {
+    RotJob job;
+    job.vec    = held_.front();
+    job.accept = t;
+    held_.pop_front();
+    rot_jobs_.push_back(job);
+    rot_any_ = true;
+    rot_last_accept_ = t;
+  }
+}
+
+// ============================================================================
+// Scheduler
+// ============================================================================
+
+// Low from the cycle after the load to the cycle of the last result beat
+bool Model::ctx_free(int index, uint32_t t) const {
+  const Context& ctx = contexts_[index];
+  if (ctx.busy) return before(t, ctx.t_load + 1);
+  return !before(t, ctx.free_from);
+}
+
+void Model::step_sched(uint32_t t) {
+  int queue_count = static_cast<int>(queue_.size());
+  int prep_count  = static_cast<int>(prep_.size());
+
+  // Queue read
+  if (queue_count > 0 && prep_count < 4) {
+    SchedItem item = queue_.front();
+    queue_.pop_front();
+    item.read = t;
+    prep_.push_back(item);
+  }
+
+  // Rotated vector written into the queue
+  if (!rot_out_.empty() && !before(t, rot_out_.front().vec.avail) &&
+      queue_count < config_.queue_depth) {
+    SchedItem item;
+    item.tag = rot_out_.front().vec.tag;
+    std::memcpy(item.ytilde, rot_out_.front().ytilde, sizeof(item.ytilde));
+    item.write = t;
+    rot_out_.pop_front();
+    queue_.push_back(item);
+  }
+
+  // Descriptor and R record of r + 2
+  for (auto& item : prep_) {
+    if (item.prepared || item.read + 2 != t) continue;
+    item.prepared  = true;
+    const Desc& desc = applied_[item.tag.desc_slot];
+    item.n_streams = desc.n_streams;
+    item.t_stop    = item.tag.t_slot - kTail;
+    item.t_disp    = item.t_stop - l_leaf(desc.n_streams);
+    int bank = item.tag.bank;
+    int sc   = item.tag.vec_idx;
+    if (item.tag.chan_bad ||
+        sc >= static_cast<int>(valid_[bank].size()) || !valid_[bank][sc]) {
+      item.chan_erase = true;
+      continue;
+    }
+    PrepareDesc pd;
+    pd.n_streams = desc.n_streams;
+    for (int k = 0; k < 4; ++k) {
+      pd.modulation[k]  = desc.modulation[k];
+      pd.clip_metric[k] = desc.clip_metric[k];
+    }
+    pd.soft_en       = desc.soft_en;
+    pd.budget_policy = desc.budget_policy;
+    pd.budget_cap    = desc.budget_cap;
+    item.load = prepare(pd, data_[bank][sc].rrec, item.ytilde, item.tag);
+  }
+
+  // Head decision
+  load_decided_now_ = false;
+  if (prep_.empty()) return;
+  SchedItem& head = prep_.front();
+  if (!head.prepared || before(t, head.read + 8)) return;
+  int16_t distance = static_cast<int16_t>(head.tag.slot - slot_ptr_);
+  bool gate     = distance < config_.rob_depth - config_.rob_slack;
+  bool ers_free = !ports_[config_.num_engines].active || ers_beat3_now_;
+  ers_free      = ers_free && ers_queue_.empty();
+  bool late     = static_cast<int32_t>(t - head.t_disp) >= 0;
+  if (head.chan_erase || late) {
+    if (!gate || !ers_free) return;
+    ResultHead res;
+    res.tag      = head.tag;
+    res.erasure  = true;
+    res.chan_bad = head.chan_erase;
+    res.late     = !head.chan_erase;
+    ers_queue_.push_back(res);
+    ers_ready_ = t + 1;
+    event(t + 1, head.chan_erase ? kChanNotReady : kLateDispatch);
+    count_delta_[head.tag.bank][t + 1] -= 1;
+    prep_.pop_front();
+    return;
+  }
+  if (!gate || load_decided_prev_) return;
+  int chosen = -1;
+  for (int index = 0; index < static_cast<int>(contexts_.size()); ++index) {
+    if (ctx_free(index, t)) {
+      chosen = index;
+      break;
+    }
+  }
+  if (chosen < 0) return;
+  load_pending_     = true;
+  load_ctx_         = chosen;
+  load_item_        = head;
+  load_decided_now_ = true;
+  count_delta_[head.tag.bank][t + 1] -= 1;
+  prep_.pop_front();
+}
+
+// ============================================================================
+// Search engines
+// ============================================================================
+
+void Model::finish_context(int index, uint32_t t, bool stopped) {
+  Context& ctx = contexts_[index];
+  ctx.ended = true;
+  ctx.t_end = t;
+  const Search&  search = ctx.search;
+  const CtxLoad& load   = search.problem();
+  ResultHead&    head   = ctx.head;
+  head = ResultHead();
+  head.tag = load.tag;
+  for (int k = 0; k < 4; ++k) head.perm[k] = load.perm[k];
+  if (search.has_leaf()) {
+    for (int l = 0; l < load.n_levels; ++l) head.ml_idx[l] = search.best()[l];
+  }
+  head.lambda_ml     = search.has_leaf() ? search.radius() : PED_MAX;
+  head.passes        = search.passes();
+  head.no_leaf       = !search.has_leaf();
+  head.erasure       = head.no_leaf;
+  head.deadline_stop = stopped && ctx.deadline;
+  head.budget_stop   = stopped && !head.deadline_stop;
+  if (trace_ >= 2) {
+    std::printf("model: cycle %u ctx %d slot %u sym %u vec %u loaded %u passes %u "
+                "leaf %d stop %d deadline %d lambda %u\n",
+                t, index, head.tag.slot, head.tag.sym_idx, head.tag.vec_idx,
+                ctx.t_load, head.passes, search.has_leaf() ? 1 : 0,
+                stopped ? 1 : 0, ctx.deadline ? 1 : 0, head.lambda_ml);
+  }
+  if (!stopped) check_ml(ctx);
+}
+
+void Model::check_ml(const Context& ctx) {
+  const CtxLoad& load = ctx.search.problem();
+  int idx[8];
+  uint32_t lambda = 0;
+  if (!exhaustive_ml(load, 1L << 16, idx, &lambda)) return;
+  ++ml_checked_;
+  bool same = ctx.search.has_leaf() && lambda == ctx.search.radius();
+  for (int l = 0; l < load.n_levels && same; ++l) {
+    if (idx[l] != ctx.search.best()[l]) same = false;
+  }
+  if (same) return;
+  ++ml_mismatch_;
+  char text[160];
+  std::snprintf(text, sizeof(text),
+                "search differs from exhaustive ML: sym %u vec %u lambda %u "
+                "vs %u",
+                load.tag.sym_idx, load.tag.vec_idx, ctx.search.radius(), lambda);
+  note_ = text;
+}
+
+void Model::step_engines(uint32_t t) {
+  int engines = config_.num_engines;
+  int per     = config_.num_contexts;
+  int ers     = engines;
+
+  // Idle ports choose an ended context: pairs first, then the two winners
+  for (int e = 0; e < engines; ++e) {
+    Port& port = ports_[e];
+    if (port.active) continue;
+    int winner[2] = {-1, -1};
+    for (int g = 0; g < 2; ++g) {
+      for (int m = 0; m < 2; ++m) {
+        int c = 2 * g + m;
+        if (c >= per) continue;
+        const Context& ctx = contexts_[e * per + c];
+        if (!(ctx.busy && ctx.ended && !ctx.sending && before(ctx.t_end, t))) {
+          continue;
+        }
+        if (winner[g] < 0 ||
+            slot_lower(ctx.head.tag.slot,
+                       contexts_[e * per + winner[g]].head.tag.slot)) {
+          winner[g] = c;
+        }
+      }
+    }
+    int best = winner[0] >= 0 ? winner[0] : winner[1];
+    if (winner[0] >= 0 && winner[1] >= 0 &&
+        slot_lower(contexts_[e * per + winner[1]].head.tag.slot,
+                   contexts_[e * per + winner[0]].head.tag.slot)) {
+      best = winner[1];
+    }
+    if (best < 0) continue;
+    Context& ctx = contexts_[e * per + best];
+    ctx.sending  = true;
+    port.active  = true;
+    port.context = e * per + best;
+    port.beat    = 0;
+    port.head    = ctx.head;
+    port.offered = t;
+  }
+  if (!ports_[ers].active && !ers_queue_.empty() && !before(t, ers_ready_)) {
+    Port& port = ports_[ers];
+    port.active  = true;
+    port.context = -1;
+    port.beat    = 0;
+    port.head    = ers_queue_.front();
+    port.offered = t;
+    ers_queue_.pop_front();
+  }
+  for (auto& port : ports_) port.beat0_now = port.active && port.beat == 0;
+
+  // Beats taken by the LLR unit in g + 1 to g + 4
+  ers_beat3_now_ = false;
+  if (llr_any_grant_ && before(llr_grant_, t) && !before(llr_grant_ + 4, t)) {
+    Port& port = ports_[llr_port_];
+    int beat = static_cast<int>(t - llr_grant_ - 1);
+    port.beat = beat + 1;
+    if (beat == 3) {
+      port.active = false;
+      if (llr_port_ == ers) {
+        ers_beat3_now_ = true;
+      } else {
+        Context& ctx = contexts_[port.context];
+        ctx.busy      = false;
+        ctx.sending   = false;
+        ctx.ended     = false;
+        ctx.free_from = t + 1;
+      }
+    }
+  }
+
+  // Grant among the ports that offered beat 0 in t - 1
+  if (!llr_any_grant_ || !before(t, llr_grant_ + 4)) {
+    int winner = -1;
+    for (int p = 0; p <= engines; ++p) {
+      if (!ports_[p].beat0_prev) continue;
+      if (winner < 0 ||
+          slot_lower(ports_[p].head.tag.slot, ports_[winner].head.tag.slot)) {
+        winner = p;
+      }
+    }
+    if (winner >= 0) {
+      llr_any_grant_ = true;
+      llr_grant_     = t;
+      llr_port_      = winner;
+      LlrResult result;
+      result.head   = ports_[winner].head;
+      result.arrive = t + 8;
+      result.beat0  = t + 1;
+      llr_out_.push_back(result);
+      if (result.head.budget_stop) event(t + 2, kBudget);
+      if (result.head.no_leaf) event(t + 2, kNoLeaf);
+    }
+  }
+  for (auto& port : ports_) port.beat0_prev = port.beat0_now;
+
+  // Load decided in t - 1, latched at the end of t
+  if (load_pending_ && load_decided_now_) {
+    load_pending_ = false;
+    Context& ctx = contexts_[load_ctx_];
+    ctx = Context();
+    ctx.busy      = true;
+    ctx.t_load    = t;
+    ctx.armed     = true;
+    ctx.t_stop    = load_item_.t_stop;
+    ctx.n_streams = load_item_.n_streams;
+    ctx.search.load(load_item_.load);
+    ++vectors_;
+  }
+
+  // Passes in the slot cycles of each context
+  for (int index = 0; index < static_cast<int>(contexts_.size()); ++index) {
+    Context& ctx = contexts_[index];
+    if (!ctx.busy || ctx.ended || ctx.t_load == t) continue;
+    if (static_cast<int>(t % 4) != index % per) continue;
+    const Search& search = ctx.search;
+    bool stop = ctx.deadline;
+    if (search.has_leaf() && search.problem().cap_en &&
+        search.passes() >= search.problem().cap) {
+      stop = true;
+    }
+    if (search.has_node() && !stop) {
+      ctx.search.pass();
+      ++passes_total_;
+    } else {
+      finish_context(index, t, search.has_node());
+    }
+  }
+
+  // Deadline stops in t_stop while the context holds its vector
+  for (int index = 0; index < static_cast<int>(contexts_.size()); ++index) {
+    Context& ctx = contexts_[index];
+    if (!ctx.armed || ctx.t_stop != t || ctx_free(index, t)) continue;
+    event(t, kDeadline);
+    ctx.armed = false;
+    if (ctx.busy && !ctx.ended) ctx.deadline = true;
+  }
+
+  load_decided_prev_ = load_decided_now_;
+}
+
+// ============================================================================
+// Reorder buffer
+// ============================================================================
+
+void Model::step_reorder(uint32_t t) {
+  if (showing_ && tready_now_) showing_ = false;
+
+  // ROB writes land at the end of w + 1
+  while (!rob_writes_.empty() && !before(t, rob_writes_.front().first)) {
+    const RobEntry& write = rob_writes_.front().second;
+    rob_[write.slot % config_.rob_depth] = write;
+    rob_writes_.pop_front();
+  }
+
+  // Slots closed in t_slot - 4
+  for (auto& info : rob_syms_) {
+    if (before(t, info.known)) continue;
+    while (info.next_close < info.n_vec) {
+      uint32_t t_slot = info.t_first + info.next_close * info.cadence;
+      if (before(t, t_slot - 4)) break;
+      uint16_t slot = static_cast<uint16_t>(info.slot_base + info.next_close);
+      RobEntry& entry = rob_[slot % config_.rob_depth];
+      EgressBeat beat;
+      beat.slot    = slot;
+      beat.sym_idx = info.sym_idx;
+      beat.vec     = static_cast<uint16_t>(info.next_close);
+      beat.t_slot  = t_slot;
+      beat.tlast   = info.next_close + 1 == info.n_vec;
+      if (entry.valid && entry.slot == slot) {
+        std::memcpy(beat.llr, entry.llr, 48);
+        beat.erasure = entry.erasure;
+        beat.early   = entry.early;
+      } else {
+        beat.missing = true;
+        beat.erasure = true;
+      }
+      entry.valid = false;
+      beat.discarded = info.dropped;
+      egress_.push_back(beat);
+      ++info.next_close;
+    }
+  }
+
+  // Slot comes: drop rule, slot pointer
+  for (auto& info : rob_syms_) {
+    if (before(t, info.known) || info.n_vec == 0) continue;
+    uint32_t offset = t - info.t_first;
+    if (static_cast<int32_t>(offset) < 0 || offset % info.cadence != 0) continue;
+    uint32_t n = offset / info.cadence;
+    if (n >= info.n_vec) continue;
+    int waiting = 0;
+    int oldest  = -1;
+    for (const auto& beat : egress_) {
+      if (beat.discarded || !before(beat.t_slot, t)) continue;
+      if (oldest < 0) oldest = beat.sym_idx;
+      ++waiting;
+    }
+    if (waiting >= config_.rob_slack && oldest >= 0) {
+      uint16_t sym = static_cast<uint16_t>(oldest);
+      for (auto& beat : egress_) {
+        if (beat.sym_idx == sym) beat.discarded = true;
+      }
+      for (auto& other : rob_syms_) {
+        if (other.sym_idx == sym) other.dropped = true;
+      }
+      any_drop_  = true;
+      last_drop_ = t;
+      drop_flag_ = true;
+      event(t + 1, kDrop);
+    }
+    slot_ptr_ = static_cast<uint16_t>(info.slot_base + n + 1);
+  }
+  while (!rob_syms_.empty()) {
+    const SymInfo& info = rob_syms_.front();
+    uint32_t t_last = info.t_first + (info.n_vec - 1) * info.cadence;
+    if (info.next_close < info.n_vec || before(t, t_last)) break;
+    rob_syms_.pop_front();
+  }
+
+  // LLR beats reaching the unit in w
+  while (!llr_out_.empty() && !before(t, llr_out_.front().arrive)) {
+    LlrResult result = llr_out_.front();
+    llr_out_.pop_front();
+    const ResultHead& head = result.head;
+    int32_t margin = static_cast<int32_t>(head.tag.t_slot - t);
+    if (margin < kRobMargin) {
+      event(t + 1, kLateResult);
+      continue;
+    }
+    margins_[t + 1] = static_cast<uint32_t>(margin);
+    const Desc& desc = applied_[head.tag.desc_slot];
+    LlrDesc ld;
+    ld.n_streams = desc.n_streams;
+    for (int k = 0; k < 4; ++k) ld.modulation[k] = desc.modulation[k];
+    ld.llr_clip = desc.llr_clip;
+    std::memcpy(ld.label_i, desc.label_i, sizeof(ld.label_i));
+    std::memcpy(ld.label_q, desc.label_q, sizeof(ld.label_q));
+    RobEntry entry;
+    entry.valid   = true;
+    entry.slot    = head.tag.slot;
+    entry.erasure = head.erasure || head.no_leaf;
+    entry.early   = head.deadline_stop || head.budget_stop;
+    hard_llr(ld, head, entry.llr);
+    rob_writes_.push_back({t + 1, entry});
+  }
+}
+
+// ============================================================================
+// Egress
+// ============================================================================
+
+void Model::show_decision(uint32_t t) {
+  if (showing_) return;
+  while (!egress_.empty() && egress_.front().discarded) egress_.pop_front();
+  if (egress_.empty()) return;
+  if (before(t, egress_.front().t_slot)) return;
+  if (any_drop_ && before(last_drop_, t) && !before(last_drop_ + 3, t)) return;
+  shown_ = egress_.front();
+  egress_.pop_front();
+  showing_ = true;
+  OutBeat out;
+  for (int b = 0; b < 48; ++b) {
+    out.llr_words[b / 4] |= static_cast<uint32_t>(shown_.llr[b]) << (8 * (b % 4));
+  }
+  out.tuser = static_cast<uint32_t>(shown_.sym_idx) |
+              (static_cast<uint32_t>(shown_.vec & 0x3FF) << 16) |
+              (shown_.erasure ? 1u << 26 : 0u) |
+              (shown_.missing ? 1u << 27 : 0u) |
+              (shown_.early ? 1u << 28 : 0u) | (drop_flag_ ? 1u << 29 : 0u);
+  out.tlast  = shown_.tlast ? 1 : 0;
+  out.t_show = t;
+  drop_flag_ = false;
+  expected_.push_back(out);
+  event(t, kVectorsOut);
+  if (shown_.missing) event(t, kMissing);
+}
+
+void Model::out_cycle(uint32_t cycle, int tvalid, int tready) {
+  advance(cycle);
+  tvalid_now_ = tvalid;
+  tready_now_ = tready;
+  if ((tvalid != 0) != showing_) {
+    char text[120];
+    std::snprintf(text, sizeof(text),
+                  "m_axis_tvalid %d in cycle %u, model shows %d", tvalid, cycle,
+                  showing_ ? 1 : 0);
+    note_ = text;
+  }
+}
+
+bool Model::out_pop(OutBeat* beat) {
+  if (expected_.empty()) return false;
+  *beat = expected_.front();
+  expected_.pop_front();
+  return true;
+}
+
+}  // namespace sit
