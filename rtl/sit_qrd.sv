@@ -252,21 +252,50 @@ module sit_qrd
     if (norm2_valid && (norm2_col == 2'd3)) sort_buf <= norm2_buf;
   end
 
-  // Stable ascending sort, unused streams last in index order
+  // Stable ascending sort, unused streams last in index order. Stream i goes
+  // before stream j > i when its key is not larger.
+  logic                              rank_valid;
+  logic [BUF_IDX_W-1:0]              rank_buf;
+  logic [  STREAMS-1:0][STREAMS-1:0] rank_before;
+  logic [  STREAMS-1:0][STREAMS-1:0] sort_before;
+
   always_comb begin
     logic [STREAMS-1:0][NORM_W:0] key;
-    logic [STREAMS-1:0][1:0] rank;
     for (int j = 0; j < STREAMS; j++) begin
       key[j] = {(32'(j) >= 32'(buf_n_streams[sort_buf])), buf_norm[sort_buf][j]};
     end
+    sort_before = '0;
+    for (int i = 0; i < STREAMS; i++) begin
+      for (int j = i + 1; j < STREAMS; j++) sort_before[i][j] = (key[i] <= key[j]);
+    end
+  end
+
+  always_comb begin
+    logic [STREAMS-1:0][1:0] rank;
     for (int j = 0; j < STREAMS; j++) begin
       rank[j] = '0;
       for (int i = 0; i < STREAMS; i++) begin
-        if ((key[i] < key[j]) || ((key[i] == key[j]) && (i < j))) rank[j] = rank[j] + 1'b1;
+        if (i < j && rank_before[i][j]) rank[j] = rank[j] + 1'b1;
+        if (i > j && !rank_before[j][i]) rank[j] = rank[j] + 1'b1;
       end
     end
     sort_perm = '0;
     for (int j = 0; j < STREAMS; j++) sort_perm[rank[j]] = 2'(j);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank_valid <= 1'b0;
+    end else begin
+      rank_valid <= sort_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sort_valid) begin
+      rank_buf    <= sort_buf;
+      rank_before <= sort_before;
+    end
   end
 
   // ==========================================================================
@@ -346,7 +375,7 @@ module sit_qrd
         end
         if (req_i.col_idx == 2'd3) collecting <= 1'b0;
       end
-      if (sort_valid) buf_sorted[sort_buf] <= 1'b1;
+      if (rank_valid) buf_sorted[rank_buf] <= 1'b1;
 
       // Slot bookkeeping
       if (start_go) begin
@@ -384,7 +413,7 @@ module sit_qrd
         buf_sigma[write_buf]      <= req_i.params.sigma;
       end
     end
-    if (sort_valid) buf_perm[sort_buf] <= sort_perm;
+    if (rank_valid) buf_perm[rank_buf] <= sort_perm;
 
     // Slot contents
     if (start_go) begin

@@ -318,21 +318,25 @@ module sit_qrd_row
       end
     end
 
-    // Root and reciprocal
+    // Root and reciprocal. The root shift is at least 18, so the product is
+    // cut to its upper bits before the variable shift to keep the add short.
     if (d_valid[11]) begin
-      logic [6:0] root_shift;
+      logic [5:0] root_shift;
       logic signed [6:0] inv_shift;
-      logic [ROOT_P_W:0] rho_wide;
-      logic [ROOT_W+9:0] inv_wide;
-      root_shift = 7'(7'sd26 - 7'(d_exp[11]));
+      logic [ROOT_P_W-18:0] rho_wide;
+      logic [ROOT_W:0] inv_round;
+      logic [ROOT_W+8:0] inv_wide;
+      root_shift = 6'(7'sd8 - 7'(d_exp[11]));
+      rho_wide   = (ROOT_P_W - 17)'(d11_root_p >> 17) >> root_shift;
+      rho_wide   = (rho_wide + 1'b1) >> 1;
       inv_shift  = 7'sd6 + 7'(d_exp[11]);
-      rho_wide   = ((ROOT_P_W + 1)'(d11_root_p) >> (root_shift - 7'd1)) + 1'b1;
-      rho_wide   = rho_wide >> 1;
+      inv_round  = '0;
+      inv_wide   = '0;
       if (inv_shift > 0) begin
-        inv_wide = (ROOT_W + 10)'(d_root[11]) >> (inv_shift - 7'sd1);
-        inv_wide = (inv_wide + 1'b1) >> 1;
+        inv_round = (ROOT_W + 1)'(d_root[11] >> (inv_shift - 7'sd1));
+        inv_round = (inv_round + 1'b1) >> 1;
       end else begin
-        inv_wide = (ROOT_W + 10)'(d_root[11]) << (-inv_shift);
+        inv_wide = (ROOT_W + 9)'(d_root[11]) << (-inv_shift);
       end
       d_tag[12] <= d_tag[11];
       if (d_zero[11]) begin
@@ -340,9 +344,10 @@ module sit_qrd_row
         d12_inv <= '1;
       end else begin
         if (d_skip[11]) d12_rho <= d_r[11];
-        else if (rho_wide > (ROOT_P_W + 1)'({DIAG_W{1'b1}})) d12_rho <= '1;
+        else if (rho_wide > (ROOT_P_W - 17)'({DIAG_W{1'b1}})) d12_rho <= '1;
         else d12_rho <= DIAG_W'(rho_wide);
-        if (inv_wide > (ROOT_W + 10)'({INV_W{1'b1}})) d12_inv <= '1;
+        if (inv_shift > 0) d12_inv <= INV_W'(inv_round);
+        else if (inv_wide > (ROOT_W + 9)'({INV_W{1'b1}})) d12_inv <= '1;
         else d12_inv <= INV_W'(inv_wide);
       end
     end
@@ -383,8 +388,10 @@ module sit_qrd_row
   lane_t                  l3_state  [    LANES] [     2];
   lane_t                  l3_x      [    LANES] [     2];
 
-  logic  [SLOT_IDX_W-1:0] x_ctx;
-  assign x_ctx = x_tag[X_DELAY-1].ctx;
+  // State read one cycle ahead of the products
+  lane_t                  read_state[    LANES] [     2];
+  logic  [SLOT_IDX_W-1:0] read_ctx;
+  assign read_ctx = x_tag[X_DELAY-2].ctx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,6 +425,19 @@ module sit_qrd_row
       end
     end
 
+    // State read, zero at the first row of a matrix
+    if (x_valid[X_DELAY-2]) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (x_tag[X_DELAY-2].row == '0) begin
+          read_state[l][0] <= '0;
+          read_state[l][1] <= '0;
+        end else begin
+          read_state[l][0] <= lane_state[read_ctx][x_phase[X_DELAY-2]][l][0];
+          read_state[l][1] <= lane_state[read_ctx][x_phase[X_DELAY-2]][l][1];
+        end
+      end
+    end
+
     // Products
     if (x_valid[X_DELAY-1]) begin
       l1_phase <= x_phase[X_DELAY-1];
@@ -427,14 +447,8 @@ module sit_qrd_row
         lane_t state_im;
         lane_t in_re;
         lane_t in_im;
-        // A matrix starts from zero state at its first row
-        if (x_tag[X_DELAY-1].row == '0) begin
-          state_re = '0;
-          state_im = '0;
-        end else begin
-          state_re = lane_state[x_ctx][x_phase[X_DELAY-1]][l][0];
-          state_im = lane_state[x_ctx][x_phase[X_DELAY-1]][l][1];
-        end
+        state_re = read_state[l][0];
+        state_im = read_state[l][1];
         in_re = x_data[X_DELAY-1][l][0];
         in_im = x_data[X_DELAY-1][l][1];
         l1_prod[l][0]  <= d11_c * state_re;

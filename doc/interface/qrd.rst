@@ -176,7 +176,7 @@ A column beat of a new matrix (col_idx 0) is accepted while one of six
 matrix buffers is free. Beats 1 to 3 are accepted in any cycle, and an end
 token or a column 3 beat is accepted while the eight-entry order queue has
 room. A matrix whose column 3 beat transfers in cycle t can start in cycle
-t + 4 at the earliest.
+t + 5 at the earliest.
 
 Matrices start on a frame of 15 cycles that runs from reset. A start is
 possible only in a cycle u with :math:`u \bmod 3 = 0` (counting from 0 in

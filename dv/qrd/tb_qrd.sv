@@ -17,7 +17,7 @@ module tb_qrd;
   // Cycle from the start of a matrix to its result, and from its column 3
   // beat to the earliest start, as stated in the unit section
   localparam int unsigned START_TO_RESULT = 165;
-  localparam int unsigned COL3_TO_START = 4;
+  localparam int unsigned COL3_TO_START = 5;
   localparam int unsigned FRAME = 15;
 
   string         req_path;
