@@ -571,10 +571,8 @@ module sit_ingress
   a_start_channel :
   assert property (@(posedge clk) disable iff (!rst_n) flip_o |-> $past(chan_idle));
   a_start_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) start_beat |-> $stable(
-      pending_i
-  ) && $past(
-      $stable(pending_i)
+  assert property (@(posedge clk) disable iff (!rst_n) start_beat |-> pending_same && $past(
+      pending_same
   ));
   a_apply_pending :
   assert property (@(posedge clk) disable iff (!rst_n) apply_o |-> pending_i.pending);

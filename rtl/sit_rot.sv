@@ -48,17 +48,18 @@ module sit_rot
   typedef logic signed [Z_W-1:0] z_t;
   typedef logic [ANTENNAS-1:0][1:0][SAMPLE_W-1:0] samples_t;
 
-  localparam logic signed [ROUNDED_W-1:0] Z_MAX = ROUNDED_W'((1 << (Z_W - 1)) - 1);
-  localparam logic signed [ROUNDED_W-1:0] Z_MIN = -ROUNDED_W'(1 << (Z_W - 1));
+  localparam int unsigned WIDE_W = ((ROUNDED_W > Z_W) ? ROUNDED_W : Z_W) + 1;
+  localparam logic signed [WIDE_W-1:0] Z_MAX = WIDE_W'((1 << (Z_W - 1)) - 1);
+  localparam logic signed [WIDE_W-1:0] Z_MIN = -WIDE_W'(1 << (Z_W - 1));
   localparam logic signed [SUM_W:0] BIAS_POS = (SUM_W + 1)'(1 << (SHIFT - 1));
   localparam logic signed [SUM_W:0] BIAS_NEG = (SUM_W + 1)'((1 << (SHIFT - 1)) - 1);
 
   // Round half away from zero, then saturate to the Z format
   function automatic z_t round_sat(input sum_t value);
     logic signed [SUM_W:0] biased;
-    logic signed [ROUNDED_W-1:0] rounded;
+    logic signed [WIDE_W-1:0] rounded;
     biased  = (SUM_W + 1)'(value) + (value[SUM_W-1] ? BIAS_NEG : BIAS_POS);
-    rounded = ROUNDED_W'(biased >>> SHIFT);
+    rounded = WIDE_W'(biased >>> SHIFT);
     if (rounded > Z_MAX) return z_t'(Z_MAX);
     if (rounded < Z_MIN) return z_t'(Z_MIN);
     return z_t'(rounded);
