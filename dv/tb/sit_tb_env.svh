@@ -225,32 +225,48 @@ class sit_env;
     foreach (matrices[m]) channel[matrices[m].subcarrier] = matrices[m];
   endfunction
 
-  // Builds a symbol on the current channel and queues its beats. Gaps are
-  // drawn per beat from 0 to max_gap, or fixed when fixed_gap is set.
-  function sit_symbol symbol(sit_desc desc, real noise = 0.0, int unsigned max_gap = 0,
-                             bit check_tx = 1'b0, int unsigned first_gap = 0, int skip_from = -1,
-                             int skip_to = -1);
+  // Builds a symbol on the current channel without queueing it
+  function sit_symbol build_symbol(sit_desc desc, real noise = 0.0, bit check_tx = 1'b0,
+                                   bit known = 1'b1);
     sit_symbol sym = new(next_sym, desc);
     next_sym = (next_sym + 1) & 'hFFFF;
     sym.check_tx = check_tx;
-    sb.add_symbol(sym);
+    if (known) sb.add_symbol(sym);
     for (int n = 0; n < int'(desc.n_vec); n++) begin
       sit_vector vector = new();
-      sit_beat   beat = new();
       sit_matrix h = channel.exists(n) ? channel[n] : make_matrix(n, 0);
       vector.index = n;
       vector.build(h, desc, noise, 1'b1);
       sym.vectors.push_back(vector);
+    end
+    return sym;
+  endfunction
+
+  // Queues the beat of vector n of a symbol, with any index in TUSER
+  function void push_vector(sit_symbol sym, int n, int unsigned gap = 0, bit sos = 1'b0,
+                            int index = -1);
+    sit_beat beat = new();
+    beat.tdata = sym.vectors[n].tdata;
+    beat.tuser = '0;
+    beat.tuser[1] = sos;
+    beat.tuser[5:2] = 4'($urandom);
+    beat.tuser[15:6] = 10'((index < 0) ? n : index);
+    beat.symbol = sym;
+    beat.vec_idx = n;
+    beat.gap = gap;
+    src.push(beat);
+  endfunction
+
+  // Builds a symbol and queues every vector in order, except those from
+  // skip_from to skip_to. Gaps are drawn per beat from 0 to max_gap.
+  function sit_symbol symbol(sit_desc desc, real noise = 0.0, int unsigned max_gap = 0,
+                             bit check_tx = 1'b0, int unsigned first_gap = 0, int skip_from = -1,
+                             int skip_to = -1);
+    sit_symbol sym = build_symbol(desc, noise, check_tx);
+    for (int n = 0; n < int'(desc.n_vec); n++) begin
       if (n >= skip_from && n <= skip_to && n != 0) continue;
-      beat.tdata = vector.tdata;
-      beat.tuser = '0;
-      beat.tuser[1] = (n == 0);
-      beat.tuser[5:2] = 4'($urandom);
-      beat.tuser[15:6] = 10'(n);
-      beat.symbol = sym;
-      beat.vec_idx = n;
-      beat.gap = (n == 0) ? first_gap : ((max_gap == 0) ? 0 : $urandom_range(max_gap, 0));
-      src.push(beat);
+      push_vector(sym, n, (n == 0) ? first_gap : ((max_gap == 0) ? 0 : $urandom_range(max_gap, 0)),
+                  n == 0);
     end
     return sym;
   endfunction

@@ -317,8 +317,9 @@ class sit_symbol;
   int          sym_idx;
   int unsigned epoch;
   sit_desc     desc;
-  sit_vector   vectors  [$];
+  sit_vector   vectors      [$];
   bit          check_tx;
+  bit          expect_valid;
   bit          started;
   int unsigned t0;
 

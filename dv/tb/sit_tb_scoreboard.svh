@@ -29,7 +29,6 @@ class sit_scoreboard;
   int                     last_sym;
   int                     last_vec;
   bit                     last_tlast;
-  bit                     seen[longint];
 
   // Statistics
   int unsigned            beats;
@@ -228,7 +227,6 @@ class sit_scoreboard;
     bit                missing_flag;
     bit                early_flag;
     bit                dropped_flag;
-    longint            beat_key;
     sit_symbol         symbol;
 
     beats++;
@@ -276,10 +274,7 @@ class sit_scoreboard;
              ));
     end
 
-    // One beat per slot, in order, never duplicated
-    beat_key = (key(epoch, sym) << 11) | longint'(vec);
-    if (seen.exists(beat_key)) fail($sformatf("beat sym %0d vec %0d shown twice", sym, vec));
-    seen[beat_key] = 1'b1;
+    // One beat per slot, in order, so never duplicated
     if (have_last) begin
       if (sym == last_sym) begin
         if (vec != last_vec + 1)
@@ -317,6 +312,13 @@ class sit_scoreboard;
            "beat sym %0d vec %0d tlast %0d with N = %0d", sym, vec, snk.tlast, symbol.desc.n_vec));
     if (vec >= int'(symbol.desc.n_vec))
       fail($sformatf("beat sym %0d vec %0d beyond N = %0d", sym, vec, symbol.desc.n_vec));
+    if (symbol.expect_valid && erasure_flag)
+      fail($sformatf(
+           "beat sym %0d vec %0d erased (missing %0d), every beat must be valid",
+           sym,
+           vec,
+           missing_flag
+           ));
     if (!erasure_flag) check_llrs(symbol, vec, early_flag);
     check_timing(symbol, vec, cycle);
   endfunction

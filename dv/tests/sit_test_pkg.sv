@@ -45,6 +45,22 @@ package sit_test_pkg;
       return desc;
     endfunction
 
+    // Counter read through the port; the scoreboard compares it with the
+    // model, and the test with the count it caused. exact 0 means at least.
+    task expect_counter(int index, int expected, bit exact = 1'b1);
+      int value;
+      env.read(REG_COUNTER_0 + 4 * index, value);
+      if (exact ? (value != expected) : (value < expected))
+        env.sb.fail($sformatf(
+                    "counter %0d reads %0d, expected %s%0d",
+                    index,
+                    value,
+                    exact ? "" : "at least ",
+                    expected
+                    ));
+      else $display("counter %0d reads %0d", index, value);
+    endtask
+
     // The upload takes the shape of the last accepted commit, so the
     // descriptor is committed before the channel is sent.
     task switch_channel(sit_desc desc, int kind, int apply_idx);
@@ -116,6 +132,126 @@ package sit_test_pkg;
       end
       "long_idle": begin
         test_long_idle t = new(env);
+        return t;
+      end
+      "err_data_order": begin
+        test_err_data_order t = new(env);
+        return t;
+      end
+      "err_index_skip": begin
+        test_err_index_skip t = new(env);
+        return t;
+      end
+      "err_index_range": begin
+        test_err_index_range t = new(env);
+        return t;
+      end
+      "err_chan_column": begin
+        test_err_chan_column t = new(env);
+        return t;
+      end
+      "err_chan_outside": begin
+        test_err_chan_outside t = new(env);
+        return t;
+      end
+      "err_bank_busy": begin
+        test_err_bank_busy t = new(env);
+        return t;
+      end
+      "err_chan_not_ready": begin
+        test_err_chan_not_ready t = new(env);
+        return t;
+      end
+      "err_admit_hold": begin
+        test_err_admit_hold t = new(env);
+        return t;
+      end
+      "err_late_vector": begin
+        test_err_late_vector t = new(env);
+        return t;
+      end
+      "err_late_dispatch": begin
+        test_err_late_dispatch t = new(env);
+        return t;
+      end
+      "err_sc_invalid": begin
+        test_err_sc_invalid t = new(env);
+        return t;
+      end
+      "err_budget": begin
+        test_err_budget t = new(env);
+        return t;
+      end
+      "err_deadline": begin
+        test_err_deadline t = new(env);
+        return t;
+      end
+      "err_no_leaf": begin
+        test_err_no_leaf t = new(env);
+        return t;
+      end
+      "err_drop": begin
+        test_err_drop t = new(env);
+        return t;
+      end
+      "err_commit": begin
+        test_err_commit t = new(env);
+        return t;
+      end
+      "err_apb": begin
+        test_err_apb t = new(env);
+        return t;
+      end
+      "rev2_cap_stop": begin
+        test_rev2_cap_stop t = new(env);
+        return t;
+      end
+      "rev3_late_input": begin
+        test_rev3_late_input t = new(env);
+        return t;
+      end
+      "rev3_reset_skip": begin
+        test_rev3_reset_skip t = new(env);
+        return t;
+      end
+      "rev4_commit_ahead": begin
+        test_rev4_commit_ahead t = new(env);
+        return t;
+      end
+      "rev4_index_wrap": begin
+        test_rev4_index_wrap t = new(env);
+        return t;
+      end
+      "rev5_upload_apply": begin
+        test_rev5_upload_apply t = new(env);
+        return t;
+      end
+      "rev6_lower_d": begin
+        test_rev6_lower_d t = new(env);
+        return t;
+      end
+      "rev7_deadline_all": begin
+        test_rev7_deadline_all t = new(env);
+        return t;
+      end
+      "rev8_wait_valid": begin
+        test_rev8_wait_valid t = new(env);
+        return t;
+      end
+      "rev8_drop_shown": begin
+        test_rev8_drop_shown t = new(env);
+        return t;
+      end
+      "drop_two_symbols": begin
+        test_drop_two_symbols t = new(env);
+        return t;
+      end
+      "flip_no_upload": begin
+        test_flip_no_upload t = new(env);
+        return t;
+      end
+      "upload_bad_last": begin
+        test_upload_bad_last t = new(env);
         return t;
       end
       default: return null;
