@@ -1,0 +1,443 @@
+// ============================================================================
+// sit_sched_prepare.sv : Search context preparation pipeline
+// ============================================================================
+
+module sit_sched_prepare
+  import sit_pkg::*;
+#(
+    parameter type vec_t  = sit_rvec_t,
+    parameter type load_t = sit_ctx_load_t
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  sit_desc_full_t [       1:0] applied_desc_i,
+    input  logic                        in_valid_i,
+    input  vec_t                        in_i,
+    output logic                        rrec_rd_en_o,
+    output logic                        rrec_rd_bank_o,
+    output logic           [  SC_W-1:0] rrec_rd_sc_o,
+    input  sit_rrec_t                   rrec_rd_data_i,
+    input  logic                        rrec_rd_sc_valid_i,
+    output logic                        out_valid_o,
+    output load_t                       out_load_o,
+    output logic                        out_chan_bad_o,
+    output logic           [TIME_W-1:0] out_t_disp_o,
+    output logic           [TIME_W-1:0] out_t_stop_last_o
+);
+
+  // ==========================================================================
+  // Widths and shifts
+  // ==========================================================================
+
+  localparam int unsigned PAIRS = 6;
+  localparam int unsigned S_W = INV_R_W + INV_K_W;
+  localparam int unsigned S_FRAC = INV_R_FRAC + INV_K_FRAC;
+  localparam int unsigned G_PROD_W = R_W + K_W;
+  localparam int unsigned A_PROD_W = R_W + K_W + 1;
+  localparam int unsigned AN_PROD_W = A_W + S_W + 1;
+  localparam int unsigned CTR_PROD_W = Z_W + S_W + 1;
+  localparam int unsigned WIDE_W = CTR_PROD_W + 2;
+
+  localparam int unsigned G_SHIFT = R_FRAC + K_FRAC - G_FRAC;
+  localparam int unsigned A_SHIFT = R_FRAC + K_FRAC - A_FRAC;
+  localparam int unsigned AN_SHIFT = A_FRAC + S_FRAC - AN_FRAC;
+  localparam int unsigned CTR_SHIFT = Z_FRAC + S_FRAC - CTR_FRAC;
+
+  localparam int unsigned STOP_LAST_OFFSET = L_TAIL + 1;
+  localparam int unsigned DISP_OFFSET = L_TAIL + LEAF_BASE;
+
+  // Pair p = (k, j) in the order (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
+  localparam int unsigned PAIR_ROW[PAIRS] = '{0, 0, 0, 1, 1, 2};
+  localparam int unsigned PAIR_COL[PAIRS] = '{1, 2, 3, 2, 3, 3};
+
+  // Round to nearest, ties away from zero, then clamp to a signed width
+  function automatic logic signed [WIDE_W-1:0] round_sat(
+      input logic signed [WIDE_W-1:0] value, input int unsigned shift, input int unsigned width);
+    logic signed [WIDE_W-1:0] half;
+    logic signed [WIDE_W-1:0] biased;
+    logic signed [WIDE_W-1:0] rounded;
+    logic signed [WIDE_W-1:0] upper;
+    logic signed [WIDE_W-1:0] lower;
+    half    = WIDE_W'(1) <<< (shift - 1);
+    biased  = value + half - WIDE_W'(value < 0);
+    rounded = biased >>> shift;
+    upper   = (WIDE_W'(1) <<< (width - 1)) - 1;
+    lower   = -(WIDE_W'(1) <<< (width - 1));
+    if (rounded > upper) return upper;
+    if (rounded < lower) return lower;
+    return rounded;
+  endfunction
+
+  // ==========================================================================
+  // Stage 1: queue word
+  // ==========================================================================
+
+  logic s1_valid;
+  vec_t s1_vec;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid_i) s1_vec <= in_i;
+  end
+
+  // ==========================================================================
+  // Stage 2: R-record request, descriptor, stop time
+  // ==========================================================================
+
+  sit_desc_full_t                          desc;
+  logic           [  PED_W-1:0]            clip_low;
+  logic           [  PED_W-1:0]            clip_high;
+  logic           [STREAMS-1:0][PED_W-1:0] clip_used;
+
+  logic                                    s2_valid;
+  logic                                    s2_read;
+  vec_t                                    s2_vec;
+  logic           [        2:0]            s2_streams;
+  sit_mod_e       [STREAMS-1:0]            s2_modulation;
+  logic                                    s2_soft_en;
+  logic                                    s2_cap_en;
+  logic           [  CAP_W-1:0]            s2_cap;
+  logic           [  PED_W-1:0]            s2_clip_low;
+  logic           [  PED_W-1:0]            s2_clip_high;
+  logic           [ TIME_W-1:0]            s2_t_base;
+  logic           [ TIME_W-1:0]            s2_t_stop_last;
+
+  assign rrec_rd_en_o   = s1_valid && !s1_vec.tag.chan_bad;
+  assign rrec_rd_bank_o = s1_vec.tag.bank;
+  assign rrec_rd_sc_o   = s1_vec.tag.vec_idx;
+
+  assign desc           = applied_desc_i[s1_vec.tag.desc_slot];
+
+  // Clip metric of used input streams
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      clip_used[stream] = (3'(stream) < desc.desc.n_streams) ? desc.derived.clip_metric[stream] : '0;
+    end
+    clip_low  = (clip_used[1] > clip_used[0]) ? clip_used[1] : clip_used[0];
+    clip_high = (clip_used[3] > clip_used[2]) ? clip_used[3] : clip_used[2];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_read <= rrec_rd_en_o;
+      s2_vec <= s1_vec;
+      s2_streams <= desc.desc.n_streams;
+      s2_modulation <= desc.desc.modulation;
+      s2_soft_en <= desc.desc.soft_en;
+      s2_cap_en      <= (desc.desc.budget_policy == BUDGET_CAP) ||
+                        (desc.desc.budget_policy == BUDGET_POOLED);
+      s2_cap <= desc.desc.budget_cap;
+      s2_clip_low <= clip_low;
+      s2_clip_high <= clip_high;
+      s2_t_base <= s1_vec.tag.t_slot - TIME_W'(DISP_OFFSET);
+      s2_t_stop_last <= s1_vec.tag.t_slot - TIME_W'(STOP_LAST_OFFSET);
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3: R record, modulation per sorted stream, latest dispatch time
+  // ==========================================================================
+
+  logic                                          rrec_good;
+  sit_rrec_t                                     rrec;
+  sit_mod_e  [STREAMS-1:0]                       sorted_mod;
+  logic      [STREAMS-1:0]                       stream_used;
+
+  logic                                          s3_valid;
+  logic                                          s3_chan_bad;
+  logic      [STREAMS-1:0][    K_W-1:0]          s3_k;
+  logic      [STREAMS-1:0][INV_K_W-1:0]          s3_inv_k;
+  logic      [STREAMS-1:0][    R_W-1:0]          s3_r_diag;
+  logic      [STREAMS-1:0][INV_R_W-1:0]          s3_inv_r;
+  logic      [  PAIRS-1:0][        1:0][R_W-1:0] s3_r_off;
+  logic      [STREAMS-1:0][        1:0]          s3_perm;
+  logic      [ LEVELS-1:0][        2:0]          s3_pam_bits;
+  logic      [        3:0]                       s3_levels;
+  logic      [ LEVELS-1:0][    Z_W-1:0]          s3_resid;
+  sit_tag_t                                      s3_tag;
+  logic                                          s3_soft_en;
+  logic                                          s3_cap_en;
+  logic      [  CAP_W-1:0]                       s3_cap;
+  logic      [  PED_W-1:0]                       s3_clip_max;
+  logic      [ TIME_W-1:0]                       s3_t_disp;
+  logic      [ TIME_W-1:0]                       s3_t_stop_last;
+
+  // Invalid subcarriers return undefined records, so they are zeroed here
+  assign rrec_good = s2_read && rrec_rd_sc_valid_i;
+  assign rrec      = rrec_good ? rrec_rd_data_i : '0;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      stream_used[stream] = (3'(stream) < s2_streams);
+      sorted_mod[stream]  = s2_modulation[rrec.perm[stream]];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid <= 1'b0;
+    end else begin
+      s3_valid <= s2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      s3_chan_bad <= !rrec_good;
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        s3_k[stream]            <= stream_used[stream] ? k_mod(sorted_mod[stream]) : '0;
+        s3_inv_k[stream]        <= stream_used[stream] ? inv_k_mod(sorted_mod[stream]) : '0;
+        s3_pam_bits[2*stream+1] <= stream_used[stream] ? pam_bits_i(sorted_mod[stream]) : '0;
+        s3_pam_bits[2*stream]   <= stream_used[stream] ? pam_bits_q(sorted_mod[stream]) : '0;
+        s3_resid[2*stream+1]    <= stream_used[stream] ? s2_vec.ytilde[stream][0] : '0;
+        s3_resid[2*stream]      <= stream_used[stream] ? s2_vec.ytilde[stream][1] : '0;
+      end
+      s3_r_diag      <= rrec.r_diag;
+      s3_inv_r       <= rrec.inv_r;
+      s3_r_off       <= rrec.r_off;
+      s3_perm        <= rrec.perm;
+      s3_levels      <= {s2_streams, 1'b0};
+      s3_tag         <= s2_vec.tag;
+      s3_soft_en     <= s2_soft_en;
+      s3_cap_en      <= s2_cap_en;
+      s3_cap         <= s2_cap;
+      s3_clip_max    <= (s2_clip_high > s2_clip_low) ? s2_clip_high : s2_clip_low;
+      s3_t_disp      <= s2_t_base - TIME_W'({s2_streams, 3'b000});
+      s3_t_stop_last <= s2_t_stop_last;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 4: scale products
+  // ==========================================================================
+
+  logic                                               s4_valid;
+  logic                                               s4_chan_bad;
+  logic     [STREAMS-1:0][G_PROD_W-1:0]               s4_g_prod;
+  logic     [  PAIRS-1:0][         1:0][A_PROD_W-1:0] s4_a_prod;
+  logic     [STREAMS-1:0][     S_W-1:0]               s4_scale;
+  logic     [STREAMS-1:0][         1:0]               s4_perm;
+  logic     [ LEVELS-1:0][         2:0]               s4_pam_bits;
+  logic     [        3:0]                             s4_levels;
+  logic     [ LEVELS-1:0][     Z_W-1:0]               s4_resid;
+  sit_tag_t                                           s4_tag;
+  logic                                               s4_soft_en;
+  logic                                               s4_cap_en;
+  logic     [  CAP_W-1:0]                             s4_cap;
+  logic     [  PED_W-1:0]                             s4_clip_max;
+  logic     [ TIME_W-1:0]                             s4_t_disp;
+  logic     [ TIME_W-1:0]                             s4_t_stop_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid <= 1'b0;
+    end else begin
+      s4_valid <= s3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        s4_g_prod[stream] <= G_PROD_W'(s3_r_diag[stream]) * G_PROD_W'(s3_k[stream]);
+        s4_scale[stream]  <= S_W'(s3_inv_r[stream]) * S_W'(s3_inv_k[stream]);
+      end
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        for (int part = 0; part < 2; part++) begin
+          s4_a_prod[pair][part] <=
+              A_PROD_W'($signed(s3_r_off[pair][part]) * $signed({1'b0, s3_k[PAIR_COL[pair]]}));
+        end
+      end
+      s4_chan_bad    <= s3_chan_bad;
+      s4_perm        <= s3_perm;
+      s4_pam_bits    <= s3_pam_bits;
+      s4_levels      <= s3_levels;
+      s4_resid       <= s3_resid;
+      s4_tag         <= s3_tag;
+      s4_soft_en     <= s3_soft_en;
+      s4_cap_en      <= s3_cap_en;
+      s4_cap         <= s3_cap;
+      s4_clip_max    <= s3_clip_max;
+      s4_t_disp      <= s3_t_disp;
+      s4_t_stop_last <= s3_t_stop_last;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 5: g and a rounded
+  // ==========================================================================
+
+  logic                                     s5_valid;
+  logic                                     s5_chan_bad;
+  logic     [STREAMS-1:0][G_W-1:0]          s5_g;
+  logic     [  PAIRS-1:0][    1:0][A_W-1:0] s5_a;
+  logic     [STREAMS-1:0][S_W-1:0]          s5_scale;
+  logic     [STREAMS-1:0][    1:0]          s5_perm;
+  logic     [ LEVELS-1:0][    2:0]          s5_pam_bits;
+  logic     [        3:0]                   s5_levels;
+  logic     [ LEVELS-1:0][Z_W-1:0]          s5_resid;
+  sit_tag_t                                 s5_tag;
+  logic                                     s5_soft_en;
+  logic                                     s5_cap_en;
+  logic     [  CAP_W-1:0]                   s5_cap;
+  logic     [  PED_W-1:0]                   s5_clip_max;
+  logic     [ TIME_W-1:0]                   s5_t_disp;
+  logic     [ TIME_W-1:0]                   s5_t_stop_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s5_valid <= 1'b0;
+    end else begin
+      s5_valid <= s4_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s4_valid) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        s5_g[stream] <= G_W'(round_sat(WIDE_W'(s4_g_prod[stream]), G_SHIFT, G_W + 1));
+      end
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        for (int part = 0; part < 2; part++) begin
+          s5_a[pair][part] <=
+              A_W'(round_sat(WIDE_W'($signed(s4_a_prod[pair][part])), A_SHIFT, A_W));
+        end
+      end
+      s5_chan_bad    <= s4_chan_bad;
+      s5_scale       <= s4_scale;
+      s5_perm        <= s4_perm;
+      s5_pam_bits    <= s4_pam_bits;
+      s5_levels      <= s4_levels;
+      s5_resid       <= s4_resid;
+      s5_tag         <= s4_tag;
+      s5_soft_en     <= s4_soft_en;
+      s5_cap_en      <= s4_cap_en;
+      s5_cap         <= s4_cap;
+      s5_clip_max    <= s4_clip_max;
+      s5_t_disp      <= s4_t_disp;
+      s5_t_stop_last <= s4_t_stop_last;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 6: normalized coefficient and center products
+  // ==========================================================================
+
+  logic                                                  s6_valid;
+  logic                                                  s6_chan_bad;
+  logic     [  PAIRS-1:0][           1:0][AN_PROD_W-1:0] s6_an_prod;
+  logic     [ LEVELS-1:0][CTR_PROD_W-1:0]                s6_center_prod;
+  logic     [STREAMS-1:0][       G_W-1:0]                s6_g;
+  logic     [  PAIRS-1:0][           1:0][      A_W-1:0] s6_a;
+  logic     [STREAMS-1:0][           1:0]                s6_perm;
+  logic     [ LEVELS-1:0][           2:0]                s6_pam_bits;
+  logic     [        3:0]                                s6_levels;
+  logic     [ LEVELS-1:0][       Z_W-1:0]                s6_resid;
+  sit_tag_t                                              s6_tag;
+  logic                                                  s6_soft_en;
+  logic                                                  s6_cap_en;
+  logic     [  CAP_W-1:0]                                s6_cap;
+  logic     [  PED_W-1:0]                                s6_clip_max;
+  logic     [ TIME_W-1:0]                                s6_t_disp;
+  logic     [ TIME_W-1:0]                                s6_t_stop_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s6_valid <= 1'b0;
+    end else begin
+      s6_valid <= s5_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s5_valid) begin
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        for (int part = 0; part < 2; part++) begin
+          s6_an_prod[pair][part] <=
+              AN_PROD_W'($signed(s5_a[pair][part]) * $signed({1'b0, s5_scale[PAIR_ROW[pair]]}));
+        end
+      end
+      for (int level = 0; level < LEVELS; level++) begin
+        s6_center_prod[level] <=
+            CTR_PROD_W'($signed(s5_resid[level]) * $signed({1'b0, s5_scale[level/2]}));
+      end
+      s6_chan_bad    <= s5_chan_bad;
+      s6_g           <= s5_g;
+      s6_a           <= s5_a;
+      s6_perm        <= s5_perm;
+      s6_pam_bits    <= s5_pam_bits;
+      s6_levels      <= s5_levels;
+      s6_resid       <= s5_resid;
+      s6_tag         <= s5_tag;
+      s6_soft_en     <= s5_soft_en;
+      s6_cap_en      <= s5_cap_en;
+      s6_cap         <= s5_cap;
+      s6_clip_max    <= s5_clip_max;
+      s6_t_disp      <= s5_t_disp;
+      s6_t_stop_last <= s5_t_stop_last;
+    end
+  end
+
+  // ==========================================================================
+  // Output: normalized coefficients and centers rounded
+  // ==========================================================================
+
+  always_comb begin
+    out_load_o = '0;
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      for (int part = 0; part < 2; part++) begin
+        out_load_o.a_norm[pair][part] =
+            AN_W'(round_sat(WIDE_W'($signed(s6_an_prod[pair][part])), AN_SHIFT, AN_W));
+      end
+    end
+    for (int level = 0; level < LEVELS; level++) begin
+      out_load_o.center[level] =
+          CTR_W'(round_sat(WIDE_W'($signed(s6_center_prod[level])), CTR_SHIFT, CTR_W));
+    end
+    out_load_o.n_levels        = s6_levels;
+    out_load_o.pam_bits        = s6_pam_bits;
+    out_load_o.g               = s6_g;
+    out_load_o.a               = s6_a;
+    out_load_o.resid           = s6_resid;
+    out_load_o.soft_en         = s6_soft_en;
+    out_load_o.clip_metric_max = s6_clip_max;
+    out_load_o.cap             = s6_cap;
+    out_load_o.cap_en          = s6_cap_en;
+    out_load_o.perm            = s6_perm;
+    out_load_o.tag             = s6_tag;
+  end
+
+  assign out_valid_o       = s6_valid;
+  assign out_chan_bad_o    = s6_chan_bad;
+  assign out_t_disp_o      = s6_t_disp;
+  assign out_t_stop_last_o = s6_t_stop_last;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_rrec_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rrec_rd_en_o |=> !$isunknown(
+      rrec_rd_sc_valid_i
+  ));
+  a_streams_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> s2_streams <= 3'(STREAMS));
+`endif
+
+endmodule
