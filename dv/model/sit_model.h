@@ -69,10 +69,14 @@ void sit_model_out_cycle(int cycle, int tvalid, int tready);
 
 // Next expected output beat in order: 384 LLR bits, TUSER, TLAST and the
 // cycle in which it must first be shown. Returns 0 when none is known yet.
+// A beat is known from the first call for the cycle in which it is shown,
+// so a testbench that calls sit_model_out_cycle in cycle t and then pops
+// when tvalid rises gets the beat of cycle t.
 int sit_model_out_pop(svBitVecVal* tdata, int* tuser, int* tlast,
                       int* t_show);
 
-// Number of expected beats not yet popped
+// Number of beats not yet popped: those already known and those of every
+// admitted slot still to be shown (dropped symbols excluded)
 int sit_model_pending(void);
 
 // ============================================================================

@@ -5,6 +5,7 @@
 #include "sit_model_core.h"
 
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 
 namespace sit {
@@ -100,6 +101,8 @@ uint32_t strobe_mask(uint32_t strb) {
 
 void Model::init(const Config& config) {
   config_ = config;
+  const char* level = std::getenv("SIT_MODEL_TRACE");
+  if (level != nullptr) trace_ = std::atoi(level);
   reset();
 }
 
@@ -109,6 +112,8 @@ void Model::reset() {
   *this = Model();
   config_ = config;
   trace_ = trace;
+  const char* release = std::getenv("SIT_MODEL_QRD_RELEASE");
+  if (release != nullptr) qrd_release_delay_ = static_cast<uint32_t>(std::atoi(release));
   valid_.assign(2, std::vector<bool>(1024, false));
   data_.assign(2, std::vector<QrdResult>(1024));
   contexts_.assign(config_.num_engines * config_.num_contexts, Context());
@@ -468,13 +473,23 @@ bool Model::pending_applies() const {
   return static_cast<uint16_t>(cur_sym_ - pending_desc_.apply_idx) < 0x8000u;
 }
 
-bool Model::admission_rules(uint32_t t, bool* discard_only) const {
+bool Model::admission_rules(uint32_t t, bool* discard_only,
+                            const char** failed) const {
   *discard_only = false;
-  bool spacing = !(any_admit_ && (last_admit_ == t - 1 || last_admit_ == t - 2));
-  bool stable = pending_hist_[0] == pending_hist_[1] &&
-                pending_hist_[1] == pending_hist_[2];
-  bool room = held_.size() < 8;
-  if (!spacing || !stable || !room) return false;
+  *failed = "";
+  if (any_admit_ && (last_admit_ == t - 1 || last_admit_ == t - 2)) {
+    *failed = "spacing";
+    return false;
+  }
+  if (pending_hist_[0] != pending_hist_[1] ||
+      pending_hist_[1] != pending_hist_[2]) {
+    *failed = "stable descriptor";
+    return false;
+  }
+  if (held_.size() >= 8) {
+    *failed = "room";
+    return false;
+  }
   if (!applied_any_ && !pending_) {
     *discard_only = true;
     return true;
@@ -483,10 +498,19 @@ bool Model::admission_rules(uint32_t t, bool* discard_only) const {
   if (win_[0].in_flight) {
     uint32_t lhs = t + desc.latency_d;
     uint32_t rhs = win_[0].t_last + win_[0].cadence;
-    if (before(lhs, rhs)) return false;
+    if (before(lhs, rhs)) {
+      *failed = "windows in order";
+      return false;
+    }
   }
-  if (win_[1].in_flight) return false;
-  if (pending_applies() && desc.new_channel && !chan_quiet_prev_) return false;
+  if (win_[1].in_flight) {
+    *failed = "two symbols";
+    return false;
+  }
+  if (pending_applies() && desc.new_channel && !chan_quiet_prev_) {
+    *failed = "channel written";
+    return false;
+  }
   return true;
 }
 
@@ -494,8 +518,14 @@ int Model::admit_cycle_ok(uint32_t cycle, uint32_t tuser) {
   advance(cycle);
   (void)tuser;
   bool discard_only = false;
-  bool ok = admission_rules(cycle, &discard_only);
-  if (!ok) event(cycle, kHold);
+  const char* failed = "";
+  bool ok = admission_rules(cycle, &discard_only, &failed);
+  if (!ok) {
+    event(cycle, kHold);
+    note_ = std::string("admission rule failed: ") + failed;
+  } else {
+    note_ = "admission rules hold";
+  }
   return ok ? 1 : 0;
 }
 
@@ -517,8 +547,6 @@ void Model::data_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser) {
   uint32_t index = (tuser >> 6) & 0x3FFu;
 
   if (sos) {
-    bool discard_only = false;
-    admission_rules(t, &discard_only);
     if (!applied_any_ && !pending_) {
       event(t, kFraming);
       sym_open_ = false;
@@ -544,6 +572,11 @@ void Model::data_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser) {
     }
     admit_now_ = true;
     event(t, kSymbols);
+    if (trace_ >= 1) {
+      std::printf("model: cycle %u symbol %u admitted, apply %d flip %d, D %u C %u N %u\n",
+                  t, cur_sym_, applies ? 1 : 0, (applies && desc.new_channel) ? 1 : 0,
+                  desc.latency_d, desc.cadence_c, desc.n_vec);
+    }
     next_base_ = static_cast<uint16_t>(next_base_ + desc.n_vec);
     pool_next_ ^= 1;
     win_[1] = win_[0];

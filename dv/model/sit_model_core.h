@@ -210,7 +210,7 @@ class Model {
   int  admit_cycle_ok(uint32_t cycle, uint32_t tuser);
   void out_cycle(uint32_t cycle, int tvalid, int tready);
   bool out_pop(OutBeat* beat);
-  int  pending() const { return static_cast<int>(expected_.size()); }
+  int  pending() const;
 
   uint32_t counter(int index) const;
   std::string limits() const;
@@ -235,7 +235,8 @@ class Model {
   Desc desc_from_shadow(uint16_t apply_idx, int new_channel) const;
   int  commit_check(uint32_t strb, uint16_t apply_idx, bool pending,
                     uint16_t symbol) const;
-  bool admission_rules(uint32_t t, bool* discard_only) const;
+  bool admission_rules(uint32_t t, bool* discard_only,
+                       const char** failed) const;
   bool pending_applies() const;
   void data_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser);
   void chan_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser);
@@ -327,7 +328,7 @@ class Model {
   int       qrd_entries_ = 0;
   uint32_t  qrd_last_transfer_ = 0;
   bool      qrd_any_transfer_ = false;
-  int       qrd_col_next_ = 0;
+  uint32_t  qrd_release_delay_ = 107;
 
   // Channel memory
   int       bank_state_[2] = {0, 0};

@@ -83,6 +83,10 @@ void Model::chan_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser) {
       end_upload(t);
       upload_open_ = true;
       int target = 1 - active_;
+      if (trace_ >= 1) {
+        std::printf("model: cycle %u upload opens on bank %d (state %d)\n", t,
+                    target, bank_state_[target]);
+      }
       if (bank_state_[target] == kFree) {
         upload_started_    = true;
         upload_bank_       = target;
@@ -185,6 +189,10 @@ void Model::step_qrd(uint32_t t) {
         wr_busy_any_   = true;
         wr_busy_until_ = t + 4;
       }
+      if (trace_ >= 2) {
+        std::printf("model: cycle %u qrd result sc %d bank %d token %d last %d\n",
+                    t, head.sc, head.bank, head.token ? 1 : 0, head.last ? 1 : 0);
+      }
       --qrd_entries_;
       qrd_items_.pop_front();
     }
@@ -209,7 +217,11 @@ void Model::step_qrd(uint32_t t) {
         item.offer   = t + kQrdResultDelay;
         ++qrd_entries_;
         qrd_slot_idle_[slot] = t + kQrdSlotBusy;
-        qrd_buffer_release_.push_back(t + kQrdSlotBusy);
+        qrd_buffer_release_.push_back(t + qrd_release_delay_);
+        if (trace_ >= 2) {
+          std::printf("model: cycle %u qrd start sc %d (column 3 in %u)\n", t,
+                      item.sc, item.col3);
+        }
         item.result = qrd_matrix(item.h, item.params.n_antennas,
                                  item.params.n_streams, item.params.mmse_en,
                                  item.params.sigma2, item.params.sigma);
@@ -261,6 +273,10 @@ void Model::step_chmem(uint32_t t) {
       data_[bank][write.sc]  = write.result;
       valid_[bank][write.sc] = true;
     }
+    if (trace_ >= 1 && (write.token || write.last)) {
+      std::printf("model: cycle %u bank %d complete (%s)\n", t, bank,
+                  write.token ? "end token" : "last matrix");
+    }
     if (write.token || write.last) {
       complete_[bank] = true;
       if (bank_state_[bank] == kLoading) bank_state_[bank] = kLoaded;
@@ -283,6 +299,10 @@ void Model::step_chmem(uint32_t t) {
   }
   if (flip_now_) {
     int target = 1 - active_;
+    if (trace_ >= 1) {
+      std::printf("model: cycle %u flip to bank %d (complete %d)\n", t, target,
+                  complete_[target] ? 1 : 0);
+    }
     if (bank_state_[active_] == kActive) bank_state_[active_] = kDraining;
     bank_state_[target] = kActive;
     active_ = target;
@@ -783,6 +803,18 @@ void Model::out_cycle(uint32_t cycle, int tvalid, int tready) {
                   showing_ ? 1 : 0);
     note_ = text;
   }
+}
+
+// Beats still to be shown: known ones, closed ones and slots not yet closed
+int Model::pending() const {
+  int count = static_cast<int>(expected_.size());
+  for (const auto& beat : egress_) {
+    if (!beat.discarded) ++count;
+  }
+  for (const auto& info : rob_syms_) {
+    if (!info.dropped) count += static_cast<int>(info.n_vec - info.next_close);
+  }
+  return count;
 }
 
 bool Model::out_pop(OutBeat* beat) {
