@@ -186,9 +186,10 @@ Code  Name        Commit fails if
 ====  ==========  ===========================================================
 
 The checks use the values of the pending flag and of SYMBOL in cycle s + 1.
-A failed commit completes in cycle s + 2 with PSLVERR, writes its code into
-COMMIT_STATUS and raises the commit-error interrupt source. It changes
-nothing else, and the descriptor that was pending before stays pending.
+At the edge that ends cycle s + 1 a failed commit writes its code into
+COMMIT_STATUS and raises the commit-error interrupt source, and the access
+completes in cycle s + 2 with PSLVERR. A failed commit changes nothing else,
+and the descriptor that was pending before stays pending.
 
 A commit that passes copies the shadow registers, the apply index and the
 new-channel flag into the pending descriptor at the edge that ends cycle
@@ -219,17 +220,20 @@ m_k (Q20.12)         :math:`\lfloor 2^{20} s / \sigma^2_k \rceil`,
 clip_k (Q20.12)      :math:`\lceil 2^{24} c / m_k \rceil`
 ===================  =======================================================
 
-Here :math:`\lfloor x \rceil` denotes rounding to the nearest integer with
-ties rounded up, and :math:`\lceil x \rceil` rounding up. A square root never
-lies exactly halfway, so σ_k is the floor of the root plus one when the
-remainder :math:`2^{16}\sigma^2_k - r^2` of the floor r exceeds r. The
+Here :math:`\lfloor x \rceil` denotes rounding to the nearest integer and
+:math:`\lceil x \rceil` rounding up. Neither the square root nor the
+multiplier quotient can lie exactly halfway between two integers, because
+σ²_k is below :math:`2^{20}`. With r the integer square root, σ_k is r plus
+one when the remainder :math:`2^{16}\sigma^2_k - r^2` exceeds r. The
 multiplier adds one to the quotient when twice the remainder is at least
 σ²_k. The clip radius is computed from the rounded multiplier and rounded
 up, so a metric difference of clip_k always gives an LLR magnitude of at
-least c. Two divisions by zero are defined. A stream with σ²_k = 0 gets
+least c.
+
+Two divisions by zero are defined. A stream with σ²_k = 0 gets
 :math:`m_k = 2^{32} - 1`, and a stream with :math:`m_k = 0` (a zero scale)
-gets :math:`clip_k = 2^{32} - 1`. The results fit their formats otherwise
-(σ_k is at most :math:`2^{18}` and clip_k below :math:`2^{31}`).
+gets :math:`clip_k = 2^{32} - 1`. Apart from these, only m_k can saturate,
+because σ_k is at most :math:`2^{18}` and clip_k is below :math:`2^{31}`.
 
 The four streams are derived in parallel by four units. Each unit has a
 restoring divider that produces one quotient bit per cycle and a square-root
