@@ -33,6 +33,11 @@ module sit_qrd
 
   localparam int unsigned SLOT_IDX_W = $clog2(NUM_SLOTS);
   localparam int unsigned BUF_IDX_W = $clog2(NUM_BUF);
+
+  // Arrays indexed by a slot or buffer number get a power-of-two size so that
+  // no index can fall off the end. The spare entries are never written.
+  localparam int unsigned SLOT_ENTRIES = 1 << SLOT_IDX_W;
+  localparam int unsigned BUF_ENTRIES = 1 << BUF_IDX_W;
   localparam int unsigned RES_IDX_W = $clog2(NUM_RES);
   localparam int unsigned ROW_IDX_W = $clog2(ROWS);
   localparam int unsigned LANE_W = 24;
@@ -97,27 +102,26 @@ module sit_qrd
   // Matrix buffers and column collection
   // ==========================================================================
 
-  logic [  NUM_BUF-1:0]                                           buf_used;
-  logic [  NUM_BUF-1:0]                                           buf_sorted;
-  logic [  STREAMS-1:0][ANTENNAS-1:0][         1:0][SAMPLE_W-1:0] buf_h            [NUM_BUF];
-  logic [  STREAMS-1:0][  NORM_W-1:0]                             buf_norm         [NUM_BUF];
-  logic [  STREAMS-1:0][         1:0]                             buf_perm         [NUM_BUF];
-  logic [          2:0]                                           buf_n_streams    [NUM_BUF];
-  logic [          3:0]                                           buf_n_antennas   [NUM_BUF];
-  logic                                                           buf_mmse         [NUM_BUF];
-  logic [  STREAMS-1:0][ SIGMA_W-1:0]                             buf_sigma        [NUM_BUF];
+  logic [BUF_ENTRIES-1:0]                            buf_used;
+  logic [BUF_ENTRIES-1:0]                            buf_sorted;
+  logic [    STREAMS-1:0][ NORM_W-1:0]               buf_norm         [BUF_ENTRIES];
+  logic [    STREAMS-1:0][        1:0]               buf_perm         [BUF_ENTRIES];
+  logic [            2:0]                            buf_n_streams    [BUF_ENTRIES];
+  logic [            3:0]                            buf_n_antennas   [BUF_ENTRIES];
+  logic                                              buf_mmse         [BUF_ENTRIES];
+  logic [    STREAMS-1:0][SIGMA_W-1:0]               buf_sigma        [BUF_ENTRIES];
 
-  logic                                                           collecting;
-  logic [BUF_IDX_W-1:0]                                           collect_buf;
-  logic [          1:0]                                           collect_next_col;
+  logic                                              collecting;
+  logic [  BUF_IDX_W-1:0]                            collect_buf;
+  logic [            1:0]                            collect_next_col;
 
-  logic                                                           free_any;
-  logic [BUF_IDX_W-1:0]                                           free_idx;
-  logic                                                           accept;
-  logic                                                           accept_token;
-  logic                                                           accept_col;
-  logic [BUF_IDX_W-1:0]                                           write_buf;
-  logic [ ANTENNAS-1:0][         1:0][SAMPLE_W-1:0]               masked_col;
+  logic                                              free_any;
+  logic [  BUF_IDX_W-1:0]                            free_idx;
+  logic                                              accept;
+  logic                                              accept_token;
+  logic                                              accept_col;
+  logic [  BUF_IDX_W-1:0]                            write_buf;
+  logic [   ANTENNAS-1:0][        1:0][SAMPLE_W-1:0] masked_col;
 
   always_comb begin
     free_any = 1'b0;
@@ -302,33 +306,46 @@ module sit_qrd
   // Slots and row feeder
   // ==========================================================================
 
-  logic     [           1:0]             frame_phase;
-  logic     [SLOT_IDX_W-1:0]             frame_slot;
-  logic                                  issue;
+  logic     [             1:0]                           frame_phase;
+  logic     [  SLOT_IDX_W-1:0]                           frame_slot;
+  logic                                                  issue;
 
-  logic     [ NUM_SLOTS-1:0]             slot_busy;
-  logic     [ BUF_IDX_W-1:0]             slot_buf      [NUM_SLOTS];
-  logic     [ ROW_IDX_W-1:0]             slot_row      [NUM_SLOTS];
-  logic     [ RES_IDX_W-1:0]             slot_res      [NUM_SLOTS];
-  logic     [   STREAMS-1:0][DIAG_W-1:0] slot_init     [NUM_SLOTS];
+  logic     [SLOT_ENTRIES-1:0]                           slot_busy;
+  logic     [   BUF_IDX_W-1:0]                           slot_buf      [SLOT_ENTRIES];
+  logic     [   ROW_IDX_W-1:0]                           slot_row      [SLOT_ENTRIES];
+  logic     [   RES_IDX_W-1:0]                           slot_res      [SLOT_ENTRIES];
+  logic     [     STREAMS-1:0][DIAG_W-1:0]               slot_init     [SLOT_ENTRIES];
 
-  logic     [ RES_IDX_W-1:0]             res_write_ptr;
-  logic     [ RES_IDX_W-1:0]             res_read_ptr;
-  logic     [   RES_IDX_W:0]             res_count;
-  logic                                  res_free;
-  logic                                  res_pop;
+  logic     [   RES_IDX_W-1:0]                           res_write_ptr;
+  logic     [   RES_IDX_W-1:0]                           res_read_ptr;
+  logic     [     RES_IDX_W:0]                           res_count;
+  logic                                                  res_free;
+  logic                                                  res_pop;
 
-  logic                                  token_go;
-  logic                                  start_go;
-  logic                                  row_go;
-  logic     [ BUF_IDX_W-1:0]             feed_buf;
-  logic     [ ROW_IDX_W-1:0]             feed_row;
-  logic     [ RES_IDX_W-1:0]             feed_res;
+  logic                                                  token_go;
+  logic                                                  start_go;
+  logic                                                  row_go;
+  logic     [   BUF_IDX_W-1:0]                           feed_buf;
+  logic     [   ROW_IDX_W-1:0]                           feed_row;
+  logic     [   RES_IDX_W-1:0]                           feed_res;
 
-  logic                                  feed_valid;
-  logic     [           1:0]             feed_phase;
-  row_tag_t                              feed_tag;
-  group_t                                feed_x;
+  logic                                                  feed_valid;
+  logic     [             1:0]                           feed_phase;
+  row_tag_t                                              feed_tag;
+  group_t                                                feed_x;
+
+  // Samples, one store per column so that a beat writes one store
+  logic     [     STREAMS-1:0][       1:0][SAMPLE_W-1:0] feed_sample;
+
+  for (genvar j = 0; j < STREAMS; j++) begin : g_column
+    logic [ANTENNAS-1:0][1:0][SAMPLE_W-1:0] samples[BUF_ENTRIES];
+
+    always_ff @(posedge clk) begin
+      if (accept_col && (req_i.col_idx == 2'(j))) samples[write_buf] <= masked_col;
+    end
+
+    assign feed_sample[j] = samples[feed_buf][feed_row];
+  end
 
   assign issue = (frame_phase == 2'd0);
   assign res_free = (res_count != (RES_IDX_W + 1)'(NUM_RES));
@@ -354,7 +371,7 @@ module sit_qrd
       collect_next_col <= '0;
       feed_valid       <= 1'b0;
       feed_phase       <= '0;
-      for (int s = 0; s < NUM_SLOTS; s++) slot_row[s] <= '0;
+      for (int s = 0; s < SLOT_ENTRIES; s++) slot_row[s] <= '0;
     end else begin
       // Frame of five slots, three cycles each
       if (frame_phase == 2'd2) begin
@@ -405,7 +422,6 @@ module sit_qrd
   always_ff @(posedge clk) begin
     // Buffer contents
     if (accept_col) begin
-      buf_h[write_buf][req_i.col_idx] <= masked_col;
       if (req_i.col_idx == 2'd0) begin
         buf_n_streams[write_buf]  <= req_i.params.n_streams;
         buf_n_antennas[write_buf] <= req_i.params.n_antennas;
@@ -439,8 +455,8 @@ module sit_qrd
       for (int k = 0; k < STREAMS; k++) begin
         for (int part = 0; part < 2; part++) begin
           feed_x[k][part] <= {
-            {(LANE_W - SAMPLE_W - 4) {buf_h[feed_buf][buf_perm[feed_buf][k]][feed_row][part][SAMPLE_W-1]}},
-            buf_h[feed_buf][buf_perm[feed_buf][k]][feed_row][part],
+            {(LANE_W - SAMPLE_W - 4) {feed_sample[buf_perm[feed_buf][k]][part][SAMPLE_W-1]}},
+            feed_sample[buf_perm[feed_buf][k]][part],
             4'd0
           };
         end
@@ -513,7 +529,6 @@ module sit_qrd
   logic res_bank[NUM_RES];
   logic res_last[NUM_RES];
   logic [STREAMS-1:0][1:0] res_perm[NUM_RES];
-  logic [STREAMS-1:0][ANTENNAS-1:0][1:0][QH_W-1:0] res_qh[NUM_RES];
   logic [STREAMS-1:0][R_W-1:0] res_r_diag[NUM_RES];
   logic [STREAMS-1:0][INV_R_W-1:0] res_inv_r[NUM_RES];
   logic [PAIRS-1:0][1:0][R_W-1:0] res_r_off[NUM_RES];
@@ -579,21 +594,34 @@ module sit_qrd
               end
             end
           end
-        end else begin
-          int unsigned qh_base;
-          qh_base = (row_phase[k+1] == 2'd1) ? 0 : STREAMS;
-          for (int l = 0; l < STREAMS; l++) begin
-            for (int part = 0; part < 2; part++) begin
-              if (k < 32'(row_tag[k+1].n_streams)) begin
-                res_qh[row_tag[k+1].res][k][qh_base+l][part] <= round_qh(row_state[k][l][part]);
-              end else begin
-                res_qh[row_tag[k+1].res][k][qh_base+l][part] <= '0;
-              end
+        end
+      end
+    end
+  end
+
+  // Q^H rows, one store per row processor
+  logic [STREAMS-1:0][ANTENNAS-1:0][1:0][QH_W-1:0] read_qh;
+
+  for (genvar k = 0; k < STREAMS; k++) begin : g_result_qh
+    logic [ANTENNAS-1:0][1:0][QH_W-1:0] qh_row[NUM_RES];
+
+    always_ff @(posedge clk) begin
+      if (row_valid[k+1] && (row_tag[k+1].row == ROW_IDX_W'(LAST_ROW))
+          && (row_phase[k+1] != 2'd0)) begin
+        for (int l = 0; l < STREAMS; l++) begin
+          for (int part = 0; part < 2; part++) begin
+            if (k < 32'(row_tag[k+1].n_streams)) begin
+              qh_row[row_tag[k+1].res][(row_phase[k+1]==2'd1)?l : STREAMS+l][part] <=
+                  round_qh(row_state[k][l][part]);
+            end else begin
+              qh_row[row_tag[k+1].res][(row_phase[k+1]==2'd1)?l : STREAMS+l][part] <= '0;
             end
           end
         end
       end
     end
+
+    assign read_qh[k] = qh_row[res_read_ptr];
   end
 
   // ==========================================================================
@@ -610,7 +638,7 @@ module sit_qrd
     rsp_o.upload_last = res_last[res_read_ptr];
     rsp_o.end_only    = res_token[res_read_ptr];
     if (!res_token[res_read_ptr]) begin
-      rsp_o.qh          = res_qh[res_read_ptr];
+      rsp_o.qh          = read_qh;
       rsp_o.rrec.r_diag = res_r_diag[res_read_ptr];
       rsp_o.rrec.inv_r  = res_inv_r[res_read_ptr];
       rsp_o.rrec.r_off  = res_r_off[res_read_ptr];

@@ -53,8 +53,12 @@ module sit_qrd_row
   localparam int unsigned INV_W = 24;
   localparam int unsigned X_DELAY = 11;
   localparam int unsigned LANES = STREAMS;
-  localparam int unsigned PHASES = 3;
   localparam int unsigned SLOT_IDX_W = $clog2(NUM_SLOTS);
+
+  // Power-of-two state arrays, the spare entries are never written
+  localparam int unsigned SLOT_ENTRIES = 1 << SLOT_IDX_W;
+  localparam int unsigned STATE_IDX_W = $clog2(NUM_SLOTS * 3);
+  localparam int unsigned STATE_ENTRIES = 1 << STATE_IDX_W;
 
   localparam logic signed [CS_W-1:0] CS_ONE = CS_W'(1 << 16);
   localparam logic signed [CS_W-1:0] CS_MAX = {1'b0, {(CS_W - 1) {1'b1}}};
@@ -98,21 +102,21 @@ module sit_qrd_row
   // Diagonal cell
   // ==========================================================================
 
-  logic        [        22:0] diag_state  [NUM_SLOTS];
+  logic        [        22:0] diag_state  [SLOT_ENTRIES];
 
   // Stage valid bits and tags
   logic        [        12:1] d_valid;
-  tag_t                       d_tag       [     12:1];
-  logic                       d_skip      [     11:1];
-  logic                       d_zero      [     11:5];
+  tag_t                       d_tag       [        12:1];
+  logic                       d_skip      [        11:1];
+  logic                       d_zero      [        11:5];
 
   // Operands, squares, norm
   logic        [  DIAG_W-1:0] d1_r;
   lane_t                      d1_xr;
   lane_t                      d1_xi;
-  logic        [  DIAG_W-1:0] d_r         [     11:2];
-  lane_t                      d_xr        [      4:2];
-  lane_t                      d_xi        [      4:2];
+  logic        [  DIAG_W-1:0] d_r         [        11:2];
+  lane_t                      d_xr        [         4:2];
+  lane_t                      d_xi        [         4:2];
   logic        [        45:0] d2_rr;
   logic        [        46:0] d2_xrr;
   logic        [        46:0] d2_xii;
@@ -121,16 +125,16 @@ module sit_qrd_row
   logic        [         5:0] d4_q;
 
   // Normalized mantissa, exponent e = q/2 - 16, scaled operands
-  logic        [  MANT_W-1:0] d_mant      [     10:5];
-  logic signed [         5:0] d_exp       [     11:5];
-  logic signed [SCALED_W-1:0] d_scaled    [     10:5] [3];
+  logic        [  MANT_W-1:0] d_mant      [        10:5];
+  logic signed [         5:0] d_exp       [        11:5];
+  logic signed [SCALED_W-1:0] d_scaled    [        10:5] [3];
 
   // Newton step
-  logic        [  SEED_W-1:0] d_seed      [      9:6];
+  logic        [  SEED_W-1:0] d_seed      [         9:6];
   logic        [    T1_W-1:0] d7_t1;
   logic        [    T1_W-1:0] d8_t2;
   logic        [    T3_W-1:0] d9_t3;
-  logic        [  ROOT_W-1:0] d_root      [    11:10];
+  logic        [  ROOT_W-1:0] d_root      [       11:10];
 
   // Coefficients and root product
   cs_t                        d11_c;
@@ -365,33 +369,38 @@ module sit_qrd_row
   // Lane cells
   // ==========================================================================
 
-  lane_t                  lane_state[NUM_SLOTS] [PHASES] [LANES] [2];
+  // Lane state, one entry per slot and phase at slot * 3 + phase
+  lane_t                   lane_state  [STATE_ENTRIES] [LANES] [2];
+  logic  [STATE_IDX_W-1:0] read_entry;
+  logic  [STATE_IDX_W-1:0] write_entry;
 
   // Input delay to meet the coefficients
-  logic  [   X_DELAY-1:0] x_valid;
-  logic  [           1:0] x_phase   [  X_DELAY];
-  tag_t                   x_tag     [  X_DELAY];
-  lane_t                  x_data    [  X_DELAY] [ LANES] [    2];
+  logic  [    X_DELAY-1:0] x_valid;
+  logic  [            1:0] x_phase     [      X_DELAY];
+  tag_t                    x_tag       [      X_DELAY];
+  lane_t                   x_data      [      X_DELAY] [LANES] [2];
 
   // Products, sums, results
-  logic                   l1_valid;
-  logic  [           1:0] l1_phase;
-  tag_t                   l1_tag;
-  prod_t                  l1_prod   [    LANES] [    12];
-  logic                   l2_valid;
-  logic  [           1:0] l2_phase;
-  tag_t                   l2_tag;
-  sum_t                   l2_sum    [    LANES] [     4];
-  logic                   l3_valid;
-  logic  [           1:0] l3_phase;
-  tag_t                   l3_tag;
-  lane_t                  l3_state  [    LANES] [     2];
-  lane_t                  l3_x      [    LANES] [     2];
+  logic                    l1_valid;
+  logic  [            1:0] l1_phase;
+  tag_t                    l1_tag;
+  prod_t                   l1_prod     [        LANES] [   12];
+  logic                    l2_valid;
+  logic  [            1:0] l2_phase;
+  tag_t                    l2_tag;
+  sum_t                    l2_sum      [        LANES] [    4];
+  logic                    l3_valid;
+  logic  [            1:0] l3_phase;
+  tag_t                    l3_tag;
+  lane_t                   l3_state    [        LANES] [    2];
+  lane_t                   l3_x        [        LANES] [    2];
 
   // State read one cycle ahead of the products
-  lane_t                  read_state[    LANES] [     2];
-  logic  [SLOT_IDX_W-1:0] read_ctx;
+  lane_t                   read_state  [        LANES] [    2];
+  logic  [ SLOT_IDX_W-1:0] read_ctx;
   assign read_ctx = x_tag[X_DELAY-2].ctx;
+  assign read_entry = STATE_IDX_W'(read_ctx) * STATE_IDX_W'(3) + STATE_IDX_W'(x_phase[X_DELAY-2]);
+  assign write_entry = STATE_IDX_W'(l2_tag.ctx) * STATE_IDX_W'(3) + STATE_IDX_W'(l2_phase);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -432,8 +441,8 @@ module sit_qrd_row
           read_state[l][0] <= '0;
           read_state[l][1] <= '0;
         end else begin
-          read_state[l][0] <= lane_state[read_ctx][x_phase[X_DELAY-2]][l][0];
-          read_state[l][1] <= lane_state[read_ctx][x_phase[X_DELAY-2]][l][1];
+          read_state[l][0] <= lane_state[read_entry][l][0];
+          read_state[l][1] <= lane_state[read_entry][l][1];
         end
       end
     end
@@ -488,19 +497,19 @@ module sit_qrd_row
       l3_tag   <= l2_tag;
       for (int l = 0; l < LANES; l++) begin
         if ((l2_phase == 2'd0) && (l <= ROW)) begin
-          l3_state[l][0]                         <= '0;
-          l3_state[l][1]                         <= '0;
-          l3_x[l][0]                             <= '0;
-          l3_x[l][1]                             <= '0;
-          lane_state[l2_tag.ctx][l2_phase][l][0] <= '0;
-          lane_state[l2_tag.ctx][l2_phase][l][1] <= '0;
+          l3_state[l][0]                <= '0;
+          l3_state[l][1]                <= '0;
+          l3_x[l][0]                    <= '0;
+          l3_x[l][1]                    <= '0;
+          lane_state[write_entry][l][0] <= '0;
+          lane_state[write_entry][l][1] <= '0;
         end else begin
-          l3_state[l][0]                         <= sat_lane(l2_sum[l][0]);
-          l3_state[l][1]                         <= sat_lane(l2_sum[l][1]);
-          l3_x[l][0]                             <= sat_lane(l2_sum[l][2]);
-          l3_x[l][1]                             <= sat_lane(l2_sum[l][3]);
-          lane_state[l2_tag.ctx][l2_phase][l][0] <= sat_lane(l2_sum[l][0]);
-          lane_state[l2_tag.ctx][l2_phase][l][1] <= sat_lane(l2_sum[l][1]);
+          l3_state[l][0]                <= sat_lane(l2_sum[l][0]);
+          l3_state[l][1]                <= sat_lane(l2_sum[l][1]);
+          l3_x[l][0]                    <= sat_lane(l2_sum[l][2]);
+          l3_x[l][1]                    <= sat_lane(l2_sum[l][3]);
+          lane_state[write_entry][l][0] <= sat_lane(l2_sum[l][0]);
+          lane_state[write_entry][l][1] <= sat_lane(l2_sum[l][1]);
         end
       end
     end

@@ -156,8 +156,8 @@ r_diag[k]          :math:`r_k`, saturated to 20 bits unsigned (Q6.14)
 r_off[p]           :math:`R_{k,j}` of pair p, saturated to 20 bits (Q5.14)
 inv_r[k]           the reciprocal from the diagonal cell at row 7
 perm[k]            the input stream at sorted position k
-subcarrier, bank   copied from the column 0 beat
-upload_last        copied from the column 0 beat
+subcarrier, bank   copied from the column 3 beat
+upload_last        copied from the column 3 beat
 end_only           0
 =================  ========================================================
 
@@ -172,26 +172,62 @@ in which they were accepted.
 Timing
 ~~~~~~
 
-A column beat of a new matrix (col_idx 0) is accepted while one of six
-matrix buffers is free. Beats 1 to 3 are accepted in any cycle, and an end
-token or a column 3 beat is accepted while the eight-entry order queue has
-room. A matrix whose column 3 beat transfers in cycle t can start in cycle
-t + 5 at the earliest.
+The beats of a matrix carry the same parameters, subcarrier, bank and
+upload_last. The parameters are stored from the column 0 beat, and every
+beat is masked with its own. The acceptance of a beat (``req_ready_o``)
+depends on its kind as listed in the following table.
 
-Matrices start on a frame of 15 cycles that runs from reset. A start is
-possible only in a cycle u with :math:`u \bmod 3 = 0` (counting from 0 in
-the first cycle after reset, so u is the value of ``cycle`` modulo 15 in
-that cycle), for the slot :math:`(u \bmod 15)/3`. In such a cycle an idle
-slot starts the oldest waiting matrix when one of eight result entries is
-free and no end token waits ahead of it. Row i of that matrix enters
-processor 0 in cycle :math:`u + 1 + 15 i`. The slot is idle again after row 7
-has been issued, so a slot starts a matrix at most every 120 cycles and five
-slots give one matrix every 24 cycles. An end token at the head of the queue
-takes a result entry in any cycle.
+============  ==============================================================
+Beat          Accepted when
+============  ==============================================================
+column 0      one of six matrix buffers is free
+column 1, 2   always
+column 3      the order queue holds fewer than eight entries
+end token     the order queue holds fewer than eight entries
+============  ==============================================================
 
-The result of a matrix started in cycle u is offered on ``rsp_o`` in cycle
-u + 165, or later if earlier results wait for ``rsp_ready_i``. A token that
-takes its entry in cycle u is offered in cycle u + 1 at the earliest.
-``busy_o`` is high from the cycle after the first accepted beat of a matrix
-or token until the cycle in which its result transfers, and low in the cycle
-after.
+The resources of the unit are listed in the following table with the events
+that take and release them. Every count is the one held at the start of a
+cycle, so a resource released in cycle t can be taken again in cycle t + 1
+at the earliest.
+
+==================  =============================  =============================
+Resource            Taken                          Released
+==================  =============================  =============================
+matrix buffer (6)   column 0 beat transfers        cycle u + 105 (row 7 issued)
+order queue (8)     column 3 beat or token         matrix starts, or token takes
+                    transfers                      its result entry
+result entry (8)    matrix starts, or token takes  result transfers on rsp_o
+                    its result entry
+slot (5)            matrix starts in cycle u       cycle u + 105 (row 7 issued)
+==================  =============================  =============================
+
+Matrices start on a frame of 15 cycles that runs from reset, so that the
+frame position of a cycle is the value of ``cycle`` modulo 15. The head of
+the order queue is the oldest entry that has not started, and an entry added
+in cycle t is the head in cycle t + 1 at the earliest. A matrix at the head
+whose column 3 beat transferred in cycle t starts in the first cycle u that
+meets every condition below.
+
+* :math:`u \bmod 3 = 0`, and slot :math:`(u \bmod 15)/3` is not taken.
+* :math:`u \ge t + 5`, the column sort being finished.
+* Fewer than eight result entries are taken.
+
+Row i of the matrix enters processor 0 in cycle :math:`u + 1 + 15 i` and
+processor k in cycle :math:`u + 1 + 15 i + 14 k`. A slot released in cycle
+u + 105 is next at the frame position of u in cycle u + 120, so a slot starts
+a matrix at most every 120 cycles and five slots give one matrix every 24
+cycles. An end token at the head takes a result entry in the first cycle in
+which fewer than eight are taken, in any frame position.
+
+Results leave in the order in which their entries were taken. The result of
+a matrix started in cycle u is offered on ``rsp_o`` from cycle u + 165, and
+that of a token that took its entry in cycle u from cycle u + 1, in both cases
+not before the cycle after the previous result transferred. ``busy_o`` is
+high from the cycle after the column 0 beat of a matrix, or the token,
+transfers until the cycle in which its result transfers, and low from the
+cycle after that if nothing else is inside.
+
+With a full-rate input and ``rsp_ready_i`` held high, 1,024 matrices take
+24,705 cycles from the first accepted beat to the last result, against the
+required 25,600 (throughput run of the unit testbench, ``make test``).
