@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : Builds and runs the tree search engine testbench
+# ============================================================================
+set -u
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+build="${root}/build/tse"
+mkdir -p "${build}"
+
+# Build
+if ! verilator --binary --timing --assert -j 0 -O2 \
+  -Wno-fatal -Wno-lint -Wno-style \
+  --top-module tb_tse --Mdir "${build}/obj" -o tb_tse \
+  -CFLAGS "-O2 -std=c++17" \
+  "${root}/rtl/sit_pkg.sv" "${root}/rtl/sit_tse_expand.sv" "${root}/rtl/sit_tse.sv" \
+  "${root}/dv/tse/tb_tse.sv" "${root}/dv/tse/tse_ref.cc" >"${build}/build.log" 2>&1; then
+  tail -n 30 "${build}/build.log"
+  echo "tse: build failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Runs: mode (-1 mixes every mode), seed, loads, ready percent, load rate
+runs=(
+  "0 11 600 100 40"
+  "0 12 600 60 30"
+  "1 21 400 80 30"
+  "2 31 300 70 30"
+  "3 41 600 90 40"
+  "4 51 300 50 30"
+  "-1 61 800 70 50"
+  "-1 62 800 100 100"
+)
+
+total_pass=0
+total_fail=0
+for run in "${runs[@]}"; do
+  read -r mode seed loads ready rate <<<"${run}"
+  log="${build}/run_m${mode}_s${seed}.log"
+  "${build}/obj/tb_tse" +mode="${mode}" +seed="${seed}" +loads="${loads}" \
+    +ready="${ready}" +rate="${rate}" >"${log}" 2>&1
+  status=$?
+  line=$(grep -E '^tse: [0-9]+ passed, [0-9]+ failed' "${log}" | tail -n 1)
+  if [ -z "${line}" ]; then
+    echo "mode ${mode} seed ${seed}: no result line (exit ${status}), counted as one failure"
+    tail -n 20 "${log}"
+    total_fail=$((total_fail + 1))
+    continue
+  fi
+  pass=$(echo "${line}" | grep -oE '[0-9]+ passed' | grep -oE '[0-9]+')
+  fail=$(echo "${line}" | grep -oE '[0-9]+ failed' | grep -oE '[0-9]+')
+  if [ "${status}" -ne 0 ] && [ "${fail}" -eq 0 ]; then
+    fail=1
+  fi
+  grep -E '^tse: seed' "${log}"
+  if [ "${fail}" -ne 0 ]; then
+    grep -E 'tse:|tse_ref|Assertion|%Error' "${log}" | head -n 30
+  fi
+  total_pass=$((total_pass + pass))
+  total_fail=$((total_fail + fail))
+done
+
+echo "${total_pass} passed, ${total_fail} failed"
+[ "${total_fail}" -eq 0 ]

@@ -1,0 +1,374 @@
+// ============================================================================
+// tb_tse.sv : Tree search engine testbench against the C++ reference
+// ============================================================================
+
+module tb_tse;
+  import sit_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int LOAD_W = $bits(sit_ctx_load_t);
+  localparam int HEAD_W = $bits(sit_res_head_t);
+  localparam int CONTEXTS = SIT_CFG_DEFAULT.NUM_CONTEXTS;
+  localparam int WATCHDOG = 4_000_000;
+
+  import "DPI-C" function void tse_init(
+    input int seed,
+    input int load_width,
+    input int head_width
+  );
+  import "DPI-C" function void tse_gen_load(
+    input int mode,
+    output int actual_mode,
+    output bit [LOAD_W-1:0] load,
+    output int deadline_offset,
+    output int budget_offset
+  );
+  import "DPI-C" function void tse_expect(
+    input bit [LOAD_W-1:0] load,
+    input int mode,
+    input int ctx,
+    input int t_load,
+    input int t_deadline,
+    input int t_budget,
+    output bit [HEAD_W-1:0] head,
+    output int t_end,
+    output int t_first_leaf
+  );
+  import "DPI-C" function void tse_exhaustive_stats(
+    output int checked,
+    output int failed
+  );
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  logic                         clk;
+  logic                         rst_n;
+  logic          [  TIME_W-1:0] cycle;
+  logic                         load_valid;
+  logic          [         1:0] load_ctx;
+  sit_ctx_load_t                load;
+  sit_stop_t     [CONTEXTS-1:0] stop;
+  logic          [CONTEXTS-1:0] ctx_free;
+  logic                         pass_valid;
+  logic          [         1:0] pass_ctx;
+  logic          [CONTEXTS-1:0] first_leaf;
+  logic                         res_valid;
+  logic                         res_ready;
+  sit_result_t                  res;
+
+  sit_tse #(
+      .CFG   (SIT_CFG_DEFAULT),
+      .load_t(sit_ctx_load_t),
+      .res_t (sit_result_t)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cycle_i     (cycle),
+      .load_valid_i(load_valid),
+      .load_ctx_i  (load_ctx),
+      .load_i      (load),
+      .stop_i      (stop),
+      .ctx_free_o  (ctx_free),
+      .pass_valid_o(pass_valid),
+      .pass_ctx_o  (pass_ctx),
+      .first_leaf_o(first_leaf),
+      .res_valid_o (res_valid),
+      .res_ready_i (res_ready),
+      .res_o       (res)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // Expected state per context
+  // ==========================================================================
+
+  int                   seed;
+  int                   mode;
+  int                   loads_total;
+  int                   ready_percent;
+  int                   load_percent;
+  int                   passed;
+  int                   failed;
+  int                   loads_done;
+  int                   results_done;
+  int                   errors_shown;
+  int                   count_no_leaf;
+  int                   count_deadline;
+  int                   count_budget;
+  longint               pass_sum;
+  int                   pass_max;
+
+  bit                   busy           [CONTEXTS];
+  int                   t_load         [CONTEXTS];
+  int                   t_deadline     [CONTEXTS];
+  int                   t_budget       [CONTEXTS];
+  int                   t_end          [CONTEXTS];
+  int                   t_first_leaf   [CONTEXTS];
+  int                   t_free         [CONTEXTS];
+  int                   pass_count     [CONTEXTS];
+  int                   leaf_pulses    [CONTEXTS];
+  bit                   offered        [CONTEXTS];
+  sit_res_head_t        expected_head  [CONTEXTS];
+
+  int                   out_ctx;
+  int                   out_beat;
+  sit_res_head_t        out_head;
+  logic          [15:0] next_slot;
+
+  function automatic void fail(input string message);
+    failed++;
+    if (errors_shown < 20) $display("tse: cycle %0d: %s", cycle, message);
+    errors_shown++;
+  endfunction
+
+  function automatic bit slot_before(input logic [15:0] a, input logic [15:0] b);
+    logic [15:0] diff;
+    diff = a - b;
+    return diff[15];
+  endfunction
+
+  // Engine choice among ended contexts: pairs first, lower context on a tie
+  function automatic int expected_choice(input int now);
+    bit waiting[4];
+    int low;
+    int high;
+    for (int c = 0; c < 4; c++) begin
+      waiting[c] = (c < CONTEXTS) && busy[c] && !offered[c] && (t_end[c] < now);
+    end
+    low = (waiting[0] &&
+           (!waiting[1] || !slot_before(expected_head[1].tag.slot, expected_head[0].tag.slot))) ?
+        0 : 1;
+    high = (waiting[2] &&
+            (!waiting[3] || !slot_before(expected_head[3].tag.slot, expected_head[2].tag.slot))) ?
+        2 : 3;
+    if (!waiting[low] && !waiting[high]) return -1;
+    if (waiting[low] && (!waiting[high] || !slot_before(
+            expected_head[high].tag.slot, expected_head[low].tag.slot
+        )))
+      return low;
+    return high;
+  endfunction
+
+  // ==========================================================================
+  // Stimulus and checks, once per cycle at the falling edge
+  // ==========================================================================
+
+  task automatic step(input int now);
+    bit              fire;
+    int              choice;
+    int              deadline_offset;
+    int              budget_offset;
+    bit [LOAD_W-1:0] load_bits;
+    bit [HEAD_W-1:0] head_bits;
+    int              candidate;
+    int              load_mode;
+
+    // Result handshake
+    res_ready = ($urandom_range(99) < ready_percent);
+    fire      = res_valid && res_ready;
+
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (busy[c] && (t_end[c] + 1 == now) && !res_valid) begin
+        fail($sformatf("context %0d ended at %0d but no result is offered", c, t_end[c]));
+      end
+    end
+
+    if (res_valid && (out_ctx < 0)) begin
+      // New result offered
+      choice  = expected_choice(now);
+      out_ctx = -1;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (busy[c] && !offered[c] && (expected_head[c].tag.slot == res.head.tag.slot)) out_ctx = c;
+      end
+      if (out_ctx < 0) begin
+        fail("result offered for no waiting context");
+        out_ctx = 0;
+      end else if (choice != out_ctx) begin
+        fail($sformatf("result of context %0d offered, expected context %0d", out_ctx, choice));
+      end
+      offered[out_ctx] = 1'b1;
+      out_beat = 0;
+      out_head = res.head;
+    end
+
+    if (res_valid) begin
+      if (res.beat != 2'(out_beat)) fail($sformatf("beat %0d, expected %0d", res.beat, out_beat));
+      if (res.head != out_head) fail("head changed between beats");
+      if (res.cbar != '0) fail("cbar is not zero");
+    end
+
+    if (fire) begin
+      if (out_beat == 3) begin
+        if ((res.head == expected_head[out_ctx]) &&
+            (pass_count[out_ctx] == int'(res.head.passes))) begin
+          passed++;
+        end else begin
+          fail($sformatf("context %0d slot %0d result mismatch", out_ctx, res.head.tag.slot));
+          if (errors_shown <= 20) begin
+            $display("  got      ml %h lambda %0d passes %0d (counted %0d) nl %0d ds %0d bs %0d",
+                     res.head.ml_idx, res.head.lambda_ml, res.head.passes, pass_count[out_ctx],
+                     res.head.no_leaf, res.head.deadline_stop, res.head.budget_stop);
+            $display("  expected ml %h lambda %0d passes %0d nl %0d ds %0d bs %0d",
+                     expected_head[out_ctx].ml_idx, expected_head[out_ctx].lambda_ml,
+                     expected_head[out_ctx].passes, expected_head[out_ctx].no_leaf,
+                     expected_head[out_ctx].deadline_stop, expected_head[out_ctx].budget_stop);
+            $display("  load at %0d, deadline %0d, budget %0d, end %0d", t_load[out_ctx],
+                     t_deadline[out_ctx], t_budget[out_ctx], t_end[out_ctx]);
+          end
+        end
+        count_no_leaf += int'(res.head.no_leaf);
+        count_deadline += int'(res.head.deadline_stop);
+        count_budget += int'(res.head.budget_stop);
+        pass_sum += longint'(res.head.passes);
+        if (int'(res.head.passes) > pass_max) pass_max = int'(res.head.passes);
+        if (leaf_pulses[out_ctx] != (expected_head[out_ctx].no_leaf ? 0 : 1)) begin
+          fail($sformatf("context %0d: %0d first-leaf pulses", out_ctx, leaf_pulses[out_ctx]));
+        end
+        busy[out_ctx]    = 1'b0;
+        offered[out_ctx] = 1'b0;
+        t_free[out_ctx]  = now + 1;
+        results_done++;
+        out_ctx = -1;
+      end else begin
+        out_beat++;
+      end
+    end
+
+    // Passes and first leaves
+    if (pass_valid) begin
+      if (int'(pass_ctx) != (now & 3)) fail("pass outside its context slot");
+      else if (!busy[pass_ctx] || now <= t_load[pass_ctx] || now >= t_end[pass_ctx]) begin
+        fail($sformatf("unexpected pass of context %0d", pass_ctx));
+      end else pass_count[pass_ctx]++;
+    end
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (first_leaf[c]) begin
+        leaf_pulses[c]++;
+        if (!busy[c] || t_first_leaf[c] != now) begin
+          fail($sformatf("first-leaf pulse of context %0d, expected at %0d", c, t_first_leaf[c]));
+        end
+      end
+    end
+
+    // Context free flags
+    for (int c = 0; c < CONTEXTS; c++) begin
+      bit expect_free;
+      expect_free = !busy[c] || (now == t_load[c]);
+      if (!busy[c] && now < t_free[c]) expect_free = 1'b0;
+      if (ctx_free[c] != expect_free) begin
+        fail($sformatf("ctx_free[%0d] is %0d, expected %0d", c, ctx_free[c], expect_free));
+      end
+    end
+
+    // Stop pulses
+    for (int c = 0; c < CONTEXTS; c++) begin
+      stop[c].deadline = busy[c] && (t_deadline[c] == now);
+      stop[c].budget   = busy[c] && (t_budget[c] == now);
+    end
+
+    // Load of a free context
+    load_valid = 1'b0;
+    if (loads_done < loads_total && $urandom_range(99) < load_percent) begin
+      candidate = $urandom_range(CONTEXTS - 1);
+      if (!busy[candidate] && ctx_free[candidate]) begin
+        tse_gen_load(mode, load_mode, load_bits, deadline_offset, budget_offset);
+        load                   = sit_ctx_load_t'(load_bits);
+        load.tag.slot          = next_slot;
+        next_slot              = next_slot + 16'($urandom_range(1, 3));
+        load_bits              = LOAD_W'(load);
+        load_valid             = 1'b1;
+        load_ctx               = 2'(candidate);
+        busy[candidate]        = 1'b1;
+        offered[candidate]     = 1'b0;
+        t_load[candidate]      = now;
+        t_deadline[candidate]  = deadline_offset < 0 ? -1 : now + deadline_offset;
+        t_budget[candidate]    = budget_offset < 0 ? -1 : now + budget_offset;
+        pass_count[candidate]  = 0;
+        leaf_pulses[candidate] = 0;
+        tse_expect(load_bits, load_mode, candidate, now, t_deadline[candidate], t_budget[candidate],
+                   head_bits, t_end[candidate], t_first_leaf[candidate]);
+        expected_head[candidate] = sit_res_head_t'(head_bits);
+        loads_done++;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+
+  initial begin
+    int checked;
+    int exhaustive_failed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("mode=%d", mode)) mode = -1;
+    if (!$value$plusargs("loads=%d", loads_total)) loads_total = 200;
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
+    if (!$value$plusargs("rate=%d", load_percent)) load_percent = 30;
+    void'($urandom(seed));
+    tse_init(seed, LOAD_W, HEAD_W);
+
+    passed = 0;
+    failed = 0;
+    loads_done = 0;
+    results_done = 0;
+    errors_shown = 0;
+    count_no_leaf = 0;
+    count_deadline = 0;
+    count_budget = 0;
+    pass_sum = 0;
+    pass_max = 0;
+    out_ctx = -1;
+    out_beat = 0;
+    next_slot = 16'hFFC0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      busy[c]    = 1'b0;
+      offered[c] = 1'b0;
+      t_free[c]  = 0;
+      t_end[c]   = 0;
+      t_load[c]  = -10;
+      t_deadline[c] = -1;
+      t_budget[c] = -1;
+    end
+    load_valid = 1'b0;
+    load_ctx   = '0;
+    load       = '0;
+    stop       = '0;
+    res_ready  = 1'b0;
+    cycle      = '0;
+    rst_n      = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    forever begin
+      @(negedge clk);
+      step(int'(cycle));
+      @(posedge clk);
+      #1 cycle = cycle + 1;
+      if (loads_done == loads_total && results_done == loads_total) break;
+      if (int'(cycle) > WATCHDOG) begin
+        fail("cycle watchdog expired");
+        break;
+      end
+    end
+
+    tse_exhaustive_stats(checked, exhaustive_failed);
+    passed += checked - exhaustive_failed;
+    failed += exhaustive_failed;
+    $display("tse: seed %0d mode %0d: %0d results, %0d exhaustive checks, %0d cycles", seed, mode,
+             results_done, checked, cycle);
+    $display("tse: passes mean %0d max %0d, deadline stops %0d, budget stops %0d, no leaf %0d",
+             results_done > 0 ? pass_sum / results_done : 0, pass_max, count_deadline,
+             count_budget, count_no_leaf);
+    $display("tse: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
