@@ -280,8 +280,8 @@ Bit   Name            Set by
 Counters
 ~~~~~~~~
 
-Every event of the following table increments its 32-bit counter by one in
-the cycle of the event. The counters saturate at :math:`2^{32} - 1` and are
+Every event of the following table increments its 32-bit counter by one at
+the edge that ends the cycle of the event. The counters saturate at :math:`2^{32} - 1` and are
 zero after reset. Counter 14 holds the smallest margin, in cycles, between
 the write of a result into the reorder buffer and the slot of that result.
 It is all ones after reset and after a clear.
