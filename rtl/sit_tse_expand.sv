@@ -164,6 +164,18 @@ module sit_tse_expand
     return (|total[2*DIFF_W-1:PED_W+20]) ? PED_MAX : total[PED_W+19:20];
   endfunction
 
+  // Increment of the point a given number of indices from the start
+  function automatic diff_t diff_at(input diff_t [OFFSETS-1:0] diff,
+                                    input logic signed [2:0] offset);
+    case (offset)
+      -3'sd2:  return diff[CENTER_OFFSET-4];
+      -3'sd1:  return diff[CENTER_OFFSET-2];
+      3'sd1:   return diff[CENTER_OFFSET+2];
+      3'sd2:   return diff[CENTER_OFFSET+4];
+      default: return diff[CENTER_OFFSET];
+    endcase
+  endfunction
+
   // ==========================================================================
   // Stage 1: start index and next sibling
   // ==========================================================================
@@ -247,9 +259,14 @@ module sit_tse_expand
 
     // Children increments around the start point
     s2_g_start       = DIFF_W'(s2_child_g * s2_start_point);
+    // Three points away is never a first or second child
     for (int offset = 0; offset < OFFSETS; offset++) begin
-      s2_diff[offset] = DIFF_W'($signed(s2_own_z[s2_child_level[2:0]])) - s2_g_start -
-          DIFF_W'(s2_child_g * (offset - CENTER_OFFSET));
+      if ((offset - CENTER_OFFSET == 3) || (offset - CENTER_OFFSET == -3)) begin
+        s2_diff[offset] = '0;
+      end else begin
+        s2_diff[offset] = DIFF_W'($signed(s2_own_z[s2_child_level[2:0]])) - s2_g_start -
+            DIFF_W'(s2_child_g * (offset - CENTER_OFFSET));
+      end
     end
     s2_sibling_diff = DIFF_W'($signed(s2_parent_z[s2_level[2:0]])) -
         DIFF_W'(s2_node_g * s2_sibling_point);
@@ -373,11 +390,11 @@ module sit_tse_expand
       s3_best        = s3_start - 1'b1;
       s3_best_offset = -3'sd1;
     end
-    s3_best_diff = s3_diff[CENTER_OFFSET+2*s3_best_offset];
+    s3_best_diff = diff_at(s3_diff, s3_best_offset);
     s3_second =
         next_point('{hi: s3_best, lo: s3_best, last_up: s3_best_diff[DIFF_W-1]}, s3_child_bits);
     s3_second_offset = 3'($signed({1'b0, index_of(s3_second.order)}) - $signed({1'b0, s3_start}));
-    s3_second_diff = s3_diff[CENTER_OFFSET+2*s3_second_offset];
+    s3_second_diff = diff_at(s3_diff, s3_second_offset);
     if (!s3_has_children) s3_second.exists = 1'b0;
 
     s3_best_ped    = ped_of(s3_best_diff, s3_ped);
