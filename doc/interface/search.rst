@@ -254,23 +254,32 @@ pulse within five cycles.
 Pipeline
 ~~~~~~~~
 
-The four stages of a pass are listed in the following table. Each stage holds
-at most one multiplier or one carry-propagate adder on its critical path.
+The four stages of a pass are listed in the following table. Each stage
+holds at most one multiplier or one carry-propagate adder on its critical
+path.
 
 =====  ========================================================================
 Stage  Work
 =====  ========================================================================
-1      context and node select, start index, next sibling index
-2      :math:`z - g s` for the start index and its neighbours, sibling
-       increment, update products :math:`u s_0`, :math:`v s_0` and
-       :math:`u s_Y`, :math:`v s_Y`
-3      correction and order select, squares of B, S and Y, vector updates
-       for B, S and Y
-4      PED sums and radius compares in carry-save form, leaf rule, buffer
-       write, forwarded node
+1      context slot, node select (lowest valid level), start index
+       :math:`i_0`, next sibling index
+2      :math:`z_l - g\,s` for :math:`s = s_0 + o`, :math:`o \in \{0, \pm 1,
+       \pm 2, \pm 4\}`, with :math:`g\,s_0` merged into a carry-save
+       subtract, sibling increment, update products :math:`u\,s_0`,
+       :math:`v\,s_0`, :math:`u\,s_Y` and :math:`v\,s_Y`
+3      correction and order select, squares of the increments of B, S and Y
+       with the parent PED accumulated, saturating vector updates of B, S and Y
+4      radius and leaf compares, leaf rule, buffer write, forwarded node
 =====  ========================================================================
 
-The products of the children's updates are formed for :math:`s_0` in stage
-2 and corrected in stage 3 by adding :math:`2 (i - i_0)\,u` for the chosen
-index i. Stored PEDs are compared against the old radius and against the new
-leaf's PED in parallel.
+The increments at :math:`s_0 \pm 1`, halfway to the neighbouring points, give
+the correction decision by their sign, and those at :math:`s_0 \pm 4` cover a
+second child two points from the start. The update products are formed for
+:math:`s_0` in stage 2 and completed in stage 3 by subtracting :math:`2 (i -
+i_0)\,u` for the chosen index i, which is a shift. Stage 4 compares every
+stored PED against the candidate leaf and every new PED against both the old
+radius and the candidate leaf in parallel, and only then combines the results
+with the leaf decision.
+
+The state of every context is held in flops. A buffer entry holds the
+parent's and its own residual and center vectors.
