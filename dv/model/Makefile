@@ -11,7 +11,7 @@ CXXFLAGS  ?= -O2 -std=c++17 -Wall -Wextra -fPIC -I$(SVDPI_DIR)
 SOURCES   := $(filter-out sit_model_selftest.cc,$(wildcard *.cc))
 OBJECTS   := $(patsubst %.cc,$(BUILD)/%.o,$(SOURCES))
 
-.PHONY: all selftest clean
+.PHONY: all selftest check clean
 
 all: $(BUILD)/libsit_model.so $(BUILD)/libsit_model.a $(BUILD)/sit_model_selftest
 
@@ -29,6 +29,9 @@ $(BUILD)/sit_model_selftest: sit_model_selftest.cc $(BUILD)/libsit_model.a
 
 selftest: $(BUILD)/sit_model_selftest
 	$(BUILD)/sit_model_selftest
+
+check: selftest $(BUILD)/libsit_model.so
+	python3 check_qrd.py $(BUILD)/libsit_model.so
 
 $(BUILD):
 	mkdir -p $@

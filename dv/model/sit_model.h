@@ -12,13 +12,28 @@
 // simulator passes a packed bit vector (svBitVecVal).
 //
 // ============================================================================
+// Calling order within a cycle
+// ============================================================================
+//
+// An APB access is passed in its setup cycle s. A commit's check uses the
+// pending flag and SYMBOL of cycle s + 1; the model predicts them from what
+// it knows when the call is made. If a symbol start that applies the pending
+// descriptor transfers in cycle s itself and is passed after the commit,
+// the prediction can be wrong; the model then counts one assumed prediction
+// and says so in sit_model_note().
+//
+// sit_model_admit_cycle_ok must be called in every cycle in which a symbol
+// start is offered, because the HOLD counter is counted from these calls.
+//
+// ============================================================================
 // Limits
 // ============================================================================
 //
-// Where the specification leaves a latency open, the model uses the value
-// returned by sit_model_limits() and counts every prediction that depends on
-// it. A testbench should report those predictions as unchecked rather than
-// as passed. The list is printed by sit_model_limits().
+// Where the specification leaves a rule open, the model uses the reading
+// listed by sit_model_limits(), one line per rule. The pooled budget and
+// soft output are modelled as the dispatch and LLR sections state them for
+// now (cap policy, hard LLRs). The environment variable SIT_MODEL_TRACE
+// (1 or 2) prints the model's symbol, channel and search events.
 
 #ifndef SIT_MODEL_H
 #define SIT_MODEL_H

@@ -258,7 +258,6 @@ void report(const char* name, const Outcome& got) {
 int main() {
   {
     Scenario sc;
-    sc.trace = 2;
     Outcome got = run(sc);
     report("4x4 16-QAM MMSE 40 dB", got);
     expect(got.beats == sc.symbols * sc.n_vec, "every beat shown");
