@@ -77,9 +77,12 @@ module sit_ingress
   assign pending_same = (pending_i.pending == pending_q.pending)
       && (!pending_i.pending || (pending_i == pending_q));
 
-  // Only the kind and sos bits select; every other term is a register
+  // Only the kind and sos bits select; every other term is a register. The
+  // ready registers reset high, so the reset itself keeps tready low until
+  // the first cycle after release.
   always_comb begin
-    if (user.channel) s_axis_tready = chan_ready;
+    if (!rst_n) s_axis_tready = 1'b0;
+    else if (user.channel) s_axis_tready = chan_ready;
     else if (user.sos) s_axis_tready = admit && pending_same;
     else s_axis_tready = hold_room;
   end
@@ -272,8 +275,8 @@ module sit_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      admit      <= 1'b0;
-      hold_room  <= 1'b0;
+      admit      <= 1'b1;
+      hold_room  <= 1'b1;
       hold_count <= '0;
     end else begin
       hold_count <= hold_count_next;

@@ -273,7 +273,7 @@ module sit_ingress_chan
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_o <= 1'b0;
+      ready_o <= 1'b1;
     end else begin
       ready_o <= slot_free && (token_count_next < 2'(TOKENS)) && !flip_i
           && (target_state_i != BANK_DRAINING);
