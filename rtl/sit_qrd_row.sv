@@ -528,4 +528,27 @@ module sit_qrd_row
     end
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_phase_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_valid_i && (in_phase_i == 2'd0) |=>
+                   in_valid_i && (in_phase_i == 2'd1) ##1 in_valid_i && (in_phase_i == 2'd2));
+  a_phase_start :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid_i && (in_phase_i != 2'd0) |-> $past(
+      in_valid_i
+  ));
+  a_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_valid_i |-> 32'(in_tag_i.ctx) < NUM_SLOTS);
+  a_mantissa_normal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   d_valid[5] && !d_zero[5] |-> d_mant[5][MANT_W-1:MANT_W-2] != 2'b00);
+  a_newton_positive :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid[9] |-> !d9_t3[T3_W-1]);
+`endif
+
 endmodule

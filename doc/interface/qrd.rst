@@ -209,7 +209,7 @@ in cycle t is the head in cycle t + 1 at the earliest. A matrix at the head
 whose column 3 beat transferred in cycle t starts in the first cycle u that
 meets every condition below.
 
-* :math:`u \bmod 3 = 0`, and slot :math:`(u \bmod 15)/3` is not taken.
+* u mod 3 = 0, and slot (u mod 15)/3 is not taken.
 * :math:`u \ge t + 5`, the column sort being finished.
 * Fewer than eight result entries are taken.
 
