@@ -39,6 +39,10 @@ File formats (every line starting with '#' is a comment)
                 order, (d1 - d0) / sigma^2, where d0 and d1 are the smallest
                 metrics with the bit at 0 and 1. The metric is
                 |y - H x|^2, plus sum_j sigma_j^2 |x_j|^2 when MMSE is on.
+  program.txt   the APB writes that program and commit the descriptor, one
+                per line: "W ADDR DATA" (hex, byte address, all strobes),
+                the last one the commit (COMMIT, apply index 0 with the
+                new-channel flag).
   channel.txt   one line per subcarrier: sc, then the float sorted QR
                 (permutation, |r_kk|), for reference only.
   meta.txt      seed, command line, SNR, sigma^2, saturation counts.
@@ -353,6 +357,28 @@ def draw_case(rng, args):
     return beats, descriptor, expected, channel_info, saturated, sigma2_float
 
 
+def register_writes(descriptor):
+    """APB writes of the descriptor, in register map order, then COMMIT."""
+    codes = [int(c) for c in str(descriptor["modulation"]).split()]
+    sigma2 = [int(v) for v in str(descriptor["sigma2"]).split()]
+    cfg = (descriptor["n_streams"] | (descriptor["n_antennas"] << 4)
+           | (descriptor["mmse_en"] << 8) | (descriptor["soft_en"] << 9)
+           | (descriptor["early_keep"] << 10) | (descriptor["budget_policy"] << 12))
+    writes = [(0x040, cfg),
+              (0x044, sum(c << (4 * k) for k, c in enumerate(codes)))]
+    writes += [(0x048 + 4 * k, sigma2[k]) for k in range(4)]
+    writes += [(0x058, descriptor["llr_scale"] | (descriptor["llr_clip"] << 16)),
+               (0x05C, descriptor["latency_d"]),
+               (0x060, descriptor["cadence_c"] | (descriptor["n_vec"] << 16)),
+               (0x064, descriptor["budget_cap"]),
+               (0x068, descriptor["pool_size"])]
+    for base, field in ((0x080, "label_i"), (0x100, "label_q")):
+        table = int(descriptor[field], 16)
+        writes += [(base + 4 * w, (table >> (32 * w)) & 0xFFFFFFFF) for w in range(21)]
+    writes.append((0x024, descriptor["apply_idx"] | (descriptor["new_channel"] << 16)))
+    return writes
+
+
 def write_case(folder, args, beats, descriptor, expected, channel_info,
                saturated, sigma2_float):
     os.makedirs(folder, exist_ok=True)
@@ -366,6 +392,10 @@ def write_case(folder, args, beats, descriptor, expected, channel_info,
         out.write(header)
         for field, value in descriptor.items():
             out.write("%s %s\n" % (field, value))
+    with open(os.path.join(folder, "program.txt"), "w") as out:
+        out.write(header)
+        for addr, data in register_writes(descriptor):
+            out.write("W %03x %08x\n" % (addr, data))
     with open(os.path.join(folder, "expected.txt"), "w") as out:
         out.write(header)
         for symbol, vec, indices, llr in expected:

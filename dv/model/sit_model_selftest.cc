@@ -7,7 +7,11 @@
 #include <complex>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
+#include <fstream>
+#include <sstream>
+#include <string>
 #include <random>
 #include <vector>
 
@@ -253,9 +257,108 @@ void report(const char* name, const Outcome& got) {
               got.ml_checked, got.passes);
 }
 
+// ============================================================================
+// Replay of a generated vector folder
+// ============================================================================
+
+// Programs the descriptor, sends every beat with the sink always ready and
+// compares the hard LLR signs with the float max-log LLR signs of the
+// generator (expected.txt). Returns the number of differing bits.
+int replay(const std::string& folder, int engines) {
+  sit_model_init(engines, 1024, 1024, 256, 16);
+  int cycle = 0;
+  auto tick = [&](int cycles, std::vector<std::vector<int>>* seen) {
+    for (int i = 0; i < cycles; ++i) {
+      sit_model_out_cycle(cycle, 0, 1);
+      svBitVecVal data[12];
+      int tuser = 0;
+      int tlast = 0;
+      int show = 0;
+      while (sit_model_out_pop(data, &tuser, &tlast, &show)) {
+        std::vector<int> beat(50);
+        beat[0] = tuser;
+        beat[1] = show;
+        for (int b = 0; b < 48; ++b) {
+          beat[2 + b] = static_cast<int8_t>((data[b / 4] >> (8 * (b % 4))) & 0xFF);
+        }
+        seen->push_back(beat);
+      }
+      ++cycle;
+    }
+  };
+  std::vector<std::vector<int>> seen;
+
+  std::ifstream program(folder + "/program.txt");
+  std::string line;
+  while (std::getline(program, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    std::string kind;
+    unsigned addr = 0;
+    unsigned data = 0;
+    fields >> kind >> std::hex >> addr >> data;
+    sit_model_apb_write(cycle, static_cast<int>(addr), static_cast<int>(data), 0xF);
+    tick(addr == 0x024 ? 78 : 2, &seen);
+  }
+
+  std::ifstream beats(folder + "/beats.hex");
+  while (std::getline(beats, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    std::string user_hex;
+    std::string data_hex;
+    fields >> user_hex >> data_hex;
+    int tuser = static_cast<int>(std::stoul(user_hex, nullptr, 16));
+    svBitVecVal words[8] = {};
+    for (int w = 0; w < 8; ++w) {
+      std::string part = data_hex.substr(64 - 8 * (w + 1), 8);
+      words[w] = static_cast<svBitVecVal>(std::stoul(part, nullptr, 16));
+    }
+    bool data_beat = (tuser & 1) == 0;
+    if (data_beat && (tuser & 2)) {
+      int waited = 0;
+      while (!sit_model_admit_cycle_ok(cycle, tuser) && waited < 100000) {
+        tick(1, &seen);
+        ++waited;
+      }
+    }
+    sit_model_in_beat(cycle, words, tuser);
+    tick(data_beat ? 4 : 8, &seen);
+  }
+  tick(70000, &seen);
+
+  std::ifstream expected(folder + "/expected.txt");
+  int compared = 0;
+  int differ = 0;
+  size_t index = 0;
+  while (std::getline(expected, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    if (index >= seen.size()) break;
+    std::string llr_part = line.substr(line.rfind('|') + 1);
+    std::istringstream fields(llr_part);
+    const std::vector<int>& beat = seen[index++];
+    if ((beat[0] >> 26) & 1) continue;
+    for (int b = 0; b < 48; ++b) {
+      double value = 0.0;
+      if (!(fields >> value)) break;
+      if (value == 0.0) continue;
+      ++compared;
+      if ((value > 0) != (beat[2 + b] > 0)) ++differ;
+    }
+  }
+  std::printf("replay %s: %zu beats, %d bits compared with float ML, %d differ\n",
+              folder.c_str(), seen.size(), compared, differ);
+  return differ;
+}
+
 }  // namespace
 
-int main() {
+int main(int argc, char** argv) {
+  if (argc >= 3 && std::string(argv[1]) == "--replay") {
+    int differ = replay(argv[2], argc >= 4 ? std::atoi(argv[3]) : 16);
+    std::printf("%d passed, %d failed\n", differ == 0 ? 1 : 0, differ == 0 ? 0 : 1);
+    return differ != 0;
+  }
   {
     Scenario sc;
     Outcome got = run(sc);
