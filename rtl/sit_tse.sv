@@ -523,6 +523,13 @@ module sit_tse
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  function automatic logic bits_in_range(input logic [LEVELS-1:0][2:0] bits);
+    for (int level = 0; level < LEVELS; level++) begin
+      if (bits[level] > 3'(MAX_PAM_BITS)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   initial begin
     if (CONTEXTS < 1 || CONTEXTS > SLOTS) $error("sit_tse: NUM_CONTEXTS must be 1 to 4");
   end
@@ -533,6 +540,10 @@ module sit_tse
   a_load_levels :
   assert property (@(posedge clk) disable iff (!rst_n)
                    load_valid_i |-> load_i.n_levels inside {4'd2, 4'd4, 4'd6, 4'd8});
+  a_load_bits :
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid_i |-> bits_in_range(
+      load_i.pam_bits
+  ));
   a_result_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    res_valid_o && !res_ready_i |=> res_valid_o && $stable(
