@@ -20,25 +20,27 @@ if ! verilator --binary --timing --assert -j 0 -O2 \
   exit 1
 fi
 
-# Runs: mode (-1 mixes every mode), seed, loads, ready percent, load rate
+# Runs: mode (-1 mixes every mode), seed, loads, ready percent, load rate,
+# cycle of a reset with searches in flight (-1 for none)
 runs=(
-  "0 11 600 100 40"
-  "0 12 600 60 30"
-  "1 21 400 80 30"
-  "2 31 300 70 30"
-  "3 41 600 90 40"
-  "4 51 300 50 30"
-  "-1 61 800 70 50"
-  "-1 62 800 100 100"
+  "0 11 600 100 40 -1"
+  "0 12 600 60 30 -1"
+  "1 21 400 80 30 -1"
+  "2 31 300 70 30 -1"
+  "3 41 600 90 40 -1"
+  "4 51 300 50 30 -1"
+  "-1 61 800 70 50 -1"
+  "-1 62 800 100 100 -1"
+  "-1 71 500 70 60 2000"
 )
 
 total_pass=0
 total_fail=0
 for run in "${runs[@]}"; do
-  read -r mode seed loads ready rate <<<"${run}"
+  read -r mode seed loads ready rate reset <<<"${run}"
   log="${build}/run_m${mode}_s${seed}.log"
   "${build}/obj/tb_tse" +mode="${mode}" +seed="${seed}" +loads="${loads}" \
-    +ready="${ready}" +rate="${rate}" >"${log}" 2>&1
+    +ready="${ready}" +rate="${rate}" +reset_at="${reset}" >"${log}" 2>&1
   status=$?
   line=$(grep -E '^tse: [0-9]+ passed, [0-9]+ failed' "${log}" | tail -n 1)
   if [ -z "${line}" ]; then

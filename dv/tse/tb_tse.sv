@@ -99,6 +99,9 @@ module tb_tse;
   int                   loads_done;
   int                   results_done;
   int                   errors_shown;
+  int                   reset_at;
+  int                   abandoned;
+  int                   total_cycles;
   int                   count_no_leaf;
   int                   count_deadline;
   int                   count_budget;
@@ -311,6 +314,7 @@ module tb_tse;
     if (!$value$plusargs("mode=%d", mode)) mode = -1;
     if (!$value$plusargs("loads=%d", loads_total)) loads_total = 200;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
     if (!$value$plusargs("rate=%d", load_percent)) load_percent = 30;
     void'($urandom(seed));
     tse_init(seed, LOAD_W, HEAD_W);
@@ -320,6 +324,8 @@ module tb_tse;
     loads_done = 0;
     results_done = 0;
     errors_shown = 0;
+    abandoned = 0;
+    total_cycles = 0;
     count_no_leaf = 0;
     count_deadline = 0;
     count_budget = 0;
@@ -349,11 +355,37 @@ module tb_tse;
 
     forever begin
       @(negedge clk);
+
+      // Reset with searches in flight, which are abandoned
+      if (reset_at >= 0 && int'(cycle) == reset_at) begin
+        reset_at = -1;
+        for (int c = 0; c < CONTEXTS; c++) begin
+          if (busy[c]) abandoned++;
+          busy[c]    = 1'b0;
+          offered[c] = 1'b0;
+          t_free[c]  = 0;
+        end
+        out_ctx    = -1;
+        load_valid = 1'b0;
+        stop       = '0;
+        res_ready  = 1'b0;
+        rst_n      = 1'b0;
+        @(negedge clk);
+        if (res_valid || pass_valid || (ctx_free != '1) || (first_leaf != '0)) begin
+          fail("outputs not idle in reset");
+        end
+        @(posedge clk);
+        #1 rst_n = 1'b1;
+        cycle = '0;
+        continue;
+      end
+
       step(int'(cycle));
       @(posedge clk);
       #1 cycle = cycle + 1;
-      if (loads_done == loads_total && results_done == loads_total) break;
-      if (int'(cycle) > WATCHDOG) begin
+      total_cycles++;
+      if (loads_done == loads_total && results_done + abandoned == loads_total) break;
+      if (total_cycles > WATCHDOG) begin
         fail("cycle watchdog expired");
         break;
       end
@@ -362,8 +394,9 @@ module tb_tse;
     tse_exhaustive_stats(checked, exhaustive_failed);
     passed += checked - exhaustive_failed;
     failed += exhaustive_failed;
-    $display("tse: seed %0d mode %0d: %0d results, %0d exhaustive checks, %0d cycles", seed, mode,
-             results_done, checked, cycle);
+    $display(
+        "tse: seed %0d mode %0d: %0d results, %0d abandoned at reset, %0d exhaustive checks, %0d cycles",
+        seed, mode, results_done, abandoned, checked, total_cycles);
     $display("tse: passes mean %0d max %0d, deadline stops %0d, budget stops %0d, no leaf %0d",
              results_done > 0 ? pass_sum / results_done : 0, pass_max, count_deadline,
              count_budget, count_no_leaf);
