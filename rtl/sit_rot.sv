@@ -49,20 +49,21 @@ module sit_rot
   typedef logic [ANTENNAS-1:0][1:0][SAMPLE_W-1:0] samples_t;
 
   localparam int unsigned WIDE_W = ((ROUNDED_W > Z_W) ? ROUNDED_W : Z_W) + 1;
-  localparam logic signed [WIDE_W-1:0] Z_MAX = WIDE_W'((1 << (Z_W - 1)) - 1);
-  localparam logic signed [WIDE_W-1:0] Z_MIN = -WIDE_W'(1 << (Z_W - 1));
   localparam logic signed [SUM_W:0] BIAS_POS = (SUM_W + 1)'(1 << (SHIFT - 1));
   localparam logic signed [SUM_W:0] BIAS_NEG = (SUM_W + 1)'((1 << (SHIFT - 1)) - 1);
 
   // Round half away from zero, then saturate to the Z format
   function automatic z_t round_sat(input sum_t value);
-    logic signed [SUM_W:0] biased;
-    logic signed [WIDE_W-1:0] rounded;
+    logic signed [     SUM_W:0] biased;
+    logic signed [  WIDE_W-1:0] rounded;
+    logic        [WIDE_W-Z_W:0] upper;
     biased  = (SUM_W + 1)'(value) + (value[SUM_W-1] ? BIAS_NEG : BIAS_POS);
     rounded = WIDE_W'(biased >>> SHIFT);
-    if (rounded > Z_MAX) return z_t'(Z_MAX);
-    if (rounded < Z_MIN) return z_t'(Z_MIN);
-    return z_t'(rounded);
+    upper   = rounded[WIDE_W-1:Z_W-1];
+
+    // In range when every bit above the Z sign bit repeats it
+    if ((upper == '0) || (upper == '1)) return z_t'(rounded);
+    return rounded[WIDE_W-1] ? {1'b1, {(Z_W - 1) {1'b0}}} : {1'b0, {(Z_W - 1) {1'b1}}};
   endfunction
 
   // ==========================================================================
