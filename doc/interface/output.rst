@@ -150,8 +150,8 @@ Reorder buffer
 
 The ROB has ``CFG.ROB_DEPTH`` entries, and slot s uses entry
 :math:`s \bmod` ``ROB_DEPTH``. The LLRs and the erasure and early_stop flags
-of an entry are held in a RAM with one read port and one write port, so a
-write and a read never compete. A valid bit and the upper slot bits of every
+of an entry are held in a RAM with one read port and one write port, so the
+one write per result and the reads of the egress never compete. A valid bit and the upper slot bits of every
 entry are held in flops that are cleared by reset. ``in_ready_o`` is always
 high, because a late beat is discarded inside the unit.
 
@@ -181,8 +181,9 @@ Cycle               Action
 ==================  =============================================================
 
 Every write accepted by the rule above lands before the close, and the RAM is
-first read for the slot in cycle :math:`t_{slot} - 3`. ``slot_ptr_o`` is 0
-after reset. The symbol's ``sym_valid_i`` pulse must come at least eight
+read for the slot no earlier than cycle :math:`t_{slot} - 3`. Up to three
+beats are read ahead of the port into a buffer, which keeps waiting beats
+flowing at one per cycle. ``slot_ptr_o`` is 0 after reset. The symbol's ``sym_valid_i`` pulse must come at least eight
 cycles before its first close, which the minimum latency :math:`D \ge 160`
 guarantees.
 
