@@ -229,5 +229,5 @@ transfers until the cycle in which its result transfers, and low from the
 cycle after that if nothing else is inside.
 
 With a full-rate input and ``rsp_ready_i`` held high, 1,024 matrices take
-24,705 cycles from the first accepted beat to the last result, against the
+24,702 cycles from the first accepted beat to the last result, against the
 required 25,600 (throughput run of the unit testbench, ``make test``).
