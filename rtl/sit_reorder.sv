@@ -75,7 +75,7 @@ module sit_reorder
   logic   [ DEPTH-1:0] valid_q;
   upper_t [ DEPTH-1:0] upper_q;
 
-  // Every beat is taken, late ones are dropped here
+  // Every beat is taken, and a late one is discarded here
   assign in_ready_o = 1'b1;
   assign in_take    = in_valid_i;
   assign margin     = in_i.tag.t_slot - cycle_i;
