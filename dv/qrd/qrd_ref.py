@@ -406,10 +406,18 @@ def to_q312(value):
     return sat_s(int(round(value * (1 << IN_FRAC))), SAMPLE_W)
 
 
-def random_case(rng, kind):
+def count_sweep():
+    """Every antenna count, stream count and MMSE setting once."""
+    return [(n_ant, n_str, mmse) for n_ant in range(1, ANTENNAS + 1)
+            for n_str in range(1, min(n_ant, STREAMS) + 1) for mmse in (0, 1)]
+
+
+def random_case(rng, kind, counts=None):
     n_ant = int(rng.integers(1, ANTENNAS + 1))
     n_str = int(rng.integers(1, min(n_ant, STREAMS) + 1))
     mmse = int(rng.integers(0, 2))
+    if counts is not None:
+        n_ant, n_str, mmse = counts
     snr_db = rng.uniform(0.0, 30.0)
     s2 = 10.0 ** (-snr_db / 10.0)
     sigma2 = [sat_u(int(round(s2 * (1 << 16) * rng.uniform(0.8, 1.25))), SIGMA_W)
@@ -464,10 +472,14 @@ def generate(out_dir, seed, count, token_rate):
     req_lines = []
     rsp_lines = []
     case_lines = []
+    sweep = count_sweep() if count >= 2 * len(count_sweep()) else []
     for n in range(count):
         sc = n % (1 << SC_W)
         bank = int(rng.integers(0, 2))
-        if rng.uniform() < token_rate:
+        if n < len(sweep):
+            kind = "rayleigh"
+            h, n_ant, n_str, mmse, sigma2, sigma = random_case(rng, kind, sweep[n])
+        elif rng.uniform() < token_rate:
             last = int(rng.integers(0, 2))
             zero_col = [[0, 0]] * ANTENNAS
             req_lines.append(pack_req(zero_col, 0, sc, bank, 1, last, 0, 0, 0,
@@ -478,8 +490,9 @@ def generate(out_dir, seed, count, token_rate):
             rsp_lines.append(pack_rsp(empty, sc, bank, 1, last))
             case_lines.append("token")
             continue
-        kind = KINDS[int(rng.integers(0, len(KINDS)))]
-        h, n_ant, n_str, mmse, sigma2, sigma = random_case(rng, kind)
+        else:
+            kind = KINDS[int(rng.integers(0, len(KINDS)))]
+            h, n_ant, n_str, mmse, sigma2, sigma = random_case(rng, kind)
         last = int(rng.uniform() < 0.05)
         for col in range(STREAMS):
             column = [h[i][col] for i in range(ANTENNAS)]
@@ -529,7 +542,7 @@ def check(out_dir, limit_q, limit_r):
         err_q, err_r, perm_ok = model_error(out, h, n_ant, n_str, mmse, sigma2, sigma)
         prev = worst.get(kind, (0.0, 0.0))
         worst[kind] = (max(prev[0], err_q), max(prev[1], err_r))
-        if kind in ("rayleigh", "identity") and (err_q > limit_q or err_r > limit_r
+        if kind in ("rayleigh", "strong", "identity") and (err_q > limit_q or err_r > limit_r
                                                  or not perm_ok):
             failures += 1
     for kind in sorted(worst):
