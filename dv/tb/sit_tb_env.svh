@@ -98,7 +98,8 @@ class sit_env;
     while (quiet < 64) begin
       @(posedge ctl.clk);
       waited++;
-      if (sit_model_pending() == 0 && !out_vif.tvalid) quiet++;
+      if (sit_model_pending() == 0 && !out_vif.tvalid && sb.cycles_to_last_slot(ctl.cycle) < 0)
+        quiet++;
       else quiet = 0;
       if (waited > limit) begin
         sb.fail($sformatf("%0d expected beats never shown", sit_model_pending()));
@@ -304,6 +305,7 @@ class sit_env;
   endtask
 
   function int finish(string test_name);
+    sb.check_complete();
     sb.report(test_name);
     if (sit_model_pending() != 0)
       sb.fail($sformatf("%0d expected beats never shown", sit_model_pending()));

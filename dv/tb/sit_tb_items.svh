@@ -322,6 +322,12 @@ class sit_symbol;
   bit          expect_valid;
   bit          started;
   int unsigned t0;
+  int          beats_seen;
+
+  // Slot time of the last vector
+  function int unsigned t_last();
+    return t0 + desc.latency_d + (desc.n_vec - 1) * desc.cadence_c;
+  endfunction
 
   function new(int index, sit_desc descriptor);
     sym_idx = index;

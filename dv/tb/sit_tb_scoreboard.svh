@@ -202,6 +202,14 @@ class sit_scoreboard;
     end
     if (src.tvalid && src.tready) begin
       in_beats++;
+      if (verbose)
+        $display(
+            "[%0t] in cycle %0d tuser 0x%04h (%s)",
+            $time,
+            cycle,
+            src.tuser,
+            src.tuser[0] ? "channel" : (src.tuser[1] ? "sos" : "data")
+        );
       sit_model_in_beat(int'(cycle), src.tdata, int'(src.tuser));
     end
   endfunction
@@ -307,6 +315,7 @@ class sit_scoreboard;
       unknown_symbol++;
       return;
     end
+    symbol.beats_seen++;
     if (int'(snk.tlast) != int'(vec == int'(symbol.desc.n_vec) - 1))
       fail($sformatf(
            "beat sym %0d vec %0d tlast %0d with N = %0d", sym, vec, snk.tlast, symbol.desc.n_vec));
@@ -412,6 +421,39 @@ class sit_scoreboard;
   // ==========================================================================
   // Report
   // ==========================================================================
+
+  // Every symbol of the current reset epoch must have been admitted and
+  // shown whole, unless the output dropped beats. A symbol dropped whole
+  // with nothing shown after it leaves no prev_dropped mark, so the model's
+  // drop count is consulted as well.
+  function void check_complete();
+    foreach (symbols[k]) begin
+      sit_symbol symbol = symbols[k];
+      if (symbol.epoch != epoch) continue;
+      if (!symbol.started) fail($sformatf("symbol %0d never admitted", symbol.sym_idx));
+      else if (symbol.beats_seen != int'(symbol.desc.n_vec) && dropped_marks == 0 &&
+               sit_model_counter(
+              CNT_DROP_IDX
+          ) == 0)
+        fail($sformatf(
+             "symbol %0d: %0d of %0d beats shown",
+             symbol.sym_idx,
+             symbol.beats_seen,
+             symbol.desc.n_vec
+             ));
+    end
+  endfunction
+
+  // Latest slot of the admitted symbols of this epoch, relative to now
+  function int cycles_to_last_slot(int unsigned now);
+    int latest = -1000000;
+    foreach (symbols[k]) begin
+      sit_symbol symbol = symbols[k];
+      if (symbol.epoch != epoch || !symbol.started) continue;
+      if (int'(symbol.t_last() - now) > latest) latest = int'(symbol.t_last() - now);
+    end
+    return latest;
+  endfunction
 
   function void report(string test_name);
     int vectors;

@@ -96,6 +96,7 @@ module tb;
     sit_test test;
     sit_env  env;
     int      errors;
+    int      trace_level;
 
     ctl.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) name = "identity_hard";
@@ -103,6 +104,7 @@ module tb;
 
     env = new(CFG, ctl, apb, s_axis, m_axis);
     if ($test$plusargs("VERBOSE")) env.sb.verbose = 1'b1;
+    if ($value$plusargs("MODEL_TRACE=%d", trace_level)) sit_model_trace(trace_level);
     test = sit_make_test(name, env);
     if (test == null) begin
       $display("TEST FAILED: unknown test %s", name);

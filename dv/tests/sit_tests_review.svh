@@ -255,6 +255,8 @@ class test_rev8_drop_shown extends sit_test;
     env.wait_started(sym);
     env.cycles(400);
     env.sink.set_mode(SINK_ALWAYS);
+    sym = env.symbol(desc, 0.0, 0, 1'b1);
+    sym.expect_valid = 1'b1;
     env.drain();
     expect_counter(CNT_DROP_IDX, 1, 1'b0);
   endtask
@@ -268,13 +270,15 @@ class test_drop_two_symbols extends sit_test;
 
   task body();
     sit_desc   desc = plain(2, 2, MOD_QPSK, 160, 4, 10);
+    sit_symbol first;
     sit_symbol sym;
     switch_channel(desc, 1, 0);
-    for (int s = 0; s < 4; s++) sym = env.symbol(desc, 0.0, 0, 1'b1);
-    sym = null;
-    env.cycles(150);
+    first = env.symbol(desc, 0.0, 0, 1'b1);
+    for (int s = 0; s < 3; s++) sym = env.symbol(desc, 0.0, 0, 1'b1);
+    env.wait_started(first);
+    env.cycles(int'(desc.latency_d) - 10);
     env.sink.set_mode(SINK_STALL);
-    env.cycles(400);
+    env.cycles(300);
     env.sink.set_mode(SINK_RANDOM, 80);
     env.drain();
     expect_counter(CNT_DROP_IDX, 1, 1'b0);
