@@ -59,6 +59,7 @@ module sit_tse_expand
 
   localparam int unsigned DIFF_W = 32;
   localparam int unsigned PROD_W = 34;
+  localparam int unsigned SQUARE_W = 27;
   localparam int OFFSETS = 9;
   localparam int CENTER_OFFSET = 4;
 
@@ -155,13 +156,20 @@ module sit_tse_expand
   endfunction
 
   // Parent PED plus the squared increment, accumulated in the square
+  // Parent PED plus the squared increment, accumulated in the square. An
+  // increment outside SQUARE_W bits saturates the PED anyway, so only the
+  // low SQUARE_W bits are squared.
   function automatic logic [PED_W-1:0] ped_of(input diff_t diff, input logic [PED_W-1:0] parent);
+    logic                       fits;
+    logic signed [SQUARE_W-1:0] narrow;
     // Fraction bits below the PED resolution are dropped
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [2*DIFF_W-1:0] total;
+    logic        [2*SQUARE_W:0] total;
     /* verilator lint_on UNUSEDSIGNAL */
-    total = (2 * DIFF_W)'(diff * diff) + {12'b0, parent, 20'b0};
-    return (|total[2*DIFF_W-1:PED_W+20]) ? PED_MAX : total[PED_W+19:20];
+    fits   = (diff[DIFF_W-1:SQUARE_W-1] == '0) || (diff[DIFF_W-1:SQUARE_W-1] == '1);
+    narrow = diff[SQUARE_W-1:0];
+    total  = (2 * SQUARE_W + 1)'(narrow * narrow) + (2 * SQUARE_W + 1)'({parent, 20'b0});
+    return (!fits || (|total[2*SQUARE_W:PED_W+20])) ? PED_MAX : total[PED_W+19:20];
   endfunction
 
   // Increment of the point a given number of indices from the start
