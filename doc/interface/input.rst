@@ -8,13 +8,112 @@ and their states. ``sit_rot`` computes :math:`\tilde y = Q_1^H y` for every
 data vector. In this section t is the cycle in which the beat in question
 transfers on ``s_axis``, and every cycle number is a value of ``cycle``.
 
+Ports
+~~~~~
+
+The ports of ``sit_ingress`` are listed in the following table, apart from
+``clk``, ``rst_n`` and the ``s_axis`` port of the top. ``chan_t`` and
+``vec_t`` are ``sit_chan_req_t`` and ``sit_vec_req_t``.
+
+==================  ================  =========  =====================================
+Port                Width or type     Direction  Description
+==================  ================  =========  =====================================
+cycle_o             32                out        free-running cycle counter
+cur_sym_o           16                out        index the next admitted symbol takes
+pending_i           sit_pending_t     in         pending descriptor, derived
+qrd_params_i        sit_qrd_params_t  in         channel parameters of the last commit
+apply_o             1                 out        pending descriptor applies, one cycle
+apply_slot_o        1                 out        applied slot to write
+upload_start_o      1                 out        upload starts in the target bank
+target_bank_i       1                 in         bank that is not active
+target_state_i      sit_bank_e        in         state of that bank
+flip_o              1                 out        active bank flips, one cycle
+active_bank_i       1                 in         active bank
+active_complete_i   1                 in         complete flag of the active bank
+chan_wr_busy_i      1                 in         chmem writes a matrix
+qrd_busy_i          1                 in         a matrix or token is in sit_qrd
+vec_inc_valid_o     1                 out        a vector was tagged with a bank
+vec_inc_bank_o      1                 out        that bank
+chan_valid_o        1                 out        column beat or end token valid
+chan_ready_i        1                 in         column beat or end token ready
+chan_o              chan_t            out        column beat or end token
+vec_valid_o         1                 out        data vector valid
+vec_ready_i         1                 in         data vector ready
+vec_o               vec_t             out        data vector and tag
+sym_valid_o         1                 out        symbol admitted, one cycle
+sym_o               sit_sym_info_t    out        symbol fields
+events_o            sit_events_t      out        framing_err, bank_err, admit_hold,
+                                                 symbol_in, vector_in
+==================  ================  =========  =====================================
+
+The ports of ``sit_chmem`` are listed in the following table, apart from
+``clk`` and ``rst_n``. ``wr_t`` is ``sit_qrd_rsp_t``.
+
+===================  ============  =========  =========================================
+Port                 Width or      Direction  Description
+                     type
+===================  ============  =========  =========================================
+wr_valid_i           1             in         matrix result or end token valid
+wr_ready_o           1             out        matrix result or end token ready
+wr_i                 wr_t          in         matrix result or end token
+qh_rd_en_i           1             in         Q^H row read
+qh_rd_bank_i         1             in         bank to read
+qh_rd_sc_i           10            in         subcarrier to read
+qh_rd_row_i          2             in         row to read
+qh_rd_data_o         256           out        row, one cycle after the read
+qh_rd_sc_valid_o     1             out        valid bit, one cycle after the read
+rrec_rd_en_i         1             in         R record read
+rrec_rd_bank_i       1             in         bank to read
+rrec_rd_sc_i         10            in         subcarrier to read
+rrec_rd_data_o       sit_rrec_t    out        record, one cycle after the read
+rrec_rd_sc_valid_o   1             out        valid bit, one cycle after the read
+upload_start_i       1             in         upload starts in the target bank
+target_bank_o        1             out        bank that is not active
+target_state_o       sit_bank_e    out        state of that bank
+flip_i               1             in         active bank flips
+active_bank_o        1             out        active bank
+active_complete_o    1             out        complete flag of the active bank
+wr_busy_o            1             out        a matrix result is being written
+bank_state_o         2 sit_bank_e  out        state of banks 0 and 1
+vec_inc_valid_i      1             in         a vector was tagged with a bank
+vec_inc_bank_i       1             in         that bank
+vec_dec_valid_i      1             in         a vector was dispatched or erased
+vec_dec_bank_i       1             in         its bank
+events_o             sit_events_t  out        zero
+===================  ============  =========  =========================================
+
+The ports of ``sit_rot`` are listed in the following table, apart from
+``clk`` and ``rst_n``. ``req_t`` and ``rsp_t`` are ``sit_vec_req_t`` and
+``sit_rvec_t``.
+
+==================  ============  =========  ===============================
+Port                Width or      Direction  Description
+                    type
+==================  ============  =========  ===============================
+req_valid_i         1             in         data vector valid
+req_ready_o         1             out        data vector ready
+req_i               req_t         in         data vector and tag
+qh_rd_en_o          1             out        Q^H row read
+qh_rd_bank_o        1             out        bank to read
+qh_rd_sc_o          10            out        subcarrier to read
+qh_rd_row_o         2             out        row to read
+qh_rd_data_i        256           in         row read in the previous cycle
+qh_rd_sc_valid_i    1             in         its valid bit
+rsp_valid_o         1             out        rotated vector valid
+rsp_ready_i         1             in         rotated vector ready
+rsp_o               rsp_t         out        rotated vector and tag
+==================  ============  =========  ===============================
+
 Input acceptance
 ~~~~~~~~~~~~~~~~
 
 Every condition that drives ``s_axis_tready`` is held in a register, except
 the kind and sos bits of TUSER, which select between them, and a comparison
-of ``pending_o`` with its value in the previous cycle. The value of
-``s_axis_tready`` in cycle t is given in the following table.
+of ``pending_o`` with its value in the previous cycle. Two values of
+``pending_o`` are equal when both have ``pending`` clear or when every field
+is equal, because the other fields count only while a descriptor is
+pending. The value of ``s_axis_tready`` in cycle t is given in the following
+table.
 
 ===================  =========================================================
 Beat offered         ``s_axis_tready`` is high in cycle t when
@@ -33,6 +132,10 @@ that is later found to be in error still needs this room to transfer. The
 in front of it. Because channel beats wait while the target bank drains, an
 upload whose first beat must wait for a free bank holds every later beat of
 the stream, and so does any channel beat offered in that time.
+
+``s_axis_tready`` is low while ``rst_n`` is low. The registers behind it
+reset to their idle values, so a beat offered in cycle 0 transfers under
+the same rules as any other.
 
 Data framing
 ~~~~~~~~~~~~
@@ -65,7 +168,8 @@ Channel framing
 Channel beats are checked as uploads of matrices. Data beats may be placed
 between the columns of a matrix and do not disturb it. A matrix starts at
 its column 0 beat, which carries the first and last markers, and is complete
-when columns 1, 2 and 3 have followed in that order. A channel beat that is
+when columns 1, 2 and 3 have followed in that order. Its subcarrier index
+is taken from the column 0 beat. A channel beat that is
 not the next column of the matrix being assembled discards that matrix with
 a framing error. If the discarded matrix carried the last marker, its upload
 ends there. The response to a channel beat is given in the following table.
@@ -113,7 +217,7 @@ table holds.
 Rule                  Condition
 ====================  ========================================================
 spacing               no symbol was admitted in t-1 or t-2
-stable descriptor     ``pending_o`` has the same value in t-2, t-1 and t
+stable descriptor     ``pending_o`` is equal in t-2, t-1 and t
 room                  fewer than 8 vectors are held in ingress after t-1
 windows in order      if the last slot of symbol k-1 is at or after t,
                       :math:`t + D(k) \ge t_{last}(k-1) + C(k-1)`
