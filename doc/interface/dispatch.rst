@@ -168,7 +168,16 @@ r + 8      first cycle in which the vector can be decided at the head
 
 With an empty queue and P < 4, a vector accepted in cycle w is therefore
 read in cycle w + 1, first decided in cycle w + 9, and loaded or presented
-on the erasure port from cycle w + 10.
+on the erasure port from cycle w + 10. Because P counts the vectors in the
+pipeline as well as those in the head buffer, the buffer never overflows,
+and after a stall the queue delivers up to four heads in every nine cycles.
+
+Each pipeline stage holds one multiplier or one carry-propagate adder on its
+path. The decision cycle holds the 32-bit subtraction of the late test, in
+parallel with the slot-gate subtraction and the search for the lowest free
+context. ``load_o`` is a copy of the head that is taken in every cycle in
+which the head buffer is not empty, so only ``load_valid_o``, the context
+number and the erasure head wait on the decision.
 
 Dispatch rules
 ~~~~~~~~~~~~~~
@@ -195,8 +204,8 @@ The terms are defined as follows.
 * The slot gate is open when :math:`\mathit{slot} - \mathit{slot\_ptr}`, taken
   as a signed 16-bit number, is below ``ROB_DEPTH - ROB_SLACK``, with
   ``slot_ptr_i`` sampled in cycle d. The difference is signed so that a vector
-  whose slot has already come is released (as a late erasure) instead of
-  blocking the queue; the reorder unit then discards its result as late.
+  whose slot has already come is released as a late erasure instead of
+  blocking the queue. The reorder unit then discards that result as late.
 * The erasure port is free when ``ers_valid_o`` is low in cycle d, or when
   the fourth beat of the previous erasure transfers in cycle d.
 * A context is free when any bit of ``ctx_free_i`` is high in cycle d. The
@@ -243,16 +252,20 @@ budget_stop         0
 Deadline stops
 ~~~~~~~~~~~~~~
 
-The unit keeps, for every context, the stop time of the vector loaded into
-it and an armed flag that is set in the dispatch cycle. The flag is cleared
-by the stop, or at the end of any later cycle in which ``ctx_free_i`` of the
-context is high. ``stop_o[e][c].deadline`` is high for exactly one cycle, the
-cycle in which ``cycle`` equals the vector's t_stop, if the context is still
-armed and ``ctx_free_i`` of the context is low in that cycle. In other words
-a context is stopped at t_stop unless its last result beat has transferred
-before cycle t_stop. Every context has its own equality comparator, so stops
-of contexts that finish out of dispatch order are never held up behind one
-another. The ``deadline_stop`` event is high in the cycle of every stop.
+The deadline stop of a vector is a one-cycle pulse on
+``stop_o[e][c].deadline`` of its context in the cycle in which ``cycle``
+equals the vector's t_stop. It is issued only if ``ctx_free_i`` of the
+context stays low from the cycle after the dispatch cycle through cycle
+t_stop, which is the case unless the vector's last result beat transferred
+before cycle t_stop. A stop is never issued twice for one vector and never
+to a free context. ``stop_o[e][c].budget`` is always low.
+
+The unit keeps the stop time of every context and a flag that is set in the
+dispatch cycle and cleared by the stop or by a high ``ctx_free_i``. Each
+context has its own equality comparator against ``cycle``. Contexts finish
+in any order, and a single comparator walking the vectors in dispatch order
+would have to hold an entry for every finished vector until its turn came.
+The ``deadline_stop`` event is high in the cycle of every stop.
 
 Every load precedes its t_stop by at least :math:`16 + 8 N_s` cycles, so the
 stop always falls in a cycle in which the context holds that vector.
