@@ -242,14 +242,15 @@ module sit_llr
   end
 
   // Beat flags, taken with the last stream before the next head arrives
-  out_t meta_q;
+  sit_tag_t tag_q;
+  logic     erasure_q;
+  logic     early_stop_q;
 
   always_ff @(posedge clk) begin
     if (valid0_q && (stream0_q == 2'd3)) begin
-      meta_q            <= '0;
-      meta_q.tag        <= head_q.tag;
-      meta_q.erasure    <= head_q.erasure || head_q.no_leaf;
-      meta_q.early_stop <= head_q.deadline_stop || head_q.budget_stop;
+      tag_q        <= head_q.tag;
+      erasure_q    <= head_q.erasure || head_q.no_leaf;
+      early_stop_q <= head_q.deadline_stop || head_q.budget_stop;
     end
   end
 
@@ -350,8 +351,11 @@ module sit_llr
   end
 
   always_comb begin
-    beat3     = meta_q;
-    beat3.llr = {lane3, lanes_q[2], lanes_q[1], lanes_q[0]};
+    beat3            = '0;
+    beat3.tag        = tag_q;
+    beat3.erasure    = erasure_q;
+    beat3.early_stop = early_stop_q;
+    beat3.llr        = {lane3, lanes_q[2], lanes_q[1], lanes_q[0]};
   end
 
   assign push = valid2_q && (stream2_q == 2'd3);
