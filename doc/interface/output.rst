@@ -78,10 +78,10 @@ A grant is made in cycle g when all of the following hold.
   transfers in cycle g.
 * At least one port offered beat 0 (``res_valid_i`` high and ``beat`` = 0)
   in cycle g − 1. These ports are the candidates.
-* A place is free in the output queue. The queue has four places, and a
-  result holds one from its grant until its LLR beat transfers to
-  ``sit_reorder``. Because ``sit_reorder`` accepts every beat, this
-  condition always holds in the built design.
+* A place is free in the output queue. The queue has four places. A result
+  takes one at its grant, and the place is free again from the cycle after
+  its LLR beat transfers to ``sit_reorder``. Because ``sit_reorder`` accepts
+  every beat, this condition always holds in the built design.
 
 The grant goes to the candidate with the lowest slot id. Slot a is lower
 than slot b when :math:`(a - b) \bmod 2^{16} \ge 2^{15}`, and equal slots go
@@ -95,7 +95,7 @@ the arbiter is idle has its beats taken in cycles x + 2 to x + 5.
 LLR computation
 ~~~~~~~~~~~~~~~
 
-Every result gives one LLR beat. The descriptor is applied slot
+Every result gives one LLR beat. Its descriptor is the one in applied slot
 ``tag.desc_slot`` of ``applied_desc_i``, read while the result is in the
 pipeline. Byte :math:`12k + b` of the beat is the LLR of bit b of input
 stream k. Input stream k is sorted stream p, where p is the lowest index
@@ -117,9 +117,10 @@ is ``head.deadline_stop`` or ``head.budget_stop``. The tag is ``head.tag``.
 
 Soft output is not built yet. A descriptor with ``soft_en`` set gets the
 hard LLRs described here, and ``cbar`` is ignored. The pipeline already
-processes the 12 bits of one stream per cycle, stream j in the cycle after
-beat j transfers, which is the order in which soft output will take its
-counter-hypothesis metrics.
+forms the 12 LLRs of one stream per cycle over the four beats of a result,
+which leaves room for the soft path. That path will take the
+counter-hypothesis metrics of each beat, scale and round them, raise a zero
+to one and clip, in the same stages.
 
 LLR pipeline
 ~~~~~~~~~~~~
