@@ -51,10 +51,6 @@ module sit_tse
     logic [PED_W-1:0] ped;
     logic [PED_W-1:0] parent_ped;
     path_t            path;
-    resid_t           parent_z;
-    center_t          parent_c;
-    resid_t           own_z;
-    center_t          own_c;
   } entry_t;
 
   typedef struct packed {
@@ -87,36 +83,42 @@ module sit_tse
   // Context state
   // ==========================================================================
 
-  logic     [SLOTS-1:0]                                 busy_q;
-  logic     [SLOTS-1:0]                                 ended_q;
-  logic     [SLOTS-1:0]                                 leaf_q;
-  logic     [SLOTS-1:0]                                 deadline_q;
-  logic     [SLOTS-1:0]                                 budget_q;
-  logic     [SLOTS-1:0]                                 deadline_stop_q;
-  logic     [SLOTS-1:0]                                 budget_stop_q;
-  logic     [SLOTS-1:0][  PED_W-1:0]                    radius_q;
-  path_t    [SLOTS-1:0]                                 best_q;
-  logic     [SLOTS-1:0][ PASS_W-1:0]                    passes_q;
-  logic     [SLOTS-1:0]                                 forward_valid_q;
-  forward_t [SLOTS-1:0]                                 forward_q;
-  logic     [SLOTS-1:0][ LEVELS-1:0]                    buffer_valid_q;
-  entry_t   [SLOTS-1:0][ LEVELS-1:0]                    buffer_q;
+  logic     [ SLOTS-1:0]                                 busy_q;
+  logic     [ SLOTS-1:0]                                 ended_q;
+  logic     [ SLOTS-1:0]                                 leaf_q;
+  logic     [ SLOTS-1:0]                                 deadline_q;
+  logic     [ SLOTS-1:0]                                 budget_q;
+  logic     [ SLOTS-1:0]                                 deadline_stop_q;
+  logic     [ SLOTS-1:0]                                 budget_stop_q;
+  logic     [ SLOTS-1:0][  PED_W-1:0]                    radius_q;
+  path_t    [ SLOTS-1:0]                                 best_q;
+  logic     [ SLOTS-1:0][ PASS_W-1:0]                    passes_q;
+  logic     [ SLOTS-1:0]                                 forward_valid_q;
+  forward_t [ SLOTS-1:0]                                 forward_q;
+  logic     [ SLOTS-1:0][ LEVELS-1:0]                    buffer_valid_q;
+  entry_t   [ SLOTS-1:0][ LEVELS-1:0]                    buffer_q;
+
+  // Buffer vectors of the slot context, from the per-level stores
+  resid_t   [LEVELS-1:0]                                 stored_parent_z;
+  center_t  [LEVELS-1:0]                                 stored_parent_c;
+  resid_t   [LEVELS-1:0]                                 stored_own_z;
+  center_t  [LEVELS-1:0]                                 stored_own_c;
 
   // Search problem, held while the context is busy
-  logic     [SLOTS-1:0][        3:0]                    levels_q;
-  logic     [SLOTS-1:0][ LEVELS-1:0][    2:0]           level_bits_q;
-  logic     [SLOTS-1:0][STREAMS-1:0][G_W-1:0]           g_q;
-  logic     [SLOTS-1:0][        5:0][    1:0][ A_W-1:0] a_q;
-  logic     [SLOTS-1:0][        5:0][    1:0][AN_W-1:0] a_norm_q;
-  logic     [SLOTS-1:0][  CAP_W-1:0]                    cap_q;
-  logic     [SLOTS-1:0]                                 cap_en_q;
-  logic     [SLOTS-1:0][STREAMS-1:0][    1:0]           perm_q;
-  sit_tag_t [SLOTS-1:0]                                 tag_q;
+  logic     [ SLOTS-1:0][        3:0]                    levels_q;
+  logic     [ SLOTS-1:0][ LEVELS-1:0][    2:0]           level_bits_q;
+  logic     [ SLOTS-1:0][STREAMS-1:0][G_W-1:0]           g_q;
+  logic     [ SLOTS-1:0][        5:0][    1:0][ A_W-1:0] a_q;
+  logic     [ SLOTS-1:0][        5:0][    1:0][AN_W-1:0] a_norm_q;
+  logic     [ SLOTS-1:0][  CAP_W-1:0]                    cap_q;
+  logic     [ SLOTS-1:0]                                 cap_en_q;
+  logic     [ SLOTS-1:0][STREAMS-1:0][    1:0]           perm_q;
+  sit_tag_t [ SLOTS-1:0]                                 tag_q;
 
   // Soft-output fields of the load are not used by the hard-output search.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                 load_soft_en;
-  logic     [PED_W-1:0]                                 load_clip_metric_max;
+  logic                                                  load_soft_en;
+  logic     [ PED_W-1:0]                                 load_clip_metric_max;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign load_soft_en         = load_i.soft_en;
@@ -179,11 +181,11 @@ module sit_tse
 
     select_level      = from_buffer ? {1'b0, deepest} : forward_q[slot_ctx].level;
     select_ped        = from_buffer ? buffer_q[slot_ctx][deepest].ped : forward_q[slot_ctx].ped;
-    select_own_z      = from_buffer ? buffer_q[slot_ctx][deepest].own_z : forward_q[slot_ctx].own_z;
-    select_own_c      = from_buffer ? buffer_q[slot_ctx][deepest].own_c : forward_q[slot_ctx].own_c;
+    select_own_z      = from_buffer ? stored_own_z[deepest] : forward_q[slot_ctx].own_z;
+    select_own_c      = from_buffer ? stored_own_c[deepest] : forward_q[slot_ctx].own_c;
     select_parent_ped = buffer_q[slot_ctx][deepest].parent_ped;
-    select_parent_z   = buffer_q[slot_ctx][deepest].parent_z;
-    select_parent_c   = buffer_q[slot_ctx][deepest].parent_c;
+    select_parent_z   = stored_parent_z[deepest];
+    select_parent_c   = stored_parent_c[deepest];
     select_order      = buffer_q[slot_ctx][deepest].order;
     passes_next       = (&passes_q[slot_ctx]) ? passes_q[slot_ctx] : passes_q[slot_ctx] + 1'b1;
   end
@@ -201,12 +203,9 @@ module sit_tse
   logic                   exp_from_buffer;
   logic    [   PED_W-1:0] exp_ped;
   resid_t                 exp_own_z;
-  center_t                exp_own_c;
   logic                   exp_sibling_exists;
   order_t                 exp_sibling_order;
   logic    [   PED_W-1:0] exp_sibling_ped;
-  resid_t                 exp_sibling_z;
-  center_t                exp_sibling_c;
   logic    [PT_IDX_W-1:0] exp_best_index;
   logic    [   PED_W-1:0] exp_best_ped;
   resid_t                 exp_best_z;
@@ -214,8 +213,16 @@ module sit_tse
   logic                   exp_second_exists;
   order_t                 exp_second_order;
   logic    [   PED_W-1:0] exp_second_ped;
+
+  // No buffer entry lies above level 7, so the top level of these vectors
+  // is never stored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  center_t                exp_own_c;
+  resid_t                 exp_sibling_z;
+  center_t                exp_sibling_c;
   resid_t                 exp_second_z;
   center_t                exp_second_c;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   sit_tse_expand #(
       .CONTEXTS(SLOTS)
@@ -472,19 +479,13 @@ module sit_tse
         buffer_q[exp_ctx][exp_level[2:0]].path <= with_index(
             node_path, exp_level[2:0], index_of(exp_sibling_order)
         );
-        buffer_q[exp_ctx][exp_level[2:0]].own_z <= exp_sibling_z;
-        buffer_q[exp_ctx][exp_level[2:0]].own_c <= exp_sibling_c;
       end
       if (!node_is_leaf) begin
         buffer_q[exp_ctx][child_level[2:0]] <= '{
             order: exp_second_order,
             ped: exp_second_ped,
             parent_ped: exp_ped,
-            path: with_index(node_path, child_level[2:0], index_of(exp_second_order)),
-            parent_z: exp_own_z,
-            parent_c: exp_own_c,
-            own_z: exp_second_z,
-            own_c: exp_second_c
+            path: with_index(node_path, child_level[2:0], index_of(exp_second_order))
         };
         forward_q[exp_ctx] <= '{
             level: child_level,
@@ -515,6 +516,54 @@ module sit_tse
         perm_q[c] <= load_i.perm;
         tag_q[c] <= load_i.tag;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Buffer vectors
+  // ==========================================================================
+
+  // An entry of level l keeps the parent's residuals up to level l and the
+  // centers and its own vector below level l, which is all a later pass reads.
+
+  for (genvar level = 0; level < LEVELS; level++) begin : g_store
+    logic second_write;
+    logic [SLOTS-1:0][level:0][Z_W-1:0] parent_z_q;
+
+    assign second_write = exp_valid && (exp_level == 4'(level + 1));
+
+    always_ff @(posedge clk) begin
+      if (second_write) parent_z_q[exp_ctx] <= exp_own_z[level:0];
+    end
+
+    assign stored_parent_z[level] = resid_t'(parent_z_q[slot_ctx]);
+
+    if (level > 0) begin : g_lower
+      logic sibling_write;
+      logic [SLOTS-1:0][level-1:0][CTR_W-1:0] parent_c_q;
+      logic [SLOTS-1:0][level-1:0][Z_W-1:0] own_z_q;
+      logic [SLOTS-1:0][level-1:0][CTR_W-1:0] own_c_q;
+
+      assign sibling_write = exp_valid && exp_from_buffer && (exp_level == 4'(level));
+
+      always_ff @(posedge clk) begin
+        if (second_write) begin
+          parent_c_q[exp_ctx] <= exp_own_c[level-1:0];
+          own_z_q[exp_ctx]    <= exp_second_z[level-1:0];
+          own_c_q[exp_ctx]    <= exp_second_c[level-1:0];
+        end else if (sibling_write) begin
+          own_z_q[exp_ctx] <= exp_sibling_z[level-1:0];
+          own_c_q[exp_ctx] <= exp_sibling_c[level-1:0];
+        end
+      end
+
+      assign stored_parent_c[level] = center_t'(parent_c_q[slot_ctx]);
+      assign stored_own_z[level]    = resid_t'(own_z_q[slot_ctx]);
+      assign stored_own_c[level]    = center_t'(own_c_q[slot_ctx]);
+    end else begin : g_leaf
+      assign stored_parent_c[level] = '0;
+      assign stored_own_z[level]    = '0;
+      assign stored_own_c[level]    = '0;
     end
   end
 

@@ -149,8 +149,8 @@ best leaf           point index of every level, leaf flag
 pass count          passes issued since the load, 24 bits, saturating
 forwarded node      level, PED, path indices, vector for its children
 buffer[l]           one stored node of level l: valid, enumerator state, PED,
-                    parent PED, path indices, the parent's vector and the
-                    node's own vector
+                    parent PED, path indices, the parent's residuals of levels
+                    0 to l and centers below l, the node's own vector below l
 stop flags          deadline and budget pulses received since the load
 ==================  ===========================================================
 
@@ -281,5 +281,6 @@ stored PED against the candidate leaf and every new PED against both the old
 radius and the candidate leaf in parallel, and only then combines the results
 with the leaf decision.
 
-The state of every context is held in flops. A buffer entry holds the
-parent's and its own residual and center vectors.
+The state of every context is held in flops. A buffer entry keeps only the
+vector levels that a later pass reads, so the entry of level l holds
+:math:`2l+1` residuals and :math:`2l` centers.
