@@ -107,9 +107,10 @@ in Schnorr-Euchner order from that node's :math:`z_l` and :math:`c_l`. Let
 
 1. Start index: :math:`i_0 = 0` if :math:`M = 1`, otherwise
    :math:`i_0 = \mathrm{clamp}(\lfloor c_l / 2^{11} \rfloor + M/2,\ 0,\
-   M-1)`. This is the odd integer :math:`2\lfloor c/2 \rfloor + 1` nearest
-   to the center, clamped to the constellation. Let :math:`s_0 = 2 i_0 -
-   (M-1)` and :math:`d_0 = z_l - g\,s_0`.
+   M-1)`. This is the point :math:`2\lfloor c/2 \rfloor + 1`, the odd
+   integer nearest to the center (the upper one for an even center), clamped
+   to the constellation. Let :math:`s_0 = 2 i_0 - (M-1)` and :math:`d_0 = z_l
+   - g\,s_0`.
 2. Correction, one step: if :math:`d_0 > g` and :math:`i_0 < M-1`, the best
    index is :math:`i_B = i_0 + 1`. Otherwise, if :math:`d_0 < -g` and
    :math:`i_0 > 0`, it is :math:`i_B = i_0 - 1`. Otherwise :math:`i_B = i_0`.
@@ -183,7 +184,8 @@ is the radius before the pass.
 5. If :math:`l > 0`, B is forwarded to the next pass if :math:`T_B \le
    \lambda`. ``buffer[l]`` takes S if S exists, :math:`T_B \le \lambda` and
    :math:`T_S \le \lambda`, and is invalid otherwise.
-6. Every other valid buffer entry with :math:`T > \lambda'` is invalidated.
+6. Every valid buffer entry not written in steps 1, 4 and 5 with :math:`T >
+   \lambda'` is invalidated.
 
 When a pass expands a node of level :math:`l+1`, every buffer entry below
 level :math:`l+1` is invalid, so steps 1 to 5 never overwrite a valid entry
@@ -218,16 +220,18 @@ search has not ended, and a pulse in cycle :math:`t_F` itself has no effect.
 Result
 ~~~~~~
 
-Beat 0 of the result is first offered in cycle :math:`t_F + 1` if the
-engine's result port is idle. Otherwise it waits until the port is idle and
-the context is chosen. An idle port chooses among the contexts whose search
-has ended the one with the lowest slot id, compared modulo :math:`2^{16}`
-over half the range. Contexts 0 and 1 and contexts 2 and 3 are compared
-first and the two winners last, and the lower context wins when the slots
-are equal. Once beat 0 is offered, the choice holds until beat 3 transfers.
-The four beats follow on consecutive cycles while ``res_ready_i`` is high.
-``ctx_free_o[c]`` rises in the cycle after beat 3 transfers, and the
-context can be loaded in that cycle.
+The result port is busy from the cycle in which it first offers beat 0 of a
+result through the cycle in which beat 3 of that result transfers, and idle
+otherwise. In every idle cycle in which one or more contexts have ended their
+search and not yet sent their result, the port offers beat 0 of the one with
+the lowest slot id, compared modulo :math:`2^{16}` over half the range.
+Contexts 0 and 1 and contexts 2 and 3 are compared first and the two winners
+last, and the lower context wins when the slots are equal. Beat 0 of a
+search that ends in cycle :math:`t_F` is therefore offered in cycle
+:math:`t_F + 1` at the earliest. Once offered, the choice holds until beat 3
+transfers, and the four beats follow on consecutive cycles while
+``res_ready_i`` is high. ``ctx_free_o[c]`` rises in the cycle after beat 3
+transfers, and the context can be loaded in that cycle.
 
 The result head fields are listed in the following table. Every beat carries
 the same head, ``beat`` counts 0 to 3 and ``cbar`` is zero.
