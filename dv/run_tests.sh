@@ -53,7 +53,7 @@ result() {
 # Sources
 # ============================================================================
 
-rtl_list="rtl/sit.f"
+rtl_list="${RTL_F:-rtl/sit.f}"
 macros=(dv/macros/*.sv)
 [ -e "${macros[0]}" ] || macros=()
 model=()
@@ -155,6 +155,34 @@ while read -r name cfg seed options; do
     result "$name" FAIL "($cfg, seed $seed, exit $status) ${reason:-no result line}"
   fi
 done <"$list"
+
+# ============================================================================
+# Timing over the random tests
+# ============================================================================
+
+# Every beat of a random test with the sink always ready is shown exactly
+# D + nC cycles after its symbol start; the deviation required is zero.
+timing_logs=()
+for f in "$build"/random_*.log "$build"/timing.log; do
+  [ -f "$f" ] && timing_logs+=("$f")
+done
+if [ "${#timing_logs[@]}" -gt 0 ]; then
+  grep -h '^timing (make test' "${timing_logs[@]}" | awk '
+    function lo(a, b) { return (a == "" || b + 0 < a + 0) ? b + 0 : a }
+    function hi(a, b) { return (a == "" || b + 0 > a + 0) ? b + 0 : a }
+    /beats, D deviation/ {
+      for (i = 1; i <= NF; i++) {
+        if ($i == "beats,") beats += $(i - 1)
+        if ($i == "D") { d_lo = lo(d_lo, $(i + 2)); d_hi = hi(d_hi, $(i + 4)) }
+        if ($i == "C") { c_lo = lo(c_lo, $(i + 2)); c_hi = hi(c_hi, $(i + 4)) }
+      }
+      logs++
+    }
+    END {
+      if (logs == 0) print "timing over the random tests (make test): no beat measured"
+      else printf "timing over the random tests (make test): %d beats in %d tests, D deviation %d to %d, cadence deviation %d to %d cycles\n", beats, logs, d_lo, d_hi, c_lo, c_hi
+    }'
+fi
 
 echo "${passed} passed, ${failed} failed"
 [ "$failed" -eq 0 ]

@@ -476,7 +476,7 @@ class sit_scoreboard;
       );
     if (timing_beats != 0)
       $display(
-          "timing (%s): %0d beats, D deviation %0d to %0d, C deviation %0d to %0d cycles",
+          "timing (make test, %s): %0d beats, D deviation %0d to %0d, C deviation %0d to %0d cycles",
           test_name,
           timing_beats,
           d_dev_min,
@@ -484,6 +484,6 @@ class sit_scoreboard;
           c_dev_min,
           c_dev_max
       );
-    else $display("timing (%s): no beat measured with the sink always ready", test_name);
+    else $display("timing (make test, %s): no beat measured with the sink always ready", test_name);
   endfunction
 endclass
