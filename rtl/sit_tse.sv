@@ -33,6 +33,7 @@ module sit_tse
   // ==========================================================================
 
   localparam int unsigned CONTEXTS = CFG.NUM_CONTEXTS;
+  // The round-robin always has four slots, and contexts above CONTEXTS stay idle
   localparam int unsigned SLOTS = 4;
   localparam int unsigned ORDER_W = 2 * PT_IDX_W + 1;
 
@@ -61,7 +62,7 @@ module sit_tse
     center_t          own_c;
   } forward_t;
 
-  function automatic logic [PT_IDX_W-1:0] index_of(input order_t order);
+  function automatic logic [PT_IDX_W-1:0] order_index(input order_t order);
     return order.last_up ? order.hi : order.lo;
   endfunction
 
@@ -477,7 +478,7 @@ module sit_tse
         buffer_q[exp_ctx][exp_level[2:0]].order <= exp_sibling_order;
         buffer_q[exp_ctx][exp_level[2:0]].ped <= exp_sibling_ped;
         buffer_q[exp_ctx][exp_level[2:0]].path <= with_index(
-            node_path, exp_level[2:0], index_of(exp_sibling_order)
+            node_path, exp_level[2:0], order_index(exp_sibling_order)
         );
       end
       if (!node_is_leaf) begin
@@ -485,7 +486,7 @@ module sit_tse
             order: exp_second_order,
             ped: exp_second_ped,
             parent_ped: exp_ped,
-            path: with_index(node_path, child_level[2:0], index_of(exp_second_order))
+            path: with_index(node_path, child_level[2:0], order_index(exp_second_order))
         };
         forward_q[exp_ctx] <= '{
             level: child_level,
