@@ -112,8 +112,6 @@ void Model::reset() {
   *this = Model();
   config_ = config;
   trace_ = trace;
-  const char* release = std::getenv("SIT_MODEL_QRD_RELEASE");
-  if (release != nullptr) qrd_release_delay_ = static_cast<uint32_t>(std::atoi(release));
   valid_.assign(2, std::vector<bool>(1024, false));
   data_.assign(2, std::vector<QrdResult>(1024));
   contexts_.assign(config_.num_engines * config_.num_contexts, Context());
@@ -140,23 +138,15 @@ uint32_t Model::counter(int index) const {
 
 std::string Model::limits() const {
   return
-      "qrd: matrix buffers are taken to be released when the slot is idle "
-      "again (start + 107)\n"
       "qrd: end tokens are taken to wait for the channel memory write port "
       "like matrix results\n"
-      "qrd: an order-queue entry is taken to be held until its result "
-      "transfers\n"
       "ingress: the channel FIFO holds a matrix until its column 3 beat is "
       "accepted by the QRD\n"
       "ingress: the first applied descriptor is taken to go to slot 0\n"
       "ingress: s_axis_tready of channel and non-start data beats is not "
       "predicted\n"
-      "tse: an idle result port is taken to choose in the cycle after the "
-      "previous beat 3 transferred\n"
       "regs: a commit whose setup cycle is the cycle of an apply is "
       "predicted before that beat is known (counted as assumed)\n"
-      "regs: a failed commit is taken to record its code at the edge that "
-      "ends s + 1\n"
       "pooled budget: not specified yet, modelled as the cap policy like "
       "the dispatch unit\n"
       "soft output: not specified yet, hard LLRs for every descriptor\n";

@@ -325,10 +325,8 @@ class Model {
   int       qrd_buffers_ = 0;
   std::deque<uint32_t> qrd_buffer_release_;
   uint32_t  qrd_slot_idle_[5] = {};
-  int       qrd_entries_ = 0;
   uint32_t  qrd_last_transfer_ = 0;
   bool      qrd_any_transfer_ = false;
-  uint32_t  qrd_release_delay_ = 107;
 
   // Channel memory
   int       bank_state_[2] = {0, 0};

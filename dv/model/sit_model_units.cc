@@ -33,7 +33,7 @@ enum Counter {
 enum BankState { kFree = 0, kLoading = 1, kLoaded = 2, kActive = 3, kDraining = 4 };
 
 constexpr uint32_t kQrdResultDelay = 165;
-constexpr uint32_t kQrdSlotBusy    = 107;
+constexpr uint32_t kQrdSlotBusy    = 106;  // released in u + 105
 constexpr int      kQrdBuffers     = 6;
 constexpr int      kQrdEntries     = 8;
 constexpr int      kQrdOrder       = 8;
@@ -166,14 +166,24 @@ void Model::step_qrd(uint32_t t) {
                  !before(t, wr_busy_until_ - 3);
   chan_quiet_prev_ = !fifo_holds && !chan_added_now_ && !busy && !wr_busy;
 
-  // Matrix buffers
+  // Resource counts held at the start of the cycle
   while (!qrd_buffer_release_.empty() &&
          !before(t, qrd_buffer_release_.front())) {
     qrd_buffer_release_.pop_front();
     --qrd_buffers_;
   }
+  int buffers_used = qrd_buffers_;
+  int order_used   = 0;
+  int entries_used = 0;
+  for (const auto& item : qrd_items_) {
+    if (item.started) {
+      ++entries_used;
+    } else {
+      ++order_used;
+    }
+  }
 
-  // Result transfer to the channel memory
+  // Result transfer, in order, one per cycle, while the write port is ready
   if (!qrd_items_.empty()) {
     ChanItem& head = qrd_items_.front();
     if (head.started && !before(t, head.offer) && !wr_busy) {
@@ -193,31 +203,32 @@ void Model::step_qrd(uint32_t t) {
         std::printf("model: cycle %u qrd result sc %d bank %d token %d last %d\n",
                     t, head.sc, head.bank, head.token ? 1 : 0, head.last ? 1 : 0);
       }
-      --qrd_entries_;
       qrd_items_.pop_front();
+      if (!qrd_items_.empty() && before(qrd_items_.front().offer, t + 1)) {
+        qrd_items_.front().offer = t + 1;
+      }
     }
   }
 
-  // Starts on the 15-cycle frame, tokens in any cycle, in order
+  // Head of the order queue: the oldest entry not started
   for (auto& item : qrd_items_) {
     if (item.started) continue;
+    if (!before(item.col3, t)) break;
     if (item.token) {
-      if (qrd_entries_ < kQrdEntries) {
+      if (entries_used < kQrdEntries) {
         item.started = true;
         item.start   = t;
         item.offer   = t + 1;
-        ++qrd_entries_;
       }
     } else if (t % 3 == 0) {
       int slot = static_cast<int>((t % 15) / 3);
       bool idle = !before(t, qrd_slot_idle_[slot]);
-      if (idle && qrd_entries_ < kQrdEntries && !before(t, item.col3 + 5)) {
+      if (idle && entries_used < kQrdEntries && !before(t, item.col3 + 5)) {
         item.started = true;
         item.start   = t;
         item.offer   = t + kQrdResultDelay;
-        ++qrd_entries_;
         qrd_slot_idle_[slot] = t + kQrdSlotBusy;
-        qrd_buffer_release_.push_back(t + qrd_release_delay_);
+        qrd_buffer_release_.push_back(t + kQrdSlotBusy);
         if (trace_ >= 2) {
           std::printf("model: cycle %u qrd start sc %d (column 3 in %u)\n", t,
                       item.sc, item.col3);
@@ -230,11 +241,20 @@ void Model::step_qrd(uint32_t t) {
     break;
   }
 
+  // Results leave in order: a later offer never precedes an earlier one
+  uint32_t floor_offer = 0;
+  bool have_floor = false;
+  for (auto& item : qrd_items_) {
+    if (!item.started) break;
+    if (have_floor && before(item.offer, floor_offer)) item.offer = floor_offer;
+    floor_offer = item.offer;
+    have_floor = true;
+  }
+
   // Column beats and tokens from the ingress channel FIFO
   if (!chan_fifo_.empty()) {
     ChanItem& head = chan_fifo_.front();
     if (!before(t, head.ready)) {
-      int order_used = static_cast<int>(qrd_items_.size());
       if (head.token) {
         if (order_used < kQrdOrder) {
           head.first_beat = t;
@@ -243,7 +263,7 @@ void Model::step_qrd(uint32_t t) {
           chan_fifo_.pop_front();
         }
       } else if (head.beats_out == 0) {
-        if (qrd_buffers_ < kQrdBuffers) {
+        if (buffers_used < kQrdBuffers) {
           head.first_beat = t;
           head.beats_out = 1;
           ++qrd_buffers_;
