@@ -33,13 +33,14 @@ module sit_qrd
 
   localparam int unsigned SLOT_IDX_W = $clog2(NUM_SLOTS);
   localparam int unsigned BUF_IDX_W = $clog2(NUM_BUF);
+  localparam int unsigned RES_IDX_W = $clog2(NUM_RES);
+  localparam int unsigned ROW_IDX_W = $clog2(ROWS);
 
   // Arrays indexed by a slot or buffer number get a power-of-two size so that
   // no index can fall off the end. The spare entries are never written.
   localparam int unsigned SLOT_ENTRIES = 1 << SLOT_IDX_W;
   localparam int unsigned BUF_ENTRIES = 1 << BUF_IDX_W;
-  localparam int unsigned RES_IDX_W = $clog2(NUM_RES);
-  localparam int unsigned ROW_IDX_W = $clog2(ROWS);
+
   localparam int unsigned LANE_W = 24;
   localparam int unsigned DIAG_W = 23;
   localparam int unsigned SQUARE_W = 31;
@@ -94,8 +95,13 @@ module sit_qrd
     return rounded[R_W-1:0];
   endfunction
 
+  // Pairs (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
   function automatic int unsigned pair_index(input int unsigned k, input int unsigned j);
-    return k * (7 - k) / 2 + j - k - 1;
+    case (k)
+      0:       return j - 1;
+      1:       return j + 1;
+      default: return 5;
+    endcase
   endfunction
 
   // ==========================================================================
@@ -407,7 +413,7 @@ module sit_qrd
         end
       end
 
-      // Feeder phases: H row, then two groups of the identity row
+      // Feeder phases, the H row and then two groups of the identity row
       if (row_go || start_go) begin
         feed_valid <= 1'b1;
         feed_phase <= '0;
