@@ -113,12 +113,30 @@ while read -r name cfg seed options; do
 
   plusargs=("+TEST=${name%%@*}")
   rand=0
+  gen_failed=0
   for opt in $options; do
     case "$opt" in
       rand_init) rand=1 ;;
       +*) plusargs+=("$opt") ;;
+      gen:*)
+        # Generator arguments, comma separated, into a folder of this test
+        gen_dir="$build/${name}_vectors"
+        rm -rf "$gen_dir"
+        gen_args="${opt#gen:}"
+        read -r -a gen_args <<<"${gen_args//,/ }"
+        if python3 dv/gen/gen_vectors.py --out "$gen_dir" --seed "$seed" "${gen_args[@]}" \
+            >"$build/${name}_gen.log" 2>&1; then
+          plusargs+=("+GEN_DIR=$gen_dir")
+        else
+          gen_failed=1
+        fi
+        ;;
     esac
   done
+  if [ "$gen_failed" -eq 1 ]; then
+    result "$name" FAIL "(vector generator failed, see $build/${name}_gen.log)"
+    continue
+  fi
 
   if [ "$sim" = "verilator" ]; then
     [ -n "${built[$cfg]:-}" ] || build_verilator "$cfg"

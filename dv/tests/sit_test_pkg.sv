@@ -75,6 +75,7 @@ package sit_test_pkg;
   `include "sit_tests_basic.svh"
   `include "sit_tests_errors.svh"
   `include "sit_tests_review.svh"
+  `include "sit_tests_files.svh"
 
   // ==========================================================================
   // Test list
@@ -252,6 +253,10 @@ package sit_test_pkg;
       end
       "upload_bad_last": begin
         test_upload_bad_last t = new(env);
+        return t;
+      end
+      "gen_file": begin
+        test_gen_file t = new(env);
         return t;
       end
       default: return null;
