@@ -48,8 +48,8 @@ module sit_sched
 
   localparam int unsigned ENGINES = CFG.NUM_ENGINES;
   localparam int unsigned CONTEXTS = CFG.NUM_CONTEXTS;
-  localparam int unsigned SLOTS = ENGINES * CONTEXTS;
-  localparam int unsigned SLOT_INDEX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam int unsigned CONTEXT_TOTAL = ENGINES * CONTEXTS;
+  localparam int unsigned CONTEXT_INDEX_W = (CONTEXT_TOTAL > 1) ? $clog2(CONTEXT_TOTAL) : 1;
   localparam int unsigned ENGINE_W = $clog2(ENGINES + 1);
 
   localparam int unsigned QUEUE_DEPTH = CFG.QUEUE_DEPTH;
@@ -66,7 +66,7 @@ module sit_sched
     load_t             load;
     logic              chan_bad;
     logic [TIME_W-1:0] t_disp;
-    logic [TIME_W-1:0] t_stop_last;
+    logic [TIME_W-1:0] t_stop_early;
   } head_t;
 
   // ==========================================================================
@@ -151,7 +151,7 @@ module sit_sched
       .out_load_o        (prep_entry.load),
       .out_chan_bad_o    (prep_entry.chan_bad),
       .out_t_disp_o      (prep_entry.t_disp),
-      .out_t_stop_last_o (prep_entry.t_stop_last)
+      .out_t_stop_early_o(prep_entry.t_stop_early)
   );
 
   sit_fifo #(
@@ -173,20 +173,20 @@ module sit_sched
   // Dispatch decision
   // ==========================================================================
 
-  logic [       SLOTS-1:0] ctx_free;
-  logic [      SLOT_W-1:0] slot_distance;
-  logic [      TIME_W-1:0] disp_distance;
-  logic                    gate_open;
-  logic                    late;
-  logic                    ers_free;
-  logic [             1:0] ers_beat;
-  logic                    free_any;
-  logic [SLOT_INDEX_W-1:0] free_index;
-  logic [    ENGINE_W-1:0] free_engine;
-  logic [             1:0] free_ctx;
-  logic                    erase_chan;
-  logic                    erase_late;
-  logic                    dispatch;
+  logic [  CONTEXT_TOTAL-1:0] ctx_free;
+  logic [         SLOT_W-1:0] slot_distance;
+  logic [         TIME_W-1:0] disp_distance;
+  logic                       gate_open;
+  logic                       late;
+  logic                       ers_free;
+  logic [                1:0] ers_beat;
+  logic                       free_any;
+  logic [CONTEXT_INDEX_W-1:0] free_index;
+  logic [       ENGINE_W-1:0] free_engine;
+  logic [                1:0] free_ctx;
+  logic                       erase_chan;
+  logic                       erase_late;
+  logic                       dispatch;
 
   assign ctx_free      = ctx_free_i;
 
@@ -208,7 +208,7 @@ module sit_sched
       for (int ctx = CONTEXTS - 1; ctx >= 0; ctx--) begin
         if (ctx_free_i[engine][ctx]) begin
           free_any    = 1'b1;
-          free_index  = SLOT_INDEX_W'(engine * CONTEXTS + ctx);
+          free_index  = CONTEXT_INDEX_W'(engine * CONTEXTS + ctx);
           free_engine = ENGINE_W'(engine);
           free_ctx    = 2'(ctx);
         end
@@ -225,9 +225,9 @@ module sit_sched
   // Context load
   // ==========================================================================
 
-  load_t                    load_q;
-  logic  [      TIME_W-1:0] stop_last_q;
-  logic  [SLOT_INDEX_W-1:0] load_index;
+  load_t                       load_q;
+  logic  [         TIME_W-1:0] stop_early_q;
+  logic  [CONTEXT_INDEX_W-1:0] load_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,11 +249,11 @@ module sit_sched
     end
   end
 
-  // The head is copied every cycle so that only the valid bit waits on the decision
+  // The head is copied whenever present so that only the valid bit waits on the decision
   always_ff @(posedge clk) begin
     if (head_valid) begin
-      load_q      <= head.load;
-      stop_last_q <= head.t_stop_last;
+      load_q       <= head.load;
+      stop_early_q <= head.t_stop_early;
     end
   end
 
@@ -301,14 +301,15 @@ module sit_sched
   // Deadline stops
   // ==========================================================================
 
-  logic [SLOTS-1:0]             armed;
-  logic [SLOTS-1:0][TIME_W-1:0] stop_time;
-  logic [SLOTS-1:0]             stop_hit;
-  logic [SLOTS-1:0]             stop_q;
-  logic [SLOTS-1:0]             stop_fire;
+  logic [CONTEXT_TOTAL-1:0]             armed;
+  logic [CONTEXT_TOTAL-1:0][TIME_W-1:0] stop_time;
+  logic [CONTEXT_TOTAL-1:0]             stop_hit;
+  logic [CONTEXT_TOTAL-1:0]             stop_q;
+  logic [CONTEXT_TOTAL-1:0]             stop_fire;
 
-  // Each context compares its own stop time, so out-of-order finishes never delay a stop
-  for (genvar index = 0; index < SLOTS; index++) begin : g_stop
+  // Each context compares its own stop time, so out-of-order finishes never delay a stop.
+  // The time held is t_stop - 1 because the pulse leaves a register.
+  for (genvar index = 0; index < CONTEXT_TOTAL; index++) begin : g_stop
     assign stop_hit[index]  = armed[index] && !ctx_free[index] && (cycle_i == stop_time[index]);
     assign stop_fire[index] = stop_q[index] && !ctx_free[index];
 
@@ -318,7 +319,7 @@ module sit_sched
         stop_q[index] <= 1'b0;
       end else begin
         stop_q[index] <= stop_hit[index];
-        if (load_valid_o && (load_index == SLOT_INDEX_W'(index))) begin
+        if (load_valid_o && (load_index == CONTEXT_INDEX_W'(index))) begin
           armed[index] <= 1'b1;
         end else if (stop_hit[index] || ctx_free[index]) begin
           armed[index] <= 1'b0;
@@ -327,8 +328,8 @@ module sit_sched
     end
 
     always_ff @(posedge clk) begin
-      if (load_valid_o && (load_index == SLOT_INDEX_W'(index))) begin
-        stop_time[index] <= stop_last_q;
+      if (load_valid_o && (load_index == CONTEXT_INDEX_W'(index))) begin
+        stop_time[index] <= stop_early_q;
       end
     end
 
@@ -375,7 +376,7 @@ module sit_sched
 
 `ifndef SYNTHESIS
   logic [TIME_W-1:0] disp_q;
-  logic [ SLOTS-1:0] stopped;
+  logic [CONTEXT_TOTAL-1:0] stopped;
 
   always_ff @(posedge clk) begin
     if (head_valid) disp_q <= head.t_disp;
@@ -385,8 +386,8 @@ module sit_sched
     if (!rst_n) begin
       stopped <= '0;
     end else begin
-      for (int index = 0; index < SLOTS; index++) begin
-        if (load_valid_o && (load_index == SLOT_INDEX_W'(index))) begin
+      for (int index = 0; index < CONTEXT_TOTAL; index++) begin
+        if (load_valid_o && (load_index == CONTEXT_INDEX_W'(index))) begin
           stopped[index] <= 1'b0;
         end else if (stop_fire[index]) begin
           stopped[index] <= 1'b1;
@@ -431,7 +432,7 @@ module sit_sched
       {erase_chan, erase_late, dispatch}
   ));
 
-  for (genvar index = 0; index < SLOTS; index++) begin : g_stop_check
+  for (genvar index = 0; index < CONTEXT_TOTAL; index++) begin : g_stop_check
     a_one_stop :
     assert property (@(posedge clk) disable iff (!rst_n) stop_fire[index] |-> !stopped[index]);
     a_stop_busy :

@@ -22,7 +22,7 @@ module sit_sched_prepare
     output load_t                       out_load_o,
     output logic                        out_chan_bad_o,
     output logic           [TIME_W-1:0] out_t_disp_o,
-    output logic           [TIME_W-1:0] out_t_stop_last_o
+    output logic           [TIME_W-1:0] out_t_stop_early_o
 );
 
   // ==========================================================================
@@ -43,7 +43,7 @@ module sit_sched_prepare
   localparam int unsigned AN_SHIFT = A_FRAC + S_FRAC - AN_FRAC;
   localparam int unsigned CTR_SHIFT = Z_FRAC + S_FRAC - CTR_FRAC;
 
-  localparam int unsigned STOP_LAST_OFFSET = L_TAIL + 1;
+  localparam int unsigned STOP_EARLY_OFFSET = L_TAIL + 1;
   localparam int unsigned DISP_OFFSET = L_TAIL + LEAF_BASE;
 
   // Pair p = (k, j) in the order (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
@@ -107,7 +107,7 @@ module sit_sched_prepare
   logic           [  PED_W-1:0]            s2_clip_low;
   logic           [  PED_W-1:0]            s2_clip_high;
   logic           [ TIME_W-1:0]            s2_t_base;
-  logic           [ TIME_W-1:0]            s2_t_stop_last;
+  logic           [ TIME_W-1:0]            s2_t_stop_early;
 
   assign rrec_rd_en_o   = s1_valid && !s1_vec.tag.chan_bad;
   assign rrec_rd_bank_o = s1_vec.tag.bank;
@@ -145,7 +145,7 @@ module sit_sched_prepare
       s2_clip_low <= clip_low;
       s2_clip_high <= clip_high;
       s2_t_base <= s1_vec.tag.t_slot - TIME_W'(DISP_OFFSET);
-      s2_t_stop_last <= s1_vec.tag.t_slot - TIME_W'(STOP_LAST_OFFSET);
+      s2_t_stop_early <= s1_vec.tag.t_slot - TIME_W'(STOP_EARLY_OFFSET);
     end
   end
 
@@ -175,7 +175,7 @@ module sit_sched_prepare
   logic      [  CAP_W-1:0]                       s3_cap;
   logic      [  PED_W-1:0]                       s3_clip_max;
   logic      [ TIME_W-1:0]                       s3_t_disp;
-  logic      [ TIME_W-1:0]                       s3_t_stop_last;
+  logic      [ TIME_W-1:0]                       s3_t_stop_early;
 
   // Invalid subcarriers return undefined records, so they are zeroed here
   assign rrec_good = s2_read && rrec_rd_sc_valid_i;
@@ -207,18 +207,18 @@ module sit_sched_prepare
         s3_resid[2*stream+1]    <= stream_used[stream] ? s2_vec.ytilde[stream][0] : '0;
         s3_resid[2*stream]      <= stream_used[stream] ? s2_vec.ytilde[stream][1] : '0;
       end
-      s3_r_diag      <= rrec.r_diag;
-      s3_inv_r       <= rrec.inv_r;
-      s3_r_off       <= rrec.r_off;
-      s3_perm        <= rrec.perm;
-      s3_levels      <= {s2_streams, 1'b0};
-      s3_tag         <= s2_vec.tag;
-      s3_soft_en     <= s2_soft_en;
-      s3_cap_en      <= s2_cap_en;
-      s3_cap         <= s2_cap;
-      s3_clip_max    <= (s2_clip_high > s2_clip_low) ? s2_clip_high : s2_clip_low;
-      s3_t_disp      <= s2_t_base - TIME_W'({s2_streams, 3'b000});
-      s3_t_stop_last <= s2_t_stop_last;
+      s3_r_diag       <= rrec.r_diag;
+      s3_inv_r        <= rrec.inv_r;
+      s3_r_off        <= rrec.r_off;
+      s3_perm         <= rrec.perm;
+      s3_levels       <= {s2_streams, 1'b0};
+      s3_tag          <= s2_vec.tag;
+      s3_soft_en      <= s2_soft_en;
+      s3_cap_en       <= s2_cap_en;
+      s3_cap          <= s2_cap;
+      s3_clip_max     <= (s2_clip_high > s2_clip_low) ? s2_clip_high : s2_clip_low;
+      s3_t_disp       <= s2_t_base - TIME_W'({s2_streams, 3'b000});
+      s3_t_stop_early <= s2_t_stop_early;
     end
   end
 
@@ -241,7 +241,7 @@ module sit_sched_prepare
   logic     [  CAP_W-1:0]                             s4_cap;
   logic     [  PED_W-1:0]                             s4_clip_max;
   logic     [ TIME_W-1:0]                             s4_t_disp;
-  logic     [ TIME_W-1:0]                             s4_t_stop_last;
+  logic     [ TIME_W-1:0]                             s4_t_stop_early;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,18 +263,18 @@ module sit_sched_prepare
               A_PROD_W'($signed(s3_r_off[pair][part]) * $signed({1'b0, s3_k[PAIR_COL[pair]]}));
         end
       end
-      s4_chan_bad    <= s3_chan_bad;
-      s4_perm        <= s3_perm;
-      s4_pam_bits    <= s3_pam_bits;
-      s4_levels      <= s3_levels;
-      s4_resid       <= s3_resid;
-      s4_tag         <= s3_tag;
-      s4_soft_en     <= s3_soft_en;
-      s4_cap_en      <= s3_cap_en;
-      s4_cap         <= s3_cap;
-      s4_clip_max    <= s3_clip_max;
-      s4_t_disp      <= s3_t_disp;
-      s4_t_stop_last <= s3_t_stop_last;
+      s4_chan_bad     <= s3_chan_bad;
+      s4_perm         <= s3_perm;
+      s4_pam_bits     <= s3_pam_bits;
+      s4_levels       <= s3_levels;
+      s4_resid        <= s3_resid;
+      s4_tag          <= s3_tag;
+      s4_soft_en      <= s3_soft_en;
+      s4_cap_en       <= s3_cap_en;
+      s4_cap          <= s3_cap;
+      s4_clip_max     <= s3_clip_max;
+      s4_t_disp       <= s3_t_disp;
+      s4_t_stop_early <= s3_t_stop_early;
     end
   end
 
@@ -297,7 +297,7 @@ module sit_sched_prepare
   logic     [  CAP_W-1:0]                   s5_cap;
   logic     [  PED_W-1:0]                   s5_clip_max;
   logic     [ TIME_W-1:0]                   s5_t_disp;
-  logic     [ TIME_W-1:0]                   s5_t_stop_last;
+  logic     [ TIME_W-1:0]                   s5_t_stop_early;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -318,19 +318,19 @@ module sit_sched_prepare
               A_W'(round_sat(WIDE_W'($signed(s4_a_prod[pair][part])), A_SHIFT, A_W));
         end
       end
-      s5_chan_bad    <= s4_chan_bad;
-      s5_scale       <= s4_scale;
-      s5_perm        <= s4_perm;
-      s5_pam_bits    <= s4_pam_bits;
-      s5_levels      <= s4_levels;
-      s5_resid       <= s4_resid;
-      s5_tag         <= s4_tag;
-      s5_soft_en     <= s4_soft_en;
-      s5_cap_en      <= s4_cap_en;
-      s5_cap         <= s4_cap;
-      s5_clip_max    <= s4_clip_max;
-      s5_t_disp      <= s4_t_disp;
-      s5_t_stop_last <= s4_t_stop_last;
+      s5_chan_bad     <= s4_chan_bad;
+      s5_scale        <= s4_scale;
+      s5_perm         <= s4_perm;
+      s5_pam_bits     <= s4_pam_bits;
+      s5_levels       <= s4_levels;
+      s5_resid        <= s4_resid;
+      s5_tag          <= s4_tag;
+      s5_soft_en      <= s4_soft_en;
+      s5_cap_en       <= s4_cap_en;
+      s5_cap          <= s4_cap;
+      s5_clip_max     <= s4_clip_max;
+      s5_t_disp       <= s4_t_disp;
+      s5_t_stop_early <= s4_t_stop_early;
     end
   end
 
@@ -354,7 +354,7 @@ module sit_sched_prepare
   logic     [  CAP_W-1:0]                                s6_cap;
   logic     [  PED_W-1:0]                                s6_clip_max;
   logic     [ TIME_W-1:0]                                s6_t_disp;
-  logic     [ TIME_W-1:0]                                s6_t_stop_last;
+  logic     [ TIME_W-1:0]                                s6_t_stop_early;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -376,20 +376,20 @@ module sit_sched_prepare
         s6_center_prod[level] <=
             CTR_PROD_W'($signed(s5_resid[level]) * $signed({1'b0, s5_scale[level/2]}));
       end
-      s6_chan_bad    <= s5_chan_bad;
-      s6_g           <= s5_g;
-      s6_a           <= s5_a;
-      s6_perm        <= s5_perm;
-      s6_pam_bits    <= s5_pam_bits;
-      s6_levels      <= s5_levels;
-      s6_resid       <= s5_resid;
-      s6_tag         <= s5_tag;
-      s6_soft_en     <= s5_soft_en;
-      s6_cap_en      <= s5_cap_en;
-      s6_cap         <= s5_cap;
-      s6_clip_max    <= s5_clip_max;
-      s6_t_disp      <= s5_t_disp;
-      s6_t_stop_last <= s5_t_stop_last;
+      s6_chan_bad     <= s5_chan_bad;
+      s6_g            <= s5_g;
+      s6_a            <= s5_a;
+      s6_perm         <= s5_perm;
+      s6_pam_bits     <= s5_pam_bits;
+      s6_levels       <= s5_levels;
+      s6_resid        <= s5_resid;
+      s6_tag          <= s5_tag;
+      s6_soft_en      <= s5_soft_en;
+      s6_cap_en       <= s5_cap_en;
+      s6_cap          <= s5_cap;
+      s6_clip_max     <= s5_clip_max;
+      s6_t_disp       <= s5_t_disp;
+      s6_t_stop_early <= s5_t_stop_early;
     end
   end
 
@@ -422,10 +422,10 @@ module sit_sched_prepare
     out_load_o.tag             = s6_tag;
   end
 
-  assign out_valid_o       = s6_valid;
-  assign out_chan_bad_o    = s6_chan_bad;
-  assign out_t_disp_o      = s6_t_disp;
-  assign out_t_stop_last_o = s6_t_stop_last;
+  assign out_valid_o        = s6_valid;
+  assign out_chan_bad_o     = s6_chan_bad;
+  assign out_t_disp_o       = s6_t_disp;
+  assign out_t_stop_early_o = s6_t_stop_early;
 
   // ==========================================================================
   // Assertions
