@@ -479,15 +479,15 @@ module sit_qrd
   // Row processors
   // ==========================================================================
 
-  logic     [  STREAMS:0]             row_valid;
-  logic     [  STREAMS:0][       1:0] row_phase;
-  row_tag_t [  STREAMS:0]             row_tag;
-  group_t   [  STREAMS:0]             row_x;
-  group_t   [STREAMS-1:0]             row_state;
-  logic     [STREAMS-1:0]             diag_valid;
-  row_tag_t [STREAMS-1:0]             diag_tag;
-  logic     [STREAMS-1:0][DIAG_W-1:0] diag_r;
-  logic     [STREAMS-1:0][      23:0] diag_inv;
+  logic     [  STREAMS:0]              row_valid;
+  logic     [  STREAMS:0][        1:0] row_phase;
+  row_tag_t [  STREAMS:0]              row_tag;
+  group_t   [  STREAMS:0]              row_x;
+  group_t   [STREAMS-1:0]              row_state;
+  logic     [STREAMS-1:0]              diag_valid;
+  row_tag_t [STREAMS-1:0]              diag_tag;
+  logic     [STREAMS-1:0][ DIAG_W-1:0] diag_r;
+  logic     [STREAMS-1:0][INV_R_W-1:0] diag_inv;
 
   assign row_valid[0] = feed_valid;
   assign row_phase[0] = feed_phase;
