@@ -7,39 +7,47 @@ root="$(cd "$(dirname "$0")/../.." && pwd)"
 build="${root}/build/tse"
 mkdir -p "${build}"
 
-# Build
-if ! verilator --binary --timing --assert -j 0 -O2 \
-  -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_tse --Mdir "${build}/obj" -o tb_tse \
-  -CFLAGS "-O2 -std=c++17" \
-  "${root}/rtl/sit_pkg.sv" "${root}/rtl/sit_tse_expand.sv" "${root}/rtl/sit_tse.sv" \
-  "${root}/dv/tse/tb_tse.sv" "${root}/dv/tse/tse_ref.cc" >"${build}/build.log" 2>&1; then
-  tail -n 30 "${build}/build.log"
-  echo "tse: build failed"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
+# Build, four contexts and a reduced build with two
+build_bench() {
+  local name="$1"
+  shift
+  if ! verilator --binary --timing --assert -j 0 -O2 \
+    -Wno-fatal -Wno-lint -Wno-style "$@" \
+    --top-module tb_tse --Mdir "${build}/${name}" -o tb_tse \
+    -CFLAGS "-O2 -std=c++17" \
+    "${root}/rtl/sit_pkg.sv" "${root}/rtl/sit_tse_expand.sv" "${root}/rtl/sit_tse.sv" \
+    "${root}/dv/tse/tb_tse.sv" "${root}/dv/tse/tse_ref.cc" >"${build}/${name}.log" 2>&1; then
+    tail -n 30 "${build}/${name}.log"
+    echo "tse: build ${name} failed"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+}
 
-# Runs: mode (-1 mixes every mode), seed, loads, ready percent, load rate,
-# cycle of a reset with searches in flight (-1 for none)
+build_bench obj
+build_bench obj2 +define+TSE_CONTEXTS=2
+
+# Runs: bench, mode (-1 mixes every mode), seed, loads, ready percent, load
+# rate, cycle of a reset with searches in flight (-1 for none)
 runs=(
-  "0 11 600 100 40 -1"
-  "0 12 600 60 30 -1"
-  "1 21 400 80 30 -1"
-  "2 31 300 70 30 -1"
-  "3 41 600 90 40 -1"
-  "4 51 300 50 30 -1"
-  "-1 61 800 70 50 -1"
-  "-1 62 800 100 100 -1"
-  "-1 71 500 70 60 2000"
+  "obj 0 11 600 100 40 -1"
+  "obj 0 12 600 60 30 -1"
+  "obj 1 21 400 80 30 -1"
+  "obj 2 31 300 70 30 -1"
+  "obj 3 41 600 90 40 -1"
+  "obj 4 51 300 50 30 -1"
+  "obj -1 61 800 70 50 -1"
+  "obj -1 62 800 100 100 -1"
+  "obj -1 71 500 70 60 2000"
+  "obj2 -1 81 400 70 50 -1"
 )
 
 total_pass=0
 total_fail=0
 for run in "${runs[@]}"; do
-  read -r mode seed loads ready rate reset <<<"${run}"
-  log="${build}/run_m${mode}_s${seed}.log"
-  "${build}/obj/tb_tse" +mode="${mode}" +seed="${seed}" +loads="${loads}" \
+  read -r bench mode seed loads ready rate reset <<<"${run}"
+  log="${build}/run_${bench}_m${mode}_s${seed}.log"
+  "${build}/${bench}/tb_tse" +mode="${mode}" +seed="${seed}" +loads="${loads}" \
     +ready="${ready}" +rate="${rate}" +reset_at="${reset}" >"${log}" 2>&1
   status=$?
   line=$(grep -E '^tse: [0-9]+ passed, [0-9]+ failed' "${log}" | tail -n 1)

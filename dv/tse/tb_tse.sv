@@ -2,6 +2,10 @@
 // tb_tse.sv : Tree search engine testbench against the C++ reference
 // ============================================================================
 
+`ifndef TSE_CONTEXTS
+`define TSE_CONTEXTS 4
+`endif
+
 module tb_tse;
   import sit_pkg::*;
 
@@ -11,7 +15,16 @@ module tb_tse;
 
   localparam int LOAD_W = $bits(sit_ctx_load_t);
   localparam int HEAD_W = $bits(sit_res_head_t);
-  localparam int CONTEXTS = SIT_CFG_DEFAULT.NUM_CONTEXTS;
+  // Default build with the context count set by TSE_CONTEXTS
+  function automatic sit_cfg_t tse_cfg();
+    sit_cfg_t cfg;
+    cfg = SIT_CFG_DEFAULT;
+    cfg.NUM_CONTEXTS = `TSE_CONTEXTS;
+    return cfg;
+  endfunction
+
+  localparam sit_cfg_t CFG = tse_cfg();
+  localparam int CONTEXTS = CFG.NUM_CONTEXTS;
   localparam int WATCHDOG = 4_000_000;
 
   import "DPI-C" function void tse_init(
@@ -62,7 +75,7 @@ module tb_tse;
   sit_result_t                  res;
 
   sit_tse #(
-      .CFG   (SIT_CFG_DEFAULT),
+      .CFG   (CFG),
       .load_t(sit_ctx_load_t),
       .res_t (sit_result_t)
   ) dut (
