@@ -77,9 +77,8 @@ module sit_ingress
   assign pending_same = (pending_i.pending == pending_q.pending)
       && (!pending_i.pending || (pending_i == pending_q));
 
-  // Only the kind and sos bits select; every other term is a register. The
-  // ready registers reset high, so the reset itself keeps tready low until
-  // the first cycle after release.
+  // Only the kind and sos bits select a term, and every term is a register.
+  // The ready registers reset high, so reset alone keeps tready low.
   always_comb begin
     if (!rst_n) s_axis_tready = 1'b0;
     else if (user.channel) s_axis_tready = chan_ready;
@@ -199,7 +198,7 @@ module sit_ingress
   // Symbol windows
   // ==========================================================================
 
-  // Each window counter holds (slot - cycle - 1); negative means passed
+  // Each counter holds its slot minus cycle minus one, negative once passed
   window_t              last1;
   window_t              end1;
   window_t              last2;

@@ -190,7 +190,7 @@ module sit_rot
   logic [         2:0][      1:0]             tree_row;
   logic [         2:0]                        tree_zero;
 
-  // Four real products per entry: rr, ii, ri, ir
+  // Four real products per entry
   always_ff @(posedge clk) begin
     for (int ant = 0; ant < ANTENNAS; ant++) begin
       product[ant][0] <= sample_t'(data_q[ant][0]) * sample_t'(data_y[ant][0]);
@@ -272,7 +272,7 @@ module sit_rot
     assign row_result[axis] = row_is_zero ? '0 : round_sat(sum_t'(sum1[axis]));
   end
 
-  // Rows 0 to 2 wait for row 3; row 0 decides the channel flag
+  // Rows 0 to 2 wait for row 3, and row 0 sets the channel flag
   always_ff @(posedge clk) begin
     if (row_valid && (row_index != 2'(ROW_LAST))) collected[row_index] <= row_result;
     if (row_valid && (row_index == '0)) collected_bad <= row_is_zero;
