@@ -34,8 +34,9 @@ busy_o         out        logic           a matrix or token is inside the unit
 Column order
 ~~~~~~~~~~~~
 
-Samples of antennas at or above ``n_antennas`` and of streams at or above
-``n_streams`` are replaced by zero when the beat is accepted. For stream
+Samples of antennas at or above ``n_antennas`` (:math:`N_a`) and of streams
+at or above ``n_streams`` (:math:`N_s`) are replaced by zero when the beat is
+accepted. Counts above 8 antennas or 4 streams act as 8 and 4. For stream
 :math:`j < N_s` the augmented norm is the exact integer
 
 .. math::

@@ -202,6 +202,8 @@ def mask_input(h, n_ant, n_str):
 
 def qrd_fixed(h, n_ant, n_str, mmse, sigma2, sigma):
     """h[i][j] = (re, im) ints in Q3.12. Returns a dict of output fields."""
+    n_ant = min(n_ant, ANTENNAS)
+    n_str = min(n_str, STREAMS)
     h = mask_input(h, n_ant, n_str)
     norms = column_norms(h, n_ant, n_str, mmse, sigma2)
     perm = sort_columns(norms, n_str)
@@ -256,6 +258,8 @@ def qrd_fixed(h, n_ant, n_str, mmse, sigma2, sigma):
 
 def qrd_float(h, n_ant, n_str, mmse, sigma2, sigma):
     """Sorted QR of [H; sigma I] with the same column order rule."""
+    n_ant = min(n_ant, ANTENNAS)
+    n_str = min(n_str, STREAMS)
     hc = np.zeros((ANTENNAS, STREAMS), dtype=complex)
     hm = mask_input(h, n_ant, n_str)
     for i in range(ANTENNAS):
@@ -286,6 +290,7 @@ def qrd_float(h, n_ant, n_str, mmse, sigma2, sigma):
 def model_error(out, h, n_ant, n_str, mmse, sigma2, sigma):
     """Largest error in LSB of Q^H, R off-diagonal and R diagonal."""
     perm, rf, qh = qrd_float(h, n_ant, n_str, mmse, sigma2, sigma)
+    n_str = min(n_str, STREAMS)
     worst_q = 0.0
     worst_r = 0.0
     for k in range(n_str):
@@ -445,6 +450,12 @@ def random_case(rng, kind, counts=None):
         n_str = STREAMS
     elif kind == "zero":
         pass
+    elif kind == "overcount":
+        # Counts beyond the ports act as 8 antennas and 4 streams
+        h = (rng.standard_normal((ANTENNAS, STREAMS))
+             + 1j * rng.standard_normal((ANTENNAS, STREAMS))) / math.sqrt(2.0)
+        n_ant = int(rng.integers(ANTENNAS + 1, 16))
+        n_str = int(rng.integers(STREAMS + 1, 8))
     elif kind == "extreme":
         h = np.full((ANTENNAS, STREAMS), complex(-8.0, 7.9998))
     garbage = (rng.integers(-32768, 32768, (ANTENNAS, STREAMS, 2)))
@@ -463,7 +474,8 @@ def random_case(rng, kind, counts=None):
     return hq, n_ant, n_str, mmse, sigma2, sigma
 
 
-KINDS = ["rayleigh"] * 12 + ["strong", "identity", "singular", "singular", "zero", "extreme"]
+KINDS = (["rayleigh"] * 12
+         + ["strong", "identity", "singular", "singular", "zero", "extreme", "overcount"])
 
 
 def generate(out_dir, seed, count, token_rate):
@@ -542,7 +554,7 @@ def check(out_dir, limit_q, limit_r):
         err_q, err_r, perm_ok = model_error(out, h, n_ant, n_str, mmse, sigma2, sigma)
         prev = worst.get(kind, (0.0, 0.0))
         worst[kind] = (max(prev[0], err_q), max(prev[1], err_r))
-        if kind in ("rayleigh", "strong", "identity") and (err_q > limit_q or err_r > limit_r
+        if kind in ("rayleigh", "strong", "identity", "overcount") and (err_q > limit_q or err_r > limit_r
                                                  or not perm_ok):
             failures += 1
     for kind in sorted(worst):

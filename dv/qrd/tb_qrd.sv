@@ -122,8 +122,7 @@ module tb_qrd;
   logic        expect_timed;
   int          got_fd;
   logic        done;
-  logic        busy_low_next;
-  logic        busy_high_next;
+  int unsigned items_inside;
 
   function automatic logic chance(input int unsigned pct);
     return ($urandom % 100) < pct;
@@ -150,43 +149,37 @@ module tb_qrd;
     got_fd = 0;
     if (got_path != "") got_fd = $fopen(got_path, "w");
 
-    rst_n          = 1'b0;
-    req_valid      = 1'b0;
-    req            = '0;
-    rsp_ready      = 1'b0;
-    cycle          = 0;
-    beat_idx       = 0;
-    result_idx     = 0;
-    mismatches     = 0;
-    timing_errors  = 0;
-    first_accept   = 0;
-    last_result    = 0;
-    hold_until     = 0;
-    expect_timed   = 1'b0;
-    done           = 1'b0;
-    busy_low_next  = 1'b0;
-    busy_high_next = 1'b0;
+    rst_n         = 1'b0;
+    req_valid     = 1'b0;
+    req           = '0;
+    rsp_ready     = 1'b0;
+    cycle         = 0;
+    beat_idx      = 0;
+    result_idx    = 0;
+    mismatches    = 0;
+    timing_errors = 0;
+    first_accept  = 0;
+    last_result   = 0;
+    hold_until    = 0;
+    expect_timed  = 1'b0;
+    done          = 1'b0;
+    items_inside  = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
   end
 
   always @(posedge clk) begin
     if (rst_n && !done) begin
-      // Busy follows the first beat in and the result out, exactly
-      if (busy_high_next && !busy) begin
+      // Busy is high exactly while a matrix or token is inside, counted from
+      // the cycle after its first beat to the cycle its result transfers
+      if (busy != (items_inside != 0)) begin
         timing_errors++;
-        $display("busy low in cycle %0d after an accepted beat", cycle);
+        $display("busy is %0d in cycle %0d with %0d items inside", busy, cycle, items_inside);
       end
-      if (busy_low_next && busy) begin
-        timing_errors++;
-        $display("busy high in cycle %0d after the only result left", cycle);
-      end
-      busy_high_next = 1'b0;
-      busy_low_next  = 1'b0;
 
       // Input transfer
       if (req_valid && req_ready) begin
-        busy_high_next = 1'b1;
+        if (req.end_only || (req.col_idx == 2'd0)) items_inside++;
         if (beat_idx == 0) first_accept = cycle;
         if (!req.end_only && (req.col_idx == 2'd3)) begin
           col3_cycle = cycle;
@@ -213,7 +206,7 @@ module tb_qrd;
         if (got_fd != 0) $fwrite(got_fd, "%h\n", rsp);
         last_result = cycle;
         result_idx++;
-        if (mode == "latency" && !(req_valid && req_ready)) busy_low_next = 1'b1;
+        items_inside--;
       end
 
       // Exact result cycle of isolated matrices
