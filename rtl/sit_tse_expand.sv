@@ -248,6 +248,8 @@ module sit_tse_expand
   logic signed [      G_W:0] s2_child_g;
   logic signed [      G_W:0] s2_node_g;
   diff_t                     s2_g_start;
+  logic        [        2:0] s2_room_up;
+  logic        [        2:0] s2_room_down;
   diff_t       [OFFSETS-1:0] s2_diff;
   diff_t                     s2_sibling_diff;
   prod_t       [ LEVELS-1:0] s2_child_prod_z;
@@ -265,8 +267,15 @@ module sit_tse_expand
     s2_child_g       = $signed({1'b0, g_i[s2_ctx][s2_child_stream]});
     s2_node_g        = $signed({1'b0, g_i[s2_ctx][s2_node_stream]});
 
+    // Room above and below the best child for each correction
+    for (int offset = 0; offset < 3; offset++) begin
+      s2_room_up[offset] = ({1'b0, s2_start} + 7'(offset)) <
+          ({1'b0, max_index(s2_child_bits)} + 7'd1);
+      s2_room_down[offset] = ({1'b0, s2_start} + 7'(offset)) > 7'd1;
+    end
+
     // Children increments around the start point
-    s2_g_start       = DIFF_W'(s2_child_g * s2_start_point);
+    s2_g_start = DIFF_W'(s2_child_g * s2_start_point);
     // Three points away is never a first or second child
     for (int offset = 0; offset < OFFSETS; offset++) begin
       if ((offset - CENTER_OFFSET == 3) || (offset - CENTER_OFFSET == -3)) begin
@@ -319,6 +328,8 @@ module sit_tse_expand
   step_t                           s3_sibling;
   diff_t [ OFFSETS-1:0]            s3_diff;
   diff_t                           s3_sibling_diff;
+  logic  [         2:0]            s3_room_up;
+  logic  [         2:0]            s3_room_down;
   prod_t [  LEVELS-1:0]            s3_child_prod_z;
   prod_t [  LEVELS-1:0]            s3_child_prod_c;
   prod_t [  LEVELS-1:0]            s3_sibling_prod_z;
@@ -344,6 +355,8 @@ module sit_tse_expand
       s3_sibling        <= s2_sibling;
       s3_diff           <= s2_diff;
       s3_sibling_diff   <= s2_sibling_diff;
+      s3_room_up        <= s2_room_up;
+      s3_room_down      <= s2_room_down;
       s3_child_prod_z   <= s2_child_prod_z;
       s3_child_prod_c   <= s2_child_prod_c;
       s3_sibling_prod_z <= s2_sibling_prod_z;
@@ -356,7 +369,6 @@ module sit_tse_expand
   // ==========================================================================
 
   logic        [         2:0]            s3_child_level;
-  logic        [         2:0]            s3_child_bits;
   logic        [         1:0]            s3_child_stream;
   logic        [         1:0]            s3_node_stream;
   logic                                  s3_has_children;
@@ -368,6 +380,9 @@ module sit_tse_expand
   diff_t                                 s3_best_diff;
   diff_t                                 s3_second_diff;
   step_t                                 s3_second;
+  logic                                  s3_up_ok;
+  logic                                  s3_down_ok;
+  logic                                  s3_take_up;
   logic        [   PED_W-1:0]            s3_best_ped;
   logic        [   PED_W-1:0]            s3_second_ped;
   logic        [   PED_W-1:0]            s3_sibling_ped;
@@ -380,28 +395,27 @@ module sit_tse_expand
 
   always_comb begin
     s3_child_level = 3'(s3_level - 4'd1);
-    s3_child_bits = level_bits_i[s3_ctx][s3_child_level[2:0]];
     s3_child_stream = s3_child_level[2:1];
     s3_node_stream = s3_level[2:1];
     s3_has_children = s3_level != '0;
 
     // One correction step, then the direction of the order
     s3_move_up = !s3_diff[CENTER_OFFSET+1][DIFF_W-1] && (s3_diff[CENTER_OFFSET+1] != '0) &&
-        (s3_start < max_index(s3_child_bits));
-    s3_move_down = !s3_move_up && s3_diff[CENTER_OFFSET-1][DIFF_W-1] && (s3_start != '0);
-    s3_best = s3_start;
-    s3_best_offset = '0;
-    if (s3_move_up) begin
-      s3_best        = s3_start + 1'b1;
-      s3_best_offset = 3'sd1;
-    end else if (s3_move_down) begin
-      s3_best        = s3_start - 1'b1;
-      s3_best_offset = -3'sd1;
-    end
+        s3_room_up[1];
+    s3_move_down = !s3_move_up && s3_diff[CENTER_OFFSET-1][DIFF_W-1] && s3_room_down[1];
+    s3_best_offset = s3_move_up ? 3'sd1 : (s3_move_down ? -3'sd1 : 3'sd0);
+    s3_best = s3_start + PT_IDX_W'(s3_best_offset);
     s3_best_diff = diff_at(s3_diff, s3_best_offset);
-    s3_second =
-        next_point('{hi: s3_best, lo: s3_best, last_up: s3_best_diff[DIFF_W-1]}, s3_child_bits);
-    s3_second_offset = 3'($signed({1'b0, index_of(s3_second.order)}) - $signed({1'b0, s3_start}));
+
+    // Second child, preferring the side of the residual
+    s3_up_ok = s3_room_up[2'(s3_best_offset+3'sd1)];
+    s3_down_ok = s3_room_down[2'(s3_best_offset+3'sd1)];
+    s3_take_up = s3_up_ok && (!s3_best_diff[DIFF_W-1] || !s3_down_ok);
+    s3_second.exists = s3_up_ok || s3_down_ok;
+    s3_second.order.hi = s3_take_up ? s3_best + 1'b1 : s3_best;
+    s3_second.order.lo = s3_take_up ? s3_best : s3_best - 1'b1;
+    s3_second.order.last_up = s3_take_up;
+    s3_second_offset = s3_take_up ? s3_best_offset + 3'sd1 : s3_best_offset - 3'sd1;
     s3_second_diff = diff_at(s3_diff, s3_second_offset);
     if (!s3_has_children) s3_second.exists = 1'b0;
 
