@@ -477,6 +477,11 @@ module sit_reorder
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Entries are taken from the low slot bits
+  if ((1 << INDEX_W) != DEPTH) begin : g_depth_check
+    $error("ROB_DEPTH must be a power of two");
+  end
+
   logic              delivered_q;
   logic [SLOT_W-1:0] delivered_slot_q;
 

@@ -149,7 +149,7 @@ g + 8.
 Reorder buffer
 ~~~~~~~~~~~~~~
 
-The ROB has ``CFG.ROB_DEPTH`` entries, and slot s uses entry
+The ROB has ``CFG.ROB_DEPTH`` entries, a power of two, and slot s uses entry
 :math:`s \bmod` ``ROB_DEPTH``. The LLRs and the erasure and early_stop flags
 of an entry are held in a RAM with one read port and one write port, so the
 one write per result and the reads of the egress never compete. A valid bit and the upper slot bits of every
