@@ -97,11 +97,17 @@ class sit_scoreboard;
   // Cycle loop
   // ==========================================================================
 
+  int unsigned power_on_edges;
+
   task run();
     forever begin
       @(posedge ctl.clk);
       if (!ctl.rst_n || !ctl.released) begin
-        check_reset_outputs();
+        // From a random start state a flop whose reset input never saw a
+        // falling edge is cleared only at the first clock edge, so the
+        // power-on check starts one edge later.
+        if (power_on_edges != 0) check_reset_outputs();
+        power_on_edges++;
         apb_open = 1'b0;
         showing  = 1'b0;
       end else if (ctl.live()) begin

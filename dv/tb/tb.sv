@@ -98,6 +98,10 @@ module tb;
     int      errors;
     int      trace_level;
 
+    // A falling edge on rst_n, so that flops of a random start state see
+    // the asynchronous reset before the first clock edge
+    ctl.rst_n = 1'b1;
+    #0.1;
     ctl.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) name = "identity_hard";
     void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
