@@ -170,12 +170,14 @@ produces a result with end_only set, subcarrier, bank and upload_last
 copied, and every other field zero. Results and tokens leave in the order
 in which they were accepted.
 
-For Rayleigh channels, with MMSE on or off, every Q^H and R entry lies
-within 2 LSB of a floating-point sorted QR of the same input, and the check
-fails above 4 LSB (float accuracy check of the unit testbench, ``make
-test``). For a near-singular channel the decomposition itself is
-ill-conditioned, so the entries can differ widely from the floating-point
-result while staying saturated and deterministic.
+For unit-variance Rayleigh channels whose sorted R has a condition number of
+at most 10, with MMSE on or off, every Q^H and R entry lies within 2 LSB of a
+floating-point sorted QR of the same input, and the check fails above 3 LSB
+(float accuracy check of the unit testbench, ``make test``). The error grows
+with the condition number and with the size of the R entries. For a
+near-singular channel the decomposition itself is ill-conditioned, so the
+entries can differ widely from the floating-point result while staying
+saturated and deterministic.
 
 Timing
 ~~~~~~

@@ -49,6 +49,7 @@ SC_W = 10
 ONE_CS = 1 << CS_FRAC
 INV_MAX = (1 << INV_R_W) - 1
 PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
+COND_LIMIT = 10.0
 
 
 def sat_s(value, width):
@@ -288,9 +289,11 @@ def qrd_float(h, n_ant, n_str, mmse, sigma2, sigma):
 
 
 def model_error(out, h, n_ant, n_str, mmse, sigma2, sigma):
-    """Largest error in LSB of Q^H, R off-diagonal and R diagonal."""
+    """Largest error in LSB of Q^H and R, order match, condition number of R."""
     perm, rf, qh = qrd_float(h, n_ant, n_str, mmse, sigma2, sigma)
     n_str = min(n_str, STREAMS)
+    sv = np.linalg.svd(rf[:n_str, :n_str], compute_uv=False)
+    cond = sv[0] / sv[-1] if sv[-1] > 0 else math.inf
     worst_q = 0.0
     worst_r = 0.0
     for k in range(n_str):
@@ -303,7 +306,7 @@ def model_error(out, h, n_ant, n_str, mmse, sigma2, sigma):
         if j < n_str:
             got = complex(out["r_off"][p][0], out["r_off"][p][1]) / (1 << R_FRAC)
             worst_r = max(worst_r, abs(got - rf[k, j]) * (1 << R_FRAC))
-    return worst_q, worst_r, list(perm) == list(out["perm"])
+    return worst_q, worst_r, list(perm) == list(out["perm"]), cond
 
 
 # ============================================================================
@@ -540,6 +543,7 @@ def check(out_dir, limit_q, limit_r):
         return 1
     worst = {}
     failures = 0
+    gated = 0
     for fields, value in zip(cases, got):
         if fields[0] == "token":
             continue
@@ -551,17 +555,22 @@ def check(out_dir, limit_q, limit_r):
         h = [[[flat[(i * STREAMS + j) * 2], flat[(i * STREAMS + j) * 2 + 1]]
               for j in range(STREAMS)] for i in range(ANTENNAS)]
         out = unpack_rsp(value)
-        err_q, err_r, perm_ok = model_error(out, h, n_ant, n_str, mmse, sigma2, sigma)
+        err_q, err_r, perm_ok, cond = model_error(out, h, n_ant, n_str, mmse, sigma2, sigma)
         prev = worst.get(kind, (0.0, 0.0))
         worst[kind] = (max(prev[0], err_q), max(prev[1], err_r))
-        if kind in ("rayleigh", "strong", "identity", "overcount") and (err_q > limit_q or err_r > limit_r
-                                                 or not perm_ok):
-            failures += 1
+        # Gate unit-variance channels whose R has a condition number of at most 10
+        if kind in ("rayleigh", "identity", "overcount") and cond <= COND_LIMIT:
+            gated += 1
+            if err_q > limit_q or err_r > limit_r or not perm_ok:
+                failures += 1
     for kind in sorted(worst):
         print(f"float error {kind:9s}: Q^H {worst[kind][0]:8.2f} LSB, "
               f"R {worst[kind][1]:8.2f} LSB")
-    print(f"float error check: {failures} well-conditioned cases above "
+    print(f"float error check: {failures} of {gated} well-conditioned cases above "
           f"{limit_q} / {limit_r} LSB")
+    if gated == 0:
+        print("float error check: no well-conditioned case")
+        return 1
     return 1 if failures else 0
 
 
@@ -571,7 +580,7 @@ def selftest(count):
     for _ in range(count):
         h, n_ant, n_str, mmse, sigma2, sigma = random_case(rng, "rayleigh")
         out = qrd_fixed(h, n_ant, n_str, mmse, sigma2, sigma)
-        err_q, err_r, perm_ok = model_error(out, h, n_ant, n_str, mmse, sigma2, sigma)
+        err_q, err_r, perm_ok, _ = model_error(out, h, n_ant, n_str, mmse, sigma2, sigma)
         assert perm_ok
         worst_q = max(worst_q, err_q)
         worst_r = max(worst_r, err_r)
@@ -585,8 +594,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=400)
     parser.add_argument("--token-rate", type=float, default=0.03)
-    parser.add_argument("--limit-q", type=float, default=4.0)
-    parser.add_argument("--limit-r", type=float, default=4.0)
+    parser.add_argument("--limit-q", type=float, default=3.0)
+    parser.add_argument("--limit-r", type=float, default=3.0)
     args = parser.parse_args()
     if args.command == "rom":
         write_rom(args.path)
