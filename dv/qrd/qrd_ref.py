@@ -477,8 +477,10 @@ def random_case(rng, kind, counts=None):
     return hq, n_ant, n_str, mmse, sigma2, sigma
 
 
-KINDS = (["rayleigh"] * 12
-         + ["strong", "identity", "singular", "singular", "zero", "extreme", "overcount"])
+KINDS = ["rayleigh"] * 12 + ["strong", "identity", "singular", "singular", "zero", "extreme"]
+
+# The unit bench adds descriptors whose counts exceed the port sizes
+BENCH_KINDS = KINDS + ["overcount"]
 
 
 def generate(out_dir, seed, count, token_rate):
@@ -506,7 +508,7 @@ def generate(out_dir, seed, count, token_rate):
             case_lines.append("token")
             continue
         else:
-            kind = KINDS[int(rng.integers(0, len(KINDS)))]
+            kind = BENCH_KINDS[int(rng.integers(0, len(BENCH_KINDS)))]
             h, n_ant, n_str, mmse, sigma2, sigma = random_case(rng, kind)
         last = int(rng.uniform() < 0.05)
         for col in range(STREAMS):
