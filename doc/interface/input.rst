@@ -196,7 +196,7 @@ and is then handled as a column 0 beat. A discarded upload is checked in the
 same way, and its matrices are dropped instead of stored. It opens no bank,
 so it needs no end token.
 
-A started upload latches ``qrd_params_o`` and the target bank at its first
+A started upload latches ``qrd_params_i`` and the target bank at its first
 beat, and ``upload_start_o`` pulses in cycle t. Complete matrices of a
 started upload are stored in the channel FIFO and forwarded as four column
 beats, with ``upload_last`` on every beat of the last matrix. An upload that
@@ -313,9 +313,11 @@ cycles w+1 to w+4 and its R record in cycle w+1. At the end of cycle w+4
 its valid bit is set and, when it carries ``upload_last``, the complete flag
 is set and loading becomes loaded. ``wr_busy_o`` is high in cycles w+1 to
 w+4 and ``wr_ready_o`` is low in them. A bank is never written in a cycle in
-which it is read. The states guarantee this, because a bank is written only
-while it is loading or while it is active and incomplete, and vectors of an
-incomplete bank issue no reads.
+which it is read. The states guarantee this. A bank receives writes only
+from the upload that cleared its complete flag, until that upload ends, and
+vectors of a symbol that starts while the flag is clear issue no reads. A
+new upload can clear the flag again only after the bank has drained, when
+every vector that read it has been dispatched or erased.
 
 Both read ports return data and the valid bit of the addressed subcarrier
 one cycle after the request. Reads of a subcarrier that was never written
