@@ -258,8 +258,14 @@ def coefficient(load, level_j, level_m):
     return -a[p, 1] if level_m & 1 else a[p, 0]
 
 
-def fixed_ml(load):
-    """Breadth-first enumeration of every leaf. Returns (indices, metric)."""
+def fixed_ml(load, ped_frac=12):
+    """Breadth-first enumeration of every leaf. Returns (indices, metric).
+
+    ped_frac other than the specified 12 is for the study only: the
+    increment keeps that many fraction bits and the PED is not saturated.
+    """
+    shift = 32 - ped_frac
+    ped_max = PED_MAX if ped_frac == 12 else (1 << 62)
     levels = load["levels"]
     paths = np.zeros((1, 8), dtype=np.int64)
     resid = np.array([load["resid"]], dtype=np.int64)
@@ -277,8 +283,8 @@ def fixed_ml(load):
         d = resid[:, level] - g * s
         # d^2 can pass 2^63 only for saturated residuals; use floats there
         big = np.abs(d) >= (1 << 31)
-        e = np.where(big, PED_MAX, (np.where(big, 0, d) ** 2) >> 20)
-        ped = np.minimum(ped + np.minimum(e, PED_MAX), PED_MAX)
+        e = np.where(big, ped_max, (np.where(big, 0, d) ** 2) >> shift)
+        ped = np.minimum(ped + np.minimum(e, ped_max), ped_max)
         k = level // 2
         for m in range(2 * k):
             u = int(coefficient(load, level, m))
@@ -295,7 +301,8 @@ def fixed_ml(load):
 # ============================================================================
 
 
-def run_point(rng, snr_db, vectors, n_str, n_ant, code, mmse, batch=100):
+def run_point(rng, snr_db, vectors, n_str, n_ant, code, mmse, batch=100,
+              ped_frac=12):
     table = gv.label_table(gv.default_labels())
     const = gv.Constellation(code, table, table)
     sigma2_f = n_str / 10 ** (snr_db / 10)
@@ -335,7 +342,7 @@ def run_point(rng, snr_db, vectors, n_str, n_ant, code, mmse, batch=100):
         for b in range(count):
             load = prepare(record, b, ytilde, [code] * 4, n_str)
             stats["ctr_sat"] += int(load["center_sat"])
-            fx_idx, fx_metric = fixed_ml(load)
+            fx_idx, fx_metric = fixed_ml(load, ped_frac)
 
             # Decision per input stream from the sorted levels
             fx_points = np.zeros(n_str, dtype=int)
@@ -377,7 +384,8 @@ def run_point(rng, snr_db, vectors, n_str, n_ant, code, mmse, batch=100):
             yt = np.conj(q_f).T @ yaug
             xs = const.points[fx_points[perm[:n_str]]]
             float_metric = np.sum(np.abs(yt - r_f @ xs) ** 2)
-            stats["dmet"].append((fx_metric / 4096.0 - float_metric) / sigma2_used[0])
+            stats["dmet"].append((fx_metric / float(1 << ped_frac) - float_metric)
+                                 / sigma2_used[0])
     return stats
 
 
@@ -391,6 +399,9 @@ def main(argv=None):
     parser.add_argument("--mod", type=int, default=2)
     parser.add_argument("--mmse", type=int, nargs="+", default=[0, 1])
     parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--ped-frac", type=int, default=12,
+                        help="PED fraction bits; the specification has 12, "
+                             "other values show the effect of a wider PED")
     parser.add_argument("--check-qrd", type=int, default=0, metavar="N",
                         help="compare N random matrices with the QRD model "
                              "of the QRD section and exit")
@@ -400,8 +411,9 @@ def main(argv=None):
         return check_qrd(args.check_qrd, args.seed)
 
     rng = np.random.default_rng(args.seed)
-    print("fixed-point study: %dx%d, modulation %d, %d vectors per point, seed %d" % (
-        args.streams, args.antennas, args.mod, args.vectors, args.seed))
+    print("fixed-point study: %dx%d, modulation %d, %d vectors per point, seed %d, "
+          "PED fraction bits %d" % (args.streams, args.antennas, args.mod,
+                                    args.vectors, args.seed, args.ped_frac))
     print("%-5s %6s %8s %9s %9s %9s %9s %8s %8s" % (
         "mmse", "snr", "agree%", "ser_fx", "ser_fl", "dmet_rms", "dmet_max",
         "ctr_sat%", "in_sat%"))
@@ -409,7 +421,7 @@ def main(argv=None):
     for mmse in args.mmse:
         for snr in args.snr:
             stats = run_point(rng, snr, args.vectors, args.streams, args.antennas,
-                              args.mod, mmse)
+                              args.mod, mmse, ped_frac=args.ped_frac)
             dmet = np.array(stats["dmet"])
             print("%-5d %6.1f %8.2f %9.5f %9.5f %9.4f %9.4f %8.2f %8.4f" % (
                 mmse, snr, 100.0 * stats["agree"] / stats["vectors"],
