@@ -9,6 +9,10 @@ interface sit_apb_if
     input logic rst_n
 );
 
+  // The bench classes drive and read these through a virtual interface,
+  // which the lint does not follow.
+  /* verilator lint_off UNDRIVEN */
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                  psel;
   logic                  penable;
   logic                  pwrite;
@@ -73,5 +77,8 @@ interface sit_apb_if
   a_read_data_known :
   assert property (p_read_data_known)
   else $error("apb: read data unknown");
+
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endinterface

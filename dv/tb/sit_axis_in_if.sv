@@ -9,6 +9,10 @@ interface sit_axis_in_if
     input logic rst_n
 );
 
+  // The bench classes drive and read these through a virtual interface,
+  // which the lint does not follow.
+  /* verilator lint_off UNDRIVEN */
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                tvalid;
   logic                tready;
   logic [S_DATA_W-1:0] tdata;
@@ -60,5 +64,8 @@ interface sit_axis_in_if
   a_ready_known :
   assert property (p_ready_known)
   else $error("s_axis: tready unknown");
+
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endinterface

@@ -9,6 +9,10 @@ interface sit_axis_out_if
     input logic rst_n
 );
 
+  // The bench classes drive and read these through a virtual interface,
+  // which the lint does not follow.
+  /* verilator lint_off UNDRIVEN */
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                tvalid;
   logic                tready;
   logic [M_DATA_W-1:0] tdata;
@@ -70,5 +74,8 @@ interface sit_axis_out_if
   a_reserved_zero :
   assert property (p_reserved_zero)
   else $error("m_axis: reserved TUSER bits set");
+
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endinterface

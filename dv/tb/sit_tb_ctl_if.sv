@@ -10,7 +10,6 @@ interface sit_tb_ctl_if (
   logic        [1:0] sync_edges;
   logic              released;
   int unsigned       cycle;
-  int unsigned       epoch;
   bit                live_started;
 
   // ==========================================================================

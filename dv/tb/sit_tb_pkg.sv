@@ -5,6 +5,17 @@
 package sit_tb_pkg;
   timeunit 1ns; timeprecision 1ps;
 
+  // Class members are set and read through handles, which the lint does not
+  // follow, and the bench mixes int arithmetic with port widths on purpose.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
+  /* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off WIDTHTRUNC */
+  /* verilator lint_off SIDEEFFECT */
+  // Include files hold several classes each
+  /* verilator lint_off DECLFILENAME */
+
   import sit_pkg::*;
 
 
@@ -73,5 +84,13 @@ package sit_tb_pkg;
   `include "sit_tb_drivers.svh"
   `include "sit_tb_scoreboard.svh"
   `include "sit_tb_env.svh"
+
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDPARAM */
+  /* verilator lint_on WIDTHEXPAND */
+  /* verilator lint_on WIDTHTRUNC */
+  /* verilator lint_on SIDEEFFECT */
+  /* verilator lint_on DECLFILENAME */
 
 endpackage

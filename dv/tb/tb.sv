@@ -19,7 +19,9 @@ module tb;
   // Clock and interfaces
   // ==========================================================================
 
-  logic clk = 1'b0;
+  logic clk;
+
+  initial clk = 1'b0;
   always #1 clk = ~clk;
 
   sit_tb_ctl_if ctl (.clk(clk));

@@ -5,6 +5,17 @@
 package sit_test_pkg;
   timeunit 1ns; timeprecision 1ps;
 
+  // Class members are set and read through handles, which the lint does not
+  // follow, and the bench mixes int arithmetic with port widths on purpose.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
+  /* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off WIDTHTRUNC */
+  /* verilator lint_off SIDEEFFECT */
+  // Include files hold several classes each
+  /* verilator lint_off DECLFILENAME */
+
   import sit_pkg::*;
   import sit_tb_pkg::*;
 
@@ -259,8 +270,20 @@ package sit_test_pkg;
         test_gen_file t = new(env);
         return t;
       end
+      "chan_written": begin
+        test_chan_written t = new(env);
+        return t;
+      end
       default: return null;
     endcase
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDPARAM */
+  /* verilator lint_on WIDTHEXPAND */
+  /* verilator lint_on WIDTHTRUNC */
+  /* verilator lint_on SIDEEFFECT */
+  /* verilator lint_on DECLFILENAME */
 
 endpackage

@@ -336,3 +336,28 @@ class test_upload_bad_last extends sit_test;
     expect_counter(CNT_CNR_IDX, 1);
   endtask
 endclass
+
+// ============================================================================
+// Channel-written rule after a long upload
+// ============================================================================
+
+// A new-channel symbol offered right behind an upload of many matrices,
+// first into a free bank, then into the bank freed by draining
+class test_chan_written extends sit_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    sit_desc   desc = plain(4, 8, MOD_QPSK, 600, 12, 15);
+    sit_symbol sym;
+    for (int swap = 0; swap < 3; swap++) begin
+      if (sym != null) env.wait_started(sym);
+      switch_channel(desc, 2, env.next_sym);
+      sym = env.symbol(desc, 0.0, 0, 1'b0);
+      sym.expect_valid = 1'b1;
+    end
+    env.drain();
+    expect_counter(CNT_CNR_IDX, 0);
+  endtask
+endclass
