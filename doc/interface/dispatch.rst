@@ -67,9 +67,9 @@ operators are used. :math:`\mathrm{rnd}_s(x) = \mathrm{sgn}(x)\,\lfloor
 and :math:`\mathrm{sat}_W` clamps to the range of a W-bit two's complement
 code (or of a W-bit unsigned code for g).
 
-Let :math:`N_s` be ``n_streams`` and :math:`\pi_k` be ``perm[k]`` of the R
-record, both from the vector's applied descriptor
-(``applied_desc_i[tag.desc_slot]``) and its R record. Sorted stream k uses
+Let :math:`N_s` be ``n_streams`` of the vector's applied descriptor
+(``applied_desc_i[tag.desc_slot]``) and :math:`\pi_k` be ``perm[k]`` of its
+R record. Sorted stream k uses
 the modulation :math:`m_k` of input stream :math:`\pi_k`, with the package
 constants :math:`K_k` = ``k_mod`` (Q0.16) and :math:`V_k` = ``inv_k_mod``
 (Q6.10). Sorted stream k is used when :math:`k < N_s`, and pair p = (k, j),
@@ -136,7 +136,8 @@ record is read for a vector whose ``tag.chan_bad`` is set.
 The descriptor is sampled two cycles after the queue read (below). A
 descriptor slot is rewritten only after the last slot of every symbol that
 used it has passed, so a vector that samples a rewritten slot is already
-past its latest dispatch time for any :math:`N_s` and is erased as late.
+past its latest dispatch time for any :math:`N_s`. It is erased, as late
+unless it is a channel erasure.
 
 Queue and prepare timing
 ~~~~~~~~~~~~~~~~~~~~~~~~
