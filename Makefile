@@ -11,6 +11,7 @@ MACROS    := $(wildcard dv/macros/*.sv)
 VLT       := rtl/sit_lint.vlt
 TOP       := sit_top
 
+SYNTH_THREADS ?= $(shell nproc)
 VERILATOR ?= verilator
 SLANG     ?= slang
 
