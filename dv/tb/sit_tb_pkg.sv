@@ -82,6 +82,7 @@ package sit_tb_pkg;
   `include "sit_tb_regs.svh"
   `include "sit_tb_items.svh"
   `include "sit_tb_drivers.svh"
+  `include "sit_tb_coverage.svh"
   `include "sit_tb_scoreboard.svh"
   `include "sit_tb_env.svh"
 

@@ -8,6 +8,7 @@ class sit_scoreboard;
   virtual sit_axis_in_if  src;
   virtual sit_axis_out_if snk;
   sit_sink                sink;
+  sit_coverage            coverage;
 
   sit_symbol              symbols[longint];
   int unsigned            epoch;
@@ -59,6 +60,7 @@ class sit_scoreboard;
     src = in_vif;
     snk = out_vif;
     sink = sink_handle;
+    coverage = new();
     prev_show_sym = -1;
   endfunction
 
@@ -226,7 +228,10 @@ class sit_scoreboard;
 
   function void sample_output(int unsigned cycle);
     sit_model_out_cycle(int'(cycle), int'(snk.tvalid), int'(snk.tready));
-    if (snk.tvalid && !showing) new_beat(cycle);
+    if (snk.tvalid && !showing) begin
+      new_beat(cycle);
+      coverage.sample_beat(snk.tuser, snk.tlast, !snk.tready);
+    end
     showing = snk.tvalid && !snk.tready;
   endfunction
 
@@ -322,6 +327,7 @@ class sit_scoreboard;
       return;
     end
     symbol.beats_seen++;
+    if (symbol.beats_seen == 1) coverage.sample_symbol(symbol.desc);
     if (int'(snk.tlast) != int'(vec == int'(symbol.desc.n_vec) - 1))
       fail($sformatf(
            "beat sym %0d vec %0d tlast %0d with N = %0d", sym, vec, snk.tlast, symbol.desc.n_vec));
