@@ -183,11 +183,17 @@ following table.
 =============================================  ================================
 Command                                        Result
 =============================================  ================================
-``make -C dv/model check``                     end-to-end self-test, 37
-                                               checks passed, and the model
-                                               QRD against the QR section's
-                                               model, 5,400 matrices of every
-                                               kind, 0 differ
+``make -C dv/model check``                     self-test, 39 checks passed:
+                                               the unlimited search equals
+                                               exhaustive ML on 19,051 random
+                                               problems (BPSK to 64-QAM, one
+                                               to four streams, MMSE on and
+                                               off, no saturated center), and
+                                               five end-to-end scenarios; then
+                                               the model QRD against the QR
+                                               section's model, 5,400
+                                               matrices of every kind, 0
+                                               differ
 ``build/model/sit_model_selftest --replay D``  hard LLR signs of the model
                                                against the float max-log
                                                LLRs of a generated folder D

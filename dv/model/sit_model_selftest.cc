@@ -16,6 +16,8 @@
 #include <vector>
 
 #include "sit_model.h"
+#include "sit_model_arith.h"
+#include "sit_model_search.h"
 
 namespace {
 
@@ -351,6 +353,78 @@ int replay(const std::string& folder, int engines) {
   return differ;
 }
 
+// ============================================================================
+// Search against exhaustive ML on random problems
+// ============================================================================
+
+// Random channels, modulations and noise through QRD, rotation and prepare;
+// the unlimited search must return the exhaustive leaf and metric.
+int search_check(int problems, unsigned seed, int* compared) {
+  std::mt19937 rng(seed);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  int differ = 0;
+  *compared = 0;
+  for (int n = 0; n < problems; ++n) {
+    int n_s = 1 + static_cast<int>(rng() % 4);
+    int n_a = n_s + static_cast<int>(rng() % (9 - n_s));
+    int32_t h[8][4][2] = {};
+    int32_t y[8][2] = {};
+    double level = (rng() % 4 == 0) ? 3.0 : 0.7;
+    for (int i = 0; i < n_a; ++i) {
+      for (int j = 0; j < n_s; ++j) {
+        for (int part = 0; part < 2; ++part) {
+          double v = normal(rng) * level * 4096.0;
+          h[i][j][part] = static_cast<int32_t>(std::max(-32768.0, std::min(32767.0, v)));
+        }
+      }
+      for (int part = 0; part < 2; ++part) {
+        double v = normal(rng) * 1.5 * 4096.0;
+        y[i][part] = static_cast<int32_t>(std::max(-32768.0, std::min(32767.0, v)));
+      }
+    }
+    uint32_t sigma2[4];
+    uint32_t sigma[4];
+    for (int k = 0; k < 4; ++k) {
+      sigma2[k] = 1 + static_cast<uint32_t>(rng() % 30000);
+      sigma[k] = sit::derive_sigma(sigma2[k]);
+    }
+    int mmse = static_cast<int>(rng() % 2);
+    sit::QrdResult channel = sit::qrd_matrix(h, n_a, n_s, mmse, sigma2, sigma);
+    int64_t ytilde[4][2];
+    sit::rotate(channel, y, ytilde);
+    sit::PrepareDesc desc;
+    desc.n_streams = n_s;
+    long leaves = 1;
+    for (int k = 0; k < 4; ++k) {
+      desc.modulation[k] = static_cast<int>(rng() % 4);
+    }
+    for (int k = 0; k < n_s; ++k) {
+      int code = desc.modulation[channel.rrec.perm[k]];
+      leaves <<= sit::pam_bits_i(code) + sit::pam_bits_q(code);
+    }
+    if (leaves > (1L << 16)) continue;
+    sit::Tag tag;
+    sit::CtxLoad load = sit::prepare(desc, channel.rrec, ytilde, tag);
+    bool centers_ok = true;
+    for (int l = 0; l < load.n_levels; ++l) {
+      if (load.center[l] == (1 << 19) - 1 || load.center[l] == -(1 << 19)) {
+        centers_ok = false;
+      }
+    }
+    if (!centers_ok) continue;
+    sit::ResultHead head;
+    sit::search_unlimited(load, &head);
+    int idx[8];
+    uint32_t lambda = 0;
+    sit::exhaustive_ml(load, 1L << 16, idx, &lambda);
+    ++*compared;
+    bool same = !head.no_leaf && head.lambda_ml == lambda;
+    for (int l = 0; l < load.n_levels; ++l) same = same && head.ml_idx[l] == idx[l];
+    if (!same) ++differ;
+  }
+  return differ;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -358,6 +432,14 @@ int main(int argc, char** argv) {
     int differ = replay(argv[2], argc >= 4 ? std::atoi(argv[3]) : 16);
     std::printf("%d passed, %d failed\n", differ == 0 ? 1 : 0, differ == 0 ? 0 : 1);
     return differ != 0;
+  }
+  {
+    int compared = 0;
+    int differ = search_check(20000, 7, &compared);
+    std::printf("%-28s %d problems compared, %d differ\n", "search vs exhaustive ML",
+                compared, differ);
+    expect(compared > 10000, "enough random search problems");
+    expect(differ == 0, "unlimited search equals exhaustive ML");
   }
   {
     Scenario sc;
