@@ -89,6 +89,8 @@ class sit_scoreboard;
 
   function void on_reset();
     epoch++;
+    epoch_in_beats = 0;
+    epoch_apb = 0;
     apb_open = 1'b0;
     showing = 1'b0;
     have_last = 1'b0;
@@ -100,6 +102,12 @@ class sit_scoreboard;
   // ==========================================================================
 
   int unsigned power_on_edges;
+
+  // First input transfer and first APB setup after the last reset
+  int unsigned epoch_in_beats;
+  int unsigned epoch_apb;
+  int unsigned first_in_cycle;
+  int unsigned first_apb_cycle;
 
   task run();
     forever begin
@@ -141,8 +149,10 @@ class sit_scoreboard;
   function void sample_apb(int unsigned cycle);
     if (apb.psel && !apb.penable) begin
       if (apb_open) fail("APB setup while an access is open");
-      apb_open = 1'b1;
+      apb_open  = 1'b1;
       apb_setup = cycle;
+      if (epoch_apb == 0) first_apb_cycle = cycle;
+      epoch_apb++;
       apb_is_write = apb.pwrite;
       apb_addr = int'(apb.paddr);
       apb_accesses++;
@@ -209,6 +219,8 @@ class sit_scoreboard;
              ));
     end
     if (src.tvalid && src.tready) begin
+      if (epoch_in_beats == 0) first_in_cycle = cycle;
+      epoch_in_beats++;
       in_beats++;
       if (verbose)
         $display(

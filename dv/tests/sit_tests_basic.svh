@@ -208,6 +208,11 @@ class test_first_cycle extends sit_test;
       end
     join
     env.wait_source_idle();
+    if (env.sb.first_in_cycle != 0)
+      env.sb.fail($sformatf(
+                  "input beat offered in cycle 0 transferred in cycle %0d", env.sb.first_in_cycle));
+    if (env.sb.first_apb_cycle != 0)
+      env.sb.fail($sformatf("APB setup in cycle %0d, not 0", env.sb.first_apb_cycle));
     env.read(REG_COUNTER_0 + 4 * CNT_FRAMING_IDX, value);
   endtask
 
