@@ -34,8 +34,6 @@ enum Counter {
   kMinMargin = 14
 };
 
-enum BankState { kFree = 0, kLoading = 1, kLoaded = 2, kActive = 3, kDraining = 4 };
-
 constexpr uint32_t kRegId = 0x000;
 constexpr uint32_t kRegVersion = 0x004;
 constexpr uint32_t kRegParams = 0x008;
@@ -119,7 +117,6 @@ void Model::reset() {
   rob_.assign(config_.rob_depth, RobEntry());
   counters_[kMinMargin] = 0xFFFFFFFFu;
   now_ = 0;
-  started_ = true;
   pending_hist_[0] = pending_hist_[1] = pending_hist_[2] = false;
   begin_cycle();
 }

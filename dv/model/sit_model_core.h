@@ -154,7 +154,6 @@ struct Port {
 struct LlrResult {
   ResultHead head;
   uint32_t   arrive = 0;        // cycle the beat reaches the reorder unit
-  uint32_t   beat0  = 0;
 };
 
 struct RobEntry {
@@ -192,7 +191,6 @@ struct EgressBeat {
   bool     early    = false;
   bool     tlast    = false;
   bool     discarded = false;
-  int      symbol_id = 0;
 };
 
 // ============================================================================
@@ -255,7 +253,6 @@ class Model {
 
   Config   config_;
   uint32_t now_ = 0;
-  bool     started_ = false;
 
   // Registers
   std::map<uint32_t, uint32_t> shadow_;
@@ -304,7 +301,6 @@ class Model {
   bool     chan_quiet_prev_ = true;
   bool     chan_added_now_ = false;
   std::deque<Vector> held_;     // stages and data FIFO
-  std::vector<Vector> tag_fill_;
 
   // Uploads
   bool      upload_open_ = false;
@@ -385,13 +381,11 @@ class Model {
   std::deque<EgressBeat> egress_;
   bool     showing_ = false;
   EgressBeat shown_;
-  bool     prev_transferred_ = true;
   uint32_t last_drop_ = 0;
   bool     any_drop_ = false;
   bool     drop_flag_ = false;
   int      tready_now_ = 1;
   int      tvalid_now_ = 0;
-  int      symbol_serial_ = 0;
   std::deque<OutBeat> expected_;
 };
 

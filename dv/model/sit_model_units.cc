@@ -622,7 +622,6 @@ void Model::step_engines(uint32_t t) {
       LlrResult result;
       result.head   = ports_[winner].head;
       result.arrive = t + 8;
-      result.beat0  = t + 1;
       llr_out_.push_back(result);
       if (result.head.budget_stop) event(t + 2, kBudget);
       if (result.head.no_leaf) event(t + 2, kNoLeaf);
