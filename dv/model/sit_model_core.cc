@@ -135,18 +135,22 @@ uint32_t Model::counter(int index) const {
 
 std::string Model::limits() const {
   return
-      "qrd: end tokens are taken to wait for the channel memory write port "
-      "like matrix results\n"
-      "ingress: the channel FIFO holds a matrix until its column 3 beat is "
-      "accepted by the QRD\n"
-      "ingress: the first applied descriptor is taken to go to slot 0\n"
-      "ingress: s_axis_tready of channel and non-start data beats is not "
-      "predicted\n"
+      "ingress: a complete matrix is taken to stay in the channel FIFO until "
+      "its column 3 beat transfers to the QRD (channel-written rule)\n"
+      "ingress: the first apply after reset is taken to write applied slot "
+      "0\n"
+      "ingress: s_axis_tready of channel beats and of data beats without sos "
+      "is not predicted\n"
+      "chmem: a channel matrix with a subcarrier index at or above "
+      "NUM_SUBCARRIERS is kept at that index; the specification leaves it "
+      "open\n"
+      "qrd: an end token is taken to wait for wr_ready like a matrix result\n"
       "regs: a commit whose setup cycle is the cycle of an apply is "
       "predicted before that beat is known (counted as assumed)\n"
-      "pooled budget: not specified yet, modelled as the cap policy like "
-      "the dispatch unit\n"
-      "soft output: not specified yet, hard LLRs for every descriptor\n";
+      "budget: the pooled policy behaves as the cap policy, as the dispatch "
+      "section states for now\n"
+      "llr: hard LLRs for every descriptor, as the output section states for "
+      "now\n";
 }
 
 // ============================================================================
