@@ -108,17 +108,17 @@ module sit_qrd_row
 
   // Stage valid bits and tags
   logic        [        12:1] d_valid;
-  tag_t                       d_tag       [        12:1];
-  logic                       d_skip      [        11:1];
-  logic                       d_zero      [        11:5];
+  tag_t                       d_tag       [        1:12];
+  logic                       d_skip      [        1:11];
+  logic                       d_zero      [        5:11];
 
   // Operands, squares, norm
   logic        [  DIAG_W-1:0] d1_r;
   lane_t                      d1_xr;
   lane_t                      d1_xi;
-  logic        [  DIAG_W-1:0] d_r         [        11:2];
-  lane_t                      d_xr        [         4:2];
-  lane_t                      d_xi        [         4:2];
+  logic        [  DIAG_W-1:0] d_r         [        2:11];
+  lane_t                      d_xr        [         2:4];
+  lane_t                      d_xi        [         2:4];
   logic        [        45:0] d2_rr;
   logic        [        46:0] d2_xrr;
   logic        [        46:0] d2_xii;
@@ -127,16 +127,16 @@ module sit_qrd_row
   logic        [         5:0] d4_q;
 
   // Normalized mantissa, exponent e = q/2 - 16, scaled operands
-  logic        [  MANT_W-1:0] d_mant      [        10:5];
-  logic signed [         5:0] d_exp       [        11:5];
-  logic signed [SCALED_W-1:0] d_scaled    [        10:5] [3];
+  logic        [  MANT_W-1:0] d_mant      [        5:10];
+  logic signed [         5:0] d_exp       [        5:11];
+  logic signed [SCALED_W-1:0] d_scaled    [        5:10] [3];
 
   // Newton step
-  logic        [  SEED_W-1:0] d_seed      [         9:6];
+  logic        [  SEED_W-1:0] d_seed      [         6:9];
   logic        [    T1_W-1:0] d7_t1;
   logic        [    T1_W-1:0] d8_t2;
   logic        [    T3_W-1:0] d9_t3;
-  logic        [  ROOT_W-1:0] d_root      [       11:10];
+  logic        [  ROOT_W-1:0] d_root      [       10:11];
 
   // Coefficients and root product
   cs_t                        d11_c;
@@ -158,6 +158,87 @@ module sit_qrd_row
       .index_i(d_mant[5][MANT_W-1:MANT_W-9]),
       .seed_o (seed)
   );
+
+  // Normalization, exponent e = q/2 - 16
+  logic signed [         5:0] norm_exp;
+  logic signed [         6:0] norm_scale;
+  logic        [  MANT_W-1:0] norm_mant;
+  logic signed [SCALED_W-1:0] norm_scaled[3];
+
+  always_comb begin
+    norm_exp   = signed'(6'(d4_q >> 1)) - 6'sd16;
+    norm_scale = 7'sd6 - 7'(norm_exp);
+    if (d4_q <= 6'd24) norm_mant = MANT_W'(d4_v << (6'd24 - d4_q));
+    else norm_mant = MANT_W'(d4_v >> (d4_q - 6'd24));
+    if (norm_scale >= 0) begin
+      norm_scaled[0] = SCALED_W'({1'b0, d_r[4]} << norm_scale);
+      norm_scaled[1] = SCALED_W'(d_xr[4] <<< norm_scale);
+      norm_scaled[2] = SCALED_W'(d_xi[4] <<< norm_scale);
+    end else begin
+      norm_scaled[0] = SCALED_W'({1'b0, d_r[4]} >> (-norm_scale));
+      norm_scaled[1] = SCALED_W'(d_xr[4] >>> (-norm_scale));
+      norm_scaled[2] = SCALED_W'(d_xi[4] >>> (-norm_scale));
+    end
+  end
+
+  // Coefficients, the identity on a skipped row or a zero norm
+  cs_t coef_c;
+  cs_t coef_sr;
+  cs_t coef_si;
+
+  always_comb begin
+    logic signed [47:0] prod_c;
+    logic signed [47:0] prod_sr;
+    logic signed [47:0] prod_si;
+    prod_c  = (48'(d_scaled[10][0]) * signed'({28'd0, d_root[10]}) + 48'sd8388608) >>> 24;
+    prod_sr = (48'(d_scaled[10][1]) * signed'({28'd0, d_root[10]}) + 48'sd8388608) >>> 24;
+    prod_si = (48'(d_scaled[10][2]) * signed'({28'd0, d_root[10]}) + 48'sd8388608) >>> 24;
+    if (d_skip[10] || d_zero[10]) begin
+      coef_c  = CS_ONE;
+      coef_sr = '0;
+      coef_si = '0;
+    end else begin
+      coef_c  = sat_cs(prod_c);
+      coef_sr = sat_cs(prod_sr);
+      coef_si = sat_cs(prod_si);
+    end
+  end
+
+  // Root and reciprocal. The root shift is at least 18, so the product is
+  // cut to its upper bits before the variable shift to keep the add short.
+  logic [DIAG_W-1:0] root_rho;
+  logic [ INV_W-1:0] root_inv;
+
+  always_comb begin
+    logic [5:0] root_shift;
+    logic signed [6:0] inv_shift;
+    logic [ROOT_P_W-18:0] rho_wide;
+    logic [ROOT_W:0] inv_round;
+    logic [ROOT_W+8:0] inv_wide;
+    root_shift = 6'(7'sd8 - 7'(d_exp[11]));
+    rho_wide   = (ROOT_P_W - 17)'(d11_root_p >> 17) >> root_shift;
+    rho_wide   = (rho_wide + 1'b1) >> 1;
+    inv_shift  = 7'sd6 + 7'(d_exp[11]);
+    inv_round  = '0;
+    inv_wide   = '0;
+    if (inv_shift > 0) begin
+      inv_round = (ROOT_W + 1)'(d_root[11] >> (inv_shift - 7'sd1));
+      inv_round = (inv_round + 1'b1) >> 1;
+    end else begin
+      inv_wide = (ROOT_W + 9)'(d_root[11]) << (-inv_shift);
+    end
+    if (d_zero[11]) begin
+      root_rho = '0;
+      root_inv = '1;
+    end else begin
+      if (d_skip[11]) root_rho = d_r[11];
+      else if (rho_wide > (ROOT_P_W - 17)'({DIAG_W{1'b1}})) root_rho = '1;
+      else root_rho = DIAG_W'(rho_wide);
+      if (inv_shift > 0) root_inv = INV_W'(inv_round);
+      else if (inv_wide > (ROOT_W + 9)'({INV_W{1'b1}})) root_inv = '1;
+      else root_inv = INV_W'(inv_wide);
+    end
+  end
 
   // Valid and tag pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -213,26 +294,13 @@ module sit_qrd_row
 
     // Normalize
     if (d_valid[4]) begin
-      logic signed [5:0] e;
-      logic signed [6:0] scale;
-      e = signed'(6'(d4_q >> 1)) - 6'sd16;
-      scale = 7'sd6 - 7'(e);
-      d_tag[5]  <= d_tag[4];
-      d_skip[5] <= d_skip[4];
-      d_zero[5] <= (d4_v == '0);
-      d_r[5]    <= d_r[4];
-      d_exp[5]  <= e;
-      if (d4_q <= 6'd24) d_mant[5] <= MANT_W'(d4_v << (6'd24 - d4_q));
-      else d_mant[5] <= MANT_W'(d4_v >> (d4_q - 6'd24));
-      if (scale >= 0) begin
-        d_scaled[5][0] <= SCALED_W'({1'b0, d_r[4]} << scale);
-        d_scaled[5][1] <= SCALED_W'(d_xr[4] <<< scale);
-        d_scaled[5][2] <= SCALED_W'(d_xi[4] <<< scale);
-      end else begin
-        d_scaled[5][0] <= SCALED_W'({1'b0, d_r[4]} >> (-scale));
-        d_scaled[5][1] <= SCALED_W'(d_xr[4] >>> (-scale));
-        d_scaled[5][2] <= SCALED_W'(d_xi[4] >>> (-scale));
-      end
+      d_tag[5]    <= d_tag[4];
+      d_skip[5]   <= d_skip[4];
+      d_zero[5]   <= (d4_v == '0);
+      d_r[5]      <= d_r[4];
+      d_exp[5]    <= norm_exp;
+      d_mant[5]   <= norm_mant;
+      d_scaled[5] <= norm_scaled;
     end
 
     // Seed
@@ -300,12 +368,6 @@ module sit_qrd_row
 
     // Coefficients and root product
     if (d_valid[10]) begin
-      logic signed [47:0] prod_c;
-      logic signed [47:0] prod_sr;
-      logic signed [47:0] prod_si;
-      prod_c  = (48'(d_scaled[10][0]) * signed'({28'd0, d_root[10]}) + 48'sd8388608) >>> 24;
-      prod_sr = (48'(d_scaled[10][1]) * signed'({28'd0, d_root[10]}) + 48'sd8388608) >>> 24;
-      prod_si = (48'(d_scaled[10][2]) * signed'({28'd0, d_root[10]}) + 48'sd8388608) >>> 24;
       d_tag[11]  <= d_tag[10];
       d_skip[11] <= d_skip[10];
       d_zero[11] <= d_zero[10];
@@ -313,49 +375,16 @@ module sit_qrd_row
       d_exp[11]  <= d_exp[10];
       d_root[11] <= d_root[10];
       d11_root_p <= ROOT_P_W'(d_mant[10]) * ROOT_P_W'(d_root[10]);
-      if (d_skip[10] || d_zero[10]) begin
-        d11_c  <= CS_ONE;
-        d11_sr <= '0;
-        d11_si <= '0;
-      end else begin
-        d11_c  <= sat_cs(prod_c);
-        d11_sr <= sat_cs(prod_sr);
-        d11_si <= sat_cs(prod_si);
-      end
+      d11_c      <= coef_c;
+      d11_sr     <= coef_sr;
+      d11_si     <= coef_si;
     end
 
-    // Root and reciprocal. The root shift is at least 18, so the product is
-    // cut to its upper bits before the variable shift to keep the add short.
+    // Root and reciprocal
     if (d_valid[11]) begin
-      logic [5:0] root_shift;
-      logic signed [6:0] inv_shift;
-      logic [ROOT_P_W-18:0] rho_wide;
-      logic [ROOT_W:0] inv_round;
-      logic [ROOT_W+8:0] inv_wide;
-      root_shift = 6'(7'sd8 - 7'(d_exp[11]));
-      rho_wide   = (ROOT_P_W - 17)'(d11_root_p >> 17) >> root_shift;
-      rho_wide   = (rho_wide + 1'b1) >> 1;
-      inv_shift  = 7'sd6 + 7'(d_exp[11]);
-      inv_round  = '0;
-      inv_wide   = '0;
-      if (inv_shift > 0) begin
-        inv_round = (ROOT_W + 1)'(d_root[11] >> (inv_shift - 7'sd1));
-        inv_round = (inv_round + 1'b1) >> 1;
-      end else begin
-        inv_wide = (ROOT_W + 9)'(d_root[11]) << (-inv_shift);
-      end
       d_tag[12] <= d_tag[11];
-      if (d_zero[11]) begin
-        d12_rho <= '0;
-        d12_inv <= '1;
-      end else begin
-        if (d_skip[11]) d12_rho <= d_r[11];
-        else if (rho_wide > (ROOT_P_W - 17)'({DIAG_W{1'b1}})) d12_rho <= '1;
-        else d12_rho <= DIAG_W'(rho_wide);
-        if (inv_shift > 0) d12_inv <= INV_W'(inv_round);
-        else if (inv_wide > (ROOT_W + 9)'({INV_W{1'b1}})) d12_inv <= '1;
-        else d12_inv <= INV_W'(inv_wide);
-      end
+      d12_rho   <= root_rho;
+      d12_inv   <= root_inv;
     end
 
     // Diagonal state
@@ -454,26 +483,18 @@ module sit_qrd_row
       l1_phase <= x_phase[X_DELAY-1];
       l1_tag   <= x_tag[X_DELAY-1];
       for (int l = 0; l < LANES; l++) begin
-        lane_t state_re;
-        lane_t state_im;
-        lane_t in_re;
-        lane_t in_im;
-        state_re = read_state[l][0];
-        state_im = read_state[l][1];
-        in_re = x_data[X_DELAY-1][l][0];
-        in_im = x_data[X_DELAY-1][l][1];
-        l1_prod[l][0]  <= d11_c * state_re;
-        l1_prod[l][1]  <= d11_sr * in_re;
-        l1_prod[l][2]  <= d11_si * in_im;
-        l1_prod[l][3]  <= d11_c * state_im;
-        l1_prod[l][4]  <= d11_sr * in_im;
-        l1_prod[l][5]  <= d11_si * in_re;
-        l1_prod[l][6]  <= d11_c * in_re;
-        l1_prod[l][7]  <= d11_sr * state_re;
-        l1_prod[l][8]  <= d11_si * state_im;
-        l1_prod[l][9]  <= d11_c * in_im;
-        l1_prod[l][10] <= d11_sr * state_im;
-        l1_prod[l][11] <= d11_si * state_re;
+        l1_prod[l][0]  <= d11_c * read_state[l][0];
+        l1_prod[l][1]  <= d11_sr * x_data[X_DELAY-1][l][0];
+        l1_prod[l][2]  <= d11_si * x_data[X_DELAY-1][l][1];
+        l1_prod[l][3]  <= d11_c * read_state[l][1];
+        l1_prod[l][4]  <= d11_sr * x_data[X_DELAY-1][l][1];
+        l1_prod[l][5]  <= d11_si * x_data[X_DELAY-1][l][0];
+        l1_prod[l][6]  <= d11_c * x_data[X_DELAY-1][l][0];
+        l1_prod[l][7]  <= d11_sr * read_state[l][0];
+        l1_prod[l][8]  <= d11_si * read_state[l][1];
+        l1_prod[l][9]  <= d11_c * x_data[X_DELAY-1][l][1];
+        l1_prod[l][10] <= d11_sr * read_state[l][1];
+        l1_prod[l][11] <= d11_si * read_state[l][0];
       end
     end
 
