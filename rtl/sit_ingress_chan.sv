@@ -144,6 +144,9 @@ module sit_ingress_chan
           if (matrix_last) upload_open <= 1'b0;
         end
       end
+    end else if (flip_i && upload_open && (upload_bank != target_bank_i)) begin
+      // The bank of the open upload starts to drain, so the rest is dropped
+      upload_discard <= 1'b1;
     end
   end
 

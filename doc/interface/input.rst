@@ -206,6 +206,11 @@ marker arrived while it was open, queues an end token (``end_only`` and
 queue of two. A complete matrix or token is offered to ``sit_qrd`` from
 cycle t+1 after the beat that completed it.
 
+A flip can leave an upload open on the bank that becomes draining. From
+that flip on, the upload is treated as discarded, so its later matrices are
+dropped and it ends without an end token. Its bank can then drain, and a
+later upload that starts there is not marked complete by a stale token.
+
 Admission
 ~~~~~~~~~
 
