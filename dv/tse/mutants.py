@@ -37,6 +37,8 @@ MUTANTS = [
      "sign of the Q-axis coupling into I levels"),
     ("sit_tse_expand.sv", "if (value > prod_t'(2 ** (CTR_W - 1) - 1)) return",
      "if (value > prod_t'(2 ** (CTR_W - 1))) return", "center saturation one step late"),
+    ("sit_tse_expand.sv", "if (value > prod_t'(2 ** (Z_W - 1) - 1)) return",
+     "if (value > prod_t'(2 ** (Z_W - 1))) return", "residual saturation one step late"),
     ("sit_tse.sv", "(buffer_q[exp_ctx][level].ped > leaf_ped)",
      "(buffer_q[exp_ctx][level].ped >= leaf_ped)", "pruning of ties with the new leaf"),
     ("sit_tse.sv", "(leaf_path < best_q[exp_ctx])", "(leaf_path > best_q[exp_ctx])",

@@ -536,6 +536,21 @@ Problem generate(int mode) {
         p.center[l] >>= uniform_int(4, 10);
       }
     }
+
+    // Unit couplings beside values a few steps from the saturation limits,
+    // so that updates land exactly on a limit
+    if (uniform_int(0, 2) == 0) {
+      for (int q = 0; q < 6; q++)
+        for (int part = 0; part < 2; part++) {
+          p.a[q][part]  = uniform_int(0, 1) ? 1 : -1;
+          p.an[q][part] = uniform_int(0, 1) ? 1 : -1;
+        }
+      for (int l = 0; l < kLevels; l++) {
+        int64_t step = uniform_int(0, 3);
+        p.resid[l]   = uniform_int(0, 1) ? (int64_t(1) << 27) - 1 - step : -(int64_t(1) << 27) + step;
+        p.center[l]  = uniform_int(0, 1) ? (int64_t(1) << 19) - 1 - step : -(int64_t(1) << 19) + step;
+      }
+    }
   } else {
     // Channel gains and couplings in the real domain
     double g[kStreams];
