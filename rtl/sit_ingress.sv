@@ -126,6 +126,9 @@ module sit_ingress
   logic [ SYM_W-1:0] cur_sym_next;
   logic              none_applied_next;
   logic              due_next;
+  logic [   D_W-1:0] cur_d_next;
+  logic [   C_W-1:0] cur_c_next;
+  logic [NVEC_W-1:0] cur_n_next;
 
   // Index a lies before b over half the 16-bit range
   function automatic logic sym_before(input logic [SYM_W-1:0] a, input logic [SYM_W-1:0] b);
@@ -137,6 +140,9 @@ module sit_ingress
   assign admitted = start_beat && cand_any;
   assign cur_sym_next = admitted ? cur_sym + 1'b1 : cur_sym;
   assign none_applied_next = none_applied && !(admitted && cand_due);
+  assign cur_d_next = admitted ? cand_d : cur_d;
+  assign cur_c_next = admitted ? cand_c : cur_c;
+  assign cur_n_next = admitted ? cand_n : cur_n;
   assign due_next = pending_i.pending && (none_applied_next || !sym_before(
       cur_sym_next, pending_i.apply_idx
   ));
@@ -159,10 +165,10 @@ module sit_ingress
     end else begin
       pending_q <= pending_i;
       cur_sym   <= cur_sym_next;
+      cur_d     <= cur_d_next;
+      cur_c     <= cur_c_next;
+      cur_n     <= cur_n_next;
       if (admitted) begin
-        cur_d <= cand_d;
-        cur_c <= cand_c;
-        cur_n <= cand_n;
         if (cand_due) begin
           none_applied  <= 1'b0;
           cur_desc_slot <= !cur_desc_slot;
@@ -173,19 +179,9 @@ module sit_ingress
       cand_due  <= due_next;
       cand_any  <= due_next || !none_applied_next;
       cand_flip <= due_next && pending_i.new_channel;
-      if (due_next) begin
-        cand_d <= pending_i.latency_d;
-        cand_c <= pending_i.cadence_c;
-        cand_n <= pending_i.n_vec;
-      end else if (admitted) begin
-        cand_d <= cand_d;
-        cand_c <= cand_c;
-        cand_n <= cand_n;
-      end else begin
-        cand_d <= cur_d;
-        cand_c <= cur_c;
-        cand_n <= cur_n;
-      end
+      cand_d    <= due_next ? pending_i.latency_d : cur_d_next;
+      cand_c    <= due_next ? pending_i.cadence_c : cur_c_next;
+      cand_n    <= due_next ? pending_i.n_vec : cur_n_next;
     end
   end
 
