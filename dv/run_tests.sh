@@ -6,7 +6,8 @@
 # Usage: dv/run_tests.sh SIMULATOR [TEST...]
 #   SIMULATOR is verilator, or the name of a simulator whose command the make
 #   include defines as <NAME>_SIM (upper case). With TEST names, only those
-#   tests of the list run.
+#   tests of the list run. JOBS sets how many tests run at once (default:
+#   the number of processors).
 set -u
 cd "$(dirname "$0")/.."
 
@@ -36,19 +37,6 @@ else
   rand_init="${!rand_var:-$(make_var "$rand_var")}"
 fi
 
-passed=0
-failed=0
-
-result() {
-  # name status detail
-  if [ "$2" = "PASS" ]; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-  fi
-  printf '%-4s %-22s %s\n' "$2" "$1" "$3"
-}
-
 # ============================================================================
 # Sources
 # ============================================================================
@@ -73,47 +61,38 @@ missing=""
 # Verilator builds, one per configuration
 # ============================================================================
 
-declare -A built
 build_verilator() {
   local cfg="$1"
   local dir="$build/$cfg"
   local defines=()
   [ "$cfg" = "small" ] && defines=(-DSIT_CFG_SMALL)
   mkdir -p "$dir"
+  rm -f "$dir/built"
   if $sim_cmd --binary --timing --assert -j 0 --timescale 1ns/1ps \
       -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
       "${defines[@]}" --top-module tb -Mdir "$dir/obj" \
       -CFLAGS -O2 -CFLAGS "-I$PWD/dv/model" \
       -f "$rtl_list" "${macros[@]}" -f dv/tb/tb.f "${model[@]/#/$PWD/}" \
       >"$dir/build.log" 2>&1; then
-    built[$cfg]=ok
+    echo ok >"$dir/built"
   else
-    built[$cfg]=failed
+    echo failed >"$dir/built"
   fi
 }
 
 # ============================================================================
-# Test loop
+# One test
 # ============================================================================
 
-while read -r name cfg seed options; do
-  case "$name" in
-    '' | \#*) continue ;;
-  esac
-  if [ "${#only[@]}" -gt 0 ]; then
-    match=0
-    for o in "${only[@]}"; do [ "$o" = "$name" ] && match=1; done
-    [ "$match" -eq 1 ] || continue
-  fi
-  log="$build/${name}.log"
-  if [ -n "$missing" ]; then
-    result "$name" FAIL "($missing)"
-    continue
-  fi
+# Writes "PASS|FAIL detail" into build/tb/<sim>/<name>.result
+run_test() {
+  local name="$1" cfg="$2" seed="$3" options="$4"
+  local log="$build/${name}.log"
+  local out="$build/${name}.result"
+  local plusargs=("+TEST=${name%%@*}")
+  local rand=0 status opt gen_dir gen_args reason
+  local defines=() extra=() runargs=()
 
-  plusargs=("+TEST=${name%%@*}")
-  rand=0
-  gen_failed=0
   for opt in $options; do
     case "$opt" in
       rand_init) rand=1 ;;
@@ -124,38 +103,31 @@ while read -r name cfg seed options; do
         rm -rf "$gen_dir"
         gen_args="${opt#gen:}"
         read -r -a gen_args <<<"${gen_args//,/ }"
-        if python3 dv/gen/gen_vectors.py --out "$gen_dir" --seed "$seed" "${gen_args[@]}" \
+        if ! python3 dv/gen/gen_vectors.py --out "$gen_dir" --seed "$seed" "${gen_args[@]}" \
             >"$build/${name}_gen.log" 2>&1; then
-          plusargs+=("+GEN_DIR=$gen_dir")
-        else
-          gen_failed=1
+          echo "FAIL (vector generator failed, see $build/${name}_gen.log)" >"$out"
+          return
         fi
+        plusargs+=("+GEN_DIR=$gen_dir")
         ;;
     esac
   done
-  if [ "$gen_failed" -eq 1 ]; then
-    result "$name" FAIL "(vector generator failed, see $build/${name}_gen.log)"
-    continue
-  fi
 
   if [ "$sim" = "verilator" ]; then
-    [ -n "${built[$cfg]:-}" ] || build_verilator "$cfg"
-    if [ "${built[$cfg]}" != "ok" ]; then
-      result "$name" FAIL "(build of the $cfg configuration failed, see $build/$cfg/build.log)"
-      continue
+    if [ "$(cat "$build/$cfg/built" 2>/dev/null)" != "ok" ]; then
+      echo "FAIL (build of the $cfg configuration failed, see $build/$cfg/build.log)" >"$out"
+      return
     fi
     runargs=("+verilator+seed+$seed")
     [ "$rand" -eq 1 ] && runargs+=("+verilator+rand+reset+2")
     timeout 1800 "$build/$cfg/obj/Vtb" "${runargs[@]}" "${plusargs[@]}" >"$log" 2>&1
     status=$?
   else
-    defines=()
     [ "$cfg" = "small" ] && defines=(-DSIT_CFG_SMALL)
-    extra=()
     if [ "$rand" -eq 1 ]; then
       if [ -z "$rand_init" ]; then
-        result "$name" FAIL "(no random initial state option ${rand_var} in the make variables)"
-        continue
+        echo "FAIL (no random initial state option ${rand_var} in the make variables)" >"$out"
+        return
       fi
       read -r -a extra <<<"$rand_init"
     fi
@@ -166,13 +138,85 @@ while read -r name cfg seed options; do
 
   if [ "$status" -eq 0 ] && grep -q "^TEST PASSED: ${name%%@*}\$" "$log" \
       && ! grep -q "TEST FAILED" "$log"; then
-    result "$name" PASS "($cfg, seed $seed)"
+    echo "PASS ($cfg, seed $seed)" >"$out"
   else
     reason=$(grep -m1 -E "ERROR|TEST FAILED|%Error|Assertion" "$log" | cut -c1-150)
     [ "$status" -eq 124 ] && reason="wall-clock time-out"
-    result "$name" FAIL "($cfg, seed $seed, exit $status) ${reason:-no result line}"
+    echo "FAIL ($cfg, seed $seed, exit $status) ${reason:-no result line}" >"$out"
   fi
+}
+
+# ============================================================================
+# Test list
+# ============================================================================
+
+names=()
+declare -A cfg_of seed_of options_of
+while read -r name cfg seed options; do
+  case "$name" in
+    '' | \#*) continue ;;
+  esac
+  if [ "${#only[@]}" -gt 0 ]; then
+    match=0
+    for o in "${only[@]}"; do [ "$o" = "$name" ] && match=1; done
+    [ "$match" -eq 1 ] || continue
+  fi
+  names+=("$name")
+  cfg_of[$name]="$cfg"
+  seed_of[$name]="$seed"
+  options_of[$name]="$options"
 done <"$list"
+
+for name in "${names[@]}"; do
+  rm -f "$build/${name}.result"
+done
+
+# ============================================================================
+# Builds and runs
+# ============================================================================
+
+jobs_max="${JOBS:-$(nproc)}"
+
+if [ -z "$missing" ]; then
+  if [ "$sim" = "verilator" ]; then
+    declare -A wanted
+    for name in "${names[@]}"; do wanted[${cfg_of[$name]}]=1; done
+    for cfg in "${!wanted[@]}"; do
+      build_verilator "$cfg" &
+    done
+    wait
+  fi
+
+  for name in "${names[@]}"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
+      wait -n
+    done
+    run_test "$name" "${cfg_of[$name]}" "${seed_of[$name]}" "${options_of[$name]}" &
+  done
+  wait
+fi
+
+# ============================================================================
+# Results, one line per test in list order
+# ============================================================================
+
+passed=0
+failed=0
+for name in "${names[@]}"; do
+  if [ -n "$missing" ]; then
+    line="FAIL ($missing)"
+  else
+    line=$(cat "$build/${name}.result" 2>/dev/null)
+    [ -n "$line" ] || line="FAIL (no result written)"
+  fi
+  status="${line%% *}"
+  if [ "$status" = "PASS" ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  printf '%-4s %-22s %s\n' "$status" "$name" "${line#* }"
+done
 
 # ============================================================================
 # Timing over the random tests
