@@ -514,8 +514,6 @@ int Model::admit_cycle_ok(uint32_t cycle, uint32_t tuser) {
   if (!ok) {
     event(cycle, kHold);
     note_ = std::string("admission rule failed: ") + failed;
-  } else {
-    note_ = "admission rules hold";
   }
   return ok ? 1 : 0;
 }
