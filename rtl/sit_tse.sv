@@ -323,10 +323,14 @@ module sit_tse
     end
   end
 
-  always_comb begin
-    first_leaf_o = '0;
-    for (int c = 0; c < CONTEXTS; c++) begin
-      first_leaf_o[c] = accept && (exp_ctx == 2'(c)) && !leaf_q[c];
+  // First leaf, registered to keep the leaf rule off the output path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_leaf_o <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        first_leaf_o[c] <= accept && (exp_ctx == 2'(c)) && !leaf_q[c];
+      end
     end
   end
 

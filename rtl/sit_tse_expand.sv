@@ -143,16 +143,15 @@ module sit_tse_expand
     return {m_odd, m_odd};
   endfunction
 
+  // Saturation from the bits above the target width, with no compare
   function automatic logic signed [Z_W-1:0] saturate_z(input prod_t value);
-    if (value > prod_t'(2 ** (Z_W - 1) - 1)) return {1'b0, {(Z_W - 1) {1'b1}}};
-    if (value < -prod_t'(2 ** (Z_W - 1))) return {1'b1, {(Z_W - 1) {1'b0}}};
-    return Z_W'(value);
+    if (value[PROD_W-1:Z_W-1] == '0 || value[PROD_W-1:Z_W-1] == '1) return Z_W'(value);
+    return value[PROD_W-1] ? {1'b1, {(Z_W - 1) {1'b0}}} : {1'b0, {(Z_W - 1) {1'b1}}};
   endfunction
 
   function automatic logic signed [CTR_W-1:0] saturate_c(input prod_t value);
-    if (value > prod_t'(2 ** (CTR_W - 1) - 1)) return {1'b0, {(CTR_W - 1) {1'b1}}};
-    if (value < -prod_t'(2 ** (CTR_W - 1))) return {1'b1, {(CTR_W - 1) {1'b0}}};
-    return CTR_W'(value);
+    if (value[PROD_W-1:CTR_W-1] == '0 || value[PROD_W-1:CTR_W-1] == '1) return CTR_W'(value);
+    return value[PROD_W-1] ? {1'b1, {(CTR_W - 1) {1'b0}}} : {1'b0, {(CTR_W - 1) {1'b1}}};
   endfunction
 
   // Parent PED plus the squared increment, accumulated in the square
@@ -252,10 +251,10 @@ module sit_tse_expand
   logic        [        2:0] s2_room_down;
   diff_t       [OFFSETS-1:0] s2_diff;
   diff_t                     s2_sibling_diff;
-  prod_t       [ LEVELS-1:0] s2_child_prod_z;
-  prod_t       [ LEVELS-1:0] s2_child_prod_c;
-  prod_t       [ LEVELS-1:0] s2_sibling_prod_z;
-  prod_t       [ LEVELS-1:0] s2_sibling_prod_c;
+  prod_t       [ LEVELS-1:0] s2_child_part_z;
+  prod_t       [ LEVELS-1:0] s2_child_part_c;
+  prod_t       [ LEVELS-1:0] s2_sibling_part_z;
+  prod_t       [ LEVELS-1:0] s2_sibling_part_c;
 
   always_comb begin
     s2_child_level   = 3'(s2_level - 4'd1);
@@ -288,7 +287,7 @@ module sit_tse_expand
     s2_sibling_diff = DIFF_W'($signed(s2_parent_z[s2_level[2:0]])) -
         DIFF_W'(s2_node_g * s2_sibling_point);
 
-    // Products of the lower-level updates
+    // Lower-level updates, product merged with the subtract
     for (int m = 0; m < LEVELS; m++) begin
       logic [1:0] child_coupling;
       logic [1:0] node_coupling;
@@ -303,13 +302,13 @@ module sit_tse_expand
       child_point = child_coupling[0] ? -(PT_W + 1)'(s2_start_point) : (PT_W + 1)'(s2_start_point);
       node_point     = node_coupling[0] ? -(PT_W + 1)'(s2_sibling_point) :
           (PT_W + 1)'(s2_sibling_point);
-      s2_child_prod_z[m] =
+      s2_child_part_z[m] = PROD_W'($signed(s2_own_z[m])) -
           PROD_W'($signed(a_i[s2_ctx][child_pair][child_coupling[1]]) * child_point);
-      s2_child_prod_c[m] =
+      s2_child_part_c[m] = PROD_W'($signed(s2_own_c[m])) -
           PROD_W'($signed(a_norm_i[s2_ctx][child_pair][child_coupling[1]]) * child_point);
-      s2_sibling_prod_z[m] =
+      s2_sibling_part_z[m] = PROD_W'($signed(s2_parent_z[m])) -
           PROD_W'($signed(a_i[s2_ctx][node_pair][node_coupling[1]]) * node_point);
-      s2_sibling_prod_c[m] =
+      s2_sibling_part_c[m] = PROD_W'($signed(s2_parent_c[m])) -
           PROD_W'($signed(a_norm_i[s2_ctx][node_pair][node_coupling[1]]) * node_point);
     end
   end
@@ -330,10 +329,10 @@ module sit_tse_expand
   diff_t                           s3_sibling_diff;
   logic  [         2:0]            s3_room_up;
   logic  [         2:0]            s3_room_down;
-  prod_t [  LEVELS-1:0]            s3_child_prod_z;
-  prod_t [  LEVELS-1:0]            s3_child_prod_c;
-  prod_t [  LEVELS-1:0]            s3_sibling_prod_z;
-  prod_t [  LEVELS-1:0]            s3_sibling_prod_c;
+  prod_t [  LEVELS-1:0]            s3_child_part_z;
+  prod_t [  LEVELS-1:0]            s3_child_part_c;
+  prod_t [  LEVELS-1:0]            s3_sibling_part_z;
+  prod_t [  LEVELS-1:0]            s3_sibling_part_c;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s3_valid <= 1'b0;
@@ -357,10 +356,10 @@ module sit_tse_expand
       s3_sibling_diff   <= s2_sibling_diff;
       s3_room_up        <= s2_room_up;
       s3_room_down      <= s2_room_down;
-      s3_child_prod_z   <= s2_child_prod_z;
-      s3_child_prod_c   <= s2_child_prod_c;
-      s3_sibling_prod_z <= s2_sibling_prod_z;
-      s3_sibling_prod_c <= s2_sibling_prod_c;
+      s3_child_part_z   <= s2_child_part_z;
+      s3_child_part_c   <= s2_child_part_c;
+      s3_sibling_part_z <= s2_sibling_part_z;
+      s3_sibling_part_c <= s2_sibling_part_c;
     end
   end
 
@@ -444,20 +443,14 @@ module sit_tse_expand
       best_step = coupling[0] ? -4'(2 * s3_best_offset) : 4'(2 * s3_best_offset);
       second_step = coupling[0] ? -4'(2 * s3_second_offset) : 4'(2 * s3_second_offset);
       if (s3_has_children && (2'(m >> 1) < s3_child_stream)) begin
-        s3_best_z[m] = saturate_z(
-            PROD_W'($signed(s3_own_z[m])) - s3_child_prod_z[m] - PROD_W'(coefficient * best_step));
-        s3_best_c[m] = saturate_c(PROD_W'($signed(s3_own_c[m])) - s3_child_prod_c[m] -
-                                  PROD_W'(coefficient_norm * best_step));
-        s3_second_z[m] = saturate_z(PROD_W'($signed(s3_own_z[m])) - s3_child_prod_z[m] -
-                                    PROD_W'(coefficient * second_step));
-        s3_second_c[m] = saturate_c(
-          PROD_W'($signed(
-              s3_own_c[m])) - s3_child_prod_c[m] - PROD_W'(coefficient_norm * second_step)
-        );
+        s3_best_z[m]   = saturate_z(s3_child_part_z[m] - PROD_W'(coefficient * best_step));
+        s3_best_c[m]   = saturate_c(s3_child_part_c[m] - PROD_W'(coefficient_norm * best_step));
+        s3_second_z[m] = saturate_z(s3_child_part_z[m] - PROD_W'(coefficient * second_step));
+        s3_second_c[m] = saturate_c(s3_child_part_c[m] - PROD_W'(coefficient_norm * second_step));
       end
       if (s3_from_buffer && (2'(m >> 1) < s3_node_stream)) begin
-        s3_sibling_z[m] = saturate_z(PROD_W'($signed(s3_parent_z[m])) - s3_sibling_prod_z[m]);
-        s3_sibling_c[m] = saturate_c(PROD_W'($signed(s3_parent_c[m])) - s3_sibling_prod_c[m]);
+        s3_sibling_z[m] = saturate_z(s3_sibling_part_z[m]);
+        s3_sibling_c[m] = saturate_c(s3_sibling_part_c[m]);
       end
     end
   end

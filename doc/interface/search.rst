@@ -208,7 +208,7 @@ conditions holds, evaluated with the state after every earlier pass:
 
 A pass issued in cycle t raises ``pass_valid_o`` with ``pass_ctx_o`` = c in
 cycle t and counts at once. Its leaf, radius and buffer updates take effect
-at the end of cycle t + 3, and ``first_leaf_o[c]`` is high in cycle t + 3 if
+at the end of cycle t + 3, and ``first_leaf_o[c]`` is high in cycle t + 4 if
 the pass records the first leaf. A context without a leaf keeps issuing
 passes after a budget pulse or at its cap until it records one.
 
@@ -268,22 +268,24 @@ Stage  Work
 1      context slot, node select (lowest valid level), start index
        :math:`i_0`, next sibling index
 2      :math:`z_l - g\,s` for :math:`s = s_0 + o`, :math:`o \in \{0, \pm 1,
-       \pm 2, \pm 4\}`, with :math:`g\,s_0` merged into a carry-save
-       subtract, sibling increment, update products :math:`u\,s_0`,
-       :math:`v\,s_0`, :math:`u\,s_Y` and :math:`v\,s_Y`
+       \pm 2, \pm 4\}`, sibling increment, unsaturated updates
+       :math:`z_m - u\,s_0`, :math:`c_m - v\,s_0`, :math:`z_m - u\,s_Y` and
+       :math:`c_m - v\,s_Y`, every product merged into its subtract
 3      correction and order select, squares of the increments of B, S and Y
-       with the parent PED accumulated, saturating vector updates of B, S and Y
-4      radius and leaf compares, leaf rule, buffer write, forwarded node
+       with the parent PED accumulated, completion and saturation of the
+       vector updates of B, S and Y
+4      radius and leaf compares, leaf rule, buffer write, forwarded node,
+       first-leaf flag
 =====  ========================================================================
 
 The increments at :math:`s_0 \pm 1`, halfway to the neighbouring points, give
 the correction decision by their sign, and those at :math:`s_0 \pm 4` cover a
-second child two points from the start. The update products are formed for
+second child two points from the start. The updates are formed for
 :math:`s_0` in stage 2 and completed in stage 3 by subtracting :math:`2 (i -
-i_0)\,u` for the chosen index i, which is a shift. Stage 4 compares every
-stored PED against the candidate leaf and every new PED against both the old
-radius and the candidate leaf in parallel, and only then combines the results
-with the leaf decision.
+i_0)\,u` for the chosen index i, which is a shift, before they saturate.
+Stage 4 compares every stored PED against the candidate leaf and every new
+PED against both the old radius and the candidate leaf in parallel, and only
+then combines the results with the leaf decision.
 
 The state of every context is held in flops. A buffer entry keeps only the
 vector levels that a later pass reads, so the entry of level l holds

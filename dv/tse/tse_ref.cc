@@ -392,7 +392,7 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
     }
     uint64_t new_radius = accept ? leaf_ped : radius;
     if (accept) {
-      if (!out.leaf) out.t_first_leaf = t + 3;
+      if (!out.leaf) out.t_first_leaf = t + 4;
       out.leaf   = true;
       out.radius = leaf_ped;
       out.best   = leaf_path;
