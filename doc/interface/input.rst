@@ -121,15 +121,15 @@ Beat offered         ``s_axis_tready`` is high in cycle t when
 channel beat         the channel FIFO can take a beat, fewer than two end
                      tokens wait, no flip occurred in t-1 and the bank that
                      is not active was not draining in t-1
-data beat, sos 0     fewer than 8 vectors are held in ingress after t-1
+data beat, sos 0     fewer than V vectors are held in ingress after t-1
 data beat, sos 1     the admission rules below hold for cycle t
 ===================  =========================================================
 
 The channel FIFO can take a beat when a matrix is being assembled or when
 fewer than ``CFG.CHAN_FIFO_MATRICES`` complete matrices are stored. A beat
-that is later found to be in error still needs this room to transfer. The
-8 vectors held in ingress are those in the data FIFO and in the two stages
-in front of it. Because channel beats wait while the target bank drains, an
+that is later found to be in error still needs this room to transfer. V is
+``CFG.DATA_FIFO_VECTORS``, and the vectors held in ingress are those in the
+data FIFO and in the two stages in front of it. Because channel beats wait while the target bank drains, an
 upload whose first beat must wait for a free bank holds every later beat of
 the stream, and so does any channel beat offered in that time.
 
@@ -223,7 +223,7 @@ Rule                  Condition
 ====================  ========================================================
 spacing               no symbol was admitted in t-1 or t-2
 stable descriptor     ``pending_o`` is equal in t-2, t-1 and t
-room                  fewer than 8 vectors are held in ingress after t-1
+room                  fewer than V vectors are held in ingress after t-1
 windows in order      if the last slot of symbol k-1 is at or after t,
                       :math:`t + D(k) \ge t_{last}(k-1) + C(k-1)`
 two symbols           the last slot of symbol k-2 is before t
