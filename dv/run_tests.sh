@@ -7,7 +7,8 @@
 #   SIMULATOR is verilator, or the name of a simulator whose command the make
 #   include defines as <NAME>_SIM (upper case). With TEST names, only those
 #   tests of the list run. JOBS sets how many tests run at once (default:
-#   the number of processors).
+#   the number of processors), and TB_BUILD the build folder (default
+#   build/tb/SIMULATOR).
 set -u
 cd "$(dirname "$0")/.."
 
@@ -15,7 +16,7 @@ sim="${1:-verilator}"
 shift || true
 only=("$@")
 list="dv/tests/tests.list"
-build="build/tb/${sim}"
+build="${TB_BUILD:-build/tb/${sim}}"
 mkdir -p "$build"
 
 # ============================================================================

@@ -36,6 +36,35 @@ package sit_test_pkg;
     task run();
       bring_up();
       body();
+      dump_counters();
+    endtask
+
+    // Every counter read once at the end, compared with the model
+    task dump_counters();
+      string names[COUNTERS] = '{
+          "framing",
+          "bank",
+          "chan_not_ready",
+          "hold",
+          "symbols",
+          "vectors_in",
+          "late_dispatch",
+          "deadline",
+          "budget",
+          "no_leaf",
+          "late_result",
+          "missing",
+          "drop",
+          "vectors_out",
+          "min_margin"
+      };
+      string line = "counters:";
+      int value;
+      for (int i = 0; i < COUNTERS; i++) begin
+        env.read(REG_COUNTER_0 + 4 * i, value);
+        line = {line, $sformatf(" %s=%0d", names[i], value)};
+      end
+      $display("%s", line);
     endtask
 
     task bring_up();
