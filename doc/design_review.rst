@@ -1,0 +1,98 @@
+========================
+Situla-SD Design Review
+========================
+
+.. sectnum::
+
+Method
+======
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it, and each
+fault below comes with its failing case. A second reading of the plan and the
+requirements added the cases of the second table. Every fix is in the
+specification, and every row names the test or run that covers it. Test
+names are those of ``dv/tests/tests.list`` (``make test``) unless another
+target is named.
+
+First review
+============
+
+The faults of the first review are listed in the following table.
+
+====  ==================================================  ========  ==================================================  ==========================================
+No.   Failing case                                        Severity  Fix                                                 Covered by
+====  ==================================================  ========  ==================================================  ==========================================
+1     The engine's node loop put a subtract before a      serious   The PED is formed as (z − g·s)² from a scaled       ``make synth`` of sit_tse at 1,876 ps;
+      multiply and a multiply before a subtract in one              residual kept beside every center, with g·s         the engine bench (``dv/tse/run.sh``)
+      stage, and the soft threshold recompute sat                   merged into the subtract. In hard mode the leaf     against exhaustive ML under the same
+      between stage 4 and the next stage 1.                         and prune compares of stage 4 run in parallel.      metric
+                                                                    The soft threshold unit with its fixed lag is
+                                                                    part of the soft search, not yet built.
+2     A pool stop ends all 64 contexts at once with       serious   Results are granted oldest slot first across all    ``rev2_cap_stop`` (cap stops at C = 4
+      C = 6, and round-robin arbitration delivers an                engines and the erasure port, one transfer per      with every context busy). A simultaneous
+      engine's fourth result far past L_tail, so a                  four cycles. L_tail covers one transfer in          stop of all contexts needs the pooled
+      searched vector goes out as missing.                          progress plus its own.                              budget, which is not yet built.
+3     A vector that arrives after its slot gets an        serious   ROB valid bits and slot tags are reset flops. A     ``rev3_late_input``,
+      erasure result that is written into a reused ROB              write is accepted only before its slot closes, a    ``rev3_reset_skip``,
+      entry and delivered as another vector, also after             later one is discarded and counted.                 ``err_late_vector``
+      a reset.
+4     A commit one symbol ahead misses its apply during   serious   The commit completes only after derivation. A       ``rev4_commit_ahead``,
+      derivation and stays pending for 65,536 symbols,              pending descriptor applies at the first admitted    ``rev4_index_wrap``
+      blocking every later commit.                                  symbol at or past its index over half the 16-bit
+                                                                    range. A commit into the past half is rejected.
+5     A bank becomes active while matrices are still      serious   Banks are free, loading, loaded, active or          ``rev5_upload_apply``,
+      being written, a loaded bank is overwritten, or an            draining. An upload latches its bank, the flip      ``err_bank_busy``,
+      upload held on the shared bus deadlocks behind the            symbol waits for every accepted matrix, an          ``err_chan_not_ready``,
+      data beat that would free its bank.                           incomplete active bank erases its symbols, and an   ``chan_written``
+                                                                    upload that finds no free or draining bank is
+                                                                    discarded.
+6     A descriptor that lowers D makes the output         serious   The first beat of a symbol is held until its        ``rev6_lower_d``,
+      windows of two symbols overlap, and the two-                  window starts after the previous one ends and the   ``err_admit_hold``
+      symbol rule depended on search progress.                      last slot of the symbol before that has passed.
+7     The deadline comparator waits on a vector until     serious   Every context has its own stop time and equality    ``rev7_deadline_all``
+      its result leaves, so every later stop slips and              comparator, so a stop never waits for another
+      the tail allowance is exceeded after about 100                context. This replaces the single comparator of
+      vectors.                                                      the plan.
+8     The egress raised tvalid only with tready, and a    minor     tvalid rises at the slot whatever tready does,      ``rev8_wait_valid``,
+      drop discarded the beat already shown.                        and a shown beat stays until it is taken.           ``rev8_drop_shown``, handshake
+                                                                                                                        assertions of the testbench
+9     Pools chosen by symbol parity are shared by two     minor     The pool is chosen by a bit that toggles at every   not yet covered, the pooled budget is
+      symbols in flight once a symbol is skipped.                   admitted symbol (``pool_sel`` of the tag).          not yet built
+10    An LLR that rounds to zero has no sign.             minor     A nonzero-bit magnitude of 0 is raised to 1.        scoreboard sign check on every
+                                                                                                                        non-erased LLR; the soft LLRs where the
+                                                                                                                        rounding applies are not yet built
+11    A 16-beat slack FIFO of wide beats would need a     minor     The slack lives in the ROB, and dispatch is gated   ``backpressure``
+      one-port macro that cannot push and pop in one                by slot time, so backpressure never moves a
+      cycle.                                                        dispatch.
+12    A pass that stores back a sibling needs its         minor     Stage 3 forms the children center of the stored-    engine bench (``dv/tse/run.sh``)
+      children center, which no stage formed.                       back sibling.
+====  ==================================================  ========  ==================================================  ==========================================
+
+Second review
+=============
+
+The cases of the second reading are listed in the following table.
+
+====  ==================================================  ========  ==================================================  ==========================================
+No.   Failing case                                        Severity  Fix                                                 Covered by
+====  ==================================================  ========  ==================================================  ==========================================
+13    A flip to a bank that received no new upload        serious   A bank's valid bits are cleared when it becomes     ``flip_no_upload``
+      still holds an old packet's valid records, so the             free, and a flip to a bank that is not complete
+      packet is detected with the wrong channel.                    erases its symbols as channel-not-ready.
+14    The metric rebuilt from R normalized by a tiny      serious   The R record holds the unnormalized R. Residuals    engine bench near-singular cases, QRD
+      r_kk loses the interference of the upper streams.             are updated with R·K, and normalized centers only   bench singular cases (``dv/qrd/run.sh``)
+                                                                    propose candidates.
+15    After more than 2^31 idle cycles an old window      serious   Each symbol's window is tracked by a flag that is   ``long_idle`` (an idle gap far shorter
+      end appears to lie in the future and the next                 cleared when its last slot passes, and the time     than 2^31 cycles; the counter wrap
+      symbol is held for seconds.                                   comparison applies only while it is set.            itself is not simulated)
+16    Nothing defines where an upload ends, so one bad    serious   Uploads carry first and last markers. An upload     ``upload_bad_last``, ``err_chan_outside``
+      matrix can leave an upload open and misalign the              ends with its last matrix, written or discarded,
+      banks.                                                        and a new first marker ends an open upload.
+17    Siblings ordered by a rounded center but pruned by  serious   The sliced point is corrected once with z − g·s     engine bench against exhaustive ML
+      a separately rounded residual can abandon a                   and the zigzag direction is taken from it, so the   under the same metric. A center error
+      closer sibling.                                               order follows the pruning metric.                   of a spacing or more remains open.
+18    Waiting beats that span two symbols leave the       minor     The symbol of the oldest waiting beat is dropped    ``drop_two_symbols``
+      dropped symbol undefined.                                     and later symbols are kept. The beat on the port
+                                                                    does not count towards the 16.
+====  ==================================================  ========  ==================================================  ==========================================
