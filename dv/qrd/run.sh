@@ -5,7 +5,8 @@
 set -u
 cd "$(dirname "$0")/../.."
 
-build=build/qrd
+build="${QRD_BUILD:-build/qrd}"
+rtl="${RTL_DIR:-rtl}"
 ref=dv/qrd/qrd_ref.py
 seed="${SEED:-1}"
 passed=0
@@ -33,7 +34,7 @@ finish() {
 # ============================================================================
 
 python3 "$ref" rom "$build/rom_check.sv"
-diff -q "$build/rom_check.sv" rtl/sit_qrd_rsqrt_rom.sv >/dev/null
+diff -q "$build/rom_check.sv" "$rtl/sit_qrd_rsqrt_rom.sv" >/dev/null
 record "seed table up to date" $?
 
 # ============================================================================
@@ -45,6 +46,7 @@ python3 "$ref" gen "$build/random" --seed "$seed" --count 400 || gen_ok=1
 python3 "$ref" gen "$build/stress" --seed $((seed + 1)) --count 150 --token-rate 0.15 || gen_ok=1
 python3 "$ref" gen "$build/throughput" --seed $((seed + 2)) --count 1024 --token-rate 0 || gen_ok=1
 python3 "$ref" gen "$build/latency" --seed $((seed + 3)) --count 60 --token-rate 0.1 || gen_ok=1
+python3 "$ref" gen "$build/tokens" --seed $((seed + 4)) --count 200 --token-rate 0.6 || gen_ok=1
 record "vector generation" $gen_ok
 [ "$gen_ok" -eq 0 ] || finish
 
@@ -55,8 +57,8 @@ record "vector generation" $gen_ok
 verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_qrd -Mdir "$build/obj" -o tb_qrd \
   -CFLAGS -O2 \
-  rtl/sit_pkg.sv rtl/common/sit_fifo.sv rtl/sit_qrd_rsqrt_rom.sv rtl/sit_qrd_row.sv \
-  rtl/sit_qrd.sv dv/qrd/tb_qrd.sv >"$build/build.log" 2>&1
+  "$rtl/sit_pkg.sv" "$rtl/common/sit_fifo.sv" "$rtl/sit_qrd_rsqrt_rom.sv" "$rtl/sit_qrd_row.sv" \
+  "$rtl/sit_qrd.sv" dv/qrd/tb_qrd.sv >"$build/build.log" 2>&1
 status=$?
 record "bench build" $status
 if [ "$status" -ne 0 ]; then
@@ -76,7 +78,7 @@ run_mode() {
   "$build/obj/tb_qrd" +verilator+seed+"$seed" +req="$build/$dir/req.hex" \
     +rsp="$build/$dir/rsp.hex" "$@" >"$log" 2>&1
   local status=$?
-  grep -E "^(random|stress|throughput|latency):" "$log"
+  grep -E "^(random|stress|tokens|throughput|latency):" "$log"
   if [ "$status" -ne 0 ] || ! grep -q "TEST PASSED" "$log"; then
     grep -E "differs|expected|watchdog|Assertion|%Error" "$log" | head -n 10
     record "$name" 1
@@ -88,6 +90,7 @@ run_mode() {
 run_mode random random +mode=random +valid_pct=70 +ready_pct=70 \
   +got="$build/random/got.hex"
 run_mode stress stress +mode=stress +valid_pct=30 +ready_pct=10
+run_mode tokens tokens +mode=tokens +valid_pct=95 +ready_pct=3
 run_mode throughput throughput +mode=throughput +valid_pct=100 +ready_pct=100 \
   +limit=25600
 run_mode latency latency +mode=latency +valid_pct=100 +ready_pct=100

@@ -251,6 +251,102 @@ module tb_qrd;
   end
 
   // ==========================================================================
+  // Timing rules of the unit section, predicted from the ports alone
+  // ==========================================================================
+
+  localparam int unsigned BUFFERS = 6;
+  localparam int unsigned ORDER_ENTRIES = 8;
+  localparam int unsigned RESULT_ENTRIES = 8;
+  localparam int unsigned SLOTS = 5;
+  localparam int unsigned SLOT_RELEASE = 105;
+
+  typedef struct {
+    logic        token;
+    int unsigned col3;
+    int unsigned added;
+  } order_item_t;
+
+  order_item_t order_q         [    $];
+  int unsigned offer_q         [    $];
+  int unsigned buffer_release_q[    $];
+  int unsigned buffers_taken;
+  int unsigned slot_release    [SLOTS];
+  logic        slot_taken      [SLOTS];
+  int unsigned rule_errors;
+  int unsigned rule_cycle;
+
+  initial begin
+    buffers_taken = 0;
+    rule_errors   = 0;
+    rule_cycle    = 0;
+    for (int s = 0; s < SLOTS; s++) slot_taken[s] = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !done) begin
+      logic ready_rule;
+      logic valid_rule;
+      int unsigned slot;
+      order_item_t item;
+
+      // Acceptance and offer from the counts at the start of the cycle
+      if (req.end_only || (req.col_idx == 2'd3)) ready_rule = order_q.size() < ORDER_ENTRIES;
+      else if (req.col_idx == 2'd0) ready_rule = buffers_taken < BUFFERS;
+      else ready_rule = 1'b1;
+      valid_rule = (offer_q.size() != 0) && (offer_q[0] <= rule_cycle);
+      if (req_valid && (req_ready != ready_rule)) begin
+        rule_errors++;
+        if (rule_errors <= 5) begin
+          $display("cycle %0d: req_ready %0d, rule gives %0d", rule_cycle, req_ready, ready_rule);
+        end
+      end
+      if (rsp_valid != valid_rule) begin
+        rule_errors++;
+        if (rule_errors <= 5) begin
+          $display("cycle %0d: rsp_valid %0d, rule gives %0d", rule_cycle, rsp_valid, valid_rule);
+        end
+      end
+
+      // Start of the head matrix or entry of the head token
+      slot = (rule_cycle % 15) / 3;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_taken[s] && (rule_cycle > slot_release[s])) slot_taken[s] = 1'b0;
+      end
+      if ((order_q.size() != 0) && (order_q[0].added < rule_cycle)
+          && (offer_q.size() < RESULT_ENTRIES)) begin
+        if (order_q[0].token) begin
+          offer_q.push_back(rule_cycle + 1);
+          void'(order_q.pop_front());
+        end else if ((rule_cycle % 3 == 0) && !slot_taken[slot]
+                     && (rule_cycle >= order_q[0].col3 + COL3_TO_START)) begin
+          offer_q.push_back(rule_cycle + START_TO_RESULT);
+          slot_taken[slot]   = 1'b1;
+          slot_release[slot] = rule_cycle + SLOT_RELEASE;
+          buffer_release_q.push_back(rule_cycle + SLOT_RELEASE);
+          void'(order_q.pop_front());
+        end
+      end
+
+      // Transfers and releases, counted from the next cycle
+      if (rsp_valid && rsp_ready && (offer_q.size() != 0)) void'(offer_q.pop_front());
+      if (req_valid && req_ready) begin
+        if (!req.end_only && (req.col_idx == 2'd0)) buffers_taken++;
+        if (req.end_only || (req.col_idx == 2'd3)) begin
+          item.token = req.end_only;
+          item.col3  = rule_cycle;
+          item.added = rule_cycle;
+          order_q.push_back(item);
+        end
+      end
+      if ((buffer_release_q.size() != 0) && (buffer_release_q[0] == rule_cycle)) begin
+        void'(buffer_release_q.pop_front());
+        buffers_taken--;
+      end
+      rule_cycle++;
+    end
+  end
+
+  // ==========================================================================
   // Report
   // ==========================================================================
 
@@ -264,6 +360,8 @@ module tb_qrd;
     end
     if (got_fd != 0) $fclose(got_fd);
     span = last_result - first_accept + 1;
+    $display("%s: %0d cycles against the timing rules", mode, rule_errors);
+    timing_errors += rule_errors;
     $display("%s: %0d beats, %0d of %0d results, %0d mismatches, %0d timing errors", mode,
              beat_idx, result_idx, num_results, mismatches, timing_errors);
     $display("%s: first accept %0d, last result %0d, span %0d cycles", mode, first_accept,
