@@ -214,6 +214,12 @@ class test_rev7_deadline_all extends sit_test;
     for (int s = 0; s < 2; s++) sym = env.symbol(desc, 0.5, 3, 1'b0);
     env.drain();
     expect_counter(CNT_DEADLINE_IDX, 1, 1'b0);
+
+    // Every vector is dispatched in time, so every stopped result must reach
+    // the reorder buffer before its slot
+    expect_counter(CNT_LATE_IDX, 0);
+    expect_counter(CNT_LATE_RES_IDX, 0);
+    expect_counter(CNT_MISSING_IDX, 0);
   endtask
 endclass
 
