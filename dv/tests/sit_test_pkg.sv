@@ -303,6 +303,10 @@ package sit_test_pkg;
         test_chan_written t = new(env);
         return t;
       end
+      "chan_written_replay": begin
+        test_chan_written_replay t = new(env);
+        return t;
+      end
       default: return null;
     endcase
   endfunction

@@ -367,3 +367,36 @@ class test_chan_written extends sit_test;
     expect_counter(CNT_CNR_IDX, 0);
   endtask
 endclass
+
+// The shapes of a random run in which the input and the model disagreed on
+// the channel-written rule: three one-vector symbols with a long D, then a
+// 4x8 upload of 15 matrices and its symbol
+class test_chan_written_replay extends sit_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    sit_desc   first_desc = plain(2, 4, MOD_QAM256, 771, 23, 1);
+    sit_desc   second_desc = plain(4, 8, MOD_QAM256, 904, 12, 15);
+    sit_symbol sym;
+    first_desc.modulation = '{MOD_QAM256, MOD_QAM16, MOD_QAM256, MOD_BPSK};
+    first_desc.soft_en = 1'b1;
+    first_desc.mmse_en = 1'b1;
+    first_desc.llr_clip = 44;
+    second_desc.llr_clip = 75;
+    for (int round = 0; round < 3; round++) begin
+      if (sym != null) env.wait_started(sym);
+      switch_channel(first_desc, 2, env.next_sym);
+      for (int s = 0; s < 3; s++) sym = env.symbol(first_desc, 0.02, 3, 1'b0);
+      env.wait_started(sym);
+      switch_channel(second_desc, 2, env.next_sym);
+      for (int s = 0; s < 3; s++) begin
+        sym = env.symbol(second_desc, 0.02, 3, 1'b0);
+        sym.expect_valid = 1'b1;
+      end
+    end
+    env.drain();
+    expect_counter(CNT_CNR_IDX, 0);
+  endtask
+endclass
