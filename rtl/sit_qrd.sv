@@ -161,8 +161,10 @@ module sit_qrd
   order_t order_head;
   logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;
 
+  // Ready is held low without a beat, so that an idle payload never reaches it
   always_comb begin
-    if (req_i.end_only) req_ready_o = order_in_ready;
+    if (!req_valid_i) req_ready_o = 1'b0;
+    else if (req_i.end_only) req_ready_o = order_in_ready;
     else if (req_i.col_idx == 2'd0) req_ready_o = free_any;
     else if (req_i.col_idx == 2'd3) req_ready_o = order_in_ready;
     else req_ready_o = 1'b1;

@@ -184,8 +184,9 @@ Timing
 
 The beats of a matrix carry the same parameters, subcarrier, bank and
 upload_last. The parameters are stored from the column 0 beat, and every
-beat is masked with its own. The acceptance of a beat (``req_ready_o``)
-depends on its kind as listed in the following table.
+beat is masked with its own. ``req_ready_o`` is low while ``req_valid_i``
+is low, and the acceptance of a beat depends on its kind as listed in the
+following table.
 
 ============  ==============================================================
 Beat          Accepted when
