@@ -76,6 +76,7 @@ on     15      100.0   0.2095   0.2095   0.0078    0.0142    0        0
 on     20      100.0   0.0105   0.0105   0.0243    0.0421    0        0
 on     25      100.0   0        0        0.0737    0.1279    0        0
 on     30      100.0   0        0        0.2197    0.3507    0        0
+on     35      100.0   0        0        0.6342    1.1339    0        0
 =====  ======  ======  =======  =======  ========  ========  =======  ======
 
 Larger constellations
