@@ -116,7 +116,7 @@ Findings
 
 The formats support hard detection up to 256-QAM. For 16-QAM and 64-QAM the
 fixed-point decision equals the float decision in at least 99.67 % of the
-vectors at every SNR, and the symbol error rates are equal. For 256-QAM the
+vectors at every SNR, and the symbol error rates differ by at most 0.002. For 256-QAM the
 rare differences are between leaves whose float metrics are within the
 metric error, and the error rates stay equal within the statistics.
 
