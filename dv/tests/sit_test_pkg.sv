@@ -307,6 +307,14 @@ package sit_test_pkg;
         test_chan_written_replay t = new(env);
         return t;
       end
+      "random_full": begin
+        test_random t = new(env, 4, 2, 1, 128);
+        return t;
+      end
+      "random_backpressure": begin
+        test_random t = new(env, 6, 2, 1, 24, 70);
+        return t;
+      end
       default: return null;
     endcase
   endfunction

@@ -30,18 +30,24 @@ class test_random extends sit_test;
   int segments;
   int symbols_per_segment;
   int style;
+  int max_vec;
+  int ready_percent;
 
-  function new(sit_env test_env, int segment_count, int symbol_count, int kind);
+  function new(sit_env test_env, int segment_count, int symbol_count, int kind, int vectors = 16,
+               int percent = 100);
     super.new(test_env);
     segments = segment_count;
     symbols_per_segment = symbol_count;
     style = kind;
+    max_vec = vectors;
+    ready_percent = percent;
   endfunction
 
   task body();
     sit_symbol last_sym;
+    if (ready_percent < 100) env.sink.set_mode(SINK_RANDOM, ready_percent);
     for (int seg = 0; seg < segments; seg++) begin
-      sit_desc desc = random_desc(16);
+      sit_desc desc = random_desc(max_vec);
       int      kind = $urandom_range(2, 1);
       bit      clean = (kind == 1) && !desc.mmse_en && ($urandom_range(1, 0) == 1);
       if (style == 1) begin
