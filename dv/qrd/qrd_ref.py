@@ -2,16 +2,6 @@
 # ============================================================================
 # qrd_ref.py : Bit-exact model of the sorted MMSE QR decomposition
 # ============================================================================
-"""Integer model of sit_qrd, a floating-point sorted QR, and the test-case
-writer used by the unit bench.
-
-Usage:
-  qrd_ref.py rom  FILE              write the generated reciprocal root table
-  qrd_ref.py gen  DIR [--seed N] [--count N]
-                                    write stimulus and expected responses
-  qrd_ref.py check DIR              compare dumped responses with the float QR
-  qrd_ref.py selftest               model against the float QR, no files
-"""
 
 import argparse
 import math
@@ -590,9 +580,11 @@ def selftest(count):
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("command", choices=["rom", "gen", "check", "selftest"])
-    parser.add_argument("path", nargs="?")
+    parser = argparse.ArgumentParser(description="QR unit model and bench vectors")
+    parser.add_argument("command", choices=["rom", "gen", "check", "selftest"],
+                        help="rom: write the seed table, gen: write bench vectors, "
+                        "check: float error of dumped results, selftest: model only")
+    parser.add_argument("path", nargs="?", help="table file or vector folder")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=400)
     parser.add_argument("--token-rate", type=float, default=0.03)
