@@ -273,6 +273,10 @@ module sit_chmem
   a_rrec_no_conflict :
   assert property (@(posedge clk) disable iff (!rst_n)
                    write_busy |-> !(rrec_rd_en_i && (rrec_rd_bank_i == write_bank)));
+  a_write_open_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_take |-> (state[wr_i.bank] == BANK_LOADING)
+                   || ((state[wr_i.bank] == BANK_ACTIVE) && !complete[wr_i.bank]));
   a_qh_sc_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    qh_rd_en_i |-> (32'(qh_rd_sc_i) < SUBCARRIERS));
