@@ -154,7 +154,6 @@ module sit_tse_expand
     return value[PROD_W-1] ? {1'b1, {(CTR_W - 1) {1'b0}}} : {1'b0, {(CTR_W - 1) {1'b1}}};
   endfunction
 
-  // Parent PED plus the squared increment, accumulated in the square
   // Parent PED plus the squared increment, accumulated in the square. An
   // increment outside SQUARE_W bits saturates the PED anyway, so only the
   // low SQUARE_W bits are squared.
