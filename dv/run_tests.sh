@@ -19,6 +19,13 @@ list="dv/tests/tests.list"
 build="${TB_BUILD:-build/tb/${sim}}"
 mkdir -p "$build"
 
+# One run at a time per build folder, so that builds and logs are not shared
+exec 9>"$build/.lock"
+if ! flock -n 9; then
+  echo "waiting for another run in $build"
+  flock 9
+fi
+
 # ============================================================================
 # Commands from the make variables
 # ============================================================================
