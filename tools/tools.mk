@@ -9,6 +9,9 @@ GATESYN ?= gatesyn
 # failed assertion
 POPPY_SIM = $(POPPY) sim
 
+# Random start state of the design under test, every bit drawn from the seed
+POPPY_RAND_INIT = --two-state=random:1 --two-state-module sit_top
+
 # ============================================================================
 # Elaboration check
 # ============================================================================
