@@ -4,7 +4,8 @@
 # ============================================================================
 set -u
 root="$(cd "$(dirname "$0")/../.." && pwd)"
-build="${root}/build/tse"
+build="${TSE_BUILD:-${root}/build/tse}"
+rtl="${RTL_DIR:-${root}/rtl}"
 mkdir -p "${build}"
 
 # Build, four contexts and a reduced build with two
@@ -15,7 +16,7 @@ build_bench() {
     -Wno-fatal -Wno-lint -Wno-style "$@" \
     --top-module tb_tse --Mdir "${build}/${name}" -o tb_tse \
     -CFLAGS "-O2 -std=c++17" \
-    "${root}/rtl/sit_pkg.sv" "${root}/rtl/sit_tse_expand.sv" "${root}/rtl/sit_tse.sv" \
+    "${rtl}/sit_pkg.sv" "${rtl}/sit_tse_expand.sv" "${rtl}/sit_tse.sv" \
     "${root}/dv/tse/tb_tse.sv" "${root}/dv/tse/tse_ref.cc" >"${build}/${name}.log" 2>&1; then
     tail -n 30 "${build}/${name}.log"
     echo "tse: build ${name} failed"

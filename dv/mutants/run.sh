@@ -1,0 +1,286 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : Runs each deliberate test bug against its test
+# ============================================================================
+#
+# Usage: dv/mutants/run.sh SIMULATOR [--record] [ID...]
+#   Each row of dv/mutants/mutants.tsv is applied to its own copy of rtl/ in
+#   build/mutants/<id>/ and run against the test named in the row: a
+#   top-level test of dv/tests/tests.list, or the unit benches tse and qrd.
+#   The product RTL is never changed. Every test also runs once on an
+#   unchanged copy, and a row only counts as killed when that run passes.
+#   --record writes the results into the table's result column. JOBS sets
+#   how many runs go at once (default: half the processors), TIME_LIMIT the
+#   wall-clock limit of one run in seconds (default 900). MUTANT_TABLE and
+#   MUTANT_BUILD name another table and build folder.
+set -u
+cd "$(dirname "$0")/../.."
+
+sim="${1:?simulator name needed}"
+shift
+record=0
+if [ "${1:-}" = "--record" ]; then
+  record=1
+  shift
+fi
+only=("$@")
+
+table="${MUTANT_TABLE:-dv/mutants/mutants.tsv}"
+build="${MUTANT_BUILD:-build/mutants}"
+jobs_max="${JOBS:-$(($(nproc) / 2))}"
+[ "$jobs_max" -ge 1 ] || jobs_max=1
+time_limit="${TIME_LIMIT:-900}"
+mkdir -p "$build"
+
+# ============================================================================
+# Table
+# ============================================================================
+
+# One line per row: id, file, line, test, waived flag
+rows=$(python3 - "$table" <<'EOF'
+import csv
+import sys
+
+with open(sys.argv[1]) as handle:
+    body = [line for line in handle if not line.startswith("#")]
+for row in csv.DictReader(body, delimiter="\t", quoting=csv.QUOTE_NONE):
+    waived = 1 if row["result"].startswith("waived") else 0
+    print(row["id"], row["file"], row["line"], row["test"], waived)
+EOF
+)
+if [ -z "$rows" ]; then
+  echo "mutants: table $table is missing or empty"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+ids=()
+declare -A file_of line_of test_of waived_of
+while read -r id file line test waived; do
+  if [ "${#only[@]}" -gt 0 ]; then
+    match=0
+    for o in "${only[@]}"; do [ "$o" = "$id" ] && match=1; done
+    [ "$match" -eq 1 ] || continue
+  fi
+  ids+=("$id")
+  file_of[$id]="$file"
+  line_of[$id]="$line"
+  test_of[$id]="$test"
+  waived_of[$id]="$waived"
+done <<<"$rows"
+
+waivers=$(echo "$rows" | awk '$5 == 1' | wc -l)
+
+# ============================================================================
+# Copy and fault
+# ============================================================================
+
+# Copies rtl/ into DIR/rtl with a file list, then applies row ID (none for
+# the unchanged copy). Returns 1 when the row's old text is not on its line.
+prepare() {
+  local id="$1" dir="$2"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+  sed "s#^rtl/#$dir/rtl/#" rtl/sit.f >"$dir/sit.f"
+  [ "$id" = "none" ] && return 0
+  python3 - "$table" "$id" "$dir" >"$dir/moved" <<'EOF'
+import csv
+import sys
+
+table, wanted, folder = sys.argv[1:]
+with open(table) as handle:
+    body = [line for line in handle if not line.startswith("#")]
+row = next(r for r in csv.DictReader(body, delimiter="\t", quoting=csv.QUOTE_NONE)
+           if r["id"] == wanted)
+path = f"{folder}/{row['file']}"
+lines = open(path).read().split("\n")
+number = int(row["line"]) - 1
+if number >= len(lines) or lines[number].strip() != row["old"]:
+    # A line that moved is taken where its text is found exactly once
+    found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(found) != 1:
+        sys.exit(1)
+    number = found[0]
+    print(number + 1)
+text = lines[number]
+lines[number] = text[:len(text) - len(text.lstrip())] + row["new"]
+open(path, "w").write("\n".join(lines))
+EOF
+}
+
+# ============================================================================
+# One run
+# ============================================================================
+
+# Runs TEST on the copy in DIR; writes one of pass, fail, no build,
+# time-out into DIR/outcome and the log name into DIR/log_name
+run_one() {
+  local dir="$1" test="$2"
+  local log status outcome
+  case "$test" in
+    tse)
+      log="$dir/tse.log"
+      RTL_DIR="$PWD/$dir/rtl" TSE_BUILD="$PWD/$dir/tse" \
+        timeout "$time_limit" bash dv/tse/run.sh >"$log" 2>&1
+      status=$?
+      if [ "$status" -eq 124 ]; then
+        outcome="time-out"
+      elif grep -q "^tse: build .* failed" "$log"; then
+        outcome="no build"
+      elif [ "$status" -eq 0 ]; then
+        outcome="pass"
+      else
+        outcome="fail"
+      fi
+      ;;
+    qrd)
+      log="$dir/qrd.log"
+      RTL_DIR="$dir/rtl" QRD_BUILD="$dir/qrd" \
+        timeout "$time_limit" bash dv/qrd/run.sh >"$log" 2>&1
+      status=$?
+      if [ "$status" -eq 124 ]; then
+        outcome="time-out"
+      elif grep -q "^FAIL bench build" "$log"; then
+        outcome="no build"
+      elif [ "$status" -eq 0 ]; then
+        outcome="pass"
+      else
+        outcome="fail"
+      fi
+      ;;
+    *)
+      log="$dir/tb/${test}.log"
+      RTL_F="$dir/sit.f" TB_BUILD="$dir/tb" JOBS=1 \
+        timeout "$time_limit" bash dv/run_tests.sh "$sim" "$test" >"$dir/run.log" 2>&1
+      status=$?
+      if [ "$status" -eq 124 ] || grep -q "wall-clock time-out" "$dir/run.log"; then
+        outcome="time-out"
+      elif ! grep -q "^test ${test%%@*}, " "$log" 2>/dev/null; then
+        # The bench never started, so the copy did not build
+        outcome="no build"
+      elif [ "$status" -eq 0 ]; then
+        outcome="pass"
+      else
+        outcome="fail"
+      fi
+      ;;
+  esac
+  echo "$outcome" >"$dir/outcome"
+  echo "$log" >"$dir/log_name"
+}
+
+run_mutant() {
+  local id="$1"
+  local dir="$build/$id"
+  if ! prepare "$id" "$dir"; then
+    echo "line gone" >"$dir/outcome"
+    echo "" >"$dir/log_name"
+    return
+  fi
+  run_one "$dir" "${test_of[$id]}"
+}
+
+run_base() {
+  local test="$1"
+  local dir="$build/base_${test//@/_}"
+  prepare none "$dir"
+  run_one "$dir" "$test"
+}
+
+# ============================================================================
+# Runs
+# ============================================================================
+
+start=$(date +%s)
+declare -A tests_wanted
+for id in "${ids[@]}"; do tests_wanted[${test_of[$id]}]=1; done
+
+for test in "${!tests_wanted[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do wait -n; done
+  run_base "$test" &
+done
+for id in "${ids[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do wait -n; done
+  run_mutant "$id" &
+done
+wait
+
+# ============================================================================
+# Results, one line per row in table order
+# ============================================================================
+
+passed=0
+failed=0
+waived=0
+results="$build/results.tsv"
+: >"$results"
+for id in "${ids[@]}"; do
+  test="${test_of[$id]}"
+  base_dir="$build/base_${test//@/_}"
+  base=$(cat "$base_dir/outcome" 2>/dev/null)
+  outcome=$(cat "$build/$id/outcome" 2>/dev/null)
+  case "$outcome" in
+    fail)
+      if [ "$base" = "pass" ]; then
+        result="killed by $test"
+      else
+        result="not judged, $test fails on the unchanged RTL (${base:-no result})"
+      fi
+      ;;
+    pass) result="survived" ;;
+    "") result="no result" ;;
+    *) result="$outcome" ;;
+  esac
+  status="FAIL"
+  if [ "${result%% *}" = "killed" ]; then
+    status="PASS"
+    passed=$((passed + 1))
+  elif [ "$result" = "survived" ] && [ "${waived_of[$id]}" = "1" ]; then
+    status="WAIVED"
+    waived=$((waived + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  moved=$(cat "$build/$id/moved" 2>/dev/null)
+  printf '%-6s %3s  %-28s %-14s %s%s\n' "$status" "$id" \
+    "${file_of[$id]#rtl/}:${line_of[$id]}" "$test" "$result" "${moved:+ (line now $moved)}"
+  printf '%s\t%s\n' "$id" "$result" >>"$results"
+done
+
+if [ "$waivers" -gt 2 ]; then
+  echo "mutants: $waivers rows are waived, at most two are allowed"
+  failed=$((failed + 1))
+fi
+
+if [ "$record" -eq 1 ]; then
+  python3 - "$table" "$results" <<'EOF'
+import csv
+import sys
+
+table, results = sys.argv[1:]
+found = dict(line.rstrip("\n").split("\t") for line in open(results) if line.strip())
+with open(table) as handle:
+    lines = handle.readlines()
+header = [line for line in lines if line.startswith("#")]
+body = [line for line in lines if not line.startswith("#")]
+reader = csv.DictReader(body, delimiter="\t", quoting=csv.QUOTE_NONE)
+rows = list(reader)
+for row in rows:
+    if row["id"] in found:
+        result = found[row["id"]]
+        if result == "survived" and row["result"].startswith("waived"):
+            continue
+        row["result"] = result
+with open(table, "w", newline="") as handle:
+    handle.writelines(header)
+    writer = csv.DictWriter(handle, fieldnames=reader.fieldnames, delimiter="\t",
+                            lineterminator="\n", quoting=csv.QUOTE_NONE, quotechar=None)
+    writer.writeheader()
+    writer.writerows(rows)
+EOF
+fi
+
+echo "mutants: $(($(date +%s) - start)) s with $jobs_max runs at once"
+echo "${passed} passed, ${failed} failed, ${waived} waived"
+[ "$failed" -eq 0 ]
