@@ -116,6 +116,7 @@ package sit_test_pkg;
   `include "sit_tests_errors.svh"
   `include "sit_tests_review.svh"
   `include "sit_tests_files.svh"
+  `include "sit_tests_mutants.svh"
 
   // ==========================================================================
   // Test list
@@ -315,7 +316,7 @@ package sit_test_pkg;
         test_random t = new(env, 6, 2, 1, 24, 70);
         return t;
       end
-      default: return null;
+      default: return sit_make_mutant_test(name, env);
     endcase
   endfunction
 
