@@ -150,13 +150,14 @@ module tb_tse;
     return diff[15];
   endfunction
 
-  // Engine choice among ended contexts: pairs first, lower context on a tie
-  function automatic int expected_choice(input int now);
+  // Oldest busy context, which owns the idle port: pairs first, lower
+  // context on a tie
+  function automatic int expected_choice();
     bit waiting[4];
     int low;
     int high;
     for (int c = 0; c < 4; c++) begin
-      waiting[c] = (c < CONTEXTS) && busy[c] && !offered[c] && (t_end[c] < now);
+      waiting[c] = (c < CONTEXTS) && busy[c] && !offered[c];
     end
     low = (waiting[0] &&
            (!waiting[1] || !slot_before(expected_head[1].tag.slot, expected_head[0].tag.slot))) ?
@@ -190,16 +191,21 @@ module tb_tse;
     res_ready = ($urandom_range(99) < ready_percent);
     fire      = res_valid && res_ready;
 
-    for (int c = 0; c < CONTEXTS; c++) begin
-      if (busy[c] && (t_end[c] + 1 == now) && !res_valid) begin
-        fail($sformatf("context %0d ended at %0d but no result is offered", c, t_end[c]));
+    // An idle port offers the oldest busy context exactly once it has ended
+    if (out_ctx < 0) begin
+      choice = expected_choice();
+      if (res_valid != ((choice >= 0) && (t_end[choice] < now))) begin
+        fail($sformatf(
+             "result valid %0d, oldest context %0d ended at %0d",
+             res_valid,
+             choice,
+             (choice >= 0) ? t_end[choice] : -1
+             ));
       end
     end
 
     if (res_valid && (out_ctx < 0)) begin
       // New result offered
-      choice  = expected_choice(now);
-      out_ctx = -1;
       for (int c = 0; c < CONTEXTS; c++) begin
         if (busy[c] && !offered[c] && (expected_head[c].tag.slot == res.head.tag.slot)) out_ctx = c;
       end
