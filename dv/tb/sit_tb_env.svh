@@ -13,6 +13,7 @@ class sit_env;
   sit_source              src;
   sit_sink                sink;
   sit_scoreboard          sb;
+  sit_monitor             monitor;
 
   // Index the next admitted symbol takes, as the bench counts it
   int                     next_sym;
@@ -29,6 +30,7 @@ class sit_env;
     src = new(in_vif, ctl);
     sink = new(out_vif, ctl);
     sb = new(ctl, apb_vif, in_vif, out_vif, sink);
+    monitor = new(ctl, apb_vif, in_vif, out_vif, sb);
     sit_model_init(int'(cfg.NUM_ENGINES), int'(cfg.NUM_SUBCARRIERS), int'(cfg.QUEUE_DEPTH),
                    int'(cfg.ROB_DEPTH), int'(cfg.ROB_SLACK));
   endfunction
@@ -38,7 +40,7 @@ class sit_env;
     fork
       src.run();
       sink.run();
-      sb.run();
+      monitor.run();
     join_none
   endtask
 

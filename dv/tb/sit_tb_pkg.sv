@@ -84,6 +84,7 @@ package sit_tb_pkg;
   `include "sit_tb_drivers.svh"
   `include "sit_tb_coverage.svh"
   `include "sit_tb_scoreboard.svh"
+  `include "sit_tb_monitor.svh"
   `include "sit_tb_env.svh"
 
   /* verilator lint_on UNUSEDSIGNAL */

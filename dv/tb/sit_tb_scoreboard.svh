@@ -101,7 +101,6 @@ class sit_scoreboard;
   // Cycle loop
   // ==========================================================================
 
-  int unsigned power_on_edges;
 
   // First input transfer and first APB setup after the last reset
   int unsigned epoch_in_beats;
@@ -109,29 +108,10 @@ class sit_scoreboard;
   int unsigned first_in_cycle;
   int unsigned first_apb_cycle;
 
-  task run();
-    forever begin
-      @(posedge ctl.clk);
-      if (!ctl.rst_n || !ctl.released) begin
-        // From a random start state a flop whose reset input never saw a
-        // falling edge is cleared only at the first clock edge, so the
-        // power-on check starts one edge later.
-        if (power_on_edges != 0) check_reset_outputs();
-        power_on_edges++;
-        apb_open = 1'b0;
-        showing  = 1'b0;
-      end else if (ctl.live()) begin
-        sample (ctl.cycle);
-      end
-    end
-  endtask
-
-  function void check_reset_outputs();
-    if (src.tready !== 1'b0) fail("s_axis_tready not low in reset");
-    if (snk.tvalid !== 1'b0) fail("m_axis_tvalid not low in reset");
-    if (apb.pready !== 1'b0) fail("pready not low in reset");
-    if (apb.pslverr !== 1'b0) fail("pslverr not low in reset");
-    if (apb.irq !== 1'b0) fail("irq not low in reset");
+  // Called by the monitor in every cycle of reset
+  function void on_reset_cycle();
+    apb_open = 1'b0;
+    showing  = 1'b0;
   endfunction
 
   function void sample (int unsigned cycle);
