@@ -1,0 +1,104 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : Runs every formal proof and prints one line per proof
+# ============================================================================
+#
+# Usage: dv/formal/run.sh [PROOF...]
+#   Without names every proof of the list runs. The proofs run in parallel,
+#   each under a wall-clock limit of LIMIT seconds (default 540). A proof that
+#   fails, errors, times out or ends undecided is counted as failed.
+set -u
+cd "$(dirname "$0")/../.."
+
+build="${FORMAL_BUILD:-build/formal}"
+limit="${LIMIT:-540}"
+mkdir -p "$build"
+
+# ============================================================================
+# Proof list: name, sby file, task, kind
+# ============================================================================
+
+proofs=(
+  "sched_order     sit_fv_sched.sby    order     full"
+  "sched_progress  sit_fv_sched.sby    progress  full"
+  "tse             sit_fv_tse.sby      prove     full"
+  "tse_cover       sit_fv_tse.sby      cover     cover"
+  "reorder         sit_fv_reorder.sby  bmc       bounded"
+  "reorder_cover   sit_fv_reorder.sby  cover     cover"
+)
+
+only=("$@")
+selected=()
+for entry in "${proofs[@]}"; do
+  read -r name _ <<<"$entry"
+  if [ "${#only[@]}" -gt 0 ]; then
+    match=0
+    for o in "${only[@]}"; do [ "$o" = "$name" ] && match=1; done
+    [ "$match" -eq 1 ] || continue
+  fi
+  selected+=("$entry")
+done
+
+if ! command -v sby >/dev/null 2>&1; then
+  echo "sby is not installed, every proof counted as failed"
+  echo "0 passed, ${#selected[@]} failed"
+  exit 1
+fi
+
+# ============================================================================
+# Run
+# ============================================================================
+
+run_proof() {
+  local name="$1" file="$2" task="$3"
+  local dir="$PWD/$build/$name"
+  local start end
+  start=$(date +%s)
+  (cd dv/formal && timeout "$limit" sby -f -d "$dir" "$file" "$task") >"$build/$name.log" 2>&1
+  echo $? >"$build/$name.rc"
+  end=$(date +%s)
+  echo $((end - start)) >"$build/$name.time"
+}
+
+for entry in "${selected[@]}"; do
+  read -r name file task _ <<<"$entry"
+  rm -f "$build/$name.rc" "$build/$name.time"
+  run_proof "$name" "$file" "$task" &
+done
+wait
+
+# ============================================================================
+# Report
+# ============================================================================
+
+passed=0
+failed=0
+for entry in "${selected[@]}"; do
+  read -r name file task kind <<<"$entry"
+  rc=$(cat "$build/$name.rc" 2>/dev/null || echo missing)
+  seconds=$(cat "$build/$name.time" 2>/dev/null || echo "?")
+  status=$(cat "$build/$name/status" 2>/dev/null | head -n 1)
+  depth=$(grep -E "^ *depth" "dv/formal/$file" | grep -E "^ *(${task}: *)?depth" | head -n 1 |
+    grep -oE '[0-9]+')
+  case "$kind" in
+    full) what="full proof" ;;
+    bounded) what="bounded, depth ${depth:-?}" ;;
+    cover) what="reachability, depth ${depth:-?}" ;;
+  esac
+  if [ "$rc" = "124" ]; then
+    verdict="FAIL (time-out after ${limit} s, undecided)"
+  elif [ "$rc" = "0" ] && [ "${status%% *}" = "PASS" ]; then
+    verdict="PASS"
+  else
+    verdict="FAIL (${status:-no status}, exit $rc)"
+  fi
+  printf '%-16s %-36s %s s  %s\n' "$name" "$what" "$seconds" "$verdict"
+  if [ "$verdict" = "PASS" ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done
+
+echo "${passed} passed, ${failed} failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,37 @@
+# ============================================================================
+# sit_fv_reorder.sby : Reorder buffer order, single delivery and timing
+# ============================================================================
+
+[tasks]
+prove
+bmc
+cover
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 48
+cover: mode cover
+cover: depth 40
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL --top sit_fv_reorder sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_reorder.sv sit_fv_reorder.sv
+prep -top sit_fv_reorder
+flatten
+memory_map
+opt -full
+techmap
+opt -fast
+opt_clean -purge
+
+[files]
+../../rtl/sit_pkg.sv
+../../rtl/common/sit_fifo.sv
+../../rtl/common/sit_ram_1r1w.sv
+../../rtl/sit_reorder.sv
+sit_fv_reorder.sv

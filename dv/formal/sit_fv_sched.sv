@@ -1,0 +1,244 @@
+// ============================================================================
+// sit_fv_sched.sv : Formal wrapper for the dispatch unit
+// ============================================================================
+
+module sit_fv_sched
+  import sit_pkg::*;
+#(
+    parameter int unsigned ENGINES     = 2,
+    parameter int unsigned CONTEXTS    = 2,
+    parameter int unsigned QUEUE_DEPTH = 4,
+    parameter bit          FRIENDLY    = 1'b0
+) (
+    input logic                                  clk,
+    input logic                                  vec_valid,
+    input sit_rvec_t                             vec_any,
+    input sit_desc_full_t [                 1:0] applied_desc,
+    input sit_rrec_t                             rrec_data,
+    input logic                                  rrec_sc_valid,
+    input logic           [          SLOT_W-1:0] slot_ptr_any,
+    input logic                                  ers_ready_any,
+    input logic           [ENGINES*CONTEXTS-1:0] finish_any
+);
+
+  // ==========================================================================
+  // Reduced configuration
+  // ==========================================================================
+
+  localparam sit_cfg_t CFG = '{
+      NUM_ENGINES: ENGINES,
+      NUM_CONTEXTS: CONTEXTS,
+      MAX_STREAMS: 4,
+      MAX_ANTENNAS: 8,
+      NUM_SUBCARRIERS: 64,
+      QUEUE_DEPTH: QUEUE_DEPTH,
+      ROB_DEPTH: 64,
+      ROB_SLACK: 16,
+      CHAN_FIFO_MATRICES: 2,
+      DATA_FIFO_VECTORS: 8
+  };
+
+  localparam int unsigned TOTAL = ENGINES * CONTEXTS;
+  localparam int unsigned SEQ_W = 4;
+  localparam int unsigned ENGINE_W = $clog2(ENGINES + 1);
+  localparam int unsigned PROGRESS_BOUND = 12;
+
+  logic                   rst_n;
+  logic                   started_q;
+  logic      [TIME_W-1:0] cycle_q;
+  sit_rvec_t              vec;
+  logic      [SLOT_W-1:0] slot_ptr;
+  logic                   ers_ready;
+
+  // One reset cycle, then free running
+  initial started_q = 1'b0;
+  always_ff @(posedge clk) started_q <= 1'b1;
+  assign rst_n = started_q;
+
+  // The counter starts from any value
+  always_ff @(posedge clk) cycle_q <= cycle_q + 1'b1;
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+
+  logic                                       vec_ready;
+  logic                                       rrec_rd_en;
+  logic                                       rrec_rd_bank;
+  logic          [    SC_W-1:0]               rrec_rd_sc;
+  logic                                       vec_dec_valid;
+  logic                                       vec_dec_bank;
+  logic                                       load_valid;
+  logic          [ENGINE_W-1:0]               load_engine;
+  logic          [         1:0]               load_ctx;
+  sit_ctx_load_t                              load;
+  sit_stop_t     [ ENGINES-1:0][CONTEXTS-1:0] stop;
+  logic          [ ENGINES-1:0][CONTEXTS-1:0] ctx_free;
+  logic                                       ers_valid;
+  sit_result_t                                ers;
+  sit_events_t                                events;
+
+  sit_sched #(
+      .CFG   (CFG),
+      .vec_t (sit_rvec_t),
+      .load_t(sit_ctx_load_t),
+      .res_t (sit_result_t)
+  ) u_sched (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cycle_i           (cycle_q),
+      .applied_desc_i    (applied_desc),
+      .sym_valid_i       (1'b0),
+      .sym_i             ('0),
+      .vec_valid_i       (vec_valid),
+      .vec_ready_o       (vec_ready),
+      .vec_i             (vec),
+      .rrec_rd_en_o      (rrec_rd_en),
+      .rrec_rd_bank_o    (rrec_rd_bank),
+      .rrec_rd_sc_o      (rrec_rd_sc),
+      .rrec_rd_data_i    (rrec_data),
+      .rrec_rd_sc_valid_i(rrec_sc_valid),
+      .vec_dec_valid_o   (vec_dec_valid),
+      .vec_dec_bank_o    (vec_dec_bank),
+      .slot_ptr_i        (slot_ptr),
+      .load_valid_o      (load_valid),
+      .load_engine_o     (load_engine),
+      .load_ctx_o        (load_ctx),
+      .load_o            (load),
+      .stop_o            (stop),
+      .ctx_free_i        (ctx_free),
+      .pass_valid_i      ('0),
+      .pass_ctx_i        ('0),
+      .first_leaf_i      ('0),
+      .ers_valid_o       (ers_valid),
+      .ers_ready_i       (ers_ready),
+      .ers_o             (ers),
+      .events_o          (events)
+  );
+
+  // ==========================================================================
+  // Environment: sequence numbers and context model
+  // ==========================================================================
+
+  logic [SEQ_W-1:0] in_seq_q;
+  logic [SEQ_W-1:0] out_seq_q;
+  logic [TOTAL-1:0] busy_q;
+  logic             ers_held_q;
+  logic             ers_new;
+  logic             leave;
+  logic [SYM_W-1:0] leave_seq;
+  logic [TOTAL-1:0] load_hot;
+  logic [      4:0] idle_q;
+
+  // Every accepted vector carries its sequence number in the symbol index
+  always_comb begin
+    vec             = vec_any;
+    vec.tag.sym_idx = SYM_W'(in_seq_q);
+    if (FRIENDLY) begin
+      vec.tag.slot = '0;
+    end
+  end
+
+  assign slot_ptr  = FRIENDLY ? '0 : slot_ptr_any;
+  assign ers_ready = FRIENDLY ? 1'b1 : ers_ready_any;
+
+  for (genvar index = 0; index < TOTAL; index++) begin : g_ctx
+    assign ctx_free[index/CONTEXTS][index%CONTEXTS] = !busy_q[index];
+    assign load_hot[index] = load_valid && (32'(load_engine) * CONTEXTS + 32'(load_ctx) == index);
+  end
+
+  // A context is busy from the cycle after its load until the engine frees it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= (busy_q & ~finish_any) | load_hot;
+    end
+  end
+
+  // Beat 0 of an erasure is new unless it was already offered and held
+  assign ers_new = ers_valid && (ers.beat == 2'd0) && !ers_held_q;
+  assign leave = load_valid || ers_new;
+  assign leave_seq = load_valid ? load.tag.sym_idx : ers.head.tag.sym_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_seq_q   <= '0;
+      out_seq_q  <= '0;
+      ers_held_q <= 1'b0;
+      idle_q     <= '0;
+    end else begin
+      if (vec_valid && vec_ready) in_seq_q <= in_seq_q + 1'b1;
+      if (leave) out_seq_q <= out_seq_q + 1'b1;
+      ers_held_q <= ers_valid && (ers.beat == 2'd0) && !ers_ready;
+      if (leave || (in_seq_q == out_seq_q)) idle_q <= '0;
+      else if (idle_q != '1) idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Assumptions
+  // ==========================================================================
+
+  sit_rvec_t vec_q;
+  logic      vec_wait_q;
+
+  always_ff @(posedge clk) begin
+    vec_q      <= vec_any;
+    vec_wait_q <= rst_n && vec_valid && !vec_ready;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // A vector offered and not taken stays offered and unchanged
+      if (vec_wait_q) begin
+        assume (vec_valid);
+        assume (vec_any == vec_q);
+      end
+      assume (applied_desc[0].desc.n_streams inside {3'd1, 3'd2, 3'd3, 3'd4});
+      assume (applied_desc[1].desc.n_streams inside {3'd1, 3'd2, 3'd3, 3'd4});
+      // Only a busy context is freed
+      assume ((finish_any & ~busy_q) == '0);
+      if (FRIENDLY) begin
+        assume (busy_q != '1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      // Leaves in acceptance order, each exactly once
+      if (leave) a_order : assert (leave_seq[SEQ_W-1:0] == out_seq_q);
+      a_single_leave : assert (!(load_valid && ers_new));
+      a_no_phantom : assert (!leave || (in_seq_q != out_seq_q));
+      a_in_flight : assert (SEQ_W'(in_seq_q - out_seq_q) <= SEQ_W'(QUEUE_DEPTH + 4));
+      a_dec_pulse : assert (vec_dec_valid == leave);
+
+      // Exclusive ownership: a load goes to a free, existing context
+      if (load_valid) begin
+        a_load_engine : assert (32'(load_engine) < ENGINES);
+        a_load_ctx : assert (32'(load_ctx) < CONTEXTS);
+        a_load_free : assert ((load_hot & busy_q) == '0);
+      end
+
+      // With the gate open, the erasure port ready and a context free, the
+      // oldest vector leaves within the bound
+      if (FRIENDLY) a_progress : assert (idle_q <= 5'(PROGRESS_BOUND));
+    end
+  end
+
+  // A deadline stop only reaches a busy context
+  for (genvar index = 0; index < TOTAL; index++) begin : g_stop_check
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        if (stop[index/CONTEXTS][index%CONTEXTS].deadline) a_stop_busy : assert (busy_q[index]);
+        a_no_budget_stop : assert (!stop[index/CONTEXTS][index%CONTEXTS].budget);
+      end
+    end
+  end
+
+endmodule

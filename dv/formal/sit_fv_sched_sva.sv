@@ -1,0 +1,103 @@
+// ============================================================================
+// sit_fv_sched_sva.sv : Dispatch order and ownership assertions
+// ============================================================================
+
+module sit_fv_sched_sva
+  import sit_pkg::*;
+#(
+    parameter int unsigned ENGINES     = 16,
+    parameter int unsigned CONTEXTS    = 4,
+    parameter int unsigned QUEUE_DEPTH = 1024
+) (
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            vec_valid_i,
+    input logic                                            vec_ready_o,
+    input sit_tag_t                                        vec_tag,
+    input logic                                            load_valid_o,
+    input logic      [$clog2(ENGINES+1)-1:0]               load_engine_o,
+    input logic      [                  1:0]               load_ctx_o,
+    input sit_tag_t                                        load_tag,
+    input logic                                            ers_valid_o,
+    input logic                                            ers_ready_i,
+    input sit_tag_t                                        ers_tag,
+    input logic      [                  1:0]               ers_beat,
+    input logic                                            vec_dec_valid_o,
+    input logic      [          ENGINES-1:0][CONTEXTS-1:0] ctx_free_i,
+    input sit_stop_t [          ENGINES-1:0][CONTEXTS-1:0] stop_o,
+    input logic                                            head_valid,
+    input logic                                            gate_open
+);
+
+  localparam int unsigned TOTAL = ENGINES * CONTEXTS;
+  localparam int unsigned SPAN = QUEUE_DEPTH + 8;
+  localparam int unsigned SPAN_W = $clog2(SPAN + 1);
+  localparam int unsigned PROGRESS_BOUND = 12;
+
+  sit_tag_t              expected_q [SPAN];
+  logic     [SPAN_W-1:0] write_q;
+  logic     [SPAN_W-1:0] read_q;
+  logic     [SPAN_W-1:0] inside_q;
+  logic                  ers_held_q;
+  logic                  ers_new;
+  logic                  leave;
+  sit_tag_t              leave_tag;
+  logic                  friendly;
+  logic     [       4:0] idle_q;
+
+  assign ers_new   = ers_valid_o && (ers_beat == 2'd0) && !ers_held_q;
+  assign leave     = load_valid_o || ers_new;
+  assign leave_tag = load_valid_o ? load_tag : ers_tag;
+  assign friendly  = ers_ready_i && (ctx_free_i != '0) && (!head_valid || gate_open);
+
+  // Accepted tags in order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q    <= '0;
+      read_q     <= '0;
+      inside_q   <= '0;
+      ers_held_q <= 1'b0;
+      idle_q     <= '0;
+    end else begin
+      if (vec_valid_i && vec_ready_o) begin
+        expected_q[write_q] <= vec_tag;
+        write_q <= (write_q == SPAN_W'(SPAN - 1)) ? '0 : write_q + 1'b1;
+      end
+      if (leave && (inside_q != '0)) begin
+        read_q <= (read_q == SPAN_W'(SPAN - 1)) ? '0 : read_q + 1'b1;
+      end
+      inside_q <= inside_q + SPAN_W'(vec_valid_i && vec_ready_o) - SPAN_W'(leave && (inside_q != '0));
+      ers_held_q <= ers_valid_o && (ers_beat == 2'd0) && !ers_ready_i;
+      if (leave || (inside_q == '0) || !friendly) idle_q <= '0;
+      else if (idle_q != '1) idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  a_sched_no_phantom :
+  assert property (@(posedge clk) disable iff (!rst_n) leave |-> inside_q != '0);
+  a_sched_order :
+  assert property (@(posedge clk) disable iff (!rst_n) leave |-> leave_tag == expected_q[read_q]);
+  a_sched_single_leave :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_valid_o && ers_new));
+  a_sched_dec_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_dec_valid_o == leave);
+  a_sched_load_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_valid_o |-> (32'(load_engine_o) < ENGINES) && (32'(load_ctx_o) < CONTEXTS));
+  a_sched_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_valid_o |-> ctx_free_i[load_engine_o][load_ctx_o]);
+  a_sched_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_q <= 5'(PROGRESS_BOUND));
+
+  for (genvar index = 0; index < TOTAL; index++) begin : g_stop
+    a_sched_stop_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     stop_o[index/CONTEXTS][index%CONTEXTS].deadline |->
+                     !ctx_free_i[index/CONTEXTS][index%CONTEXTS]);
+    a_sched_no_budget_stop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !stop_o[index/CONTEXTS][index%CONTEXTS].budget);
+  end
+
+endmodule

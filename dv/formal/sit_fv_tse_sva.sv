@@ -1,0 +1,94 @@
+// ============================================================================
+// sit_fv_tse_sva.sv : Search stack bounds and deadline stop assertions
+// ============================================================================
+
+module sit_fv_tse_sva
+  import sit_pkg::*;
+#(
+    parameter int unsigned CONTEXTS = 4
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 load_valid_i,
+    input logic      [         1:0]             load_ctx_i,
+    input sit_tag_t                             load_tag,
+    input sit_stop_t [CONTEXTS-1:0]             stop_i,
+    input logic      [CONTEXTS-1:0]             ctx_free_o,
+    input logic                                 pass_valid_o,
+    input logic      [         1:0]             pass_ctx_o,
+    input logic                                 res_valid_o,
+    input sit_tag_t                             res_tag,
+    input logic      [         3:0][       3:0] levels_q,
+    input logic      [         3:0][LEVELS-1:0] buffer_valid_q,
+    input logic      [         3:0][       3:0] forward_level,
+    input logic      [         3:0]             busy_q,
+    input logic      [         3:0]             ended_q,
+    input logic      [         3:0]             forward_valid_q,
+    input logic      [         3:0]             select_level,
+    input logic                                 from_buffer,
+    input logic                                 exp_valid,
+    input logic      [         1:0]             exp_ctx,
+    input logic      [         3:0]             exp_level
+);
+
+  localparam int unsigned STOP_WINDOW = 5;
+
+  a_tse_select_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pass_valid_o |-> select_level <= levels_q[pass_ctx_o]);
+  a_tse_select_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pass_valid_o && from_buffer |-> select_level < levels_q[pass_ctx_o]);
+  a_tse_expand_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   exp_valid |-> exp_level <= levels_q[exp_ctx]);
+  a_tse_expand_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   exp_valid |-> busy_q[exp_ctx] && !ended_q[exp_ctx]);
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_context
+    logic     [LEVELS-1:0] above;
+    logic                  stopped_q;
+    sit_tag_t              tag_q;
+    logic                  pulse;
+    logic                  reload;
+    logic                  others_busy;
+
+    assign above       = ~LEVELS'((9'd1 << levels_q[c]) - 9'd1);
+    assign pulse       = stop_i[c].deadline && !ctx_free_o[c];
+    assign reload      = load_valid_i && (load_ctx_i == 2'(c));
+    assign others_busy = (~ctx_free_o & ~(CONTEXTS'(1) << c)) != '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stopped_q <= 1'b0;
+      end else if (reload) begin
+        stopped_q <= 1'b0;
+        tag_q     <= load_tag;
+      end else if (pulse) begin
+        stopped_q <= 1'b1;
+      end
+    end
+
+    a_tse_levels_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     busy_q[c] |-> levels_q[c] inside {4'd2, 4'd4, 4'd6, 4'd8});
+    a_tse_buffer_below :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     busy_q[c] |-> (buffer_valid_q[c] & above) == '0);
+    a_tse_forward_level :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     busy_q[c] && forward_valid_q[c] |-> forward_level[c] <= levels_q[c]);
+    a_tse_no_pass_after_stop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pass_valid_o && (pass_ctx_o == 2'(c)) |-> !stopped_q);
+    a_tse_stop_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pulse ##1 !reload [*STOP_WINDOW] |-> ctx_free_o[c] || res_valid_o);
+    a_tse_stop_own_result :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pulse && !others_busy ##1 (!reload && !others_busy) [*STOP_WINDOW] |->
+                     ctx_free_o[c] || (res_valid_o && (res_tag == tag_q)));
+  end
+
+endmodule
