@@ -86,6 +86,58 @@ class test_mut_short_stall extends sit_test;
 endclass
 
 // ============================================================================
+// Noise variances on the rounding tie of sigma
+// ============================================================================
+
+// Each variance puts 2^16 sigma^2 exactly r^2 + r above a square, where the
+// root rounds down. MMSE and soft output carry sigma into the LLRs, and weak
+// channels with strong noise keep the LLRs below the clip.
+class test_mut_sigma_tie extends sit_test;
+  real noise[2];
+  int latency;
+  int cadence;
+  int streams;
+
+  function new(sit_env test_env, real first_noise, real second_noise, int d, int c,
+               int stream_count);
+    super.new(test_env);
+    noise[0] = first_noise;
+    noise[1] = second_noise;
+    latency  = d;
+    cadence  = c;
+    streams  = stream_count;
+  endfunction
+
+  task body();
+    int unsigned ties     [4] = '{65535, 262142, 1048572, 65537};
+    int          gains    [4] = '{512, 3000, 4096, 2048};
+    int          scales   [4] = '{64, 256, 1024, 4096};
+    sit_symbol   last_sym;
+    for (int seg = 0; seg < 8; seg++) begin
+      sit_desc desc = plain(streams, 4, (seg < 4) ? MOD_QPSK : MOD_QAM16, latency, cadence, 16);
+      sit_matrix matrices[$];
+      desc.mmse_en   = 1'b1;
+      desc.soft_en   = 1'b1;
+      desc.llr_clip  = 127;
+      desc.llr_scale = scales[seg%4];
+      foreach (desc.sigma2[k]) desc.sigma2[k] = ties[(k+seg)%4];
+      if (last_sym != null) env.wait_started(last_sym);
+      env.commit_ok(desc, env.next_sym, 1'b1);
+      for (int sc = 0; sc < 16; sc++) begin
+        sit_matrix matrix = new();
+        matrix.subcarrier = sc;
+        matrix.set_identity(gains[(sc+seg)%4]);
+        matrices.push_back(matrix);
+      end
+      env.upload(matrices);
+      env.use_channel(matrices);
+      for (int s = 0; s < 2; s++) last_sym = env.symbol(desc, noise[s], 0, 1'b0);
+    end
+    env.drain();
+  endtask
+endclass
+
+// ============================================================================
 // Test list
 // ============================================================================
 
@@ -101,6 +153,14 @@ function automatic sit_test sit_make_mutant_test(string name, sit_env env);
     end
     "mut_short_stall": begin
       test_mut_short_stall t = new(env);
+      return t;
+    end
+    "mut_sigma_tie": begin
+      test_mut_sigma_tie t = new(env, 0.2, 0.4, 1000, 24, 2);
+      return t;
+    end
+    "mut_sigma_low_snr": begin
+      test_mut_sigma_tie t = new(env, 0.3, 0.8, 400, 8, 4);
       return t;
     end
     default: return null;
