@@ -196,13 +196,25 @@ start=$(date +%s)
 declare -A tests_wanted
 for id in "${ids[@]}"; do tests_wanted[${test_of[$id]}]=1; done
 
-for test in "${!tests_wanted[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do wait -n; done
-  run_base "$test" &
+# The unit benches build twice and run longest, so they start first
+order=()
+for pass in long short; do
+  for test in "${!tests_wanted[@]}"; do
+    case "$test" in tse | qrd) kind=long ;; *) kind=short ;; esac
+    [ "$kind" = "$pass" ] && order+=("base:$test")
+  done
+  for id in "${ids[@]}"; do
+    case "${test_of[$id]}" in tse | qrd) kind=long ;; *) kind=short ;; esac
+    [ "$kind" = "$pass" ] && order+=("row:$id")
+  done
 done
-for id in "${ids[@]}"; do
+
+for item in "${order[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do wait -n; done
-  run_mutant "$id" &
+  case "$item" in
+    base:*) run_base "${item#base:}" & ;;
+    row:*) run_mutant "${item#row:}" & ;;
+  esac
 done
 wait
 
