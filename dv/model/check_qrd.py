@@ -34,8 +34,16 @@ def main():
     rng = np.random.default_rng(args.seed)
     checked = 0
     failed = 0
-    for kind in qrd_ref.KINDS * args.count:
+    # Every kind as drawn, then with counts above 8 antennas or 4 streams
+    cases = [(kind, False) for kind in qrd_ref.KINDS * args.count]
+    cases += [(kind, True) for kind in qrd_ref.KINDS * max(1, args.count // 10)]
+    for kind, over in cases:
         h, n_ant, n_str, mmse, sigma2, sigma = qrd_ref.random_case(rng, kind)
+        if over:
+            n_ant = int(rng.integers(8, 16))
+            n_str = int(rng.integers(4, 8))
+            if n_ant == 8 and n_str == 4:
+                n_ant = 15
         columns = (word * 32)()
         for j in range(4):
             for i in range(8):
@@ -65,7 +73,8 @@ def main():
             if failed <= 3:
                 print("mismatch: %s, %d antennas, %d streams, mmse %d" % (
                     kind, n_ant, n_str, mmse))
-    print("qrd: %d matrices compared, %d differ" % (checked, failed))
+    print("qrd: %d matrices compared (%d with counts above the port sizes), %d differ" % (
+        checked, sum(1 for _, over in cases if over), failed))
     print("%d passed, %d failed" % (checked - failed, failed))
     return 1 if failed else 0
 

@@ -4,6 +4,7 @@
 
 #include "sit_model_arith.h"
 
+#include <algorithm>
 #include <cmath>
 #include <cstring>
 
@@ -23,12 +24,12 @@ constexpr int64_t kOne = 1 << 16;
 // Round half up, shift right by s; shift left when s is negative
 int64_t round_up_shift(int64_t x, int s) {
   if (s > 0) return (x + (static_cast<int64_t>(1) << (s - 1))) >> s;
-  return x << (-s);
+  return x * (static_cast<int64_t>(1) << (-s));
 }
 
 int64_t floor_shift_any(int64_t x, int s) {
   if (s >= 0) return x >> s;
-  return x << (-s);
+  return x * (static_cast<int64_t>(1) << (-s));
 }
 
 int bit_length(uint64_t v) {
@@ -112,9 +113,13 @@ Diag diag_cell(int64_t r, int64_t x_re, int64_t x_im, bool skip) {
 QrdResult qrd_matrix(const int32_t h_in[8][4][2], int n_antennas,
                      int n_streams, int mmse_en, const uint32_t sigma2[4],
                      const uint32_t sigma[4]) {
+  // Counts above the port sizes act as 8 antennas and 4 streams
+  n_antennas = std::max(0, std::min(n_antennas, 8));
+  n_streams  = std::max(0, std::min(n_streams, 4));
+
   int64_t h[8][4][2] = {};
-  for (int i = 0; i < n_antennas && i < 8; ++i) {
-    for (int j = 0; j < n_streams && j < 4; ++j) {
+  for (int i = 0; i < n_antennas; ++i) {
+    for (int j = 0; j < n_streams; ++j) {
       h[i][j][0] = h_in[i][j][0];
       h[i][j][1] = h_in[i][j][1];
     }
@@ -151,8 +156,8 @@ QrdResult qrd_matrix(const int32_t h_in[8][4][2], int n_antennas,
   for (int i = 0; i < 8; ++i) {
     int64_t x[12][2] = {};
     for (int k = 0; k < 4; ++k) {
-      x[k][0] = h[i][perm[k]][0] << 4;
-      x[k][1] = h[i][perm[k]][1] << 4;
+      x[k][0] = h[i][perm[k]][0] * 16;
+      x[k][1] = h[i][perm[k]][1] * 16;
     }
     x[4 + i][0] = kOne;
     for (int k = 0; k < 4; ++k) {
@@ -275,8 +280,8 @@ void hard_llr(const LlrDesc& desc, const ResultHead& head, uint8_t llr[48]) {
   std::memset(llr, 0, 48);
   if (head.erasure || head.no_leaf) return;
   static const int offset[7] = {0, 0, 2, 10, 34, 98, 258};
-  int n_s = desc.n_streams;
-  for (int k = 0; k < 4 && k < n_s; ++k) {
+  int n_s = std::max(0, std::min(desc.n_streams, 4));
+  for (int k = 0; k < n_s; ++k) {
     int p = -1;
     for (int q = 0; q < n_s; ++q) {
       if (head.perm[q] == k) {

@@ -4,6 +4,7 @@
 
 #include "sit_model_search.h"
 
+#include <algorithm>
 #include <cstring>
 
 namespace sit {
@@ -51,7 +52,7 @@ uint32_t inv_k_mod(int code) {
 CtxLoad prepare(const PrepareDesc& desc, const RRecord& rrec,
                 const int64_t ytilde[4][2], const Tag& tag) {
   CtxLoad load;
-  int n_s = desc.n_streams;
+  int n_s = std::max(0, std::min(desc.n_streams, 4));
   load.n_levels = 2 * n_s;
   i128 s_k[4] = {};
   for (int k = 0; k < 4; ++k) load.perm[k] = rrec.perm[k];
