@@ -57,6 +57,8 @@ constexpr uint32_t kRegLabelI = 0x080;
 constexpr uint32_t kRegLabelQ = 0x100;
 constexpr uint32_t kRegCounter = 0x200;
 
+constexpr int kActiveState = 3;
+
 constexpr uint32_t kIrqMask = 0x00031FC7u;
 constexpr uint32_t kIrqApplied = 16;
 constexpr uint32_t kIrqCommitError = 17;
@@ -557,7 +559,18 @@ void Model::data_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser) {
     if (applies) {
       apply_now_ = true;
       apply_slot_now_ = 1 - desc_ptr_;
-      if (desc.new_channel) flip_now_ = true;
+      if (desc.new_channel) {
+        flip_now_ = true;
+        // An upload still open on the active bank loses it to draining
+        if (upload_open_ && upload_started_ && upload_bank_ == active_ &&
+            bank_state_[active_] == kActiveState) {
+          upload_started_ = false;
+          if (trace_ >= 1) {
+            std::printf("model: cycle %u upload on bank %d discarded, bank drains\n",
+                        t, upload_bank_);
+          }
+        }
+      }
     }
     admit_now_ = true;
     event(t, kSymbols);

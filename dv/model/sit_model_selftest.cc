@@ -425,6 +425,147 @@ int search_check(int problems, unsigned seed, int* compared) {
   return differ;
 }
 
+// ============================================================================
+// Counts above the port sizes
+// ============================================================================
+
+// The QRD must treat 9 to 15 antennas and 5 to 7 streams as 8 and 4
+int over_range_check(unsigned seed) {
+  std::mt19937 rng(seed);
+  int differ = 0;
+  for (int n = 0; n < 200; ++n) {
+    int32_t h[8][4][2];
+    for (auto& row : h) {
+      for (auto& entry : row) {
+        entry[0] = static_cast<int16_t>(rng() & 0x3FFF) - 0x2000;
+        entry[1] = static_cast<int16_t>(rng() & 0x3FFF) - 0x2000;
+      }
+    }
+    uint32_t sigma2[4];
+    uint32_t sigma[4];
+    for (int k = 0; k < 4; ++k) {
+      sigma2[k] = 1 + static_cast<uint32_t>(rng() % 30000);
+      sigma[k] = sit::derive_sigma(sigma2[k]);
+    }
+    int mmse = static_cast<int>(rng() % 2);
+    int n_a = 9 + static_cast<int>(rng() % 7);
+    int n_s = 5 + static_cast<int>(rng() % 3);
+    sit::QrdResult over = sit::qrd_matrix(h, n_a, n_s, mmse, sigma2, sigma);
+    sit::QrdResult full = sit::qrd_matrix(h, 8, 4, mmse, sigma2, sigma);
+    uint32_t over_rec[14];
+    uint32_t full_rec[14];
+    sit::pack_rrec(over.rrec, over_rec);
+    sit::pack_rrec(full.rrec, full_rec);
+    if (std::memcmp(over.qh, full.qh, sizeof(over.qh)) != 0 ||
+        std::memcmp(over_rec, full_rec, sizeof(over_rec)) != 0) {
+      ++differ;
+    }
+  }
+  return differ;
+}
+
+// ============================================================================
+// Upload left open on a bank that starts to drain
+// ============================================================================
+
+// Bank 1 takes an upload that is still open when a second flip makes it
+// draining. The rest of that upload, sent once the bank is free, must be
+// dropped without an end token, so a new upload on bank 1 stays loading.
+// Returns the BANK register at the end; bank 1 state is in bits 6:4.
+int drain_discard_check(int* bank_errors, int* framing_errors) {
+  sit_model_init(2, 64, 64, 64, 16);
+  int cycle = 0;
+  auto tick = [&](int cycles) {
+    for (int i = 0; i < cycles; ++i) {
+      sit_model_out_cycle(cycle, 0, 1);
+      svBitVecVal data[12];
+      int tuser = 0;
+      int tlast = 0;
+      int show = 0;
+      while (sit_model_out_pop(data, &tuser, &tlast, &show)) {
+      }
+      ++cycle;
+    }
+  };
+  auto apb = [&](int addr, uint32_t data) {
+    int err = sit_model_apb_write(cycle, addr, static_cast<int>(data), 0xF);
+    tick(addr == kCommit ? 78 : 2);
+    return err;
+  };
+  auto read_bank = [&]() {
+    int value = 0;
+    sit_model_apb_read(cycle, 0x020, &value);
+    tick(2);
+    return value;
+  };
+  auto matrix = [&](int sc, bool first, bool last) {
+    for (int j = 0; j < 4; ++j) {
+      svBitVecVal beat[8] = {};
+      beat[0] = j == 0 ? 0x1000u : 0u;
+      int tuser = 1 | (j << 4) | (sc << 6);
+      if (j == 0 && first) tuser |= 1 << 2;
+      if (j == 0 && last) tuser |= 1 << 3;
+      sit_model_in_beat(cycle, beat, tuser);
+      tick(1);
+    }
+  };
+  int symbol_index = 0;
+  auto symbol = [&]() {
+    int waited = 0;
+    while (!sit_model_admit_cycle_ok(cycle, 2) && waited < 5000) {
+      tick(1);
+      ++waited;
+    }
+    expect(waited < 5000, "drain check symbol admitted");
+    for (int n = 0; n < 4; ++n) {
+      svBitVecVal beat[8] = {};
+      sit_model_in_beat(cycle, beat, (n == 0 ? 2 : 0) | (n << 6));
+      tick(4);
+    }
+    ++symbol_index;
+  };
+  auto commit = [&]() {
+    expect(apb(kCommit, 0x10000u | static_cast<uint32_t>(symbol_index)) == 0,
+           "drain check commit accepted");
+  };
+
+  apb(kCfg, 1u | (1u << 4));
+  apb(kMod, 1u);
+  for (int k = 0; k < 4; ++k) apb(kSigma2 + 4 * k, 100u);
+  apb(kLlr, 256u | (100u << 16));
+  apb(kLatency, 400u);
+  apb(kCadence, 8u | (4u << 16));
+
+  // Bank 0 loaded and made active
+  for (int sc = 0; sc < 4; ++sc) matrix(sc, sc == 0, sc == 3);
+  tick(30);
+  commit();
+  symbol();
+
+  // Bank 1 opened but not ended, then made active
+  matrix(0, true, false);
+  matrix(1, false, false);
+  tick(30);
+  commit();
+  symbol();
+
+  // Third flip: bank 1 starts to drain with its upload open
+  commit();
+  symbol();
+  int waited = 0;
+  while (((read_bank() >> 4) & 7) != 0 && waited < 5000) waited += 3;
+  expect(waited < 5000, "drain check bank 1 drained");
+
+  // Rest of the old upload, then a new upload that stays open
+  matrix(2, false, false);
+  matrix(3, false, true);
+  matrix(0, true, false);
+  tick(600);
+  *bank_errors = sit_model_counter(1);
+  *framing_errors = sit_model_counter(0);
+  return read_bank();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -440,6 +581,22 @@ int main(int argc, char** argv) {
                 compared, differ);
     expect(compared > 10000, "enough random search problems");
     expect(differ == 0, "unlimited search equals exhaustive ML");
+  }
+  {
+    int differ = over_range_check(9);
+    std::printf("%-28s %d matrices compared, %d differ\n", "counts above 8 and 4", 200,
+                differ);
+    expect(differ == 0, "counts above 8 antennas and 4 streams act as 8 and 4");
+  }
+  {
+    int bank_errors = 0;
+    int framing_errors = 0;
+    int bank = drain_discard_check(&bank_errors, &framing_errors);
+    std::printf("%-28s BANK 0x%03x, bank errors %d, framing errors %d\n",
+                "upload open at drain", bank, bank_errors, framing_errors);
+    expect(((bank >> 4) & 7) == 1, "new upload on a drained bank stays loading");
+    expect(bank_errors == 0, "no bank error in the drain check");
+    expect(framing_errors == 0, "no framing error in the drain check");
   }
   {
     Scenario sc;
