@@ -34,9 +34,10 @@
 // a complete matrix stays in the ingress channel FIFO until its column 3
 // beat transfers to the QRD; the first apply after reset writes applied
 // slot 0; s_axis_tready of channel beats and of data beats without sos is
-// not predicted; a channel matrix with a subcarrier index at or above
-// NUM_SUBCARRIERS is kept at that index; an end token waits for wr_ready
-// like a matrix result. The pooled budget behaves as the cap policy and
+// not predicted; the room rule takes V as 8, the DATA_FIFO_VECTORS of both
+// configurations, because init does not pass it; a channel matrix with a
+// subcarrier index at or above NUM_SUBCARRIERS is kept at that index; an
+// end token waits for wr_ready like a matrix result. The pooled budget behaves as the cap policy and
 // every descriptor gets hard LLRs, as the dispatch and output sections
 // state for now. The environment variable SIT_MODEL_TRACE (1 or 2) prints
 // the model's symbol, channel and search events.

@@ -143,6 +143,8 @@ std::string Model::limits() const {
       "0\n"
       "ingress: s_axis_tready of channel beats and of data beats without sos "
       "is not predicted\n"
+      "ingress: V of the room rule is taken as 8 (DATA_FIFO_VECTORS of both "
+      "configurations), because sit_model_init does not pass it\n"
       "chmem: a channel matrix with a subcarrier index at or above "
       "NUM_SUBCARRIERS is kept at that index; the specification leaves it "
       "open\n"
@@ -479,7 +481,7 @@ bool Model::admission_rules(uint32_t t, bool* discard_only,
     *failed = "stable descriptor";
     return false;
   }
-  if (held_.size() >= 8) {
+  if (held_.size() >= static_cast<size_t>(config_.data_fifo)) {
     *failed = "room";
     return false;
   }

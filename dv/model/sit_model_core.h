@@ -28,6 +28,7 @@ struct Config {
   int rob_depth       = 256;
   int rob_slack       = 16;
   int chan_fifo       = 2;
+  int data_fifo       = 8;   // DATA_FIFO_VECTORS, 8 in both configurations
 };
 
 // ============================================================================

@@ -465,6 +465,109 @@ int over_range_check(unsigned seed) {
 }
 
 // ============================================================================
+// Channel written after a burst of matrices
+// ============================================================================
+
+// Last result transfer of n matrices whose column 3 beats reach s_axis in
+// cycles first + 4i + 3, worked out from the QR section's resource table
+// on its own: ingress offers a matrix from the next cycle, one beat a cycle.
+int qrd_last_transfer(int n, int first) {
+  const int kNone = -1;
+  std::vector<int> col0(n, kNone), col3(n, kNone), start(n, kNone), out(n, kNone);
+  int beat_matrix = 0;
+  int beat_column = 0;
+  int last_out = kNone;
+  for (int t = first; out[n - 1] == kNone; ++t) {
+    auto before = [t](int x) { return x != kNone && x < t; };
+    int buffers = 0;
+    int order = 0;
+    int entries = 0;
+    bool slot_busy[5] = {};
+    for (int i = 0; i < n; ++i) {
+      if (before(col0[i]) && !before(start[i] == kNone ? kNone : start[i] + 105)) ++buffers;
+      if (before(col3[i]) && !before(start[i])) ++order;
+      if (before(start[i]) && !before(out[i])) ++entries;
+      if (before(start[i]) && start[i] + 105 >= t) slot_busy[(start[i] % 15) / 3] = true;
+    }
+    for (int i = 0; i < n; ++i) {
+      if (out[i] != kNone) continue;
+      int offer = start[i] == kNone ? t + 1 : start[i] + 165;
+      if (last_out != kNone) offer = std::max(offer, last_out + 5);
+      if (start[i] != kNone && t >= offer) {
+        out[i] = t;
+        last_out = t;
+      }
+      break;
+    }
+    for (int i = 0; i < n; ++i) {
+      if (start[i] != kNone) continue;
+      if (before(col3[i]) && t % 3 == 0 && !slot_busy[(t % 15) / 3] &&
+          t >= col3[i] + 5 && entries < 8) {
+        start[i] = t;
+      }
+      break;
+    }
+    if (beat_matrix < n && t >= first + 4 * beat_matrix + 4) {
+      if (beat_column == 0) {
+        if (buffers < 6) {
+          col0[beat_matrix] = t;
+          beat_column = 1;
+        }
+      } else if (beat_column < 3) {
+        ++beat_column;
+      } else if (order < 8) {
+        col3[beat_matrix] = t;
+        ++beat_matrix;
+        beat_column = 0;
+      }
+    }
+  }
+  return last_out;
+}
+
+// A new-channel symbol start is first admitted six cycles after the last
+// result transfer: qrd_busy falls in w + 1 and chmem writes in w + 1 to w + 4.
+// Returns the admitted cycle minus the predicted one.
+int chan_written_check(int matrices) {
+  sit_model_init(2, 64, 64, 64, 16);
+  int cycle = 0;
+  auto tick = [&](int cycles) {
+    for (int i = 0; i < cycles; ++i) {
+      sit_model_out_cycle(cycle, 0, 1);
+      ++cycle;
+    }
+  };
+  auto apb = [&](int addr, uint32_t data) {
+    sit_model_apb_write(cycle, addr, static_cast<int>(data), 0xF);
+    tick(addr == kCommit ? 78 : 2);
+  };
+  apb(kCfg, 4u | (4u << 4) | (1u << 8));
+  apb(kMod, 0x2222u);
+  for (int k = 0; k < 4; ++k) apb(kSigma2 + 4 * k, 700u);
+  apb(kLlr, 256u | (100u << 16));
+  apb(kLatency, 400u);
+  apb(kCadence, 8u | (4u << 16));
+  apb(kCommit, 0x10000u);
+  tick(7);
+
+  int first = cycle;
+  for (int m = 0; m < matrices; ++m) {
+    for (int j = 0; j < 4; ++j) {
+      svBitVecVal beat[8] = {};
+      beat[j] = 0x2000u;
+      int tuser = 1 | (j << 4) | ((m % 64) << 6);
+      if (j == 0 && m == 0) tuser |= 1 << 2;
+      if (j == 0 && m == matrices - 1) tuser |= 1 << 3;
+      sit_model_in_beat(cycle, beat, tuser);
+      tick(1);
+    }
+  }
+  int predicted = qrd_last_transfer(matrices, first) + 6;
+  while (!sit_model_admit_cycle_ok(cycle, 2) && cycle < predicted + 1000) tick(1);
+  return cycle - predicted;
+}
+
+// ============================================================================
 // Upload left open on a bank that starts to drain
 // ============================================================================
 
@@ -587,6 +690,12 @@ int main(int argc, char** argv) {
     std::printf("%-28s %d matrices compared, %d differ\n", "counts above 8 and 4", 200,
                 differ);
     expect(differ == 0, "counts above 8 antennas and 4 streams act as 8 and 4");
+  }
+  for (int matrices : {1, 2, 7, 20, 40}) {
+    int offset = chan_written_check(matrices);
+    std::printf("%-28s %2d matrices, admitted %d cycles from the predicted cycle\n",
+                "channel written", matrices, offset);
+    expect(offset == 0, "new channel admitted six cycles after the last QR result");
   }
   {
     int bank_errors = 0;
