@@ -53,10 +53,16 @@ Example
 """
 
 import argparse
+import multiprocessing
 import os
 import sys
 
-import numpy as np
+# Threaded BLAS only slows the small products below on a shared machine, so
+# it is held to one thread unless the caller sets otherwise.
+for _variable in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_variable, "1")
+
+import numpy as np  # noqa: E402
 
 # ============================================================================
 # Constants from the specification
@@ -259,6 +265,14 @@ def exhaustive_ml(channel, received, sigma2, mmse, constellations,
     return indices, llr, metric[best]
 
 
+def solve_all(problems, jobs):
+    """Exhaustive ML of every problem, in order, on up to jobs processes."""
+    if jobs <= 1:
+        return [exhaustive_ml(*problem) for problem in problems]
+    with multiprocessing.Pool(jobs) as pool:
+        return pool.starmap(exhaustive_ml, problems, chunksize=16)
+
+
 # ============================================================================
 # Case generation
 # ============================================================================
@@ -305,6 +319,8 @@ def draw_case(rng, args):
                           pack_samples(q_real, q_imag)))
 
     expected = []
+    problems = []
+    positions = []
     for symbol in range(args.symbols):
         for vec in range(n_sc):
             sent = np.array([constellations[k].points[
@@ -324,10 +340,12 @@ def draw_case(rng, args):
                           pack_samples(q_real, q_imag)))
             quant_received = (q_real[:n_ant] + 1j * q_imag[:n_ant]) / (
                 1 << IN_FRAC)
-            indices, llr, _ = exhaustive_ml(
-                quant_channels[vec], quant_received, sigma2_used, args.mmse,
-                constellations)
-            expected.append((symbol, vec, indices, llr))
+            problems.append((quant_channels[vec], quant_received,
+                             sigma2_used, args.mmse, constellations))
+            positions.append((symbol, vec))
+    for (symbol, vec), (indices, llr, _) in zip(
+            positions, solve_all(problems, args.jobs)):
+        expected.append((symbol, vec, indices, llr))
 
     descriptor = {
         "n_streams": n_str,
@@ -436,6 +454,8 @@ def parse_args(argv=None):
     parser.add_argument("--cadence", type=int, default=8)
     parser.add_argument("--max-candidates", type=int, default=1 << 20,
                         help="largest product constellation searched")
+    parser.add_argument("--jobs", type=int, default=1,
+                        help="processes for the exhaustive ML references")
     args = parser.parse_args(argv)
     if not 1 <= args.streams <= 4 or not args.streams <= args.antennas <= 8:
         parser.error("need 1 <= streams <= 4 and streams <= antennas <= 8")
