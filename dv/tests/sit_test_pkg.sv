@@ -117,6 +117,7 @@ package sit_test_pkg;
   `include "sit_tests_review.svh"
   `include "sit_tests_files.svh"
   `include "sit_tests_mutants.svh"
+  `include "sit_tests_targets.svh"
 
   // ==========================================================================
   // Test list
@@ -314,6 +315,14 @@ package sit_test_pkg;
       end
       "random_backpressure": begin
         test_random t = new(env, 6, 2, 1, 24, 70);
+        return t;
+      end
+      "accuracy_qam16_4x4": begin
+        test_accuracy t = new(env, name, 99.9);
+        return t;
+      end
+      "throughput_qam4096_4x4": begin
+        test_throughput t = new(env, name, 4, MOD_QAM4096, 600, 6, 6400, 0, 40.0);
         return t;
       end
       default: return sit_make_mutant_test(name, env);
