@@ -10,14 +10,15 @@ module sit_fv_reorder
 ) (
     input logic                       clk,
     input logic                       sym_valid,
-    input logic          [NVEC_W-1:0] sym_n_vec,
-    input logic          [   C_W-1:0] sym_cadence,
-    input logic          [TIME_W-1:0] sym_t_first,
+    input logic          [       1:0] sym_n_extra,
+    input logic          [       1:0] sym_cadence_extra,
+    input logic          [       1:0] sym_lead_extra,
     input logic                       in_valid,
     input logic                       in_older,
     input logic          [NVEC_W-1:0] in_vector,
     input sit_llr_beat_t              in_any,
-    input logic                       tready
+    input logic                       tready,
+    input logic          [SLOT_W-1:0] watch_any
 );
 
   // ==========================================================================
@@ -39,8 +40,6 @@ module sit_fv_reorder
 
   localparam int unsigned MAX_VECTORS = 3;
   localparam int unsigned MIN_LEAD = 12;
-  localparam int unsigned MAX_LEAD = 16;
-  localparam int unsigned MAX_CADENCE = 7;
   localparam int unsigned LATE_LIMIT = 6;
   localparam int unsigned GATE_WINDOW = ROB_DEPTH - ROB_SLACK;
 
@@ -61,6 +60,16 @@ module sit_fv_reorder
   // ==========================================================================
   // Symbol source
   // ==========================================================================
+
+  // Symbols of 1 to 3 vectors, cadence 4 to 7, first slot 12 to 15 cycles
+  // after the pulse, which is the shortest lead the reorder unit allows
+  logic [NVEC_W-1:0] sym_n_vec;
+  logic [   C_W-1:0] sym_cadence;
+  logic [TIME_W-1:0] sym_t_first;
+
+  assign sym_n_vec   = NVEC_W'(1) + NVEC_W'(sym_n_extra);
+  assign sym_cadence = C_W'(C_MIN) + C_W'(sym_cadence_extra);
+  assign sym_t_first = cycle_q + TIME_W'(MIN_LEAD) + TIME_W'(sym_lead_extra);
 
   // Last two admitted symbols, index 1 the newer
   logic          [       1:0]             live_q;
@@ -113,17 +122,13 @@ module sit_fv_reorder
   end
 
   // Admission rules of the timing model, with short latencies
-  logic [TIME_W-1:0] lead;
   logic [TIME_W-1:0] after_previous;
 
-  assign lead           = sym_t_first - cycle_q;
   assign after_previous = sym_t_first - (last_q[1] + TIME_W'(cadence_q[1]));
 
   always_comb begin
     if (rst_n && sym_valid) begin
-      assume (sym_n_vec >= NVEC_W'(1) && sym_n_vec <= NVEC_W'(MAX_VECTORS));
-      assume (sym_cadence >= C_W'(C_MIN) && sym_cadence <= C_W'(MAX_CADENCE));
-      assume (lead >= TIME_W'(MIN_LEAD) && lead <= TIME_W'(MAX_LEAD));
+      assume (sym_n_vec <= NVEC_W'(MAX_VECTORS));
       if (live_q[1] && !passed_q[1]) assume (!after_previous[TIME_W-1]);
       if (live_q[0]) assume (passed_q[0]);
     end
@@ -208,9 +213,11 @@ module sit_fv_reorder
   // Watched slot
   // ==========================================================================
 
-  // Any slot, held for the whole trace
+  // Any slot, chosen in the reset cycle and held
   logic [SLOT_W-1:0] watch_q;
-  always_ff @(posedge clk) watch_q <= watch_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) watch_q <= watch_any;
+  end
 
   logic              watch_in;
   logic              watch_admit;

@@ -3,16 +3,19 @@
 # ============================================================================
 
 [tasks]
-order
-progress
+order_prove order prove
+order_bmc order bmc
+progress_prove progress prove
+progress_bmc progress bmc
 
 [options]
-mode prove
-order: depth 20
-progress: depth 20
+prove: mode prove
+bmc: mode bmc
+bmc: depth 32
 
 [engines]
-abc pdr
+prove: abc pdr
+bmc: abc bmc3
 
 [script]
 order: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_sched.sv
@@ -21,6 +24,9 @@ progress: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=1 sit_pkg.sv sit_f
 # free values, so ordering and ownership hold whatever the times are.
 order: cutpoint w:u_sched.late w:u_sched.gate_open w:u_sched.stop_hit
 progress: cutpoint w:u_sched.late w:u_sched.stop_hit
+# The prepare products carry no control and are cut to keep the model small
+cutpoint w:u_sched.u_prepare.s4_g_prod w:u_sched.u_prepare.s4_a_prod w:u_sched.u_prepare.s4_scale
+cutpoint w:u_sched.u_prepare.s6_an_prod w:u_sched.u_prepare.s6_center_prod
 prep -top sit_fv_sched
 flatten
 memory_map

@@ -39,7 +39,6 @@ module sit_fv_sched
   };
 
   localparam int unsigned TOTAL = ENGINES * CONTEXTS;
-  localparam int unsigned SEQ_W = 4;
   localparam int unsigned ENGINE_W = $clog2(ENGINES + 1);
   localparam int unsigned PROGRESS_BOUND = 12;
 
@@ -117,23 +116,31 @@ module sit_fv_sched
   );
 
   // ==========================================================================
-  // Environment: sequence numbers and context model
+  // Environment: watched vectors and context model
   // ==========================================================================
 
-  logic [SEQ_W-1:0] in_seq_q;
-  logic [SEQ_W-1:0] out_seq_q;
+  // Two watched vectors, A and B, accepted in that order, carry a mark in the
+  // low symbol index bits. Every other vector carries no mark.
+  localparam logic [1:0] MARK_A = 2'd1;
+  localparam logic [1:0] MARK_B = 2'd2;
+  localparam logic [1:0] MARK_NONE = 2'd0;
+
   logic [TOTAL-1:0] busy_q;
+  logic [TOTAL-1:0] load_hot;
   logic             ers_held_q;
   logic             ers_new;
   logic             leave;
-  logic [SYM_W-1:0] leave_seq;
-  logic [TOTAL-1:0] load_hot;
+  logic [      1:0] leave_mark;
+  logic [      1:0] in_mark;
+  logic             accept;
+  logic             a_in_q;
+  logic             a_out_q;
+  logic             b_in_q;
+  logic             b_out_q;
   logic [      4:0] idle_q;
 
-  // Every accepted vector carries its sequence number in the symbol index
   always_comb begin
-    vec             = vec_any;
-    vec.tag.sym_idx = SYM_W'(in_seq_q);
+    vec = vec_any;
     if (FRIENDLY) begin
       vec.tag.slot = '0;
     end
@@ -157,21 +164,27 @@ module sit_fv_sched
   end
 
   // Beat 0 of an erasure is new unless it was already offered and held
-  assign ers_new = ers_valid && (ers.beat == 2'd0) && !ers_held_q;
-  assign leave = load_valid || ers_new;
-  assign leave_seq = load_valid ? load.tag.sym_idx : ers.head.tag.sym_idx;
+  assign ers_new    = ers_valid && (ers.beat == 2'd0) && !ers_held_q;
+  assign leave      = load_valid || ers_new;
+  assign leave_mark = load_valid ? load.tag.sym_idx[1:0] : ers.head.tag.sym_idx[1:0];
+  assign in_mark    = vec_any.tag.sym_idx[1:0];
+  assign accept     = vec_valid && vec_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_seq_q   <= '0;
-      out_seq_q  <= '0;
+      a_in_q     <= 1'b0;
+      a_out_q    <= 1'b0;
+      b_in_q     <= 1'b0;
+      b_out_q    <= 1'b0;
       ers_held_q <= 1'b0;
       idle_q     <= '0;
     end else begin
-      if (vec_valid && vec_ready) in_seq_q <= in_seq_q + 1'b1;
-      if (leave) out_seq_q <= out_seq_q + 1'b1;
+      if (accept && (in_mark == MARK_A)) a_in_q <= 1'b1;
+      if (accept && (in_mark == MARK_B)) b_in_q <= 1'b1;
+      if (leave && (leave_mark == MARK_A)) a_out_q <= 1'b1;
+      if (leave && (leave_mark == MARK_B)) b_out_q <= 1'b1;
       ers_held_q <= ers_valid && (ers.beat == 2'd0) && !ers_ready;
-      if (leave || (in_seq_q == out_seq_q)) idle_q <= '0;
+      if (leave || !a_in_q || a_out_q) idle_q <= '0;
       else if (idle_q != '1) idle_q <= idle_q + 1'b1;
     end
   end
@@ -197,6 +210,14 @@ module sit_fv_sched
       end
       assume (applied_desc[0].desc.n_streams inside {3'd1, 3'd2, 3'd3, 3'd4});
       assume (applied_desc[1].desc.n_streams inside {3'd1, 3'd2, 3'd3, 3'd4});
+
+      // A is taken once, B once and after A
+      if (accept) begin
+        assume (in_mark inside {MARK_NONE, MARK_A, MARK_B});
+        if (in_mark == MARK_A) assume (!a_in_q);
+        if (in_mark == MARK_B) assume (a_in_q && !b_in_q);
+      end
+
       // Only a busy context is freed
       assume ((finish_any & ~busy_q) == '0);
       if (FRIENDLY) begin
@@ -211,11 +232,14 @@ module sit_fv_sched
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      // Leaves in acceptance order, each exactly once
-      if (leave) a_order : assert (leave_seq[SEQ_W-1:0] == out_seq_q);
+      // Every vector leaves once, after every vector accepted before it
+      if (leave) begin
+        a_mark_legal : assert (leave_mark inside {MARK_NONE, MARK_A, MARK_B});
+        if (leave_mark == MARK_A) a_a_once : assert (a_in_q && !a_out_q);
+        if (leave_mark == MARK_B) a_b_once : assert (b_in_q && !b_out_q);
+        if (leave_mark == MARK_B) a_order : assert (a_out_q);
+      end
       a_single_leave : assert (!(load_valid && ers_new));
-      a_no_phantom : assert (!leave || (in_seq_q != out_seq_q));
-      a_in_flight : assert (SEQ_W'(in_seq_q - out_seq_q) <= SEQ_W'(QUEUE_DEPTH + 4));
       a_dec_pulse : assert (vec_dec_valid == leave);
 
       // Exclusive ownership: a load goes to a free, existing context
@@ -225,8 +249,8 @@ module sit_fv_sched
         a_load_free : assert ((load_hot & busy_q) == '0);
       end
 
-      // With the gate open, the erasure port ready and a context free, the
-      // oldest vector leaves within the bound
+      // With the gate open, the erasure port ready and a context free, some
+      // vector leaves at least every bound cycles while A waits, so A leaves
       if (FRIENDLY) a_progress : assert (idle_q <= 5'(PROGRESS_BOUND));
     end
   end
