@@ -121,6 +121,9 @@ class test_accuracy extends test_gen_file;
       env.sb.fail("no +GEN_DIR given");
       return;
     end
+    // Runs to the end so that the figure is printed even when beats differ
+    // from the model; every difference still counts as an error.
+    env.sb.max_errors = 1 << 30;
     read_descriptor();
     read_expected();
     expected_vectors = ml_index.num();
@@ -222,6 +225,10 @@ class test_throughput extends sit_test;
     int      total_missing = 0;
     int      total_beats = 0;
     int      worst_period = 0;
+
+    // Runs to the end so that the figure is printed even when beats differ
+    // from the model; every difference still counts as an error.
+    env.sb.max_errors = 1 << 30;
 
     // Probe overrides, for runs outside the list
     void'($value$plusargs("TP_BUDGET=%d", budget));
