@@ -97,15 +97,19 @@ class test_mut_sigma_tie extends sit_test;
   int latency;
   int cadence;
   int streams;
+  int vectors;
+  bit random_channel;
 
   function new(sit_env test_env, real first_noise, real second_noise, int d, int c,
-               int stream_count);
+               int stream_count, int vector_count = 16, bit random_kind = 1'b0);
     super.new(test_env);
     noise[0] = first_noise;
     noise[1] = second_noise;
-    latency  = d;
-    cadence  = c;
-    streams  = stream_count;
+    latency = d;
+    cadence = c;
+    streams = stream_count;
+    vectors = vector_count;
+    random_channel = random_kind;
   endfunction
 
   task body();
@@ -114,7 +118,9 @@ class test_mut_sigma_tie extends sit_test;
     int          scales   [4] = '{64, 256, 1024, 4096};
     sit_symbol   last_sym;
     for (int seg = 0; seg < 8; seg++) begin
-      sit_desc desc = plain(streams, 4, (seg < 4) ? MOD_QPSK : MOD_QAM16, latency, cadence, 16);
+      sit_desc desc = plain(
+          streams, 4, (seg < 4) ? MOD_QPSK : MOD_QAM16, latency, cadence, vectors
+      );
       sit_matrix matrices[$];
       desc.mmse_en   = 1'b1;
       desc.soft_en   = 1'b1;
@@ -123,10 +129,11 @@ class test_mut_sigma_tie extends sit_test;
       foreach (desc.sigma2[k]) desc.sigma2[k] = ties[(k+seg)%4];
       if (last_sym != null) env.wait_started(last_sym);
       env.commit_ok(desc, env.next_sym, 1'b1);
-      for (int sc = 0; sc < 16; sc++) begin
+      for (int sc = 0; sc < vectors; sc++) begin
         sit_matrix matrix = new();
         matrix.subcarrier = sc;
-        matrix.set_identity(gains[(sc+seg)%4]);
+        if (random_channel) matrix.set_random(0.25);
+        else matrix.set_identity(gains[(sc+seg)%4]);
         matrices.push_back(matrix);
       end
       env.upload(matrices);
@@ -157,6 +164,10 @@ function automatic sit_test sit_make_mutant_test(string name, sit_env env);
     end
     "mut_sigma_tie": begin
       test_mut_sigma_tie t = new(env, 0.2, 0.4, 1000, 24, 2);
+      return t;
+    end
+    "mut_sigma_random": begin
+      test_mut_sigma_tie t = new(env, 0.3, 0.5, 1000, 24, 2, 64, 1'b1);
       return t;
     end
     "mut_sigma_low_snr": begin
