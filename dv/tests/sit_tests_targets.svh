@@ -22,6 +22,7 @@ class test_accuracy extends test_gen_file;
   int unsigned erased_beats;
   int unsigned early_beats;
   int unsigned unmatched;
+  int unsigned early_differ;
 
   function new(sit_env test_env, string name, real percent);
     super.new(test_env);
@@ -69,8 +70,14 @@ class test_accuracy extends test_gen_file;
       if (index_i != ml_index[key][2*k] || index_q != ml_index[key][2*k+1]) same = 1'b0;
     end
     if (same) agreed++;
-    else if (compared - agreed <= 10)
-      $display("accuracy: symbol %0d vector %0d differs from float ML", case_of[sym], vec);
+    else if (tuser[28]) early_differ++;
+    if (!same && compared - agreed <= 20)
+      $display(
+          "accuracy: symbol %0d vector %0d differs from float ML%s",
+          case_of[sym],
+          vec,
+          tuser[28] ? ", stopped at its deadline" : ""
+      );
   endfunction
 
   task watch();
@@ -142,6 +149,9 @@ class test_accuracy extends test_gen_file;
     $display(
         "accuracy (make test, %s): %0d of %0d hard decisions equal float exhaustive ML, %0.3f %%, target at least %0.1f %%",
         target_name, agreed, expected_vectors, percent, target_percent);
+    $display(
+        "accuracy (make test, %s): %0d of the %0d beats that differ were stopped at the deadline",
+        target_name, early_differ, compared - agreed);
     if (expected_vectors == 0) env.sb.fail("no expected vector read");
     else if (shown != expected_vectors)
       env.sb.fail($sformatf("%0d beats shown for %0d vectors", shown, expected_vectors));
