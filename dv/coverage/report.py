@@ -1,0 +1,351 @@
+#!/usr/bin/env python3
+# ============================================================================
+# report.py : Line, branch and cover point figures from a merged database
+# ============================================================================
+"""Reads a Verilator coverage database and prints per-unit figures.
+
+A unit is one file under rtl/. Line points are the statement blocks that
+Verilator instruments, reported as source lines: a source line is hit when
+every line point that spans it was hit. Branch points are the two arms of
+every if, case item and conditional operator. Points of one source location
+are summed over every instance and every test before they are judged. Cover
+points are the covergroup bins and cover properties of the bench.
+
+The per-test databases are read and summed here rather than through the
+merged database, because the merge of verilator_coverage folds every bin of
+one coverpoint into a single point (they share file, line and column).
+"""
+
+import argparse
+import collections
+import os
+import re
+import sys
+
+LINE_RE = re.compile(r"^C '(.*)' (\d+)\s*$")
+
+
+# ============================================================================
+# Database
+# ============================================================================
+
+
+def parse_database(path):
+    points = []
+    unparsed = 0
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for text in handle:
+            if text.startswith("#") or not text.strip():
+                continue
+            match = LINE_RE.match(text)
+            if not match:
+                unparsed += 1
+                continue
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if not item:
+                    continue
+                if "\x02" not in item:
+                    unparsed += 1
+                    continue
+                key, value = item.split("\x02", 1)
+                fields[key] = value
+            fields["count"] = int(match.group(2))
+            points.append(fields)
+    return points, unparsed
+
+
+def rtl_path(name):
+    """Repository-relative path of an RTL file, or None outside rtl/."""
+    name = name.replace("\\", "/")
+    index = name.rfind("rtl/")
+    if index < 0 or (index > 0 and name[index - 1] != "/"):
+        return None
+    return name[index:]
+
+
+def merge_points(points):
+    """Sums the counts of one source location, or of one bin, over every
+    instance and every database."""
+    merged = collections.OrderedDict()
+    for point in points:
+        kind = point.get("t", "")
+        key = (
+            point.get("f", ""),
+            int(point.get("l", "0")),
+            point.get("n", "0"),
+            kind,
+            point.get("page", ""),
+            point.get("o", ""),
+            point.get("bin", ""),
+            point.get("Cb", ""),
+            "" if kind in ("line", "branch", "toggle", "expr") else point.get("h", ""),
+        )
+        if key in merged:
+            merged[key]["count"] += point["count"]
+        else:
+            merged[key] = dict(point)
+    return list(merged.values())
+
+
+# ============================================================================
+# Exclusions
+# ============================================================================
+
+
+class Exclusion:
+    def __init__(self, number, path, kind, fragment, reason):
+        self.number = number
+        self.path = path
+        self.kind = kind
+        self.fragment = fragment
+        self.reason = reason
+        self.matched = 0
+        self.hit = 0
+
+
+def read_exclusions(path, errors):
+    exclusions = []
+    if not os.path.isfile(path):
+        errors.append("exclusion file %s is missing" % path)
+        return exclusions
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text.strip() or text.lstrip().startswith("#"):
+                continue
+            parts = [part.strip() for part in text.split(" | ")]
+            if len(parts) != 4:
+                errors.append("exclusion line %d has %d fields, 4 expected" % (number, len(parts)))
+                continue
+            file_name, kind, fragment, reason = parts
+            base, _, arm = kind.partition("/")
+            if base not in ("line", "branch", "all"):
+                errors.append("exclusion line %d: kind %s is not line, branch or all" % (number, kind))
+                continue
+            if not fragment or not reason:
+                errors.append("exclusion line %d has no source text or no reason" % number)
+                continue
+            exclusions.append(Exclusion(number, file_name, kind, fragment, reason))
+    return exclusions
+
+
+class Sources:
+    def __init__(self, root):
+        self.root = root
+        self.cache = {}
+
+    def line(self, path, number):
+        if path not in self.cache:
+            try:
+                with open(os.path.join(self.root, path), encoding="utf-8", errors="replace") as handle:
+                    self.cache[path] = handle.read().split("\n")
+            except OSError:
+                self.cache[path] = []
+        lines = self.cache[path]
+        if 1 <= number <= len(lines):
+            return lines[number - 1]
+        return ""
+
+
+def excluded_by(point, path, kind, exclusions, sources):
+    text = sources.line(path, int(point.get("l", "0")))
+    for exclusion in exclusions:
+        if exclusion.path != path:
+            continue
+        base, _, arm = exclusion.kind.partition("/")
+        if base != "all" and base != kind:
+            continue
+        if arm and arm != point.get("o", ""):
+            continue
+        if exclusion.fragment in text:
+            exclusion.matched += 1
+            if point["count"] > 0:
+                exclusion.hit += 1
+            return exclusion
+    return None
+
+
+# ============================================================================
+# Figures
+# ============================================================================
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", nargs="+", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--summary", required=True)
+    parser.add_argument("--misses", required=True)
+    parser.add_argument("--root", default=".")
+    args = parser.parse_args()
+
+    out_lines = []
+
+    def say(text=""):
+        print(text)
+        out_lines.append(text)
+
+    passed = 0
+    failed = 0
+
+    def check(name, ok):
+        nonlocal passed, failed
+        if ok:
+            passed += 1
+        else:
+            failed += 1
+            say("FAIL %s" % name)
+
+    errors = []
+    points = []
+    for path in args.data:
+        if not os.path.isfile(path) or os.path.getsize(path) == 0:
+            errors.append("coverage database %s is missing or empty" % path)
+            continue
+        found, unparsed = parse_database(path)
+        if unparsed:
+            errors.append("%d records of %s could not be parsed" % (unparsed, path))
+        if not found:
+            errors.append("coverage database %s holds no point" % path)
+        points.extend(found)
+    exclusions = read_exclusions(args.exclusions, errors)
+    sources = Sources(args.root)
+
+    points = merge_points(points)
+
+    # Per unit: source lines and branch points
+    line_state = collections.defaultdict(dict)
+    branch_total = collections.Counter()
+    branch_hit = collections.Counter()
+    excluded = collections.Counter()
+    misses = []
+    cover = []
+    for point in points:
+        kind = point.get("t", "")
+        path = rtl_path(point.get("f", ""))
+        if path is None:
+            if kind not in ("line", "branch", "toggle", "expr"):
+                cover.append(point)
+            continue
+        if kind not in ("line", "branch"):
+            if kind not in ("toggle", "expr"):
+                cover.append(point)
+            continue
+        exclusion = excluded_by(point, path, kind, exclusions, sources)
+        if exclusion is not None:
+            excluded[(path, kind)] += 1
+            continue
+        hit = point["count"] > 0
+        if kind == "branch":
+            branch_total[path] += 1
+            if hit:
+                branch_hit[path] += 1
+            else:
+                misses.append((path, int(point.get("l", "0")), "branch", point.get("o", "")))
+        else:
+            spans = point.get("S", "") or point.get("l", "0")
+            numbers = []
+            for part in spans.split(","):
+                part = part.strip()
+                if not part:
+                    continue
+                if "-" in part:
+                    low, high = part.split("-", 1)
+                    numbers.extend(range(int(low), int(high) + 1))
+                else:
+                    numbers.append(int(part))
+            for number in numbers:
+                line_state[path][number] = line_state[path].get(number, True) and hit
+            if not hit:
+                misses.append((path, int(point.get("l", "0")), "line", point.get("o", "")))
+
+    units = sorted(set(line_state) | set(branch_total))
+    if not units:
+        errors.append("no line or branch point of rtl/ in the database")
+
+    say("%-28s %8s %8s %7s   %8s %8s %7s" % ("unit", "lines", "hit", "%", "branches", "hit", "%"))
+    total_lines = total_lines_hit = total_branches = total_branches_hit = 0
+    for unit in units:
+        lines = len(line_state[unit])
+        lines_hit = sum(1 for value in line_state[unit].values() if value)
+        total_lines += lines
+        total_lines_hit += lines_hit
+        total_branches += branch_total[unit]
+        total_branches_hit += branch_hit[unit]
+        say(
+            "%-28s %8d %8d %6.1f%%   %8d %8d %6.1f%%"
+            % (
+                os.path.basename(unit),
+                lines,
+                lines_hit,
+                percent(lines_hit, lines),
+                branch_total[unit],
+                branch_hit[unit],
+                percent(branch_hit[unit], branch_total[unit]),
+            )
+        )
+    line_figure = percent(total_lines_hit, total_lines)
+    branch_figure = percent(total_branches_hit, total_branches)
+    say(
+        "%-28s %8d %8d %6.1f%%   %8d %8d %6.1f%%"
+        % ("total", total_lines, total_lines_hit, line_figure, total_branches, total_branches_hit, branch_figure)
+    )
+    say("line coverage %.1f%%, branch coverage %.1f%%, target %.0f%%" % (line_figure, branch_figure, args.target))
+
+    # Exclusions
+    say()
+    say("exclusions: %d entries, %d points excluded" % (len(exclusions), sum(excluded.values())))
+    for exclusion in exclusions:
+        say(
+            "  line %d, %s %s: %d points, %d of them hit"
+            % (exclusion.number, exclusion.path, exclusion.kind, exclusion.matched, exclusion.hit)
+        )
+        if exclusion.matched == 0:
+            errors.append("exclusion on line %d matches no point (%s)" % (exclusion.number, exclusion.fragment))
+
+    # Cover points of the bench
+    say()
+    groups = collections.OrderedDict()
+    for point in cover:
+        name = point.get("page", "") or point.get("t", "")
+        label = point.get("h", "") or point.get("o", "")
+        if point.get("Cb"):
+            label = "%s [%s]" % (label, point["Cb"])
+        groups.setdefault(name, []).append((label, point["count"]))
+    say("cover points: %d bins in %d groups" % (len(cover), len(groups)))
+    if not cover:
+        errors.append("no cover point in the database")
+    for name, bins in groups.items():
+        unhit = [label for label, count in bins if count == 0]
+        say("  %s: %d of %d bins hit" % (name, len(bins) - len(unhit), len(bins)))
+        for label, count in bins:
+            say("    %-60s %d" % (label, count))
+        check("cover group %s, %d bins never hit" % (name, len(unhit)), not unhit)
+
+    # Misses for the gap analysis
+    with open(args.misses, "w", encoding="utf-8") as handle:
+        for path, number, kind, comment in sorted(misses):
+            handle.write("%s:%d %s %s : %s\n" % (path, number, kind, comment, sources.line(path, number).strip()))
+
+    for error in errors:
+        check(error, False)
+    check("line coverage %.1f%% against %.0f%%" % (line_figure, args.target), bool(units) and line_figure >= args.target)
+    check(
+        "branch coverage %.1f%% against %.0f%%" % (branch_figure, args.target),
+        bool(units) and branch_figure >= args.target,
+    )
+
+    say("report: %d passed, %d failed" % (passed, failed))
+    with open(args.summary, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(out_lines) + "\n")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
