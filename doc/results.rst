@@ -17,8 +17,8 @@ testbench, the reference model and the vector generator. Every test named
 below is a line of the top-level test list and runs under ``make test``. It
 can be run alone with ``bash dv/run_tests.sh poppy NAME``. The block is built
 for hard output only, so the soft-output part of each target cannot be
-measured yet. Each figure comes from one run of its test on the RTL of the
-current tree, and a change of the RTL needs a new run.
+measured yet. Each figure comes from one run of its test on the tree of
+commit 02f22f5, and a change of the RTL needs a new run.
 
 The targets and the figures measured are listed in the following table.
 
@@ -27,12 +27,12 @@ Target                      Customer's figure                     Measured      
 ==========================  ====================================  =====================================  ========================================
 Throughput, soft mode       1,024 vectors per 6,400 cycles        not measured, no soft output            none
                             sustained, 4x4 4096-QAM soft
-Throughput, hard mode       same rate, hard output                1,024 vectors per 6,400 cycles shown,   ``throughput_qam4096_4x4``
-                                                                  but the test fails (section 3)
+Throughput, hard mode       same rate, hard output                1,024 vectors per 6,400 cycles, none    ``throughput_qam4096_4x4``
+                                                                  erased or missing, test passes
 Timing                      zero cycles of variation in D and     0 cycles in D and in C over 1,370       ``random_*``, ``timing``
                             in the cadence                        beats (section 4)
-Accuracy, hard decisions    at least 99.9 % equal to float        99.922 % (20,464 of 20,480), but the    ``accuracy_qam16_4x4``
-                            exhaustive ML, 20,000 vectors         test fails (section 2)
+Accuracy, hard decisions    at least 99.9 % equal to float        99.932 % (20,466 of 20,480), test       ``accuracy_qam16_4x4``
+                            exhaustive ML, 20,000 vectors         passes
 Accuracy, LLRs              within 1 LSB of float max-log on      not measured, no soft output            none
                             99 % of unclipped bits
 Graceful limits             BER under the default budget within   not measured, no pooled budget and no   none
@@ -82,29 +82,21 @@ The result is listed in the following table.
 Quantity                              Value
 ====================================  ========================================
 Vectors driven and shown              20,480
-Hard decisions equal to float ML      20,464 (99.922 %)
+Hard decisions equal to float ML      20,466 (99.932 %)
 Target                                at least 99.9 %
-Decisions that differ from float ML   16
+Decisions that differ from float ML   14
 Of these, stopped at the deadline     8
-Of these, differing from the model    2
 Erased beats                          0
-Beats stopped at the deadline         8
-Beats that differ from the model      2 (LLRs)
-Engine assertion failures             67
-Unknown payload while tvalid          2
-Deadline counter, RTL and model       12 and 8
+Beats that differ from the model      0
 ====================================  ========================================
 
-The agreement meets the customer's figure, but the test fails, so the
-figure is not yet a pass. In the same run the engines raised their
-assertions ``a_offsets_in_range`` and ``a_lower_levels_empty`` 67 times,
-the payload was unknown while valid in two cycles, two beats differ from
-the reference model in their LLRs, and the deadline counter reads 12 where
-the model counts 8. Of the 16 decisions that differ from float ML, 8 come
-from searches stopped at their deadline and 2 from the beats that differ
-from the model. The other 6 equal the model, whose unlimited searches all
-equal its fixed-point exhaustive ML in this run, so they are differences
-between the fixed-point and the floating-point metric.
+Every beat equals the reference model. Of the 14 decisions that differ
+from float ML, 8 come from searches stopped at their deadline even with
+C = 16. The other 6 come from searches that finished, and the model's
+unlimited searches all equal its fixed-point exhaustive ML in this run, so
+these are differences between the fixed-point and the floating-point
+metric. The 20,472 searches that finished agree with float ML on 20,466
+vectors (99.971 %).
 
 The LLR part of the target (1 LSB of the float max-log LLR on 99 % of the
 unclipped bits) is not measured, because the block gives hard output only.
@@ -146,27 +138,19 @@ Quantity                              Value
 Symbol start to start                 6,400 cycles, every symbol
 Beats per symbol                      1,024, first to last 6,138 cycles
 Vectors shown                         4,096
-Finished (RTL flags)                  3,654
-Stopped at the deadline (RTL flags)   442
-Erased or missing (RTL flags)         0
-Deadline counter, RTL and model       912 and 272
-Late results and missing, model       22 and 22
-Beats that differ from the model      555 (207 flags, 348 LLRs)
-Engine assertion failures             2,587
-Unknown payload while tvalid          72
+Finished                              3,655
+Stopped at the deadline               441
+Erased or missing                     0
+Late dispatch, no leaf, late result   0, 0 and 0
+Smallest margin (counter)             20 cycles
+Beats that differ from the model      0
 ====================================  ========================================
 
-The block kept the rate at the port. Every symbol was admitted exactly
-6,400 cycles after the previous one, and every vector was shown in its slot
-with no erasure. The test fails all the same, so the rate is not yet a
-pass. The engines raised their assertions ``a_offsets_in_range`` and
-``a_lower_levels_empty`` 2,587 times, the payload was unknown while valid
-in 72 cycles, and 555 beats differ from the reference model. The RTL
-stopped 442 searches at the deadline where the model stops 272. On 180
-beats the RTL stopped a search that the model finishes, and on 21 beats it
-showed an early stop where the model predicts a result too late for its
-slot, that is a missing beat. The model counts 22 such late results, so by
-the model the target would not be met at this SNR and budget either.
+Every symbol was admitted exactly 6,400 cycles after the previous one, and
+every vector was shown in its slot with a detection result, so the block
+sustains 1,024 vectors per 6,400 cycles in hard mode at 4x4 4096-QAM. The
+search of about one vector in nine was stopped at its deadline and returned
+the best leaf found by then, as the unlimited budget at C = 6 allows.
 
 This is a hard-mode figure. The customer's throughput target is stated for
 soft mode, whose search keeps counter-hypothesis metrics and is not built,
@@ -178,10 +162,8 @@ Timing
 ``make test`` prints the deviation of every output beat from
 :math:`T_0 + D + nC` and of every step between consecutive beats from C,
 over the random tests with the sink always ready. Over 1,370 beats of six
-random tests both deviations were 0 cycles. Five of the seven random tests
-failed other checks in that run (engine assertions and flags that differ
-from the model), which does not change the times at which their beats were
-shown. The two tests of this document showed 24,576 further beats, also
+random tests both deviations were 0 cycles, and all seven random tests
+passed. The two tests of this document showed 24,576 further beats, also
 with no deviation.
 
 Not measured
