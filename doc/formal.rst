@@ -14,8 +14,8 @@ restricts them to the behaviour that the interface specification allows of
 the neighbouring units, and holds the properties as immediate assertions.
 A full proof (engine ``abc pdr``) shows that a property holds in every
 reachable state. A bounded proof (engine ``abc bmc3``) shows it for every
-input sequence up to the stated number of cycles after reset and says
-nothing beyond. Cover statements show that the cases the properties speak
+input sequence up to the stated number of cycles after reset, the depth, and
+says nothing beyond it. Cover statements show that the cases the properties speak
 about are reached, so that no result rests on contradictory assumptions.
 
 Where a datapath does not decide a property, its outputs are replaced by
@@ -60,31 +60,37 @@ and marked in the low bits of their symbol index. Because A and B can be any
 two vectors, a property stated for them holds for every pair.
 
 The late test, the slot gate and the stop-time compare are cut points in
-the order proof, so the order holds whatever the times are. The products of
+the order proof, so the order holds whatever the times are, and every head
+can leave as a load or as an erasure. The products of
 the prepare pipeline are cut points in both proofs, because they decide
 nothing that is checked here. The progress proof keeps the slot gate open
 (every slot 0, slot pointer 0), holds ``ers_ready_i`` high and keeps at
-least one context free.
+least one context free. A full proof of these properties did not finish
+(section Limitations), so both are bounded.
 
 The properties are listed in the following table.
 
 =====================  ================================================  ==========  ======
 Property               Statement                                         Kind        Result
 =====================  ================================================  ==========  ======
-a_a_once, a_b_once     a vector leaves (load or erasure beat 0) only     full        RESULT_ORDER
+a_a_once, a_b_once     a vector leaves (load or erasure beat 0) only     depth 25    pass
                        after it was accepted, and at most once
-a_order                B never leaves before A                           full        RESULT_ORDER
-a_single_leave         at most one vector leaves in a cycle              full        RESULT_ORDER
-a_dec_pulse            ``vec_dec_valid_o`` pulses exactly when a         full        RESULT_ORDER
+a_order                B never leaves before A                           depth 25    pass
+a_single_leave         at most one vector leaves in a cycle              depth 25    pass
+a_dec_pulse            ``vec_dec_valid_o`` pulses exactly when a         depth 25    pass
                        vector leaves
-a_load_engine,         a load names an existing engine and context       full        RESULT_ORDER
+a_load_engine,         a load names an existing engine and context       depth 25    pass
 a_load_ctx
-a_load_free            no load goes to a busy context                    full        RESULT_ORDER
-a_stop_busy            a deadline stop reaches only a busy context       full        RESULT_ORDER
-a_no_budget_stop       ``stop_o.budget`` is never raised                 full        RESULT_ORDER
-a_progress             while A waits, some vector leaves at least        full        RESULT_PROGRESS
+a_load_free            no load goes to a busy context                    depth 25    pass
+a_stop_busy            a deadline stop reaches only a busy context       depth 25    pass
+a_no_budget_stop       ``stop_o.budget`` is never raised                 depth 25    pass
+a_progress             while A waits, some vector leaves at least        depth 25    pass
                        every 12 cycles, so A leaves
 =====================  ================================================  ==========  ======
+
+Together, these properties mean that every accepted vector leaves the queue
+exactly once, in order, as a load or an erasure. The cover task reaches an
+erasure of A, a load of B after A has left, and a full queue while A waits.
 
 Search engine
 =============
@@ -100,28 +106,33 @@ The properties are listed in the following table.
 =======================  ==============================================  ==========  ======
 Property                 Statement                                       Kind        Result
 =======================  ==============================================  ==========  ======
-a_levels_legal           a busy context holds 2, 4, 6 or 8 levels        full        RESULT_TSE
-a_buffer_below           no buffer entry at or above ``n_levels`` is     full        RESULT_TSE
+a_levels_legal           a busy context holds 2, 4, 6 or 8 levels        full        pass
+a_buffer_below           no buffer entry at or above ``n_levels`` is     full        pass
                          valid
-a_forward_level          the forwarded node lies at or below the root    full        RESULT_TSE
-a_select_level,          a pass expands a node at or below the root,     full        RESULT_TSE
+a_forward_level          the forwarded node lies at or below the root    full        pass
+a_select_level,          a pass expands a node at or below the root,     full        pass
 a_select_buffer          and a buffer node strictly below it
-a_expand_level,          every pass result belongs to a busy context     full        RESULT_TSE
+a_expand_level,          every pass result belongs to a busy context     full        pass
 a_expand_busy            whose search has not ended, inside its tree
-a_no_pass_after_stop     after a deadline pulse to a busy context, no    full        RESULT_TSE
+a_no_pass_after_stop     after a deadline pulse to a busy context, no    full        pass
                          pass issues for it until its next load
-a_stop_offered           five cycles after the pulse, the context is     full        RESULT_TSE
+a_stop_offered           five cycles after the pulse, the context is     full        pass
                          free or a result is on the port
-a_stop_own_result        with no other context busy, five cycles after   full        RESULT_TSE
+a_stop_own_result        with no other context busy, five cycles after   full        pass
                          the pulse the port offers this context's
                          result or the context is free
-a_result_owner,          a result is offered only for a busy context     full        RESULT_TSE
+a_result_owner,          a result is offered only for a busy context     full        pass
 a_result_busy
 =======================  ==============================================  ==========  ======
 
 The cover task reaches a valid buffer entry at level 7 of an eight-level
 tree, a pass at level 0, and a stopped context whose result carries
 ``deadline_stop`` after more than two passes.
+
+The result port belongs to the busy context with the lowest slot id, so a
+stopped context behind an older search that is still running waits for it.
+a_stop_offered is therefore stated for an idle port that belongs to the
+stopped context, as in the search engine section.
 
 Reorder buffer
 ==============
@@ -143,37 +154,58 @@ The properties are listed in the following table.
 =====================  ================================================  ==========  ======
 Property               Statement                                         Kind        Result
 =====================  ================================================  ==========  ======
-a_symbol_room          every symbol pulse finds room in the symbol       BMC_DEPTH   RESULT_ROB
+a_symbol_room          every symbol pulse finds room in the symbol       depth 23    pass
                        queue
-a_hold_valid,          a shown beat stays on the port, unchanged,        BMC_DEPTH   RESULT_ROB
+a_hold_valid,          a shown beat stays on the port, unchanged,        depth 23    pass
 a_hold_data            until it transfers
-a_first_beat,          beats leave in slot order: the next vector of     BMC_DEPTH   RESULT_ROB
+a_first_beat,          beats leave in slot order: the next vector of     depth 23    pass
 a_next_vector,         the symbol, or vector 0 of the next symbol after
 a_next_symbol          ``tlast``
-a_drop_restart,        a beat after a drop starts a later symbol at      BMC_DEPTH   RESULT_ROB
+a_drop_restart,        a beat after a drop starts a later symbol at      depth 23    pass
 a_drop_forward         vector 0
-a_watch_once           the beat of W is shown at most once               BMC_DEPTH   RESULT_ROB
-a_watch_data,          a result of W accepted in time leaves with its    BMC_DEPTH   RESULT_ROB
+a_watch_once           the beat of W is shown at most once               depth 23    pass
+a_watch_data,          a result of W accepted in time leaves with its    depth 23    pass
 a_watch_flags          own LLRs, erasure and early_stop flags
-a_watch_missing        without an accepted result, W leaves as a         BMC_DEPTH   RESULT_ROB
+a_watch_missing        without an accepted result, W leaves as a         depth 23    pass
                        missing erasure with zero LLRs
-a_watch_last           ``tlast`` marks the last vector of the symbol     BMC_DEPTH   RESULT_ROB
-a_watch_on_time,       with ``m_axis_tready`` held high, the beat of W   BMC_DEPTH   RESULT_ROB
+a_watch_last           ``tlast`` marks the last vector of the symbol     depth 23    pass
+a_watch_on_time,       with ``m_axis_tready`` held high, the beat of W   depth 23    pass
 a_watch_not_early      is shown exactly in the cycle of its slot
 =====================  ================================================  ==========  ======
 
 Together, the order properties and the on-time property mean that a slot
-that is written and not dropped gives exactly one beat.
+that is written and not dropped gives exactly one beat. The cover task, run
+to 32 cycles, reaches a written and a missing beat of W, the last beat of a
+second symbol, a beat shown after a drop (cycle 30), and a written W shown
+after a drop.
 
-COVER_ROB
+Results
+=======
+
+The proofs measured by ``make formal`` are listed in the following table.
+They run in parallel, and the whole run takes about six and a half minutes
+on eight processors.
+
+================  ==================  =====  ===========  ======
+Proof             Kind                Depth  Time (s)     Result
+================  ==================  =====  ===========  ======
+sched_order       bounded             25     260          pass
+sched_progress    bounded             25     229          pass
+sched_cover       covers (3)          24     157          pass
+tse               full proof          ---    361          pass
+tse_cover         covers (4)          24     304          pass
+reorder           bounded             23     376          pass
+reorder_cover     covers (5)          32     357          pass
+================  ==================  =====  ===========  ======
 
 Bench assertions
 ================
 
 The checkers in the following table hold the same properties as
 concurrent assertions, on the full configuration and the real neighbours of
-each unit. The file ``dv/formal/sit_fv_bind.sv`` binds them into the units,
-and ``dv/formal/sva.f`` lists the four files for the bench.
+each unit. They check every vector and every slot, not only A, B and W. The
+file ``dv/formal/sit_fv_bind.sv`` binds them into the units, and
+``dv/formal/sva.f`` lists the four files for the bench.
 
 =========================  =================  ===============================================
 File                       Bound into         Properties
@@ -191,4 +223,31 @@ sit_fv_reorder_sva.sv      ``sit_reorder``    hold, order, content of every slot
 Limitations
 ===========
 
-LIMITATIONS
+The limits of these results are listed below.
+
+* The dispatch and reorder proofs are bounded. A full proof with
+  ``abc pdr`` was run for the dispatch order and progress properties for
+  about 13 minutes, and for the reorder properties for about 7 minutes, and
+  did not finish. These runs remain in the proof files (tasks
+  ``order_prove``, ``progress_prove`` and ``prove``) and are not part of
+  ``make formal``. Beyond the stated depth nothing is proved for these two
+  units.
+* At depth 23 the reorder proof covers the first two symbols, held and
+  ready ports and written and missing slots, but no drop. A drop with
+  ``ROB_SLACK`` 2 first appears on the port at cycle 30, so the drop
+  properties (a_drop_restart, a_drop_forward) are not exercised by the
+  bounded proof. The cover task shows that the case is reachable, and the
+  bench assertions check it in tests that drop.
+* All results hold for the reduced configurations only. The bench
+  assertions carry the same properties to the full configuration, but only
+  for the traffic of the tests.
+* The search engine proof treats the pass arithmetic as free, so it says
+  nothing about the metrics or the returned leaf. Those are checked against
+  the reference model by the tests.
+* The stop properties use the five-cycle bound of the search engine
+  section. The constant ``STOP_BOUND`` of the package (8) is not referred to
+  by any unit section and is not checked.
+* The checkers are not yet in the bench file list, so ``make test`` does not
+  run them. Adding ``-f dv/formal/sva.f`` to it enables them in every test.
+  They were compiled with the bench and run in the simulator on the tests
+  identity_hard and random_basic, where none of them fired.

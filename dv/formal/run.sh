@@ -19,12 +19,13 @@ mkdir -p "$build"
 # ============================================================================
 
 proofs=(
-  "sched_order     sit_fv_sched.sby    order     full"
-  "sched_progress  sit_fv_sched.sby    progress  full"
-  "tse             sit_fv_tse.sby      prove     full"
-  "tse_cover       sit_fv_tse.sby      cover     cover"
-  "reorder         sit_fv_reorder.sby  bmc       bounded"
-  "reorder_cover   sit_fv_reorder.sby  cover     cover"
+  "sched_order     sit_fv_sched.sby    order_bmc     bounded"
+  "sched_progress  sit_fv_sched.sby    progress_bmc  bounded"
+  "sched_cover     sit_fv_sched.sby    order_cover   cover"
+  "tse             sit_fv_tse.sby      prove         full"
+  "tse_cover       sit_fv_tse.sby      cover         cover"
+  "reorder         sit_fv_reorder.sby  bmc           bounded"
+  "reorder_cover   sit_fv_reorder.sby  cover         cover"
 )
 
 only=("$@")
@@ -78,12 +79,11 @@ for entry in "${selected[@]}"; do
   rc=$(cat "$build/$name.rc" 2>/dev/null || echo missing)
   seconds=$(cat "$build/$name.time" 2>/dev/null || echo "?")
   status=$(cat "$build/$name/status" 2>/dev/null | head -n 1)
-  depth=$(grep -E "^ *depth" "dv/formal/$file" | grep -E "^ *(${task}: *)?depth" | head -n 1 |
-    grep -oE '[0-9]+')
+  depth=$(grep -E "^depth" "$build/$name/config.sby" 2>/dev/null | grep -oE '[0-9]+' | head -n 1)
   case "$kind" in
     full) what="full proof" ;;
     bounded) what="bounded, depth ${depth:-?}" ;;
-    cover) what="reachability, depth ${depth:-?}" ;;
+    cover) what="covers, depth ${depth:-?}" ;;
   esac
   if [ "$rc" = "124" ]; then
     verdict="FAIL (time-out after ${limit} s, undecided)"

@@ -74,6 +74,8 @@ bind sit_tse sit_fv_tse_sva #(
     .forward_valid_q(forward_valid_q),
     .select_level(select_level),
     .from_buffer(from_buffer),
+    .lock_q(lock_q),
+    .choice(choice),
     .exp_valid(exp_valid),
     .exp_ctx(exp_ctx),
     .exp_level(exp_level)

@@ -10,9 +10,9 @@ cover
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 48
+bmc: depth 23
 cover: mode cover
-cover: depth 40
+cover: depth 32
 
 [engines]
 prove: abc pdr

@@ -44,13 +44,18 @@ module sit_fv_reorder
   localparam int unsigned GATE_WINDOW = ROB_DEPTH - ROB_SLACK;
 
   logic              rst_n;
+  // The derived reset drives the asynchronous reset of the unit
+  /* verilator lint_off SYNCASYNCNET */
   logic              started_q;
+  /* verilator lint_on SYNCASYNCNET */
   logic [TIME_W-1:0] cycle_q;
 
-  // One reset cycle, then the counter runs from zero
+  // One reset cycle from the initial value, then the counter runs from zero
+  /* verilator lint_off MULTIDRIVEN */
   initial started_q = 1'b0;
   always_ff @(posedge clk) started_q <= 1'b1;
   assign rst_n = started_q;
+  /* verilator lint_on MULTIDRIVEN */
 
   always_ff @(posedge clk) begin
     if (!rst_n) cycle_q <= '0;
@@ -153,10 +158,10 @@ module sit_fv_reorder
     for (int n = 1; n < MAX_VECTORS; n++) begin
       if (NVEC_W'(n) <= in_vector) in_t_slot = in_t_slot + TIME_W'(cadence_q[in_symbol]);
     end
-    beat                 = in_any;
-    beat.llr[SLOT_W-1:0] = in_slot;
-    beat.tag.slot        = in_slot;
-    beat.tag.t_slot      = in_t_slot;
+    beat            = in_any;
+    beat.llr[1:0]   = in_slot;
+    beat.tag.slot   = in_slot;
+    beat.tag.t_slot = in_t_slot;
   end
 
   logic [SLOT_W-1:0] gate_distance;
@@ -174,6 +179,8 @@ module sit_fv_reorder
   // Unit under proof
   // ==========================================================================
 
+  // Outputs that no property reads are left open
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                            in_ready;
   logic                            tvalid;
   logic             [M_DATA_W-1:0] tdata;
@@ -183,6 +190,8 @@ module sit_fv_reorder
   logic             [  TIME_W-1:0] margin;
   sit_events_t                     events;
   sit_m_user_body_t                user;
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   sit_reorder #(
       .CFG (CFG),
@@ -277,9 +286,11 @@ module sit_fv_reorder
 
   // Every LLR bit takes the same path, so the low slot bits and the top byte
   // stand for the whole beat and keep the other RAM bits out of the proof.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SLOT_W+LLR_W-1:0] checked(input logic [M_DATA_W-1:0] data);
     return {data[M_DATA_W-1-:LLR_W], data[SLOT_W-1:0]};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                held_q;
   logic                shown;

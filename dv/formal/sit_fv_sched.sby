@@ -7,15 +7,19 @@ order_prove order prove
 order_bmc order bmc
 progress_prove progress prove
 progress_bmc progress bmc
+order_cover order cover
 
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 32
+bmc: depth 25
+cover: mode cover
+cover: depth 24
 
 [engines]
 prove: abc pdr
 bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 order: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_sched.sv

@@ -43,16 +43,21 @@ module sit_fv_sched
   localparam int unsigned PROGRESS_BOUND = 12;
 
   logic                   rst_n;
+  // The derived reset drives the asynchronous reset of the unit
+  /* verilator lint_off SYNCASYNCNET */
   logic                   started_q;
+  /* verilator lint_on SYNCASYNCNET */
   logic      [TIME_W-1:0] cycle_q;
   sit_rvec_t              vec;
   logic      [SLOT_W-1:0] slot_ptr;
   logic                   ers_ready;
 
-  // One reset cycle, then free running
+  // One reset cycle from the initial value, then free running
+  /* verilator lint_off MULTIDRIVEN */
   initial started_q = 1'b0;
   always_ff @(posedge clk) started_q <= 1'b1;
   assign rst_n = started_q;
+  /* verilator lint_on MULTIDRIVEN */
 
   // The counter starts from any value
   always_ff @(posedge clk) cycle_q <= cycle_q + 1'b1;
@@ -61,6 +66,8 @@ module sit_fv_sched
   // Unit under proof
   // ==========================================================================
 
+  // Outputs that no property reads are left open
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                       vec_ready;
   logic                                       rrec_rd_en;
   logic                                       rrec_rd_bank;
@@ -76,6 +83,8 @@ module sit_fv_sched
   logic                                       ers_valid;
   sit_result_t                                ers;
   sit_events_t                                events;
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   sit_sched #(
       .CFG   (CFG),
@@ -262,6 +271,18 @@ module sit_fv_sched
         if (stop[index/CONTEXTS][index%CONTEXTS].deadline) a_stop_busy : assert (busy_q[index]);
         a_no_budget_stop : assert (!stop[index/CONTEXTS][index%CONTEXTS].budget);
       end
+    end
+  end
+
+  // ==========================================================================
+  // Reachability of the proved cases
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      c_a_erased : cover (ers_new && (leave_mark == MARK_A));
+      c_b_loaded : cover (load_valid && (leave_mark == MARK_B) && a_out_q);
+      c_queue_full : cover (!vec_ready && a_in_q && !a_out_q);
     end
   end
 

@@ -32,17 +32,21 @@ module sit_fv_tse
       DATA_FIFO_VECTORS: 8
   };
 
-  localparam int unsigned SLOTS = 4;
   localparam int unsigned STOP_WINDOW = 5;
 
   logic              rst_n;
+  // The derived reset drives the asynchronous reset of the unit
+  /* verilator lint_off SYNCASYNCNET */
   logic              started_q;
+  /* verilator lint_on SYNCASYNCNET */
   logic [TIME_W-1:0] cycle_q;
 
-  // One reset cycle, then free running from any counter value
+  // One reset cycle from the initial value, then free running from any counter value
+  /* verilator lint_off MULTIDRIVEN */
   initial started_q = 1'b0;
   always_ff @(posedge clk) started_q <= 1'b1;
   assign rst_n = started_q;
+  /* verilator lint_on MULTIDRIVEN */
 
   always_ff @(posedge clk) cycle_q <= cycle_q + 1'b1;
 
@@ -50,6 +54,8 @@ module sit_fv_tse
   // Unit under proof
   // ==========================================================================
 
+  // Outputs that no property reads are left open
+  /* verilator lint_off UNUSEDSIGNAL */
   sit_ctx_load_t                load;
   logic          [CONTEXTS-1:0] ctx_free;
   logic                         pass_valid;
@@ -63,6 +69,8 @@ module sit_fv_tse
     load             = load_any;
     load.tag.sym_idx = SYM_W'(load_ctx);
   end
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   sit_tse #(
       .CFG   (CFG),
@@ -92,7 +100,7 @@ module sit_fv_tse
   always_comb begin
     if (rst_n && load_valid) begin
       assume (32'(load_ctx) < CONTEXTS);
-      assume (ctx_free[load_ctx]);
+      assume (ctx_free[load_ctx[$clog2(CONTEXTS)-1:0]]);
       assume (load_any.n_levels inside {4'd2, 4'd4, 4'd6, 4'd8});
     end
   end
@@ -170,9 +178,12 @@ module sit_fv_tse
         // No pass after the pulse
         if (pass_valid && (pass_ctx == 2'(c))) a_no_pass_after_stop : assert (!stopped_q);
 
-        // Five cycles on, the result is on the port or already sent
+        // Five cycles on, an idle port that belongs to the context offers
+        // its result, unless it was already sent
         if (age_q[STOP_WINDOW-1]) begin
-          a_stop_offered : assert (ctx_free[c] || res_valid);
+          if (!u_tse.lock_q && (u_tse.choice == 2'(c))) begin
+            a_stop_offered : assert (ctx_free[c] || res_valid);
+          end
           if (alone_q && !others_busy) begin
             a_stop_own_result :
             assert (ctx_free[c] || (res_valid && (res.head.tag.sym_idx == SYM_W'(c))));

@@ -26,6 +26,8 @@ module sit_fv_tse_sva
     input logic      [         3:0]             forward_valid_q,
     input logic      [         3:0]             select_level,
     input logic                                 from_buffer,
+    input logic                                 lock_q,
+    input logic      [         1:0]             choice,
     input logic                                 exp_valid,
     input logic      [         1:0]             exp_ctx,
     input logic      [         3:0]             exp_level
@@ -84,7 +86,8 @@ module sit_fv_tse_sva
                      pass_valid_o && (pass_ctx_o == 2'(c)) |-> !stopped_q);
     a_tse_stop_offered :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     pulse ##1 !reload [*STOP_WINDOW] |-> ctx_free_o[c] || res_valid_o);
+                     pulse ##1 !reload [*STOP_WINDOW] |->
+                     ctx_free_o[c] || lock_q || (choice != 2'(c)) || res_valid_o);
     a_tse_stop_own_result :
     assert property (@(posedge clk) disable iff (!rst_n)
                      pulse && !others_busy ##1 (!reload && !others_busy) [*STOP_WINDOW] |->
