@@ -22,6 +22,9 @@ cover: smtbmc yices
 [script]
 read_slang -D FORMAL --top sit_fv_reorder sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_reorder.sv sit_fv_reorder.sv
 prep -top sit_fv_reorder
+# Map to single-bit cells before the cleanup, so that the unread bits of
+# wide registers and memories leave the model instead of the whole word
+# staying in it.
 flatten
 memory_map
 opt -full

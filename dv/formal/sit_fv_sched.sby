@@ -32,6 +32,9 @@ progress: cutpoint w:u_sched.late w:u_sched.stop_hit
 cutpoint w:u_sched.u_prepare.s4_g_prod w:u_sched.u_prepare.s4_a_prod w:u_sched.u_prepare.s4_scale
 cutpoint w:u_sched.u_prepare.s6_an_prod w:u_sched.u_prepare.s6_center_prod
 prep -top sit_fv_sched
+# Map to single-bit cells before the cleanup, so that the unread bits of
+# wide registers and memories leave the model instead of the whole word
+# staying in it.
 flatten
 memory_map
 opt -full

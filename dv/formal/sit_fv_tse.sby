@@ -22,6 +22,9 @@ read_slang -D FORMAL --top sit_fv_tse sit_pkg.sv sit_tse_expand.sv sit_tse.sv si
 cutpoint w:u_tse.u_expand.exp_ped_o w:u_tse.u_expand.exp_own_z_o w:u_tse.u_expand.exp_own_c_o
 cutpoint w:u_tse.u_expand.exp_sibling_* w:u_tse.u_expand.exp_best_* w:u_tse.u_expand.exp_second_*
 prep -top sit_fv_tse
+# Map to single-bit cells before the cleanup, so that the unread bits of
+# wide registers and memories leave the model instead of the whole word
+# staying in it.
 flatten
 memory_map
 opt -full
