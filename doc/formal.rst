@@ -14,9 +14,10 @@ restricts them to the behaviour that the interface specification allows of
 the neighbouring units, and holds the properties as immediate assertions.
 A full proof (engine ``abc pdr``) shows that a property holds in every
 reachable state. A bounded proof (engine ``abc bmc3``) shows it for every
-input sequence up to the stated number of cycles after reset, the depth, and
-says nothing beyond it. Cover statements show that the cases the properties speak
-about are reached, so that no result rests on contradictory assumptions.
+input sequence up to the stated number of cycles after reset, the depth,
+and says nothing beyond it. Cover statements show that the cases the
+properties speak about are reached, so that no result rests on
+contradictory assumptions.
 
 Where a datapath does not decide a property, its outputs are replaced by
 free values (a cut point). The proof then holds for every value the datapath
@@ -24,8 +25,8 @@ could produce, which includes the values it does produce. The cut points
 are listed with each unit.
 
 Every property is also written as a concurrent assertion in a checker that
-is bound into the unit of the top level, so that the bench checks it on
-the full configuration in every test. The checkers are listed in the
+is bound into the unit of the top level, so that the bench can check it on
+the full configuration. The checkers are listed in the
 section Bench assertions.
 
 All results are measured by ``make formal``, which runs ``dv/formal/run.sh``
@@ -45,7 +46,7 @@ Dispatch        2 engines of 2 contexts, QUEUE_DEPTH 4, ROB_DEPTH 64,
                 ROB_SLACK 16
 Search engine   2 contexts (the four pass slots are kept)
 Reorder buffer  ROB_DEPTH 4, ROB_SLACK 2, symbols of 1 to 3 vectors,
-                cadence 4 to 7, first slot 12 to 16 cycles after the symbol
+                cadence 4 to 7, first slot 12 to 15 cycles after the symbol
                 pulse
 ==============  ============================================================
 
