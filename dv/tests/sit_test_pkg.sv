@@ -118,6 +118,7 @@ package sit_test_pkg;
   `include "sit_tests_files.svh"
   `include "sit_tests_mutants.svh"
   `include "sit_tests_targets.svh"
+  `include "sit_tests_coverage.svh"
 
   // ==========================================================================
   // Test list
@@ -325,6 +326,8 @@ package sit_test_pkg;
         test_throughput t = new(env, name, 4, MOD_QAM4096, 600, 6, 6400, 0, 40.0);
         return t;
       end
+      "cov_counter_clear", "cov_noisy", "cov_degenerate", "cov_upload_drained":
+      return sit_make_coverage_test(name, env);
       default: return sit_make_mutant_test(name, env);
     endcase
   endfunction

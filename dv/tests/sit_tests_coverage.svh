@@ -1,0 +1,222 @@
+// ============================================================================
+// sit_tests_coverage.svh : Directed tests for gaps in line and branch coverage
+// ============================================================================
+
+// ============================================================================
+// Counter clear
+// ============================================================================
+
+// Framing errors counted, cleared through the register, then counted again
+// from zero; every counter is read back against the model at the end
+class test_cov_counter_clear extends sit_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    sit_desc   desc = plain(2, 2, MOD_QPSK, 240, 5, 8);
+    sit_symbol sym;
+    int        value;
+    env.data_beat(2, 1'b0);
+    env.data_beat(5, 1'b0);
+    env.wait_source_idle();
+    switch_channel(desc, 1, 0);
+    sym = env.symbol(desc, 0.0, 0, 1'b1);
+    env.drain();
+    expect_counter(CNT_FRAMING_IDX, 2);
+    expect_counter(CNT_SYMBOLS_IDX, 1);
+
+    env.write(REG_COUNTER_CLEAR, 1);
+    env.cycles(4);
+    for (int i = 0; i < CNT_MARGIN_IDX; i++) expect_counter(i, 0);
+    env.read(REG_COUNTER_0 + 4 * CNT_MARGIN_IDX, value);
+    if (value != -1) env.sb.fail($sformatf("minimum margin reads %0d after a clear", value));
+
+    // A clear written with bit 0 low leaves the counters alone
+    env.data_beat(1, 1'b0);
+    sym = env.symbol(desc, 0.0, 0, 1'b1);
+    env.drain();
+    env.write(REG_COUNTER_CLEAR, 2);
+    env.cycles(4);
+    expect_counter(CNT_FRAMING_IDX, 1);
+    expect_counter(CNT_SYMBOLS_IDX, 1);
+  endtask
+endclass
+
+// ============================================================================
+// Noisy vectors
+// ============================================================================
+
+// Noise of the order of the constellation spacing puts search centers
+// outside the constellation, so the start points are clamped to its edge
+class test_cov_noisy extends sit_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    int        codes    [4] = '{MOD_BPSK, MOD_QPSK, MOD_QAM16, MOD_QAM64};
+    real       noise    [4] = '{0.9, 0.6, 0.35, 0.2};
+    int        streams  [8] = '{1, 2, 3, 4, 2, 1, 4, 3};
+    sit_symbol last_sym;
+    for (int seg = 0; seg < 8; seg++) begin
+      sit_desc desc = plain(streams[seg], 4, codes[seg%4], 400, 8, 12);
+      desc.soft_en  = 1'b1;
+      desc.mmse_en  = seg >= 4;
+      desc.llr_clip = 120;
+      if (last_sym != null) env.wait_started(last_sym);
+      $display("segment %0d from symbol %0d: %s", seg, env.next_sym, desc.describe());
+      switch_channel(desc, 2, env.next_sym);
+      for (int s = 0; s < 2; s++) last_sym = env.symbol(desc, noise[seg%4], 1, 1'b0);
+    end
+    env.drain();
+  endtask
+endclass
+
+// ============================================================================
+// Degenerate channels
+// ============================================================================
+
+// A zero column, two equal columns and entries at full scale, with and
+// without MMSE regularization
+class test_cov_degenerate extends sit_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  function sit_matrix shaped(int subcarrier, int shape);
+    sit_matrix matrix = new();
+    matrix.subcarrier = subcarrier;
+    matrix.set_random(0.5);
+    case (shape)
+      // Stream 1 reaches no antenna
+      0: begin
+        for (int i = 0; i < 8; i++) begin
+          matrix.h_re[i][1] = 0;
+          matrix.h_im[i][1] = 0;
+        end
+      end
+      // Streams 0 and 2 reach the antennas alike
+      1: begin
+        for (int i = 0; i < 8; i++) begin
+          matrix.h_re[i][2] = matrix.h_re[i][0];
+          matrix.h_im[i][2] = matrix.h_im[i][0];
+        end
+      end
+      // Largest positive and negative entries
+      2: begin
+        for (int i = 0; i < 8; i++) begin
+          for (int j = 0; j < 4; j++) begin
+            matrix.h_re[i][j] = ((i + j) % 2 == 0) ? 32767 : -32768;
+            matrix.h_im[i][j] = ((i * j) % 3 == 0) ? -32768 : 32767;
+          end
+        end
+      end
+      // Every entry at full scale with one sign
+      default: begin
+        for (int i = 0; i < 8; i++) begin
+          for (int j = 0; j < 4; j++) begin
+            matrix.h_re[i][j] = 32767;
+            matrix.h_im[i][j] = 32767;
+          end
+        end
+      end
+    endcase
+    return matrix;
+  endfunction
+
+  task body();
+    sit_symbol last_sym;
+    for (int seg = 0; seg < 4; seg++) begin
+      sit_desc desc = plain(4, 8, (seg < 2) ? MOD_QPSK : MOD_QAM16, 500, 10, 12);
+      sit_matrix matrices[$];
+      desc.soft_en = 1'b1;
+      desc.mmse_en = seg[0];
+      if (last_sym != null) env.wait_started(last_sym);
+      $display("segment %0d from symbol %0d: %s", seg, env.next_sym, desc.describe());
+      env.commit_ok(desc, env.next_sym, 1'b1);
+      for (int sc = 0; sc < 12; sc++) matrices.push_back(shaped(sc, sc % 4));
+      env.upload(matrices);
+      env.use_channel(matrices);
+      for (int s = 0; s < 2; s++) last_sym = env.symbol(desc, 0.05, 1, 1'b0);
+    end
+    env.drain();
+  endtask
+endclass
+
+// ============================================================================
+// Upload open across two flips
+// ============================================================================
+
+// An upload becomes the active bank while still open, then starts to drain
+// at the next flip; the rest of the upload is dropped, and a later upload
+// works again
+class test_cov_upload_drained extends sit_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task push_matrices(sit_matrix matrices[$], int from, int to, bit last);
+    for (int m = from; m <= to; m++) begin
+      for (int j = 0; j < 4; j++)
+      env.src.push(env.column_beat(matrices[m], j, m == 0, last && (m == to), 0));
+    end
+  endtask
+
+  task body();
+    sit_desc desc = plain(2, 2, MOD_QPSK, 300, 6, 8);
+    sit_matrix matrices[$];
+    sit_symbol sym;
+    switch_channel(desc, 1, 0);
+    sym = env.symbol(desc, 0.0, 0, 1'b1);
+    env.wait_started(sym);
+
+    // Symbol 1 flips onto the open upload
+    env.commit_ok(desc, env.next_sym, 1'b1);
+    env.new_channel(8, 1, matrices);
+    push_matrices(matrices, 0, 2, 1'b0);
+    sym = env.symbol(desc, 0.0, 0, 1'b0);
+    env.wait_started(sym);
+
+    // Symbol 2 flips away from it while it is still open
+    env.commit_ok(desc, env.next_sym, 1'b1);
+    push_matrices(matrices, 3, 4, 1'b0);
+    sym = env.symbol(desc, 0.0, 0, 1'b0);
+    push_matrices(matrices, 5, 7, 1'b1);
+    env.wait_started(sym);
+    env.wait_source_idle();
+    env.cycles(600);
+
+    // A complete upload afterwards is detected again
+    switch_channel(desc, 2, env.next_sym);
+    sym = env.symbol(desc, 0.0, 0, 1'b0);
+    sym.expect_valid = 1'b1;
+    env.drain();
+  endtask
+endclass
+
+// ============================================================================
+// Test names
+// ============================================================================
+
+function automatic sit_test sit_make_coverage_test(string name, sit_env env);
+  case (name)
+    "cov_counter_clear": begin
+      test_cov_counter_clear t = new(env);
+      return t;
+    end
+    "cov_noisy": begin
+      test_cov_noisy t = new(env);
+      return t;
+    end
+    "cov_degenerate": begin
+      test_cov_degenerate t = new(env);
+      return t;
+    end
+    "cov_upload_drained": begin
+      test_cov_upload_drained t = new(env);
+      return t;
+    end
+    default: return null;
+  endcase
+endfunction
