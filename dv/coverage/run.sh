@@ -42,22 +42,35 @@ finish() {
 # Test list
 # ============================================================================
 
+# Tests that fail against the reference model and are kept out of the
+# top-level list until the cause is resolved run here as well, and count as
+# failures while they fail
+known="dv/coverage/known_failures.list"
+
 names=()
-declare -A cfg_of seed_of options_of
-while read -r name cfg seed options; do
-  case "$name" in
-    '' | \#*) continue ;;
-  esac
-  if [ "${#only[@]}" -gt 0 ]; then
-    match=0
-    for o in "${only[@]}"; do [ "$o" = "$name" ] && match=1; done
-    [ "$match" -eq 1 ] || continue
+declare -A cfg_of seed_of options_of known_of
+for file in "$list" "$known"; do
+  if [ ! -f "$file" ]; then
+    echo "test list $file is missing"
+    check "test list $file" 1
+    continue
   fi
-  names+=("$name")
-  cfg_of[$name]="$cfg"
-  seed_of[$name]="$seed"
-  options_of[$name]="$options"
-done <"$list"
+  while read -r name cfg seed options; do
+    case "$name" in
+      '' | \#*) continue ;;
+    esac
+    if [ "${#only[@]}" -gt 0 ]; then
+      match=0
+      for o in "${only[@]}"; do [ "$o" = "$name" ] && match=1; done
+      [ "$match" -eq 1 ] || continue
+    fi
+    names+=("$name")
+    cfg_of[$name]="$cfg"
+    seed_of[$name]="$seed"
+    options_of[$name]="$options"
+    [ "$file" = "$known" ] && known_of[$name]=1
+  done <"$file"
+done
 
 if [ "${#names[@]}" -eq 0 ]; then
   echo "no test selected from $list"
@@ -194,7 +207,9 @@ for name in "${names[@]}"; do
   line=$(cat "$build/logs/${name}.result" 2>/dev/null)
   [ -n "$line" ] || line="FAIL (no result written)"
   status="${line%% *}"
-  printf '%-4s %-22s %s\n' "$status" "$name" "${line#* }"
+  note=""
+  [ -n "${known_of[$name]:-}" ] && note=" (known failure list)"
+  printf '%-4s %-22s %s%s\n' "$status" "$name" "${line#* }" "$note"
   if [ "$status" = "PASS" ]; then
     databases+=("$build/dat/${name}.dat")
     check "test $name" 0
