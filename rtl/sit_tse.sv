@@ -348,8 +348,11 @@ module sit_tse
   logic [      1:0] out_ctx;
   logic             fire;
 
+  // The oldest busy context owns the port and is offered once its search has
+  // ended. A newer result that ended early is held back, because once offered
+  // it could not be replaced and would block the older one behind it.
   always_comb begin
-    waiting = busy_q & ended_q;
+    waiting = busy_q;
     winner_low = (waiting[0] && (!waiting[1] || !slot_before(tag_q[1].slot, tag_q[0].slot))) ?
         2'd0 : 2'd1;
     winner_high = (waiting[2] && (!waiting[3] || !slot_before(tag_q[3].slot, tag_q[2].slot))) ?
@@ -360,7 +363,7 @@ module sit_tse
     out_ctx = lock_q ? lock_ctx_q : choice;
   end
 
-  assign res_valid_o = lock_q || (|waiting);
+  assign res_valid_o = lock_q || ((|waiting) && ended_q[choice]);
   assign fire        = res_valid_o && res_ready_i;
 
   always_comb begin

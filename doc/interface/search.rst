@@ -222,21 +222,21 @@ Result
 
 The result port is busy from the cycle in which it first offers beat 0 of a
 result through the cycle in which beat 3 of that result transfers, and idle
-otherwise. In every idle cycle in which one or more contexts have ended their
-search and not yet sent their result, the port offers beat 0 of the one with
-the lowest slot id, compared modulo :math:`2^{16}` over half the range.
-Contexts 0 and 1 and contexts 2 and 3 are compared first and the two winners
-last, and the lower context wins when the slots are equal. Beat 0 of a
-search that ends in cycle :math:`t_F` is therefore offered in cycle
-:math:`t_F + 1` at the earliest. Once offered, the choice holds until beat 3
-transfers, and the four beats follow on consecutive cycles while
-``res_ready_i`` is high. ``ctx_free_o[c]`` rises in the cycle after beat 3
-transfers, and the context can be loaded in that cycle.
+otherwise. In every idle cycle the port belongs to the busy context with the
+lowest slot id, compared modulo :math:`2^{16}` over half the range. Contexts
+0 and 1 and contexts 2 and 3 are compared first and the two winners last, and
+the lower context wins when the slots are equal. The port offers beat 0 of
+that context once its search has ended, and offers nothing while it is still
+searching. Beat 0 of a search that ends in cycle :math:`t_F` is therefore
+offered in cycle :math:`t_F + 1` at the earliest. Once offered, the choice
+holds until beat 3 transfers, and the four beats follow on consecutive cycles
+while ``res_ready_i`` is high. ``ctx_free_o[c]`` rises in the cycle after
+beat 3 transfers, and the context can be loaded in that cycle.
 
-A result that is offered holds the port until beat 3 transfers. A result of
-the same engine with an older slot that ends later waits behind it, even
-while the LLR unit, which grants the oldest offered slot first, takes older
-results from other engines.
+A result that ends early is held back while an older search of the same
+engine is still running. Once offered, a result cannot be replaced, and a
+newer result on the port would keep the older one behind it from the
+oldest-first arbiter of the LLR unit.
 
 The result head fields are listed in the following table. Every beat carries
 the same head, ``beat`` counts 0 to 3 and ``cbar`` is zero.
@@ -257,8 +257,8 @@ chan_bad, late   zero
 ===============  ===========================================================
 
 A deadline pulse in cycle :math:`t_D` ends a busy search no later than the
-first slot cycle after :math:`t_D`, so beat 0 of an idle port follows the
-pulse within five cycles.
+first slot cycle after :math:`t_D`, so beat 0 of an idle port that belongs to
+that context follows the pulse within five cycles.
 
 Pipeline
 ~~~~~~~~

@@ -539,7 +539,10 @@ void Model::step_engines(uint32_t t) {
   int per     = config_.num_contexts;
   int ers     = engines;
 
-  // Idle ports choose an ended context: pairs first, then the two winners
+  // Idle port owner: busy context of lowest slot, pairs first
+  auto slot_of = [this](int index) {
+    return contexts_[index].search.problem().tag.slot;
+  };
   for (int e = 0; e < engines; ++e) {
     Port& port = ports_[e];
     if (port.active) continue;
@@ -549,24 +552,24 @@ void Model::step_engines(uint32_t t) {
         int c = 2 * g + m;
         if (c >= per) continue;
         const Context& ctx = contexts_[e * per + c];
-        if (!(ctx.busy && ctx.ended && !ctx.sending && before(ctx.t_end, t))) {
-          continue;
-        }
+        if (!ctx.busy || !before(ctx.t_load, t)) continue;
         if (winner[g] < 0 ||
-            slot_lower(ctx.head.tag.slot,
-                       contexts_[e * per + winner[g]].head.tag.slot)) {
+            slot_lower(slot_of(e * per + c), slot_of(e * per + winner[g]))) {
           winner[g] = c;
         }
       }
     }
     int best = winner[0] >= 0 ? winner[0] : winner[1];
     if (winner[0] >= 0 && winner[1] >= 0 &&
-        slot_lower(contexts_[e * per + winner[1]].head.tag.slot,
-                   contexts_[e * per + winner[0]].head.tag.slot)) {
+        slot_lower(slot_of(e * per + winner[1]),
+                   slot_of(e * per + winner[0]))) {
       best = winner[1];
     }
     if (best < 0) continue;
+
+    // An owner still searching holds back every newer result
     Context& ctx = contexts_[e * per + best];
+    if (!ctx.ended || !before(ctx.t_end, t)) continue;
     ctx.sending  = true;
     port.active  = true;
     port.context = e * per + best;

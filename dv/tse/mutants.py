@@ -59,8 +59,8 @@ MUTANTS = [
      "best child on the radius not forwarded"),
     ("sit_tse.sv", "!(leaf_accepted && (ped > leaf))", "!(leaf_accepted && (ped >= leaf))",
      "new nodes on the new radius dropped"),
-    ("sit_tse.sv", "    waiting = busy_q & ended_q;", "    waiting = busy_q;",
-     "result held back while an older search runs"),
+    ("sit_tse.sv", "    waiting = busy_q;", "    waiting = busy_q & ended_q;",
+     "newer ended result offered ahead of an older search"),
     ("sit_tse.sv", "if (fire && (beat_q == 2'd3)) busy_q[out_ctx] <= 1'b0;",
      "if (fire && (beat_q == 2'd2)) busy_q[out_ctx] <= 1'b0;", "context freed before beat 3"),
 ]

@@ -150,14 +150,14 @@ module tb_tse;
     return diff[15];
   endfunction
 
-  // Oldest ended context, which an idle port offers: pairs first, lower
+  // Oldest busy context, which owns the idle port: pairs first, lower
   // context on a tie
-  function automatic int expected_choice(input int now);
+  function automatic int expected_choice();
     bit waiting[4];
     int low;
     int high;
     for (int c = 0; c < 4; c++) begin
-      waiting[c] = (c < CONTEXTS) && busy[c] && !offered[c] && (t_end[c] < now);
+      waiting[c] = (c < CONTEXTS) && busy[c] && !offered[c];
     end
     low = (waiting[0] &&
            (!waiting[1] || !slot_before(expected_head[1].tag.slot, expected_head[0].tag.slot))) ?
@@ -191,11 +191,16 @@ module tb_tse;
     res_ready = ($urandom_range(99) < ready_percent);
     fire      = res_valid && res_ready;
 
-    // An idle port offers a result exactly when a search has ended
+    // An idle port offers the oldest busy context exactly once it has ended
     if (out_ctx < 0) begin
-      choice = expected_choice(now);
-      if (res_valid != (choice >= 0)) begin
-        fail($sformatf("result valid %0d, oldest ended context %0d", res_valid, choice));
+      choice = expected_choice();
+      if (res_valid != ((choice >= 0) && (t_end[choice] < now))) begin
+        fail($sformatf(
+             "result valid %0d, oldest context %0d ended at %0d",
+             res_valid,
+             choice,
+             (choice >= 0) ? t_end[choice] : -1
+             ));
       end
     end
 
