@@ -8,6 +8,7 @@
 #   the test list, runs the tests (all, or the named ones) into one database
 #   each, merges the databases of the passing tests and prints the figures.
 #   JOBS sets how many tests run at once (default: the number of processors).
+#   REUSE_BUILD=1 runs on the builds of the previous run where they exist.
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -101,6 +102,11 @@ build_config() {
   [ "$cfg" = "small" ] && defines=(-DSIT_CFG_SMALL)
   mkdir -p "$dir"
   rm -f "$dir/built"
+  if [ "${REUSE_BUILD:-0}" = "1" ] && [ -x "$dir/obj/Vtb" ]; then
+    echo "reusing the build in $dir/obj" >"$dir/build.log"
+    echo ok >"$dir/built"
+    return
+  fi
   if $verilator_cmd --binary --timing --assert -j 0 --timescale 1ns/1ps \
       --coverage-line --coverage-user --output-split-cfuncs 300 \
       -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
