@@ -150,27 +150,28 @@ Every LLR bit takes the same path through the RAM, the read buffer and the
 port, so the checks compare the low 16 bits and the top byte of
 ``m_axis_tdata``, and the other LLR bits are left out of the model.
 
-The properties are listed in the following table.
+The properties are listed in the following table. A result of "none"
+means that the case does not occur within the depth.
 
 =====================  ================================================  ==========  ======
 Property               Statement                                         Kind        Result
 =====================  ================================================  ==========  ======
-a_symbol_room          every symbol pulse finds room in the symbol       depth 23    pass
+a_symbol_room          every symbol pulse finds room in the symbol       depth 22    pass
                        queue
-a_hold_valid,          a shown beat stays on the port, unchanged,        depth 23    pass
+a_hold_valid,          a shown beat stays on the port, unchanged,        depth 22    pass
 a_hold_data            until it transfers
-a_first_beat,          beats leave in slot order: the next vector of     depth 23    pass
+a_first_beat,          beats leave in slot order: the next vector of     depth 22    pass
 a_next_vector,         the symbol, or vector 0 of the next symbol after
 a_next_symbol          ``tlast``
-a_drop_restart,        a beat after a drop starts a later symbol at      depth 23    pass
-a_drop_forward         vector 0
-a_watch_once           the beat of W is shown at most once               depth 23    pass
-a_watch_data,          a result of W accepted in time leaves with its    depth 23    pass
+a_drop_restart,        a beat after a drop starts a later symbol at      depth 22    none
+a_drop_forward         vector 0 (no drop occurs within the depth)
+a_watch_once           the beat of W is shown at most once               depth 22    pass
+a_watch_data,          a result of W accepted in time leaves with its    depth 22    pass
 a_watch_flags          own LLRs, erasure and early_stop flags
-a_watch_missing        without an accepted result, W leaves as a         depth 23    pass
+a_watch_missing        without an accepted result, W leaves as a         depth 22    pass
                        missing erasure with zero LLRs
-a_watch_last           ``tlast`` marks the last vector of the symbol     depth 23    pass
-a_watch_on_time,       with ``m_axis_tready`` held high, the beat of W   depth 23    pass
+a_watch_last           ``tlast`` marks the last vector of the symbol     depth 22    pass
+a_watch_on_time,       with ``m_axis_tready`` held high, the beat of W   depth 22    pass
 a_watch_not_early      is shown exactly in the cycle of its slot
 =====================  ================================================  ==========  ======
 
@@ -184,19 +185,21 @@ Results
 =======
 
 The proofs measured by ``make formal`` are listed in the following table.
-They run in parallel, and the whole run takes about six and a half minutes
-on eight processors.
+They run in parallel, each under a limit of 570 seconds, and the whole run
+takes about seven minutes on eight processors. The times grow several-fold
+when the proofs share the processors, and a proof that runs alone finishes
+much sooner.
 
 ================  ==================  =====  ===========  ======
 Proof             Kind                Depth  Time (s)     Result
 ================  ==================  =====  ===========  ======
-sched_order       bounded             25     260          pass
-sched_progress    bounded             25     229          pass
-sched_cover       covers (3)          24     157          pass
-tse               full proof          ---    361          pass
-tse_cover         covers (4)          24     304          pass
-reorder           bounded             23     376          pass
-reorder_cover     covers (5)          32     357          pass
+sched_order       bounded             25     296          pass
+sched_progress    bounded             25     255          pass
+sched_cover       covers (3)          24     173          pass
+tse               full proof          ---    401          pass
+tse_cover         covers (4)          24     372          pass
+reorder           bounded             22     368          pass
+reorder_cover     covers (5)          32     405          pass
 ================  ==================  =====  ===========  ======
 
 Bench assertions
@@ -233,7 +236,7 @@ The limits of these results are listed below.
   ``order_prove``, ``progress_prove`` and ``prove``) and are not part of
   ``make formal``. Beyond the stated depth nothing is proved for these two
   units.
-* At depth 23 the reorder proof covers the first two symbols, held and
+* At depth 22 the reorder proof covers the first two symbols, held and
   ready ports and written and missing slots, but no drop. A drop with
   ``ROB_SLACK`` 2 first appears on the port at cycle 30, so the drop
   properties (a_drop_restart, a_drop_forward) are not exercised by the

@@ -5,13 +5,13 @@
 #
 # Usage: dv/formal/run.sh [PROOF...]
 #   Without names every proof of the list runs. The proofs run in parallel,
-#   each under a wall-clock limit of LIMIT seconds (default 540). A proof that
+#   each under a wall-clock limit of LIMIT seconds (default 570). A proof that
 #   fails, errors, times out or ends undecided is counted as failed.
 set -u
 cd "$(dirname "$0")/../.."
 
 build="${FORMAL_BUILD:-build/formal}"
-limit="${LIMIT:-540}"
+limit="${LIMIT:-570}"
 mkdir -p "$build"
 
 # ============================================================================

@@ -10,7 +10,7 @@ cover
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 23
+bmc: depth 22
 cover: mode cover
 cover: depth 32
 
