@@ -89,9 +89,12 @@ would break the schedule (overlapping output windows, more than two symbols
 in flight, a descriptor or channel not ready) is held at the input instead,
 which moves the whole symbol and keeps its own timing exact.
 
-Results are granted to the LLR unit oldest slot first across all engines,
-and each takes four cycles. Deadlines are at least C ≥ 4 cycles apart, so a
-result waits for at most one transfer in progress before its own.
+Each engine's result port belongs to its busy context with the oldest slot,
+so a search that ends early never holds an older one behind it. Results are
+granted to the LLR unit oldest slot first across all engines, and each takes
+four cycles. Deadlines are at least C ≥ 4 cycles apart, so a result waits for
+at most one transfer in progress before its own. Every context has its own
+stop time and comparator, so no stop waits for another context.
 
 Search engine
 =============

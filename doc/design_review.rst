@@ -31,8 +31,9 @@ No.   Failing case                                        Severity  Fix         
                                                                     part of the soft search, not yet built.
 2     A pool stop ends all 64 contexts at once with       serious   Results are granted oldest slot first across all    ``rev2_cap_stop`` (cap stops at C = 4
       C = 6, and round-robin arbitration delivers an                engines and the erasure port, one transfer per      with every context busy). A simultaneous
-      engine's fourth result far past L_tail, so a                  four cycles. L_tail covers one transfer in          stop of all contexts needs the pooled
-      searched vector goes out as missing.                          progress plus its own.                              budget, which is not yet built.
+      engine's fourth result far past L_tail, so a                  four cycles, and an engine's port belongs to its    stop of all contexts needs the pooled
+      searched vector goes out as missing.                          oldest busy context. L_tail covers one transfer     budget, which is not yet built.
+                                                                    in progress plus its own.
 3     A vector that arrives after its slot gets an        serious   ROB valid bits and slot tags are reset flops. A     ``rev3_late_input``,
       erasure result that is written into a reused ROB              write is accepted only before its slot closes, a    ``rev3_reset_skip``,
       entry and delivered as another vector, also after             later one is discarded and counted.                 ``err_late_vector``
