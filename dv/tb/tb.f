@@ -7,3 +7,4 @@ dv/tb/sit_apb_if.sv
 dv/tb/sit_tb_pkg.sv
 dv/tests/sit_test_pkg.sv
 dv/tb/tb.sv
+-f dv/formal/sva.f
