@@ -408,8 +408,8 @@ module sit_tse_expand
     // Second child, preferring the side of the residual
     // Room is indexed by the best offset plus one, taken as unsigned so that
     // a signed index never falls outside the array
-    s3_up_ok = s3_room_up[2'(unsigned'(s3_best_offset + 3'sd1))];
-    s3_down_ok = s3_room_down[2'(unsigned'(s3_best_offset + 3'sd1))];
+    s3_up_ok = s3_room_up[2'(unsigned'(s3_best_offset+3'sd1))];
+    s3_down_ok = s3_room_down[2'(unsigned'(s3_best_offset+3'sd1))];
     s3_take_up = s3_up_ok && (!s3_best_diff[DIFF_W-1] || !s3_down_ok);
     s3_second.exists = s3_up_ok || s3_down_ok;
     s3_second.order.hi = s3_take_up ? s3_best + 1'b1 : s3_best;
