@@ -84,7 +84,7 @@ A grant is made in cycle g when all of the following hold.
   every beat, this condition always holds in the built design.
 
 The grant goes to the candidate with the lowest slot id. Slot a is lower
-than slot b when :math:`(a - b) \bmod 2^{16} \ge 2^{15}`, and equal slots go
+than slot b when :math:`(a - b) \,\mathrm{mod}\, 2^{16} \ge 2^{15}`, and equal slots go
 to the lower port index. ``res_ready_o`` of the granted port is high in
 cycles g + 1 to g + 4, and beats 0 to 3 transfer in these cycles. A port
 that has offered beat 0 must keep its beats valid in these cycles. With
@@ -150,7 +150,7 @@ Reorder buffer
 ~~~~~~~~~~~~~~
 
 The ROB has ``CFG.ROB_DEPTH`` entries, a power of two, and slot s uses entry
-:math:`s \bmod` ``ROB_DEPTH``. The LLRs and the erasure and early_stop flags
+:math:`s \,\mathrm{mod}\,` ``ROB_DEPTH``. The LLRs and the erasure and early_stop flags
 of an entry are held in a RAM with one read port and one write port, so the
 one write per result and the reads of the egress never compete. A valid bit and the upper slot bits of every
 entry are held in flops that are cleared by reset. ``in_ready_o`` is always

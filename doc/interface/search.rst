@@ -80,7 +80,7 @@ Pair      (0,1)  (0,2)  (0,3)  (1,2)  (1,3)  (2,3)
 p         0      1      2      3      4      5
 ========  =====  =====  =====  =====  =====  =====
 
-With :math:`a = ` ``a[p]`` (16 fraction bits) and :math:`\tilde a =`
+With a taken from ``a[p]`` (16 fraction bits) and ã from
 ``a_norm[p]`` (10 fraction bits), index 0 being the real and index 1 the
 imaginary part, the coefficients u (for z) and v (for c) are given in the
 following table.
