@@ -125,6 +125,13 @@ for name in "${names[@]}"; do wanted[${cfg_of[$name]}]=1; done
 for cfg in "${!wanted[@]}"; do
   build_config "$cfg" &
 done
+
+# The report reads the sources that were built, not the tree of later edits
+if [ "${REUSE_BUILD:-0}" != "1" ] || [ ! -d "$build/src/rtl" ]; then
+  rm -rf "$build/src"
+  mkdir -p "$build/src"
+  cp -r rtl "$build/src/rtl"
+fi
 wait
 for cfg in "${!wanted[@]}"; do
   status=0
@@ -247,7 +254,7 @@ verilator_coverage --annotate "$build/annotated" --annotate-all "$merged" >"$bui
 
 # The report sums the per-test databases itself, see report.py
 python3 dv/coverage/report.py --data "${databases[@]}" --exclusions "$exclusions" \
-  --target 90 --summary "$build/summary.txt" --misses "$build/misses.txt"
+  --target 90 --summary "$build/summary.txt" --misses "$build/misses.txt" --root "$build/src"
 status=$?
 report_line=$(grep -E '^report: [0-9]+ passed, [0-9]+ failed' "$build/summary.txt" 2>/dev/null)
 if [ -z "$report_line" ]; then
