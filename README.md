@@ -58,19 +58,21 @@ Measured results are in `doc/results.rst`, `doc/fixed_point.rst`,
 ## Build and test
 
 ```
-make lint test elab
+make lint test elab formal mutants
 ```
 
-`make lint` runs Verilator with `-Wall` and slang on the RTL. `make test`
-runs the unit benches of the search engine and the QR decomposition and the
-top-level tests (`dv/tests/tests.list`), which check every output beat, its
-cycle and every APB response against the reference model in `dv/model`.
-`make elab` checks the elaborated design for latches, combinational loops
-and undriven or multiply driven nets. `make coverage`, `make formal`,
-`make mutants` and `make synth` run the coverage, the proofs, the mutant
-table and per-unit synthesis. The commands of the team's simulator and
-synthesis tools are kept in `tools/`, whose README names their versions and
-the step each one runs.
+This is the command that continuous integration runs. `make lint` runs
+Verilator with `-Wall` and slang on the RTL. `make test` runs the unit
+benches of the search engine and the QR decomposition and the top-level
+tests (`dv/tests/tests.list`), which check every output beat, its cycle and
+every APB response against the reference model in `dv/model`. `make elab`
+checks the elaborated design for latches, combinational loops and undriven
+or multiply driven nets. `make formal` runs the SymbiYosys proofs and `make
+mutants` the mutant table (deliberate one-line faults, each applied to a
+copy of the RTL). `make coverage` and `make synth` run the line and branch
+coverage and the synthesis of each unit. The commands of the team's
+simulator and synthesis tools are kept in `tools/`, whose README names their
+versions and the step each one runs.
 
 ## Measured results
 
@@ -93,7 +95,7 @@ The verification figures are listed below.
 | Engine bench, QR bench, top-level tests | see the last CI run; every test of the list passes | `make test` |
 | Formal | 7 proofs pass: the engine's stack bound and stop bound fully proved, dispatch order and reorder delivery bounded (depth 25 and 22) | `make formal` |
 | Mutants | 29 of 30 killed, 1 waived with its reason | `make mutants` |
-| Coverage | see `doc/coverage.rst` | `make coverage` |
+| Coverage | 99.8 % of lines and 96.2 % of branches against 90 %, 67 of 70 cover bins, from the passing small-configuration tests only (`doc/coverage.rst`) | `make coverage` |
 
 ## Known issues
 
@@ -127,5 +129,12 @@ The verification figures are listed below.
   drained and started a new upload.
 - The formal proofs of the dispatcher and the reorder buffer are bounded,
   and the bounded reorder proof ends before the first possible drop.
+- `make coverage` is not yet part of continuous integration. Every
+  full-configuration test ends with a crash (exit 139) in the coverage build,
+  so the figures come from the small configuration only, and three cover
+  bins are never hit (erasure together with early stop, one QPSK stream, two
+  BPSK streams).
+- The coverage, formal and mutant runs were measured while the machine was
+  heavily loaded, so their run times in the documents are upper figures.
 - The test `accuracy_qam16_4x4` spends most of its run time in the vector
   generator's exhaustive ML over 20,480 vectors.
