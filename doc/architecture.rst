@@ -113,9 +113,10 @@ so an engine completes one pass per cycle and a context passes every fourth
 cycle. No stage holds a multiply and a carry-propagate add in series. The
 metric is formed from a scaled residual z kept beside every center, as
 (z − g·s)², where g = r_kk·K. Centers only propose candidates, and the
-enumeration is corrected with the same fixed-point distance that prunes, so
-pruning never skips a candidate that an exhaustive search with the same
-metric would keep.
+enumeration is corrected with the same fixed-point distance that prunes.
+While the center error stays below one point spacing, pruning therefore
+never skips a candidate that an exhaustive search with the same metric would
+keep.
 
 Channel banks
 =============
