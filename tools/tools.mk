@@ -3,6 +3,9 @@
 # ============================================================================
 
 POPPY   ?= poppy
+
+# Simulator of the top-level tests and the mutant runs
+SIM     ?= poppy
 GATESYN ?= gatesyn
 
 # Simulation: compile and run in one step, exit status 1 on $error or a
