@@ -4,7 +4,6 @@
 
 SHELL     := bash
 BUILD     ?= build
-SIM       ?= poppy
 SEED      ?= 1
 RTL_F     := rtl/sit.f
 MACROS    := $(wildcard dv/macros/*.sv)

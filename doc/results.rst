@@ -15,7 +15,8 @@ Targets and status
 The customer's targets are measured on the RTL with the top-level
 testbench, the reference model and the vector generator. Every test named
 below is a line of the top-level test list and runs under ``make test``. It
-can be run alone with ``bash dv/run_tests.sh poppy NAME``. The block is built
+can be run alone with ``bash dv/run_tests.sh SIMULATOR NAME``, where the
+simulator is the one the make include names. The block is built
 for hard output only, so the soft-output part of each target cannot be
 measured yet. Each figure comes from one run of its test on the tree of
 commit 02f22f5, and a change of the RTL needs a new run.

@@ -4,7 +4,7 @@
 # ============================================================================
 set -u
 cd "$(dirname "$0")/.."
-sim="${1:-poppy}"
+sim="${1:?usage: run_all.sh SIMULATOR}"
 
 total_pass=0
 total_fail=0
