@@ -93,7 +93,7 @@ The verification figures are listed below.
 
 | Check | Result | Make target |
 |---|---|---|
-| Engine bench, QR bench, top-level tests | engine bench 6,971 result checks, QR bench 9 runs, 65 top-level tests, all passing | `make test` |
+| Engine bench, QR bench, top-level tests | engine bench 6,971 result checks, QR bench 9 runs, 66 top-level tests, all passing | `make test` |
 | Formal | 7 proofs pass: the engine's stack bound and stop bound fully proved, dispatch order and reorder delivery bounded (depth 25 and 22) | `make formal` |
 | Mutants | 29 of 30 killed, 1 waived with its reason (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`) | `make mutants` |
 | Coverage | 99.8 % of lines and 96.2 % of branches against 90 %, 67 of 70 cover bins, from the passing small-configuration tests only (`doc/coverage.rst`) | `make coverage` |
