@@ -272,6 +272,12 @@ package sit_pkg;
     sit_derived_t derived;
   } sit_desc_full_t;
 
+  // Bit-label tables of one applied descriptor
+  typedef struct packed {
+    logic [LABEL_BITS-1:0] label_i;
+    logic [LABEL_BITS-1:0] label_q;
+  } sit_labels_t;
+
   // Channel-path parameters latched at the first beat of an upload
   typedef struct packed {
     logic [2:0]                       n_streams;
@@ -403,7 +409,7 @@ package sit_pkg;
     logic [LEVELS-1:0][CTR_W-1:0] center;
     logic [LEVELS-1:0][Z_W-1:0]   resid;
     logic                         soft_en;
-    logic [PED_W-1:0]             clip_metric_max;
+    logic [STREAMS-1:0][PED_W-1:0] clip_metric;
     logic [CAP_W-1:0]             cap;
     logic                         cap_en;
     logic [STREAMS-1:0][1:0]      perm;

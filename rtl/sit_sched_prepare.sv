@@ -92,8 +92,6 @@ module sit_sched_prepare
   // ==========================================================================
 
   sit_desc_full_t                          desc;
-  logic           [  PED_W-1:0]            clip_low;
-  logic           [  PED_W-1:0]            clip_high;
   logic           [STREAMS-1:0][PED_W-1:0] clip_used;
 
   logic                                    s2_valid;
@@ -104,8 +102,7 @@ module sit_sched_prepare
   logic                                    s2_soft_en;
   logic                                    s2_cap_en;
   logic           [  CAP_W-1:0]            s2_cap;
-  logic           [  PED_W-1:0]            s2_clip_low;
-  logic           [  PED_W-1:0]            s2_clip_high;
+  logic           [STREAMS-1:0][PED_W-1:0] s2_clip;
   logic           [ TIME_W-1:0]            s2_t_base;
   logic           [ TIME_W-1:0]            s2_t_stop_early;
 
@@ -120,8 +117,6 @@ module sit_sched_prepare
     for (int stream = 0; stream < STREAMS; stream++) begin
       clip_used[stream] = (3'(stream) < desc.desc.n_streams) ? desc.derived.clip_metric[stream] : '0;
     end
-    clip_low  = (clip_used[1] > clip_used[0]) ? clip_used[1] : clip_used[0];
-    clip_high = (clip_used[3] > clip_used[2]) ? clip_used[3] : clip_used[2];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,8 +137,7 @@ module sit_sched_prepare
       s2_cap_en      <= (desc.desc.budget_policy == BUDGET_CAP) ||
                         (desc.desc.budget_policy == BUDGET_POOLED);
       s2_cap <= desc.desc.budget_cap;
-      s2_clip_low <= clip_low;
-      s2_clip_high <= clip_high;
+      s2_clip <= clip_used;
       s2_t_base <= s1_vec.tag.t_slot - TIME_W'(DISP_OFFSET);
       s2_t_stop_early <= s1_vec.tag.t_slot - TIME_W'(STOP_EARLY_OFFSET);
     end
@@ -173,7 +167,7 @@ module sit_sched_prepare
   logic                                          s3_soft_en;
   logic                                          s3_cap_en;
   logic      [  CAP_W-1:0]                       s3_cap;
-  logic      [  PED_W-1:0]                       s3_clip_max;
+  logic      [STREAMS-1:0][  PED_W-1:0]          s3_clip;
   logic      [ TIME_W-1:0]                       s3_t_disp;
   logic      [ TIME_W-1:0]                       s3_t_stop_early;
 
@@ -216,7 +210,9 @@ module sit_sched_prepare
       s3_soft_en      <= s2_soft_en;
       s3_cap_en       <= s2_cap_en;
       s3_cap          <= s2_cap;
-      s3_clip_max     <= (s2_clip_high > s2_clip_low) ? s2_clip_high : s2_clip_low;
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        s3_clip[stream] <= stream_used[stream] ? s2_clip[rrec.perm[stream]] : '0;
+      end
       s3_t_disp       <= s2_t_base - TIME_W'({s2_streams, 3'b000});
       s3_t_stop_early <= s2_t_stop_early;
     end
@@ -239,7 +235,7 @@ module sit_sched_prepare
   logic                                               s4_soft_en;
   logic                                               s4_cap_en;
   logic     [  CAP_W-1:0]                             s4_cap;
-  logic     [  PED_W-1:0]                             s4_clip_max;
+  logic     [STREAMS-1:0][PED_W-1:0] s4_clip;
   logic     [ TIME_W-1:0]                             s4_t_disp;
   logic     [ TIME_W-1:0]                             s4_t_stop_early;
 
@@ -272,7 +268,7 @@ module sit_sched_prepare
       s4_soft_en      <= s3_soft_en;
       s4_cap_en       <= s3_cap_en;
       s4_cap          <= s3_cap;
-      s4_clip_max     <= s3_clip_max;
+      s4_clip         <= s3_clip;
       s4_t_disp       <= s3_t_disp;
       s4_t_stop_early <= s3_t_stop_early;
     end
@@ -295,7 +291,7 @@ module sit_sched_prepare
   logic                                     s5_soft_en;
   logic                                     s5_cap_en;
   logic     [  CAP_W-1:0]                   s5_cap;
-  logic     [  PED_W-1:0]                   s5_clip_max;
+  logic     [STREAMS-1:0][PED_W-1:0] s5_clip;
   logic     [ TIME_W-1:0]                   s5_t_disp;
   logic     [ TIME_W-1:0]                   s5_t_stop_early;
 
@@ -328,7 +324,7 @@ module sit_sched_prepare
       s5_soft_en      <= s4_soft_en;
       s5_cap_en       <= s4_cap_en;
       s5_cap          <= s4_cap;
-      s5_clip_max     <= s4_clip_max;
+      s5_clip         <= s4_clip;
       s5_t_disp       <= s4_t_disp;
       s5_t_stop_early <= s4_t_stop_early;
     end
@@ -352,7 +348,7 @@ module sit_sched_prepare
   logic                                                  s6_soft_en;
   logic                                                  s6_cap_en;
   logic     [  CAP_W-1:0]                                s6_cap;
-  logic     [  PED_W-1:0]                                s6_clip_max;
+  logic     [STREAMS-1:0][PED_W-1:0] s6_clip;
   logic     [ TIME_W-1:0]                                s6_t_disp;
   logic     [ TIME_W-1:0]                                s6_t_stop_early;
 
@@ -387,7 +383,7 @@ module sit_sched_prepare
       s6_soft_en      <= s5_soft_en;
       s6_cap_en       <= s5_cap_en;
       s6_cap          <= s5_cap;
-      s6_clip_max     <= s5_clip_max;
+      s6_clip         <= s5_clip;
       s6_t_disp       <= s5_t_disp;
       s6_t_stop_early <= s5_t_stop_early;
     end
@@ -415,7 +411,7 @@ module sit_sched_prepare
     out_load_o.a               = s6_a;
     out_load_o.resid           = s6_resid;
     out_load_o.soft_en         = s6_soft_en;
-    out_load_o.clip_metric_max = s6_clip_max;
+    out_load_o.clip_metric = s6_clip;
     out_load_o.cap             = s6_cap;
     out_load_o.cap_en          = s6_cap_en;
     out_load_o.perm            = s6_perm;

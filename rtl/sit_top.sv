@@ -337,6 +337,16 @@ module sit_top
       .events_o          (events_sched)
   );
 
+  // Label tables for the soft search
+  sit_labels_t [1:0] labels;
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_labels
+    assign labels[slot] = '{
+            label_i: applied_desc[slot].desc.label_i,
+            label_q: applied_desc[slot].desc.label_q
+        };
+  end
+
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     sit_tse #(
         .CFG   (CFG),
@@ -349,6 +359,7 @@ module sit_top
         .load_valid_i(load_valid && (load_engine == engine)),
         .load_ctx_i  (load_ctx),
         .load_i      (load),
+        .labels_i    (labels),
         .stop_i      (stop[engine]),
         .ctx_free_o  (ctx_free[engine]),
         .pass_valid_o(pass_valid[engine]),

@@ -18,6 +18,10 @@ module sit_tse
     input  logic                             load_valid_i,
     input  logic      [                 1:0] load_ctx_i,
     input  load_t                            load_i,
+    // Label tables of the two applied descriptors, read by the soft search
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sit_labels_t [                 1:0] labels_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  sit_stop_t [CFG.NUM_CONTEXTS-1:0] stop_i,
     output logic      [CFG.NUM_CONTEXTS-1:0] ctx_free_o,
     output logic                             pass_valid_o,
@@ -119,11 +123,11 @@ module sit_tse
   // Soft-output fields of the load are not used by the hard-output search.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                  load_soft_en;
-  logic     [ PED_W-1:0]                                 load_clip_metric_max;
+  logic     [STREAMS-1:0][PED_W-1:0]                     load_clip_metric;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign load_soft_en         = load_i.soft_en;
-  assign load_clip_metric_max = load_i.clip_metric_max;
+  assign load_clip_metric = load_i.clip_metric;
 
   logic [SLOTS-1:0] load_hit;
   logic [SLOTS-1:0] stop_deadline;

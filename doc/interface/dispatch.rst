@@ -106,7 +106,8 @@ The remaining load fields are copied or selected as in the following table.
 Field                Value
 ===================  ======================================================================
 soft_en              ``soft_en`` of the descriptor
-clip_metric_max      largest ``clip_metric[i]`` over input streams :math:`i < N_s`
+clip_metric[k]       derived ``clip_metric`` of input stream :math:`\pi_k` for a used sorted
+                     stream k, zero otherwise
 cap_en               1 when the budget policy is cap or pooled, otherwise 0
 cap                  ``budget_cap`` of the descriptor
 perm                 ``perm`` of the R record

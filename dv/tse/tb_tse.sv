@@ -85,6 +85,7 @@ module tb_tse;
       .load_valid_i(load_valid),
       .load_ctx_i  (load_ctx),
       .load_i      (load),
+      .labels_i    ('0),
       .stop_i      (stop),
       .ctx_free_o  (ctx_free),
       .pass_valid_o(pass_valid),

@@ -89,7 +89,7 @@ struct Problem {
   int64_t center[kLevels];
   int64_t resid[kLevels];
   int     soft_en;
-  uint64_t clip;
+  uint64_t clip[kStreams];
   int     cap;
   int     cap_en;
   int     perm[kStreams];
@@ -134,7 +134,7 @@ Problem unpack(const svBitVecVal* bits) {
   for (int l = kLevels - 1; l >= 0; l--) p.center[l] = r.take_signed(kCWidth);
   for (int l = kLevels - 1; l >= 0; l--) p.resid[l] = r.take_signed(kZWidth);
   p.soft_en = static_cast<int>(r.take(1));
-  p.clip    = r.take(32);
+  for (int k = kStreams - 1; k >= 0; k--) p.clip[k] = r.take(32);
   p.cap     = static_cast<int>(r.take(16));
   p.cap_en  = static_cast<int>(r.take(1));
   for (int k = kStreams - 1; k >= 0; k--) p.perm[k] = static_cast<int>(r.take(2));
@@ -158,7 +158,7 @@ void pack(const Problem& p, svBitVecVal* bits) {
   for (int l = kLevels - 1; l >= 0; l--) w.put(p.center[l], kCWidth);
   for (int l = kLevels - 1; l >= 0; l--) w.put(p.resid[l], kZWidth);
   w.put(p.soft_en, 1);
-  w.put(p.clip, 32);
+  for (int k = kStreams - 1; k >= 0; k--) w.put(p.clip[k], 32);
   w.put(p.cap, 16);
   w.put(p.cap_en, 1);
   for (int k = kStreams - 1; k >= 0; k--) w.put(p.perm[k], 2);
@@ -603,7 +603,7 @@ Problem generate(int mode) {
   }
 
   p.soft_en = 0;
-  p.clip    = g_rng() & 0xFFFFFFFF;
+  for (int k = 0; k < kStreams; k++) p.clip[k] = g_rng() & 0xFFFFFFFF;
   p.cap_en  = 0;
   p.cap     = 0;
   for (int k = 0; k < kStreams; k++) p.perm[k] = uniform_int(0, 3);
