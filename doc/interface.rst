@@ -164,7 +164,7 @@ PED scale g = r_kk·K                    no        22      16     < 64
 coefficient a = R_kj·K_j (each part)    yes       24      16     ±128
 center c                                yes       20      10     ±512
 normalized coefficient ã                yes       24      10     ±8,192
-PED and metrics                         no        32      12     < 2^20
+PED and metrics                         no        40      20     < 2^20
 lattice point s                         yes       8       0      ±63
 LLR scale                               no        16      8      < 256
 LLR multiplier m                        no        32      12     < 2^20

@@ -106,26 +106,42 @@ bit b of the I-axis label for :math:`b < p_I`, and bit :math:`b - p_I` of the
 Q-axis label for :math:`p_I \le b < p_I + p_Q`. The labels are read from
 ``label_i`` and ``label_q`` as described under Bit labels.
 
-The LLR byte of a label bit equal to 0 is ``+llr_clip``, and that of a label
-bit equal to 1 is ``-llr_clip``, in two's complement. A byte is zero when its
-bit is at or above :math:`p_I + p_Q`, when k is at or above ``n_streams``,
-and when no p below ``n_streams`` has ``perm[p]`` = k.
+The LLR of a bit is :math:`\pm a`, positive when the ML label bit is 0
+and negative when it is 1, in two's complement. The magnitude a is
+``llr_clip`` (c below) in hard mode (``soft_en`` clear) and for a result
+stopped early (``deadline_stop`` or ``budget_stop``) when ``early_keep`` is
+clear. In every other case it is formed from the counter-hypothesis metric
+:math:`\bar\lambda` of the bit, taken from ``cbar`` of beat p (entry b for an
+I-axis bit b, entry :math:`6 + b - p_I` for a Q-axis bit), and from
+:math:`\lambda` = ``lambda_ml`` and the derived multiplier :math:`m_k` =
+``llr_mult[k]`` of input stream k:
+
+.. math::
+
+   \delta = \max(\bar\lambda - \lambda,\ 0), \qquad
+   a = \min\bigl(c,\ \max(1,\ \lfloor (\delta\, m_k + 2^{31}) / 2^{32}
+   \rfloor)\bigr)
+
+with the product exact. δ has 20 fraction bits and :math:`m_k` 12, so the
+quotient rounds the metric difference in LLR units to the nearest integer,
+halves up. A magnitude of 0 is raised to 1 so that every LLR carries the
+sign of the ML decision. A bit without a counter-hypothesis has
+:math:`\bar\lambda` at least :math:`\lambda + \mathit{clip}_k`, whose
+magnitude is c because the clip radius is rounded up. With
+``early_keep`` set, a stopped result keeps the metrics its search found.
+
+A byte is zero when its bit is at or above :math:`p_I + p_Q`, when k is at
+or above ``n_streams``, and when no p below ``n_streams`` has ``perm[p]`` =
+k.
 
 The flags of the beat are set as follows. ``erasure`` is ``head.erasure`` or
 ``head.no_leaf``, and an erasure beat has all 48 bytes zero. ``early_stop``
 is ``head.deadline_stop`` or ``head.budget_stop``. The tag is ``head.tag``.
 
-Soft output is not built yet. A descriptor with ``soft_en`` set gets the
-hard LLRs described here, and ``cbar`` is ignored. The pipeline already
-forms the 12 LLRs of one stream per cycle over the four beats of a result,
-which leaves room for the soft path. That path will take the
-counter-hypothesis metrics of each beat, scale and round them, raise a zero
-to one and clip, in the same stages.
-
 LLR pipeline
 ~~~~~~~~~~~~
 
-The pipeline has four stages, and stream j of a result passes through them
+The pipeline has six stages, and stream j of a result passes through them
 one cycle behind stream j − 1. The stages are listed in the following table
 for a result whose beat j transfers in cycle :math:`a_j`.
 
@@ -134,17 +150,20 @@ Stage   Cycle                       Work
 ======  ==========================  ==============================================
 0       :math:`a_j`                 beat registered (head on beat 0)
 1       :math:`a_j + 1`             sorted position, point indices, bits per
-                                    axis, ±clip
-2       :math:`a_j + 2`             descriptor slot select, label look-up
-3       :math:`a_j + 3`             12 LLR bytes of stream j, written into
+                                    axis, metric differences δ
+2       :math:`a_j + 2`             descriptor slot select, label look-up,
+                                    partial products of :math:`\delta\, m_k`
+3       :math:`a_j + 3`             products summed
+4       :math:`a_j + 4`             rounding, raise to one, clip
+5       :math:`a_j + 5`             12 LLR bytes of stream j, written into
                                     the beat
 ======  ==========================  ==============================================
 
-The beat is complete at the edge that ends cycle :math:`a_3 + 3` and enters
-the output queue. ``out_valid_o`` is high from cycle :math:`a_3 + 4`, so a
+The beat is complete at the edge that ends cycle :math:`a_3 + 5` and enters
+the output queue. ``out_valid_o`` is high from cycle :math:`a_3 + 6`, so a
 result whose beat 3 transfers in cycle a reaches ``sit_reorder`` in cycle
-a + 4 (the ROB write cycle), and a result granted in cycle g in cycle
-g + 8.
+a + 6 (the ROB write cycle), and a result granted in cycle g in cycle
+g + 10. Hard and soft results take the same path.
 
 Reorder buffer
 ~~~~~~~~~~~~~~

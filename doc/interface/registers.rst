@@ -28,7 +28,7 @@ commit check evaluated        cycle s + 1
 pending descriptor loaded     at the edge that ends cycle s + 2
 PREADY high, normal access    cycle s + 1
 PREADY high, failed commit    cycle s + 2
-PREADY high, accepted commit  cycle s + 77
+PREADY high, accepted commit  cycle s + 85
 ============================  =================================================
 
 A read therefore returns a counter that includes every event up to cycle
@@ -193,10 +193,10 @@ and the descriptor that was pending before stays pending.
 
 A commit that passes copies the shadow registers, the apply index and the
 new-channel flag into the pending descriptor at the edge that ends cycle
-s + 2, and starts the derivation. At the edge that ends cycle s + 76 the
+s + 2, and starts the derivation. At the edge that ends cycle s + 84 the
 derived values are complete, the pending flag is set, COMMIT_STATUS is
 written with code 0 and the channel-path parameters are updated. PREADY is
-high in cycle s + 77, where the access completes without error. The pending
+high in cycle s + 85, where the access completes without error. The pending
 flag is therefore never seen before the derivation has finished.
 
 The channel-path parameters (stream and antenna counts, MMSE enable, σ² and
@@ -217,7 +217,7 @@ Value                Integer result
 σ_k (Q4.16)          :math:`\lfloor \sqrt{2^{16} \sigma^2_k} \rceil`
 m_k (Q20.12)         :math:`\lfloor 2^{20} s / \sigma^2_k \rceil`,
                      saturated to :math:`2^{32} - 1`
-clip_k (Q20.12)      :math:`\lceil 2^{24} c / m_k \rceil`
+clip_k (Q20.20)      :math:`\lceil 2^{32} c / m_k \rceil`
 ===================  =======================================================
 
 Here :math:`\lfloor x \rceil` denotes rounding to the nearest integer and
@@ -232,16 +232,17 @@ least c.
 
 Two divisions by zero are defined. A stream with σ²_k = 0 gets
 :math:`m_k = 2^{32} - 1`, and a stream with :math:`m_k = 0` (a zero scale)
-gets :math:`clip_k = 2^{32} - 1`. Apart from these, only m_k can saturate,
-because σ_k is at most :math:`2^{18}` and clip_k is below :math:`2^{31}`.
+gets :math:`clip_k = 2^{40} - 1`. Apart from these, only m_k can saturate,
+because σ_k is at most :math:`2^{18}` and clip_k is below :math:`2^{39}`.
 
 The four streams are derived in parallel by four units. Each unit has a
 restoring divider that produces one quotient bit per cycle and a square-root
-unit that produces one root bit per cycle. The multiplier takes 36 divider
-cycles and one rounding cycle, and the clip radius takes another 36 and one,
-while the square root runs beside the first division. The derivation
-therefore takes 74 cycles whatever the values, from the edge that ends cycle
-s + 2 to the edge that ends cycle s + 76.
+unit that produces one root bit per cycle. The divider has a 40-bit
+dividend. The multiplier takes 40 divider cycles and one rounding cycle, and
+the clip radius takes another 40 and one, while the square root runs beside
+the first division. The derivation therefore takes 82 cycles whatever the
+values, from the edge that ends cycle s + 2 to the edge that ends cycle
+s + 84.
 
 Applied descriptors
 ~~~~~~~~~~~~~~~~~~~

@@ -5,8 +5,11 @@ Each search engine runs a depth-first single-tree search with Schnorr-Euchner
 enumeration for up to four vectors at a time, one per context. The contexts
 share a four-stage pass pipeline and take turns, so the engine completes one
 pass per cycle and each context one pass every four cycles. In hard mode the
-engine returns the leaf of smallest metric. The counter-hypothesis metrics
-``cbar`` are reserved for soft output and are zero.
+engine returns the leaf of smallest metric. In soft mode (``soft_en`` of the
+load) it also returns, for every bit of the tree, the smallest metric of a
+leaf whose label differs from the best leaf in that bit, clamped at the
+stream's clip radius. These counter-hypothesis metrics also prune the
+search.
 
 Every rule in this section is exact. A model that follows it reproduces every
 pass count, every result field and every cycle of the engine.
@@ -26,6 +29,8 @@ cycle_i           32       in         free-running cycle counter
 load_valid_i      1        in         context load, one cycle
 load_ctx_i        2        in         context to load
 load_i            load_t   in         search problem and vector tag
+labels_i          2 x      in         label tables of the two applied
+                  labels              descriptors (``sit_labels_t``)
 stop_i            2C       in         stop pulses per context (deadline, budget)
 ctx_free_o        C        out        context idle
 pass_valid_o      1        out        a pass issues in this cycle
@@ -61,13 +66,13 @@ The increment of point s at level l, with parent residual :math:`z_l` and
 
 .. math::
 
-   d = z_l - g\,s, \qquad e = \min(\lfloor d^2 / 2^{20} \rfloor,\
+   d = z_l - g\,s, \qquad e = \min(\lfloor d^2 / 2^{12} \rfloor,\
    \mathrm{PED_{MAX}})
 
 with d exact (no rounding, no saturation), and the PED of the node is
 :math:`T = \min(T_{parent} + e, \mathrm{PED_{MAX}})`, where
-:math:`\mathrm{PED_{MAX}} = 2^{32}-1` and the root has :math:`T = 0`. PEDs
-have 12 fraction bits.
+:math:`\mathrm{PED_{MAX}} = 2^{40}-1` and the root has :math:`T = 0`. PEDs
+have 20 fraction bits.
 
 A node at level j with point :math:`s_j` passes to its children the parent's
 vector with every level m of a lower stream, :math:`k(m) < k(j)`, updated.
@@ -97,6 +102,17 @@ j even (Q)     u = −Im a           u = Re a
 The update is :math:`z_m \leftarrow \mathrm{sat}_{28}(z_m - u\,s_j)` and
 :math:`c_m \leftarrow \mathrm{sat}_{20}(c_m - v\,s_j)`, with exact products,
 where :math:`\mathrm{sat}_n` clips to the n-bit two's complement range.
+
+Labels and bits
+~~~~~~~~~~~~~~~
+
+Every node also carries the label of each point on its path. The label of
+point index i at level m is the :math:`p_m`-bit label of point i in the table
+of the context's descriptor slot (``labels_i[tag.desc_slot]``), taken from
+``label_i`` for an odd m (I axis) and from ``label_q`` for an even m (Q
+axis), as described under Bit labels. It is zero for :math:`p_m = 0`. The
+tree has 48 bits (m, j), level m from 0 to 7 and bit j from 0 to 5 of the
+level's label. Bit (m, j) exists when :math:`m < L` and :math:`j < p_m`.
 
 Enumeration
 ~~~~~~~~~~~
@@ -128,31 +144,47 @@ side is up or :math:`lo = 0`. Otherwise it is lo − 1 (side down) if
 :math:`lo > 0`. Otherwise there is no next point. The second child S is the
 next point after the best child B.
 
-When the error of the center is below one point spacing, :math:`i_B` is the
-point nearest to :math:`z_l / g` and the order is non-decreasing in e.
-Siblings then follow the same fixed-point PED that prunes them, and the
-search returns the leaf of an exhaustive search under the same metric. A
-center error of a spacing or more (for example a saturated center) does not
-break the search, but its result can differ from the exhaustive one.
+The children are *ordered* when g = 0, or when both of the following hold
+with :math:`s_B = 2 i_B - (M-1)`:
+
+- :math:`i_B = M-1` or :math:`z_l - g\,(s_B + 1) \le 0`,
+- :math:`i_B = 0` or :math:`z_l - g\,(s_B - 1) \ge 0`.
+
+Ordered children have :math:`s_B` within one unit of :math:`z_l / g`, or at
+the edge of the axis towards it, and the order above is then non-decreasing
+in e. The center only proposes the start, so a center that is off by a
+spacing or more (a saturated center, or the rounded reciprocal of a tiny
+:math:`r_{kk}`) gives unordered children. Unordered children are still all
+enumerated, each exactly once, but the order says nothing about their PEDs,
+and the pass rules below then judge the remaining siblings by their parent's
+PED instead of their own. Every rule that prunes is therefore valid for any
+center, and with an unlimited budget the search returns exactly the leaf of
+an exhaustive search under the same metric and tie rule.
 
 Context state
 ~~~~~~~~~~~~~
 
-A context holds the state in the following table. A load sets the radius to
-:math:`\mathrm{PED_{MAX}}`, clears the leaf, the pass count, the stop flags
-and every buffer entry, and makes the root the forwarded node.
+A context holds the state in the following table. A load sets the radius,
+every counter-hypothesis metric and the bound Λ to
+:math:`\mathrm{PED_{MAX}}`, clears the leaf, the ML labels, the pass count,
+the stop flags and every buffer entry, and makes the root the forwarded
+node.
 
 ==================  ===========================================================
 State               Contents
 ==================  ===========================================================
 radius λ            PED of the best leaf, PED_MAX until the first leaf
-best leaf           point index of every level, leaf flag
+best leaf           point index and label of every level, leaf flag
 pass count          passes issued since the load, 24 bits, saturating
-forwarded node      level, PED, path indices, vector for its children
-buffer[l]           one stored node of level l: valid, enumerator state, PED,
-                    parent PED, path indices, the parent's residuals of levels
-                    0 to l and centers below l, the node's own vector below l
+forwarded node      level, PED, path indices and labels, vector for its
+                    children
+buffer[l]           one stored node of level l: valid, ordered flag,
+                    enumerator state, PED, parent PED, path indices and
+                    labels, the parent's residuals of levels 0 to l and
+                    centers below l, the node's own vector below l
 stop flags          deadline and budget pulses received since the load
+λ̄[m][j]             soft mode: counter-hypothesis metric of bit (m, j)
+bound Λ             soft mode: pruning bound, set by threshold rounds
 ==================  ===========================================================
 
 Path indices are the point indices of the node and of its ancestors. Index
@@ -160,37 +192,109 @@ vectors are compared as the unsigned number formed by ``ml_idx`` (level
 :math:`L-1` most significant), which is the lexicographic order from the top
 level. Unused levels are zero.
 
+A buffer entry stands for its node and every later sibling in the order.
+Its key is its own PED when it is ordered and its parent PED when it is
+unordered, and every keep or prune decision on the entry compares the key.
+An entry inherits the ordered flag of the children set it belongs to, and
+keeps it as it steps through the siblings.
+
 Pass
 ~~~~
 
 A pass expands one node X at level :math:`l+1`. X is the forwarded node if
 there is one, or else the valid buffer entry of the lowest level. The root
-(level L) is the node of the first pass. A pass does the following, where λ
-is the radius before the pass.
+(level L) is the node of the first pass. A pass does the following. In hard
+mode the bound β of steps 1 to 6 is the radius, β = λ before the pass and
+β' = λ' after it. In soft mode both are the context's bound Λ as it stands
+in the stage-4 cycle of the pass (β = β' = Λ), which only threshold rounds
+change.
 
 1. If X came from ``buffer[l+1]``, its next sibling Y is formed from X's
    enumerator state, with :math:`T_Y` from the parent's PED and residual
-   :math:`z_{l+1}` stored in the entry. ``buffer[l+1]`` takes Y if Y exists
-   and :math:`T_Y \le \lambda'`, and is invalid otherwise.
+   :math:`z_{l+1}` stored in the entry. ``buffer[l+1]`` takes Y, with the
+   entry's ordered flag, if Y exists and its key is at most β', and is
+   invalid otherwise.
 2. If :math:`l \ge 0`, the best child B and second child S of X at level l
-   are formed with their PEDs.
+   are formed with their PEDs and labels, and the ordered flag of X's
+   children.
 3. Leaf rule, for a leaf candidate F (B when :math:`l = 0`, X itself when X
    is a leaf, :math:`l = -1`): F is accepted if there is no leaf yet, or
    :math:`T_F < \lambda`, or :math:`T_F = \lambda` and F's index vector is
-   smaller than the best leaf's. Accepting sets the radius and the best leaf
-   to F's. The radius after the pass is λ'.
-4. If :math:`l = 0`, ``buffer[0]`` takes S if S exists and :math:`T_S \le
-   \lambda'`, and is invalid otherwise. Nothing is forwarded.
+   smaller than the best leaf's. Accepting sets the radius, the best leaf and
+   the ML labels to F's. The radius after the pass is λ'. In soft mode the
+   candidate also updates the counter-hypothesis metrics (below).
+4. If :math:`l = 0`, ``buffer[0]`` takes S if S exists and its key is at
+   most β', and is invalid otherwise. Nothing is forwarded.
 5. If :math:`l > 0`, B is forwarded to the next pass if :math:`T_B \le
-   \lambda`. ``buffer[l]`` takes S if S exists, :math:`T_B \le \lambda` and
-   :math:`T_S \le \lambda`, and is invalid otherwise.
-6. Every valid buffer entry not written in steps 1, 4 and 5 with :math:`T >
-   \lambda'` is invalidated.
+   \beta`. ``buffer[l]`` takes S if S exists and its key is at most β, and
+   for ordered children also :math:`T_B \le \beta`, and is invalid
+   otherwise.
+6. Hard mode only: every valid buffer entry not written in steps 1, 4 and 5
+   whose key exceeds λ' is invalidated.
 
-When a pass expands a node of level :math:`l+1`, every buffer entry below
-level :math:`l+1` is invalid, so steps 1 to 5 never overwrite a valid entry
-of another path. The search is complete when there is neither a forwarded
-node nor a valid entry.
+The key of S is :math:`T_S` for ordered children and :math:`T_X` for
+unordered ones. When a pass expands a node of level :math:`l+1`, every
+buffer entry below level :math:`l+1` is invalid, so steps 1 to 5 never
+overwrite a valid entry of another path. The search is complete when there
+is neither a forwarded node nor a valid entry.
+
+Soft mode
+~~~~~~~~~
+
+In soft mode every pass with a leaf candidate F updates the
+counter-hypothesis metrics with F's PED :math:`T_F` and labels. Let D be the
+set of existing bits in which F's label differs from the ML label held
+before the pass, and :math:`\lambda` the radius before the pass. If F is
+accepted, every :math:`\bar\lambda` of a bit in D is set to λ, and then
+every existing bit of stream k takes :math:`\min(\bar\lambda,\ \min(T_F +
+\mathit{clip}_k,\ \mathrm{PED_{MAX}}))`, where :math:`\mathit{clip}_k` is
+``clip_metric[k]`` of the load. If F is not accepted, every
+:math:`\bar\lambda` of a bit in D takes :math:`\min(\bar\lambda, T_F)`.
+Bits that do not exist keep PED_MAX. The update is complete before the next
+pass of the context and before its result is offered.
+
+A pass with a leaf candidate in soft mode also starts a threshold round. Let
+pass n be issued in cycle :math:`t_n`. Round n is computed from the state
+after pass n, that is the radius λ, the ML labels, every
+:math:`\bar\lambda` and the buffer as pass n left them, and takes effect at
+the edge that ends cycle :math:`t_n + 7`, the edge at which the pass issued
+in cycle :math:`t_n + 4` (if any) writes its results. At that edge
+Λ takes the value
+
+.. math::
+
+   \Lambda = \max\bigl(\lambda,\ \max_{(m,j)} \bar\lambda[m][j]\bigr)
+
+over every existing bit, and every buffer entry of level ℓ that was valid
+after pass n, is not written at that edge and is still valid is invalidated
+when its key exceeds
+
+.. math::
+
+   \theta_\ell = \max\bigl(\lambda,\ \max_{m \le \ell,\ j} \bar\lambda[m][j],\
+   \max_{m > \ell,\ j:\ P[m][j] \ne \mathit{ML}[m][j]} \bar\lambda[m][j]\bigr),
+
+with both maxima over existing bits, P the labels of the entry's parent path
+and ML the ML labels. After pass n every valid entry's parent lies on the
+path of the node that pass n expanded, so P is that node's labels at levels
+above ℓ. :math:`\theta_\ell` is the largest metric that the entry's parent
+or any node below it could still lower, so a pruned entry can change no
+output, even after the ML changes later.
+
+Before the first round takes effect Λ is PED_MAX and nothing is pruned.
+The bound never rises, because no :math:`\bar\lambda` and no radius ever
+does. A pass therefore always compares against a bound at least as large as
+the exact one of its node, which costs passes but never changes a result.
+With an unlimited budget the search ends with the leaf of an exhaustive
+search, and every existing :math:`\bar\lambda[m][j]` equals
+:math:`\min(\bar\lambda^*[m][j],\ \lambda + \mathit{clip}_k)`, where
+:math:`\bar\lambda^*[m][j]` is the smallest PED of a leaf whose bit
+(m, j) differs from the ML leaf's (PED_MAX if no leaf does) and λ is the ML
+PED. The first leaf accepted sets every existing :math:`\bar\lambda` of
+stream k to :math:`T_F + \mathit{clip}_k`.
+
+In hard mode no counter-hypothesis metric changes, no round runs and Λ stays
+PED_MAX.
 
 Pass timing
 ~~~~~~~~~~~
@@ -211,6 +315,11 @@ cycle t and counts at once. Its leaf, radius and buffer updates take effect
 at the end of cycle t + 3, and ``first_leaf_o[c]`` is high in cycle t + 4 if
 the pass records the first leaf. A context without a leaf keeps issuing
 passes after a budget pulse or at its cap until it records one.
+
+In soft mode the state seen in slot cycle t includes every threshold round
+that took effect at an edge before t. Round n takes effect at the edge that
+ends :math:`t_n + 7`, so the slot cycle :math:`t_n + 4` does not see it and
+the slot cycle :math:`t_n + 8` does.
 
 The first slot cycle :math:`t_F` in which a busy context issues no pass ends
 its search. A search ends naturally if the context has no node then, or by a
@@ -239,7 +348,11 @@ newer result on the port would keep the older one behind it from the
 oldest-first arbiter of the LLR unit.
 
 The result head fields are listed in the following table. Every beat carries
-the same head, ``beat`` counts 0 to 3 and ``cbar`` is zero.
+the same head, and ``beat`` counts 0 to 3. Beat j carries the
+counter-hypothesis metrics of sorted stream j in ``cbar``, entry b being
+:math:`\bar\lambda[2j+1][b]` for b < 6 (I axis) and
+:math:`\bar\lambda[2j][b-6]` for :math:`6 \le b < 12` (Q axis), as held
+when the beat is offered. In hard mode ``cbar`` is zero.
 
 ===============  ===========================================================
 Field            Value
@@ -273,24 +386,36 @@ Stage  Work
 1      context slot, node select (lowest valid level), start index
        :math:`i_0`, next sibling index
 2      :math:`z_l - g\,s` for :math:`s = s_0 + o`, :math:`o \in \{0, \pm 1,
-       \pm 2, \pm 4\}`, sibling increment, unsaturated updates
+       \pm 2, \pm 3, \pm 4\}`, sibling increment, unsaturated updates
        :math:`z_m - u\,s_0`, :math:`c_m - v\,s_0`, :math:`z_m - u\,s_Y` and
-       :math:`c_m - v\,s_Y`, every product merged into its subtract
-3      correction and order select, squares of the increments of B, S and Y
-       with the parent PED accumulated, completion and saturation of the
-       vector updates of B, S and Y
-4      radius and leaf compares, leaf rule, buffer write, forwarded node,
-       first-leaf flag
+       :math:`c_m - v\,s_Y`, every product merged into its subtract, labels
+       of the candidate points
+3      correction, ordered flag and order select, squares of the increments
+       of B, S and Y with the parent PED accumulated, completion and
+       saturation of the vector updates of B, S and Y
+4      bound, radius and leaf compares, leaf rule, buffer write, forwarded
+       node, first-leaf flag, soft leaf event with its clamp sums
+       :math:`T_F + \mathit{clip}_k`
 =====  ========================================================================
 
 The increments at :math:`s_0 \pm 1`, halfway to the neighbouring points, give
-the correction decision by their sign, and those at :math:`s_0 \pm 4` cover a
+the correction decision by their sign, those at :math:`s_0 \pm 1` and
+:math:`s_0 \pm 3` the ordered flag, and those at :math:`s_0 \pm 4` cover a
 second child two points from the start. The updates are formed for
 :math:`s_0` in stage 2 and completed in stage 3 by subtracting :math:`2 (i -
 i_0)\,u` for the chosen index i, which is a shift, before they saturate.
-Stage 4 compares every stored PED against the candidate leaf and every new
+Stage 4 compares every stored key against the candidate leaf and every new
 PED against both the old radius and the candidate leaf in parallel, and only
 then combines the results with the leaf decision.
+
+In soft mode the threshold unit of the engine serves its four contexts in
+turn, one leaf event per cycle, in a pipeline that follows stage 4. A leaf
+event of stage-4 cycle :math:`t_e` updates the counter-hypothesis metrics at
+the edge that ends :math:`t_e + 1`, forms the per-level maxima in cycle
+:math:`t_e + 2`, the bound and the entry thresholds in :math:`t_e + 3`, and
+compares the keys in :math:`t_e + 4`, which is the edge at which round n
+takes effect (:math:`t_e = t_n + 3`). No compare of the round sits in the
+node loop.
 
 The state of every context is held in flops. A buffer entry keeps only the
 vector levels that a later pass reads, so the entry of level l holds
