@@ -138,6 +138,18 @@ The flags of the beat are set as follows. ``erasure`` is ``head.erasure`` or
 ``head.no_leaf``, and an erasure beat has all 48 bytes zero. ``early_stop``
 is ``head.deadline_stop`` or ``head.budget_stop``. The tag is ``head.tag``.
 
+Accuracy reference
+~~~~~~~~~~~~~~~~~~
+
+The accuracy target compares the LLRs with floating-point max-log LLRs of
+the same quantized inputs. For bit b of stream k, with :math:`d_0` and
+:math:`d_1` the smallest floating-point metrics :math:`|y - Hx|^2` over the
+points x whose label bit is 0 and 1, the reference is :math:`L = s\,(d_1 -
+d_0)/\sigma^2_k`, where s is the LLR scale (``llr_scale`` / 256) and
+:math:`\sigma^2_k` the programmed noise variance of the stream. A bit is
+unclipped when :math:`|L| < c - 1`, and its LLR is within one LSB when it
+differs from L by at most 1. Clipped bits are only checked for their sign.
+
 LLR pipeline
 ~~~~~~~~~~~~
 
