@@ -29,7 +29,7 @@ The data flow is shown below.
                                   +--> sit_rot <-------------+              |
                                           | rotated vectors                 |
                                           v                                 v
-                                       sit_sched (vector queue, prepare, dispatch, deadlines)
+                                       sit_sched (vector queue, prepare, dispatch, node pools, deadlines)
                                           | context loads, stops    ^ pass and leaf events
                                           v                         |
                                        sit_tse x 16 (4 contexts each)
@@ -57,9 +57,11 @@ sit_qrd         sorted MMSE QR, Q^H, R, 1/r_kk              one matrix per 25 cy
 sit_chmem       two banks of channel records, valid bits,   one Q^H row per cycle        SRAM macros
                 bank states
 sit_rot         Q^H y with eight complex multipliers        one vector per 4 cycles      none
-sit_sched       vector queue, prepare, dispatch, deadline   one dispatch per 2 cycles    SRAM (1,024 vectors)
-                stops, erasure results
-sit_tse (x16)   depth-first search, four contexts           one pass per cycle           flops
+sit_sched       vector queue, prepare, dispatch, node       one dispatch per 2 cycles    SRAM (1,024 vectors)
+                pools, deadline and budget stops, erasure
+                results
+sit_tse (x16)   depth-first soft search, four contexts,     one pass per cycle           flops
+                threshold unit
 sit_llr         oldest-first result arbiter, LLRs, labels,  one vector per 4 cycles      flops
                 permutation undo
 sit_reorder     reorder buffer, timed egress, drop          one beat per cadence         SRAM (256 beats)
@@ -112,11 +114,54 @@ The pass has four stages, and four contexts share the pipeline round-robin,
 so an engine completes one pass per cycle and a context passes every fourth
 cycle. No stage holds a multiply and a carry-propagate add in series. The
 metric is formed from a scaled residual z kept beside every center, as
-(z − g·s)², where g = r_kk·K. Centers only propose candidates, and the
-enumeration is corrected with the same fixed-point distance that prunes.
-While the center error stays below one point spacing, pruning therefore
-never skips a candidate that an exhaustive search with the same metric would
-keep.
+(z − g·s)², where g = r_kk·K, with 20 fraction bits in every PED. Centers
+only propose candidates. Each pass checks with the same fixed-point distance
+that prunes whether the corrected start lies within one unit of z/g. When it
+does, the children are ordered and a sibling beyond the bound ends its
+level. When it does not (a saturated center, or a tiny r_kk whose reciprocal
+saturates), the siblings are judged by their parent's PED instead and are
+all visited while the parent lies inside the bound. Pruning therefore never
+skips a leaf that an exhaustive search with the same metric would need, for
+any channel.
+
+Soft output
+-----------
+
+In soft mode each context keeps, besides the ML leaf, one
+counter-hypothesis metric per bit of the tree, 48 in all, in the manner of
+a single-tree search with max-log LLRs. The reference paper detects hard
+decisions only, so this part is the block's own. A leaf that beats the ML hands the old ML metric to
+every bit in which the two differ, and any other leaf lowers the metrics of
+the bits in which it differs from the ML. Every metric of a stream is
+clamped at the ML metric plus the stream's clip radius, so nodes that could
+only move a clipped LLR are pruned.
+
+The exact threshold of a node, the largest metric it could still lower,
+depends on the bits in which its path differs from the ML and needs a
+48-way masked maximum, far too slow for the node loop. Each engine therefore
+has a threshold unit that follows stage 4. After every leaf it recomputes,
+over four cycles, a bound for the context (the largest metric of any bit)
+and the exact threshold of every stored node, and prunes the stored nodes
+that exceed theirs. Passes before that take the previous bound, which never
+rises, so a late threshold costs passes and never changes a result. The
+timing of this round is fixed, so the reference model reproduces every pass
+count.
+
+The LLR unit forms the difference of each counter-hypothesis metric and the
+ML metric, scales it by the stream's multiplier, rounds it, raises a zero to
+one and clips it, twelve bits per cycle.
+
+Node budget
+-----------
+
+The budget policy is unlimited, a cap per vector, or a pool per symbol (the
+default). Two pools serve the two symbols in flight, chosen by a bit that
+toggles at every admitted symbol. Every pass is charged to its vector's pool,
+and the pool keeps a reserve of one pass per tree level for every vector of
+its symbol that has no leaf yet, including vectors not yet dispatched. When
+the remainder reaches the reserve, every context of that symbol that holds
+a leaf is stopped, while a context without a leaf runs on inside its
+reserve.
 
 Channel banks
 =============
