@@ -6,7 +6,8 @@ unit, keeps them in a queue in arrival order, prepares the search context of
 each one from its R record and its descriptor, and hands the queue head to a
 free engine context. A head that cannot be searched gets an erasure result on
 the unit's own result port instead. The unit also issues the deadline stop of
-every context that is still busy when its vector's stop time comes.
+every context that is still busy when its vector's stop time comes, and it
+keeps the pass budget of every symbol that uses the pooled policy.
 
 The unit holds the following storage.
 
@@ -17,6 +18,8 @@ vector queue                QUEUE_DEPTH rotated vectors       1R1W RAM
 prepare pipeline            6 register stages                 flops
 head buffer                 4 prepared contexts               flop FIFO
 stop times                  one per engine context            flops
+budget pools                2 pools and 5 adder stages        flops
+pool state per context      pool, member, no-leaf, stop sent  flops
 ==========================  ================================  ====================
 
 Ports
@@ -31,7 +34,7 @@ Port                      Direction  Description
 ========================  =========  ================================================
 cycle_i                   in         cycle counter
 applied_desc_i            in         both applied descriptors with derived values
-sym_valid_i, sym_i        in         symbol admission, reserved for budget pools
+sym_valid_i, sym_i        in         symbol admission, loads a budget pool
 vec_valid_i               in         rotated vector valid
 vec_ready_o               out        rotated vector ready
 vec_i                     in         rotated vector and its tag
@@ -49,12 +52,13 @@ load_ctx_o                out        context of the load within its engine
 load_o                    out        prepared context
 stop_o                    out        stop pulse per context (deadline, budget)
 ctx_free_i                in         context idle
-pass_valid_i, pass_ctx_i  in         pass issue per engine, reserved
-first_leaf_i              in         first leaf per context, reserved
+pass_valid_i, pass_ctx_i  in         pass issue per engine, charged to a pool
+first_leaf_i              in         first leaf per context, lowers a reserve
 ers_valid_o               out        erasure result valid
 ers_ready_i               in         erasure result ready
 ers_o                     out        erasure result beat
-events_o                  out        late_dispatch, chan_not_ready, deadline_stop
+events_o                  out        late_dispatch, chan_not_ready, deadline_stop,
+                                     pool_exhausted
 ========================  =========  ================================================
 
 Prepare arithmetic
@@ -114,12 +118,9 @@ perm                 ``perm`` of the R record
 tag                  the vector's tag, unchanged
 ===================  ======================================================================
 
-The pooled budget (per-symbol pools chosen by ``tag.pool_sel``, the reserve
-and the pool stops) is not implemented yet. A descriptor with the pooled
-policy therefore behaves exactly as one with the cap policy, ``stop_o`` never
-carries a budget stop, and the inputs ``sym_valid_i``, ``sym_i``,
-``pass_valid_i``, ``pass_ctx_i`` and ``first_leaf_i`` are kept unused for the
-pool accounting.
+The per-vector cap therefore applies under both the cap and the pooled
+policy, and a vector under the pooled policy is also charged to the pool of
+its symbol (see Budget pools).
 
 Every vector also carries two times, computed from its tag.
 
@@ -260,7 +261,8 @@ equals the vector's t_stop. It is issued only if ``ctx_free_i`` of the
 context stays low from the cycle after the dispatch cycle through cycle
 t_stop, which is the case unless the vector's last result beat transferred
 before cycle t_stop. A stop is never issued twice for one vector and never
-to a free context. ``stop_o[e][c].budget`` is always low.
+to a free context. The budget pulses on ``stop_o[e][c].budget`` are
+described under Budget pools.
 
 The unit keeps the stop time of every context and a flag that is set in the
 dispatch cycle and cleared by the stop or by a high ``ctx_free_i``. Each
@@ -272,10 +274,139 @@ The ``deadline_stop`` event is high in the cycle of every stop.
 Every load precedes its t_stop by at least :math:`16 + 8 N_s` cycles, so the
 stop always falls in a cycle in which the context holds that vector.
 
+Budget pools
+~~~~~~~~~~~~
+
+A symbol under the pooled policy shares one budget of passes among all its
+vectors. The unit holds two pools, because at most two symbols are in flight,
+and the pool of a vector is the one named by ``tag.pool_sel``. A pool is
+charged one unit for every pass of a context that holds one of its vectors.
+It keeps a reserve of one pass per tree level for every vector of the symbol
+that has not yet reached its first leaf, counted over the whole symbol from
+its slot base, so vectors that have not yet been dispatched are reserved as
+well. Once the remainder of the pool falls to its reserve, every context of
+the symbol gets a budget stop. The engine obeys the stop only after its first
+leaf, so a context without a leaf goes on to its first leaf on the passes
+that its reserve holds for it.
+
+Each pool holds the registers of the following table. All of them are zero
+after reset.
+
+===========  =====  =============================================================
+Register     Width  Contents
+===========  =====  =============================================================
+active       1      the symbol of the pool uses the pooled policy
+streams      3      :math:`N_s` of that symbol
+symbol       16     index of that symbol
+R            26     remainder, passes left, two's complement
+V            14     reserve, :math:`L` passes for every vector without a first leaf
+E            1      the pool is exhausted
+===========  =====  =============================================================
+
+For every engine context x the unit also keeps the pool ``pool[x]`` of its
+vector and three flags: ``member[x]`` (x holds a vector of the current
+symbol of that pool), ``noleaf[x]`` (that vector has not yet been released
+from the reserve) and ``sent[x]`` (the budget pulse of this load has been
+issued). They are zero after reset.
+
+Every rule below names the cycle in which a condition is evaluated, using the
+register values of that cycle, and every register changes at the edge that
+ends that cycle.
+
+**Pool load.** In a cycle s with ``sym_valid_i`` high, pool p =
+``sym_i.pool_sel`` is loaded from the applied descriptor
+``applied_desc_i[sym_i.desc_slot]`` as listed in the following table. The
+other pool is not affected.
+
+=========  ===================================================================
+Register   Value after cycle s
+=========  ===================================================================
+active     1 when ``budget_policy`` is pooled, otherwise 0
+streams    ``n_streams``
+symbol     ``sym_i.sym_idx``
+R          ``pool_size``
+V          :math:`2 N_s \cdot` ``sym_i.n_vec``
+E          0
+=========  ===================================================================
+
+At the same edge ``member[x]`` and ``noleaf[x]`` are cleared for every
+context x with ``pool[x]`` = p that is not loaded in cycle s, and every charge
+and release of pool p whose event cycle is s or earlier is discarded, even if
+it has not yet reached R or V.
+
+**Context load.** At the end of the dispatch cycle of context x
+(``load_valid_o`` high for x), ``pool[x]`` is set to ``load_o.tag.pool_sel``,
+``member[x]`` and ``noleaf[x]`` are set and ``sent[x]`` is cleared. In every
+other cycle in which ``ctx_free_i[x]`` is high, ``member[x]`` and
+``noleaf[x]`` are cleared.
+
+**Charges.** In cycle t, engine e charges one pass to pool p when
+``pass_valid_i[e]`` is high and context x = e × ``NUM_CONTEXTS`` +
+``pass_ctx_i[e]`` has ``member[x]`` set and ``pool[x]`` = p. Let
+:math:`c_p(t)` be the number of such passes, at most ``NUM_ENGINES``.
+
+**Releases.** In cycle t, pool p has one release for each of the following
+events. Let :math:`r_p(t)` be their number.
+
+* A context x with ``noleaf[x]`` set and ``pool[x]`` = p has
+  ``first_leaf_i[x]`` high (its first leaf) or ``ctx_free_i[x]`` high (its
+  search ended without a leaf and the context was freed). ``noleaf[x]`` is
+  cleared at the end of t, so every load releases at most once.
+* The erasure of a vector with ``tag.pool_sel`` = p was decided in cycle
+  t − 1 (``vec_dec_valid_o`` with ``late_dispatch`` or ``chan_not_ready``
+  high in t), and its ``tag.sym_idx`` equals the register symbol of pool p
+  in cycle t. A vector of an older symbol of the same pool therefore never
+  lowers the reserve of the newer one.
+
+Searches that end with a leaf, by a stop or naturally, have already been
+released at their first leaf. A vector that never reaches the unit (a
+missing vector) keeps its share of the reserve until the pool is loaded
+again.
+
+**Charge and release lag.** The charges and releases of cycle t pass through
+a four-stage adder tree (the masks, sums over groups of four, the totals, and
+the update). At the edge that ends cycle t + 3, unless pool p is loaded in
+one of the cycles t to t + 3,
+
+.. math::
+
+   R_p \leftarrow R_p - c_p(t), \qquad V_p \leftarrow V_p - 2 N_s\, r_p(t),
+
+with :math:`N_s` the register streams of pool p. A pass or a release of
+cycle t is thus seen by the compare from cycle t + 4 on. R and V are only
+read while the pool is active, and V never drops below zero, because a
+pool has at most ``n_vec`` releases per load.
+
+**Exhaustion.** In cycle u, pool p becomes exhausted when it is active, E is
+clear, :math:`R_p \le V_p` (R taken as signed) and ``sym_valid_i`` does not
+load pool p in cycle u. E is then set at the end of u and stays set until
+the next load of the pool. A pool whose remainder equals its reserve is
+therefore already exhausted.
+
+**Budget stop.** In cycle u, context x is hit when ``member[x]`` is set, E of
+pool ``pool[x]`` is set and ``sent[x]`` is clear. ``sent[x]`` is then set at
+the end of u, and ``stop_o[e][c].budget`` of the context is high for one
+cycle in u + 1, unless ``ctx_free_i[x]`` is high in u + 1, in which case no
+pulse is issued. Every context of a pool that becomes exhausted in cycle u is
+thus pulsed in cycle u + 2, and a context loaded in dispatch cycle
+:math:`t_L` into an exhausted pool is pulsed in cycle :math:`t_L + 2`. A load
+gets at most one budget pulse. A pass issued in cycle t reaches the compare
+in t + 4, so the earliest budget pulse that it can cause is in cycle t + 6.
+
+After exhaustion the pool is charged only by passes in flight and by
+contexts without a leaf. The first leaf of a search takes exactly L passes,
+which is the reserve held for it, so a context without a leaf never lowers
+R − V once its release is counted. The remainder can therefore fall below
+the reserve only by the passes of the charge lag and of the searches still
+on their way to their first leaf.
+
+Under the cap and unlimited policies the pool of the symbol is inactive, it
+is never exhausted and no budget pulse is issued for its vectors.
+
 Events
 ~~~~~~
 
-The unit drives three fields of ``events_o`` and keeps the others zero, as
+The unit drives four fields of ``events_o`` and keeps the others zero, as
 listed in the following table.
 
 =================  ==================================================
@@ -284,4 +415,6 @@ Event              Raised (one cycle each)
 late_dispatch      in the cycle after a late erasure is decided
 chan_not_ready     in the cycle after a channel erasure is decided
 deadline_stop      in the cycle of every deadline stop
+pool_exhausted     in the cycle after a pool becomes exhausted, once for
+                   both pools when they become exhausted in the same cycle
 =================  ==================================================

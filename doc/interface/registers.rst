@@ -75,7 +75,7 @@ Offset   Name              Access  Reset        Description
 0x024    COMMIT            WO      0x00000000   commit the shadow descriptor
 0x028    COMMIT_STATUS     RO      0x00000000   status code of the last commit
 0x02C    COUNTER_CLEAR     WO      0x00000000   clear every counter
-0x040    CFG               RW      0x00000000   descriptor shape and modes
+0x040    CFG               RW      0x00002000   descriptor shape and modes
 0x044    MOD               RW      0x00000000   modulation per stream
 0x048    SIGMA2_0          RW      0x00000000   noise variance of stream 0
 0x04C    SIGMA2_1          RW      0x00000000   noise variance of stream 1
@@ -84,11 +84,11 @@ Offset   Name              Access  Reset        Description
 0x058    LLR               RW      0x00000000   LLR scale and clip
 0x05C    LATENCY           RW      0x00000000   latency D
 0x060    CADENCE           RW      0x00000000   cadence C and vector count
-0x064    CAP               RW      0x00000000   passes per vector
-0x068    POOL              RW      0x00000000   passes per symbol
+0x064    CAP               RW      0x0000FFFF   passes per vector
+0x068    POOL              RW      0x00019000   passes per symbol
 0x080    LABEL_I_0 to 20   RW      0x00000000   I-axis label table, 21 words
 0x100    LABEL_Q_0 to 20   RW      0x00000000   Q-axis label table, 21 words
-0x200    COUNTER_0 to 14   RO      see below    event counters, 15 words
+0x200    COUNTER_0 to 15   RO      see below    event counters, 16 words
 =======  ================  ======  ===========  ==================================
 
 Word w of a label table (offset 0x080 + 4w or 0x100 + 4w) holds bits
@@ -156,6 +156,15 @@ POOL        23:0    POOL         passes per symbol
 
 The modulation codes are those of the constellation table, 0 (BPSK) to 6
 (4096-QAM). Code 7 is reserved.
+
+The budget fields reset to the pooled policy with a pool of 102,400 passes
+and a cap of 65,535 passes. The pool is the number of passes that the 16
+engines can issue in one symbol period of 6,400 cycles at one pass per engine
+and cycle, so the default pool never limits a symbol below the engines'
+capacity at the throughput target, and it exceeds the largest first-leaf
+reserve (8 levels × 1,024 vectors = 8,192 passes). The cap is the largest
+value of the field, so that a descriptor with the default budget passes the
+commit check for any stream count.
 
 Commit
 ~~~~~~
@@ -281,8 +290,8 @@ Counters
 ~~~~~~~~
 
 Every event of the following table increments its 32-bit counter by one at
-the edge that ends the cycle of the event. The counters saturate at :math:`2^{32} - 1` and are
-zero after reset. Counter 14 holds the smallest margin, in cycles, between
+the edge that ends the cycle of the event. The counters saturate at
+:math:`2^{32} - 1` and are zero after reset. Counter 14 holds the smallest margin, in cycles, between
 the write of a result into the reorder buffer and the slot of that result.
 It is all ones after reset and after a clear.
 
@@ -304,6 +313,8 @@ Index  Name            Event
 12     DROP            symbol dropped at the output
 13     VECTORS_OUT     output beat shown
 14     MIN_MARGIN      smallest margin, in cycles
+15     POOL_EXHAUSTED  budget pool exhausted (``pool_exhausted`` of the
+                       dispatch unit)
 =====  ==============  ==================================================
 
 A write of 1 to COUNTER_CLEAR with its setup cycle in cycle s clears every
