@@ -48,7 +48,7 @@
 #define SIT_REG_LABEL_Q_0           0x100u
 #define SIT_REG_LABEL_Q(w)          (SIT_REG_LABEL_Q_0 + 4u * (unsigned)(w))
 
-#define SIT_NUM_COUNTERS            15u
+#define SIT_NUM_COUNTERS            16u
 #define SIT_REG_COUNTER_0           0x200u
 #define SIT_REG_COUNTER(i)          (SIT_REG_COUNTER_0 + 4u * (unsigned)(i))
 
@@ -138,6 +138,11 @@
 #define SIT_POOL_SHIFT              0u
 #define SIT_POOL_MASK               0x00FFFFFFu
 
+/* Budget reset values: pooled policy, largest cap, 16 engines x 6,400 cycles */
+#define SIT_CFG_RESET               0x00002000u
+#define SIT_CAP_RESET               0x0000FFFFu
+#define SIT_POOL_RESET              0x00019000u
+
 /* Limits checked at commit */
 #define SIT_MAX_STREAMS             4u
 #define SIT_MAX_ANTENNAS            8u
@@ -218,6 +223,7 @@
 #define SIT_CNT_DROP                12u
 #define SIT_CNT_VECTORS_OUT         13u
 #define SIT_CNT_MIN_MARGIN          14u
+#define SIT_CNT_POOL_EXHAUSTED      15u
 
 /* ============================================================================
  * Commit timing, in cycles after the setup cycle of the commit write

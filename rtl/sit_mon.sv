@@ -14,14 +14,14 @@ module sit_mon
     output logic        [NUM_COUNTERS-1:0][31:0] counters_o
 );
 
-  localparam int unsigned EVENT_COUNTERS = NUM_COUNTERS - 1;
   localparam logic [31:0] COUNT_MAX = '1;
 
   // ==========================================================================
   // Events in counter order
   // ==========================================================================
 
-  logic [EVENT_COUNTERS-1:0] event_bits;
+  // The margin slot has no event and its count stays zero
+  logic [NUM_COUNTERS-1:0] event_bits;
 
   always_comb begin
     event_bits               = '0;
@@ -39,20 +39,21 @@ module sit_mon
     event_bits[CNT_MISSING]  = events_i.missing;
     event_bits[CNT_DROP]     = events_i.drop;
     event_bits[CNT_VEC_OUT]  = events_i.vector_out;
+    event_bits[CNT_POOL]     = events_i.pool_exhausted;
   end
 
   // ==========================================================================
   // Counters, clear wins over an event in the same cycle
   // ==========================================================================
 
-  logic [EVENT_COUNTERS-1:0][31:0] counts;
-  logic [              31:0]       min_margin;
+  logic [NUM_COUNTERS-1:0][31:0] counts;
+  logic [            31:0]       min_margin;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counts <= '0;
     end else begin
-      for (int i = 0; i < EVENT_COUNTERS; i++) begin
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
         if (clear_i) begin
           counts[i] <= '0;
         end else if (event_bits[i] && counts[i] != COUNT_MAX) begin
@@ -73,9 +74,7 @@ module sit_mon
   end
 
   always_comb begin
-    for (int i = 0; i < EVENT_COUNTERS; i++) begin
-      counters_o[i] = counts[i];
-    end
+    counters_o                 = counts;
     counters_o[CNT_MIN_MARGIN] = min_margin;
   end
 
@@ -90,7 +89,7 @@ module sit_mon
   assert property (@(posedge clk) disable iff (!rst_n) !clear_i |=> min_margin <= $past(
       min_margin
   ));
-  for (genvar i = 0; i < EVENT_COUNTERS; i++) begin : g_assert
+  for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_assert
     a_saturate :
     assert property (@(posedge clk) disable iff (!rst_n)
                      counts[i] == COUNT_MAX && !clear_i |=> counts[i] == COUNT_MAX);

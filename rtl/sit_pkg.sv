@@ -471,6 +471,7 @@ package sit_pkg;
     logic missing;
     logic drop;
     logic vector_out;
+    logic pool_exhausted;
   } sit_events_t;
 
   typedef enum logic [3:0] {
@@ -488,10 +489,11 @@ package sit_pkg;
     CNT_MISSING    = 4'd11,
     CNT_DROP       = 4'd12,
     CNT_VEC_OUT    = 4'd13,
-    CNT_MIN_MARGIN = 4'd14
+    CNT_MIN_MARGIN = 4'd14,
+    CNT_POOL       = 4'd15
   } sit_counter_e;
 
-  localparam int unsigned NUM_COUNTERS = 15;
+  localparam int unsigned NUM_COUNTERS = 16;
 
   // ==========================================================================
   // Channel bank states

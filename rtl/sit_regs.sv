@@ -72,6 +72,10 @@ module sit_regs
   localparam logic [31:0] ID_VALUE = 32'h5349_5453;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
+  // Default budget, the passes of 16 engines over a symbol period of 6,400 cycles
+  localparam logic [CAP_W-1:0] CAP_RESET = '1;
+  localparam logic [POOL_W-1:0] POOL_RESET = POOL_W'(16 * 6400);
+
   localparam int unsigned LABEL_WORDS = (LABEL_BITS + 31) / 32;
   localparam int unsigned WORD_IDX_W = 5;
   localparam int unsigned LABEL_PAD_W = (2 ** WORD_IDX_W) * 32;
@@ -177,7 +181,7 @@ module sit_regs
   assign in_label_q = (paddr[APB_ADDR_W-1:7] == ADDR_LABEL_Q[APB_ADDR_W-1:7])
                    && (word_idx < WORD_IDX_W'(LABEL_WORDS));
   assign in_counter = (paddr[APB_ADDR_W-1:6] == ADDR_COUNTER[APB_ADDR_W-1:6])
-                   && (paddr[5:2] < 4'(NUM_COUNTERS));
+                   && (5'(paddr[5:2]) < 5'(NUM_COUNTERS));
 
   assign strobe_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
 
@@ -453,7 +457,10 @@ module sit_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow <= '0;
+      shadow               <= '0;
+      shadow.budget_policy <= BUDGET_POOLED;
+      shadow.budget_cap    <= CAP_RESET;
+      shadow.pool_size     <= POOL_RESET;
     end else if (write_ok) begin
       if (in_label_i) shadow.label_i <= label_i_next[LABEL_BITS-1:0];
       if (in_label_q) shadow.label_q <= label_q_next[LABEL_BITS-1:0];

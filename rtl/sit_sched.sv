@@ -60,6 +60,15 @@ module sit_sched
   localparam int unsigned HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
 
   localparam int unsigned GATE_WINDOW = CFG.ROB_DEPTH - CFG.ROB_SLACK;
+
+  localparam int unsigned POOLS = 2;
+  localparam int unsigned REMAINDER_W = POOL_W + 2;
+  localparam int unsigned RESERVE_W = 14;
+  localparam int unsigned GROUPS = (ENGINES + 3) / 4;
+  localparam int unsigned GROUP_SUM_W = 3;
+  localparam int unsigned CHARGE_W = $clog2(ENGINES + 1);
+  localparam int unsigned WEIGHT_W = 5;
+  localparam int unsigned RELEASE_W = $clog2(ENGINES * 16 + 5);
   localparam logic [1:0] LAST_BEAT = 2'(RESULT_BEATS - 1);
 
   typedef struct packed {
@@ -334,24 +343,252 @@ module sit_sched
     end
 
     assign stop_o[index/CONTEXTS][index%CONTEXTS].deadline = stop_fire[index];
-    assign stop_o[index/CONTEXTS][index%CONTEXTS].budget   = 1'b0;
   end
 
   // ==========================================================================
-  // Budget pools
+  // Budget pools: context state
   // ==========================================================================
 
-  // Pooled budgets are not implemented; the pooled policy runs as a plain cap.
-  // These inputs are kept for the pool accounting.
-  logic unused_pool_inputs;
-  assign unused_pool_inputs = ^{sym_valid_i, sym_i, pass_valid_i, pass_ctx_i, first_leaf_i};
+  logic                           event_late;
+  logic                           event_chan;
+
+  // A pool load reads only the budget fields, the stream count and the symbol index
+  // verilator lint_off UNUSEDSIGNAL
+  sit_sym_info_t                  symbol;
+  sit_desc_t                      sym_desc;
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic [        POOLS-1:0]       pool_load;
+  logic [        POOLS-1:0]       pool_exhausted;
+  logic [CONTEXT_TOTAL-1:0]       ctx_pool;
+  logic [CONTEXT_TOTAL-1:0]       member;
+  logic [CONTEXT_TOTAL-1:0]       noleaf;
+  logic [CONTEXT_TOTAL-1:0]       sent;
+  logic [CONTEXT_TOTAL-1:0]       load_hot;
+  logic [CONTEXT_TOTAL-1:0]       ctx_released;
+  logic [CONTEXT_TOTAL-1:0]       ctx_unload;
+  logic [CONTEXT_TOTAL-1:0]       budget_hit;
+  logic [CONTEXT_TOTAL-1:0]       budget_q;
+  logic [CONTEXT_TOTAL-1:0]       budget_fire;
+
+  assign symbol   = sym_i;
+  assign sym_desc = applied_desc_i[symbol.desc_slot].desc;
+
+  for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool_load
+    assign pool_load[pool] = sym_valid_i && (symbol.pool_sel == 1'(pool));
+  end
+
+  for (genvar index = 0; index < CONTEXT_TOTAL; index++) begin : g_budget
+    assign load_hot[index]     = load_valid_o && (load_index == CONTEXT_INDEX_W'(index));
+    assign ctx_released[index] = noleaf[index] && (first_leaf_i[index/CONTEXTS][index%CONTEXTS]
+                                                   || ctx_free[index]);
+    assign ctx_unload[index]   = ctx_free[index] || pool_load[ctx_pool[index]];
+    assign budget_hit[index]   = member[index] && pool_exhausted[ctx_pool[index]] && !sent[index];
+    assign budget_fire[index]  = budget_q[index] && !ctx_free[index];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctx_pool[index] <= 1'b0;
+        member[index]   <= 1'b0;
+        noleaf[index]   <= 1'b0;
+        sent[index]     <= 1'b0;
+        budget_q[index] <= 1'b0;
+      end else begin
+        budget_q[index] <= budget_hit[index];
+        if (load_hot[index]) begin
+          ctx_pool[index] <= load_q.tag.pool_sel;
+          member[index]   <= 1'b1;
+          noleaf[index]   <= 1'b1;
+          sent[index]     <= 1'b0;
+        end else begin
+          if (ctx_unload[index]) member[index] <= 1'b0;
+          if (ctx_released[index] || pool_load[ctx_pool[index]]) noleaf[index] <= 1'b0;
+          if (budget_hit[index]) sent[index] <= 1'b1;
+        end
+      end
+    end
+
+    assign stop_o[index/CONTEXTS][index%CONTEXTS].budget = budget_fire[index];
+  end
+
+  // ==========================================================================
+  // Budget pools: charge and release sums
+  // ==========================================================================
+
+  // Stage A holds the events of one cycle, stage B the sums over four engines,
+  // stage C the totals. A pool load clears every stage of its pool so that no
+  // event of the old symbol reaches the new load.
+  logic                  [  POOLS-1:0][      ENGINES-1:0]                  charge_now;
+  logic                  [  POOLS-1:0][CONTEXT_TOTAL-1:0]                  release_now;
+  logic                  [  POOLS-1:0]                                     erase_release;
+  logic                  [  POOLS-1:0][      ENGINES-1:0]                  charge_a;
+  logic                  [  POOLS-1:0][CONTEXT_TOTAL-1:0]                  release_a;
+  logic                  [  POOLS-1:0]                                     erase_a;
+  logic                  [  POOLS-1:0][       GROUPS-1:0][GROUP_SUM_W-1:0] charge_b;
+  logic                  [  POOLS-1:0][      ENGINES-1:0][   WEIGHT_W-1:0] release_b;
+  logic                  [  POOLS-1:0][   WEIGHT_W-1:0]                    erase_b;
+  logic                  [  POOLS-1:0][   CHARGE_W-1:0]                    charge_c;
+  logic                  [  POOLS-1:0][  RELEASE_W-1:0]                    release_c;
+
+  logic                  [  POOLS-1:0]                                     pool_active;
+  logic                  [  POOLS-1:0][          2:0]                      pool_streams;
+  logic                  [  POOLS-1:0][    SYM_W-1:0]                      pool_symbol;
+  logic                  [  POOLS-1:0][REMAINDER_W-1:0]                    remainder;
+  logic                  [  POOLS-1:0][  RESERVE_W-1:0]                    reserve;
+
+  // Charges follow the context named by each engine's pass
+  always_comb begin
+    charge_now = '0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (pass_valid_i[engine] && (pass_ctx_i[engine] == 2'(ctx))
+            && member[engine*CONTEXTS+ctx]) begin
+          charge_now[ctx_pool[engine*CONTEXTS+ctx]][engine] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    release_now = '0;
+    for (int index = 0; index < CONTEXT_TOTAL; index++) begin
+      release_now[ctx_pool[index]][index] = ctx_released[index];
+    end
+  end
+
+  // The erasure event cycle holds the erased tag in ers_head
+  for (genvar pool = 0; pool < POOLS; pool++) begin : g_erase_release
+    assign erase_release[pool] = (event_late || event_chan)
+                                 && (ers_head.tag.pool_sel == 1'(pool))
+                                 && (ers_head.tag.sym_idx == pool_symbol[pool]);
+  end
+
+  logic [POOLS-1:0][ GROUPS-1:0][GROUP_SUM_W-1:0] charge_group;
+  logic [POOLS-1:0][ENGINES-1:0][   WEIGHT_W-1:0] release_weight;
+  logic [POOLS-1:0][   WEIGHT_W-1:0]              erase_weight;
+  logic [POOLS-1:0][   CHARGE_W-1:0]              charge_total;
+  logic [POOLS-1:0][  RELEASE_W-1:0]              release_total;
+
+  // Stage B: counts over four engines, and releases weighted by the streams
+  always_comb begin
+    for (int pool = 0; pool < POOLS; pool++) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        charge_group[pool][group] = '0;
+        for (int lane = 0; lane < 4; lane++) begin
+          if (group * 4 + lane < ENGINES) begin
+            charge_group[pool][group] += GROUP_SUM_W'(charge_a[pool][group*4+lane]);
+          end
+        end
+      end
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        release_weight[pool][engine] = '0;
+        for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+          if (release_a[pool][engine*CONTEXTS+ctx]) begin
+            release_weight[pool][engine] += WEIGHT_W'(pool_streams[pool]);
+          end
+        end
+      end
+      erase_weight[pool] = erase_a[pool] ? WEIGHT_W'(pool_streams[pool]) : '0;
+    end
+  end
+
+  // Stage C: totals
+  always_comb begin
+    for (int pool = 0; pool < POOLS; pool++) begin
+      charge_total[pool]  = '0;
+      release_total[pool] = RELEASE_W'(erase_b[pool]);
+      for (int group = 0; group < GROUPS; group++) begin
+        charge_total[pool] += CHARGE_W'(charge_b[pool][group]);
+      end
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        release_total[pool] += RELEASE_W'(release_b[pool][engine]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_a  <= '0;
+      release_a <= '0;
+      erase_a   <= '0;
+      charge_b  <= '0;
+      release_b <= '0;
+      erase_b   <= '0;
+      charge_c  <= '0;
+      release_c <= '0;
+    end else begin
+      for (int pool = 0; pool < POOLS; pool++) begin
+        if (pool_load[pool]) begin
+          charge_a[pool]  <= '0;
+          release_a[pool] <= '0;
+          erase_a[pool]   <= 1'b0;
+          charge_b[pool]  <= '0;
+          release_b[pool] <= '0;
+          erase_b[pool]   <= '0;
+          charge_c[pool]  <= '0;
+          release_c[pool] <= '0;
+        end else begin
+          charge_a[pool]  <= charge_now[pool];
+          release_a[pool] <= release_now[pool];
+          erase_a[pool]   <= erase_release[pool];
+          charge_b[pool]  <= charge_group[pool];
+          release_b[pool] <= release_weight[pool];
+          erase_b[pool]   <= erase_weight[pool];
+          charge_c[pool]  <= charge_total[pool];
+          release_c[pool] <= release_total[pool];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Budget pools: remainder, reserve and exhaustion
+  // ==========================================================================
+
+  logic      [RESERVE_W-1:0]                         load_reserve;
+  logic      [    POOLS-1:0]                         exhaust_now;
+  logic                                              event_pool;
+
+  assign load_reserve = (RESERVE_W'(symbol.n_vec) * RESERVE_W'(sym_desc.n_streams)) << 1;
+
+  for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
+    assign exhaust_now[pool] = pool_active[pool] && !pool_exhausted[pool] && !pool_load[pool]
+        && ($signed(remainder[pool]) <= $signed(REMAINDER_W'(reserve[pool])));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pool_active[pool]    <= 1'b0;
+        pool_streams[pool]   <= '0;
+        pool_symbol[pool]    <= '0;
+        remainder[pool]      <= '0;
+        reserve[pool]        <= '0;
+        pool_exhausted[pool] <= 1'b0;
+      end else if (pool_load[pool]) begin
+        pool_active[pool]    <= (sym_desc.budget_policy == BUDGET_POOLED);
+        pool_streams[pool]   <= sym_desc.n_streams;
+        pool_symbol[pool]    <= symbol.sym_idx;
+        remainder[pool]      <= REMAINDER_W'(sym_desc.pool_size);
+        reserve[pool]        <= load_reserve;
+        pool_exhausted[pool] <= 1'b0;
+      end else begin
+        remainder[pool] <= remainder[pool] - REMAINDER_W'(charge_c[pool]);
+        reserve[pool]   <= reserve[pool] - RESERVE_W'({release_c[pool], 1'b0});
+        if (exhaust_now[pool]) pool_exhausted[pool] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_pool <= 1'b0;
+    end else begin
+      event_pool <= |exhaust_now;
+    end
+  end
 
   // ==========================================================================
   // Events
   // ==========================================================================
-
-  logic event_late;
-  logic event_chan;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -368,6 +605,7 @@ module sit_sched
     events_o.late_dispatch  = event_late;
     events_o.chan_not_ready = event_chan;
     events_o.deadline_stop  = |stop_fire;
+    events_o.pool_exhausted = event_pool;
   end
 
   // ==========================================================================
@@ -376,21 +614,34 @@ module sit_sched
 
 `ifndef SYNTHESIS
   logic [TIME_W-1:0] disp_q;
+  logic [ENGINES-1:0] pass_context_ok;
+
+  // A pass names an existing context of its engine
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      pass_context_ok[engine] = 32'(pass_ctx_i[engine]) < CONTEXTS;
+    end
+  end
   logic [CONTEXT_TOTAL-1:0] stopped;
 
   always_ff @(posedge clk) begin
     if (head_valid) disp_q <= head.t_disp;
   end
 
+  logic [CONTEXT_TOTAL-1:0] budgeted;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stopped <= '0;
+      stopped  <= '0;
+      budgeted <= '0;
     end else begin
       for (int index = 0; index < CONTEXT_TOTAL; index++) begin
         if (load_valid_o && (load_index == CONTEXT_INDEX_W'(index))) begin
-          stopped[index] <= 1'b0;
-        end else if (stop_fire[index]) begin
-          stopped[index] <= 1'b1;
+          stopped[index]  <= 1'b0;
+          budgeted[index] <= 1'b0;
+        end else begin
+          if (stop_fire[index]) stopped[index] <= 1'b1;
+          if (budget_fire[index]) budgeted[index] <= 1'b1;
         end
       end
     end
@@ -437,7 +688,25 @@ module sit_sched
     assert property (@(posedge clk) disable iff (!rst_n) stop_fire[index] |-> !stopped[index]);
     a_stop_busy :
     assert property (@(posedge clk) disable iff (!rst_n) stop_fire[index] |-> !ctx_free[index]);
+    a_one_budget :
+    assert property (@(posedge clk) disable iff (!rst_n) budget_fire[index] |-> !budgeted[index]);
+    a_budget_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) budget_fire[index] |-> !ctx_free[index]);
   end
+
+  for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool_check
+    a_reserve_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !pool_load[pool] |-> {1'b0, reserve[pool]} >= (RESERVE_W + 1)'({
+      release_c[pool], 1'b0
+    }));
+    a_exhausted_active :
+    assert property (@(posedge clk) disable iff (!rst_n) pool_exhausted[pool] |-> pool_active[pool]);
+  end
+
+  a_pass_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (pass_valid_i & ~pass_context_ok) == '0);
 `endif
 
 endmodule

@@ -68,6 +68,22 @@ module sit_sched_prepare
     return rounded;
   endfunction
 
+  // Fields that ride along unchanged once the R record has been read
+  typedef struct packed {
+    logic                             chan_bad;
+    logic [STREAMS-1:0][1:0]          perm;
+    logic [LEVELS-1:0][2:0]           pam_bits;
+    logic [3:0]                       levels;
+    logic [LEVELS-1:0][Z_W-1:0]       resid;
+    sit_tag_t                         tag;
+    logic                             soft_en;
+    logic                             cap_en;
+    logic [CAP_W-1:0]                 cap;
+    logic [STREAMS-1:0][PED_W-1:0]    clip;
+    logic [TIME_W-1:0]                t_disp;
+    logic [TIME_W-1:0]                t_stop_early;
+  } side_t;
+
   // ==========================================================================
   // Stage 1: queue word
   // ==========================================================================
@@ -91,20 +107,24 @@ module sit_sched_prepare
   // Stage 2: R-record request, descriptor, stop time
   // ==========================================================================
 
+  typedef struct packed {
+    logic                          read;
+    vec_t                          vec;
+    logic [2:0]                    streams;
+    sit_mod_e [STREAMS-1:0]        modulation;
+    logic                          soft_en;
+    logic                          cap_en;
+    logic [CAP_W-1:0]              cap;
+    logic [STREAMS-1:0][PED_W-1:0] clip;
+    logic [TIME_W-1:0]             t_base;
+    logic [TIME_W-1:0]             t_stop_early;
+  } stage2_t;
+
   sit_desc_full_t                          desc;
   logic           [STREAMS-1:0][PED_W-1:0] clip_used;
 
   logic                                    s2_valid;
-  logic                                    s2_read;
-  vec_t                                    s2_vec;
-  logic           [        2:0]            s2_streams;
-  sit_mod_e       [STREAMS-1:0]            s2_modulation;
-  logic                                    s2_soft_en;
-  logic                                    s2_cap_en;
-  logic           [  CAP_W-1:0]            s2_cap;
-  logic           [STREAMS-1:0][PED_W-1:0] s2_clip;
-  logic           [ TIME_W-1:0]            s2_t_base;
-  logic           [ TIME_W-1:0]            s2_t_stop_early;
+  stage2_t                                 s2;
 
   assign rrec_rd_en_o   = s1_valid && !s1_vec.tag.chan_bad;
   assign rrec_rd_bank_o = s1_vec.tag.bank;
@@ -129,17 +149,17 @@ module sit_sched_prepare
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      s2_read <= rrec_rd_en_o;
-      s2_vec <= s1_vec;
-      s2_streams <= desc.desc.n_streams;
-      s2_modulation <= desc.desc.modulation;
-      s2_soft_en <= desc.desc.soft_en;
-      s2_cap_en      <= (desc.desc.budget_policy == BUDGET_CAP) ||
-                        (desc.desc.budget_policy == BUDGET_POOLED);
-      s2_cap <= desc.desc.budget_cap;
-      s2_clip <= clip_used;
-      s2_t_base <= s1_vec.tag.t_slot - TIME_W'(DISP_OFFSET);
-      s2_t_stop_early <= s1_vec.tag.t_slot - TIME_W'(STOP_EARLY_OFFSET);
+      s2.read         <= rrec_rd_en_o;
+      s2.vec          <= s1_vec;
+      s2.streams      <= desc.desc.n_streams;
+      s2.modulation   <= desc.desc.modulation;
+      s2.soft_en      <= desc.desc.soft_en;
+      s2.cap_en       <= (desc.desc.budget_policy == BUDGET_CAP) ||
+                         (desc.desc.budget_policy == BUDGET_POOLED);
+      s2.cap          <= desc.desc.budget_cap;
+      s2.clip         <= clip_used;
+      s2.t_base       <= s1_vec.tag.t_slot - TIME_W'(DISP_OFFSET);
+      s2.t_stop_early <= s1_vec.tag.t_slot - TIME_W'(STOP_EARLY_OFFSET);
     end
   end
 
@@ -153,32 +173,21 @@ module sit_sched_prepare
   logic      [STREAMS-1:0]                       stream_used;
 
   logic                                          s3_valid;
-  logic                                          s3_chan_bad;
+  side_t                                         s3_side;
   logic      [STREAMS-1:0][    K_W-1:0]          s3_k;
   logic      [STREAMS-1:0][INV_K_W-1:0]          s3_inv_k;
   logic      [STREAMS-1:0][    R_W-1:0]          s3_r_diag;
   logic      [STREAMS-1:0][INV_R_W-1:0]          s3_inv_r;
   logic      [  PAIRS-1:0][        1:0][R_W-1:0] s3_r_off;
-  logic      [STREAMS-1:0][        1:0]          s3_perm;
-  logic      [ LEVELS-1:0][        2:0]          s3_pam_bits;
-  logic      [        3:0]                       s3_levels;
-  logic      [ LEVELS-1:0][    Z_W-1:0]          s3_resid;
-  sit_tag_t                                      s3_tag;
-  logic                                          s3_soft_en;
-  logic                                          s3_cap_en;
-  logic      [  CAP_W-1:0]                       s3_cap;
-  logic      [STREAMS-1:0][  PED_W-1:0]          s3_clip;
-  logic      [ TIME_W-1:0]                       s3_t_disp;
-  logic      [ TIME_W-1:0]                       s3_t_stop_early;
 
   // Invalid subcarriers return undefined records, so they are zeroed here
-  assign rrec_good = s2_read && rrec_rd_sc_valid_i;
+  assign rrec_good = s2.read && rrec_rd_sc_valid_i;
   assign rrec      = rrec_good ? rrec_rd_data_i : '0;
 
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
-      stream_used[stream] = (3'(stream) < s2_streams);
-      sorted_mod[stream]  = s2_modulation[rrec.perm[stream]];
+      stream_used[stream] = (3'(stream) < s2.streams);
+      sorted_mod[stream]  = s2.modulation[rrec.perm[stream]];
     end
   end
 
@@ -192,29 +201,27 @@ module sit_sched_prepare
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      s3_chan_bad <= !rrec_good;
+      s3_side.chan_bad <= !rrec_good;
       for (int stream = 0; stream < STREAMS; stream++) begin
-        s3_k[stream]            <= stream_used[stream] ? k_mod(sorted_mod[stream]) : '0;
-        s3_inv_k[stream]        <= stream_used[stream] ? inv_k_mod(sorted_mod[stream]) : '0;
-        s3_pam_bits[2*stream+1] <= stream_used[stream] ? pam_bits_i(sorted_mod[stream]) : '0;
-        s3_pam_bits[2*stream]   <= stream_used[stream] ? pam_bits_q(sorted_mod[stream]) : '0;
-        s3_resid[2*stream+1]    <= stream_used[stream] ? s2_vec.ytilde[stream][0] : '0;
-        s3_resid[2*stream]      <= stream_used[stream] ? s2_vec.ytilde[stream][1] : '0;
+        s3_k[stream]                    <= stream_used[stream] ? k_mod(sorted_mod[stream]) : '0;
+        s3_inv_k[stream]                <= stream_used[stream] ? inv_k_mod(sorted_mod[stream]) : '0;
+        s3_side.pam_bits[2*stream+1]    <= stream_used[stream] ? pam_bits_i(sorted_mod[stream]) : '0;
+        s3_side.pam_bits[2*stream]      <= stream_used[stream] ? pam_bits_q(sorted_mod[stream]) : '0;
+        s3_side.resid[2*stream+1]       <= stream_used[stream] ? s2.vec.ytilde[stream][0] : '0;
+        s3_side.resid[2*stream]         <= stream_used[stream] ? s2.vec.ytilde[stream][1] : '0;
+        s3_side.clip[stream]            <= stream_used[stream] ? s2.clip[rrec.perm[stream]] : '0;
       end
-      s3_r_diag       <= rrec.r_diag;
-      s3_inv_r        <= rrec.inv_r;
-      s3_r_off        <= rrec.r_off;
-      s3_perm         <= rrec.perm;
-      s3_levels       <= {s2_streams, 1'b0};
-      s3_tag          <= s2_vec.tag;
-      s3_soft_en      <= s2_soft_en;
-      s3_cap_en       <= s2_cap_en;
-      s3_cap          <= s2_cap;
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        s3_clip[stream] <= stream_used[stream] ? s2_clip[rrec.perm[stream]] : '0;
-      end
-      s3_t_disp       <= s2_t_base - TIME_W'({s2_streams, 3'b000});
-      s3_t_stop_early <= s2_t_stop_early;
+      s3_r_diag            <= rrec.r_diag;
+      s3_inv_r             <= rrec.inv_r;
+      s3_r_off             <= rrec.r_off;
+      s3_side.perm         <= rrec.perm;
+      s3_side.levels       <= {s2.streams, 1'b0};
+      s3_side.tag          <= s2.vec.tag;
+      s3_side.soft_en      <= s2.soft_en;
+      s3_side.cap_en       <= s2.cap_en;
+      s3_side.cap          <= s2.cap;
+      s3_side.t_disp       <= s2.t_base - TIME_W'({s2.streams, 3'b000});
+      s3_side.t_stop_early <= s2.t_stop_early;
     end
   end
 
@@ -223,21 +230,10 @@ module sit_sched_prepare
   // ==========================================================================
 
   logic                                               s4_valid;
-  logic                                               s4_chan_bad;
+  side_t                                              s4_side;
   logic     [STREAMS-1:0][G_PROD_W-1:0]               s4_g_prod;
   logic     [  PAIRS-1:0][         1:0][A_PROD_W-1:0] s4_a_prod;
   logic     [STREAMS-1:0][     S_W-1:0]               s4_scale;
-  logic     [STREAMS-1:0][         1:0]               s4_perm;
-  logic     [ LEVELS-1:0][         2:0]               s4_pam_bits;
-  logic     [        3:0]                             s4_levels;
-  logic     [ LEVELS-1:0][     Z_W-1:0]               s4_resid;
-  sit_tag_t                                           s4_tag;
-  logic                                               s4_soft_en;
-  logic                                               s4_cap_en;
-  logic     [  CAP_W-1:0]                             s4_cap;
-  logic     [STREAMS-1:0][PED_W-1:0] s4_clip;
-  logic     [ TIME_W-1:0]                             s4_t_disp;
-  logic     [ TIME_W-1:0]                             s4_t_stop_early;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,18 +255,7 @@ module sit_sched_prepare
               A_PROD_W'($signed(s3_r_off[pair][part]) * $signed({1'b0, s3_k[PAIR_COL[pair]]}));
         end
       end
-      s4_chan_bad     <= s3_chan_bad;
-      s4_perm         <= s3_perm;
-      s4_pam_bits     <= s3_pam_bits;
-      s4_levels       <= s3_levels;
-      s4_resid        <= s3_resid;
-      s4_tag          <= s3_tag;
-      s4_soft_en      <= s3_soft_en;
-      s4_cap_en       <= s3_cap_en;
-      s4_cap          <= s3_cap;
-      s4_clip         <= s3_clip;
-      s4_t_disp       <= s3_t_disp;
-      s4_t_stop_early <= s3_t_stop_early;
+      s4_side <= s3_side;
     end
   end
 
@@ -279,21 +264,10 @@ module sit_sched_prepare
   // ==========================================================================
 
   logic                                     s5_valid;
-  logic                                     s5_chan_bad;
+  side_t                                    s5_side;
   logic     [STREAMS-1:0][G_W-1:0]          s5_g;
   logic     [  PAIRS-1:0][    1:0][A_W-1:0] s5_a;
   logic     [STREAMS-1:0][S_W-1:0]          s5_scale;
-  logic     [STREAMS-1:0][    1:0]          s5_perm;
-  logic     [ LEVELS-1:0][    2:0]          s5_pam_bits;
-  logic     [        3:0]                   s5_levels;
-  logic     [ LEVELS-1:0][Z_W-1:0]          s5_resid;
-  sit_tag_t                                 s5_tag;
-  logic                                     s5_soft_en;
-  logic                                     s5_cap_en;
-  logic     [  CAP_W-1:0]                   s5_cap;
-  logic     [STREAMS-1:0][PED_W-1:0] s5_clip;
-  logic     [ TIME_W-1:0]                   s5_t_disp;
-  logic     [ TIME_W-1:0]                   s5_t_stop_early;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,19 +288,8 @@ module sit_sched_prepare
               A_W'(round_sat(WIDE_W'($signed(s4_a_prod[pair][part])), A_SHIFT, A_W));
         end
       end
-      s5_chan_bad     <= s4_chan_bad;
-      s5_scale        <= s4_scale;
-      s5_perm         <= s4_perm;
-      s5_pam_bits     <= s4_pam_bits;
-      s5_levels       <= s4_levels;
-      s5_resid        <= s4_resid;
-      s5_tag          <= s4_tag;
-      s5_soft_en      <= s4_soft_en;
-      s5_cap_en       <= s4_cap_en;
-      s5_cap          <= s4_cap;
-      s5_clip         <= s4_clip;
-      s5_t_disp       <= s4_t_disp;
-      s5_t_stop_early <= s4_t_stop_early;
+      s5_scale <= s4_scale;
+      s5_side  <= s4_side;
     end
   end
 
@@ -335,22 +298,11 @@ module sit_sched_prepare
   // ==========================================================================
 
   logic                                                  s6_valid;
-  logic                                                  s6_chan_bad;
+  side_t                                                 s6_side;
   logic     [  PAIRS-1:0][           1:0][AN_PROD_W-1:0] s6_an_prod;
   logic     [ LEVELS-1:0][CTR_PROD_W-1:0]                s6_center_prod;
   logic     [STREAMS-1:0][       G_W-1:0]                s6_g;
   logic     [  PAIRS-1:0][           1:0][      A_W-1:0] s6_a;
-  logic     [STREAMS-1:0][           1:0]                s6_perm;
-  logic     [ LEVELS-1:0][           2:0]                s6_pam_bits;
-  logic     [        3:0]                                s6_levels;
-  logic     [ LEVELS-1:0][       Z_W-1:0]                s6_resid;
-  sit_tag_t                                              s6_tag;
-  logic                                                  s6_soft_en;
-  logic                                                  s6_cap_en;
-  logic     [  CAP_W-1:0]                                s6_cap;
-  logic     [STREAMS-1:0][PED_W-1:0] s6_clip;
-  logic     [ TIME_W-1:0]                                s6_t_disp;
-  logic     [ TIME_W-1:0]                                s6_t_stop_early;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,22 +322,11 @@ module sit_sched_prepare
       end
       for (int level = 0; level < LEVELS; level++) begin
         s6_center_prod[level] <=
-            CTR_PROD_W'($signed(s5_resid[level]) * $signed({1'b0, s5_scale[level/2]}));
+            CTR_PROD_W'($signed(s5_side.resid[level]) * $signed({1'b0, s5_scale[level/2]}));
       end
-      s6_chan_bad     <= s5_chan_bad;
-      s6_g            <= s5_g;
-      s6_a            <= s5_a;
-      s6_perm         <= s5_perm;
-      s6_pam_bits     <= s5_pam_bits;
-      s6_levels       <= s5_levels;
-      s6_resid        <= s5_resid;
-      s6_tag          <= s5_tag;
-      s6_soft_en      <= s5_soft_en;
-      s6_cap_en       <= s5_cap_en;
-      s6_cap          <= s5_cap;
-      s6_clip         <= s5_clip;
-      s6_t_disp       <= s5_t_disp;
-      s6_t_stop_early <= s5_t_stop_early;
+      s6_g    <= s5_g;
+      s6_a    <= s5_a;
+      s6_side <= s5_side;
     end
   end
 
@@ -405,23 +346,23 @@ module sit_sched_prepare
       out_load_o.center[level] =
           CTR_W'(round_sat(WIDE_W'($signed(s6_center_prod[level])), CTR_SHIFT, CTR_W));
     end
-    out_load_o.n_levels        = s6_levels;
-    out_load_o.pam_bits        = s6_pam_bits;
-    out_load_o.g               = s6_g;
-    out_load_o.a               = s6_a;
-    out_load_o.resid           = s6_resid;
-    out_load_o.soft_en         = s6_soft_en;
-    out_load_o.clip_metric = s6_clip;
-    out_load_o.cap             = s6_cap;
-    out_load_o.cap_en          = s6_cap_en;
-    out_load_o.perm            = s6_perm;
-    out_load_o.tag             = s6_tag;
+    out_load_o.n_levels    = s6_side.levels;
+    out_load_o.pam_bits    = s6_side.pam_bits;
+    out_load_o.g           = s6_g;
+    out_load_o.a           = s6_a;
+    out_load_o.resid       = s6_side.resid;
+    out_load_o.soft_en     = s6_side.soft_en;
+    out_load_o.clip_metric = s6_side.clip;
+    out_load_o.cap         = s6_side.cap;
+    out_load_o.cap_en      = s6_side.cap_en;
+    out_load_o.perm        = s6_side.perm;
+    out_load_o.tag         = s6_side.tag;
   end
 
   assign out_valid_o        = s6_valid;
-  assign out_chan_bad_o     = s6_chan_bad;
-  assign out_t_disp_o       = s6_t_disp;
-  assign out_t_stop_early_o = s6_t_stop_early;
+  assign out_chan_bad_o     = s6_side.chan_bad;
+  assign out_t_disp_o       = s6_side.t_disp;
+  assign out_t_stop_early_o = s6_side.t_stop_early;
 
   // ==========================================================================
   // Assertions
@@ -433,7 +374,7 @@ module sit_sched_prepare
       rrec_rd_sc_valid_i
   ));
   a_streams_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> s2_streams <= 3'(STREAMS));
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> s2.streams <= 3'(STREAMS));
 `endif
 
 endmodule

@@ -18,7 +18,7 @@ vector queue                QUEUE_DEPTH rotated vectors       1R1W RAM
 prepare pipeline            6 register stages                 flops
 head buffer                 4 prepared contexts               flop FIFO
 stop times                  one per engine context            flops
-budget pools                2 pools and 5 adder stages        flops
+budget pools                2 pools, 4-stage adder trees      flops
 pool state per context      pool, member, no-leaf, stop sent  flops
 ==========================  ================================  ====================
 
@@ -387,18 +387,22 @@ therefore already exhausted.
 pool ``pool[x]`` is set and ``sent[x]`` is clear. ``sent[x]`` is then set at
 the end of u, and ``stop_o[e][c].budget`` of the context is high for one
 cycle in u + 1, unless ``ctx_free_i[x]`` is high in u + 1, in which case no
-pulse is issued. Every context of a pool that becomes exhausted in cycle u is
-thus pulsed in cycle u + 2, and a context loaded in dispatch cycle
+pulse is issued. Every context that is a member of a pool that becomes
+exhausted in cycle u is thus pulsed in cycle u + 2, and a context loaded in dispatch cycle
 :math:`t_L` into an exhausted pool is pulsed in cycle :math:`t_L + 2`. A load
 gets at most one budget pulse. A pass issued in cycle t reaches the compare
 in t + 4, so the earliest budget pulse that it can cause is in cycle t + 6.
 
-After exhaustion the pool is charged only by passes in flight and by
+After exhaustion a pool is charged only by passes already in flight and by
 contexts without a leaf. The first leaf of a search takes exactly L passes,
-which is the reserve held for it, so a context without a leaf never lowers
-R − V once its release is counted. The remainder can therefore fall below
-the reserve only by the passes of the charge lag and of the searches still
-on their way to their first leaf.
+the share that its release returns, so such a context lowers R − V only
+until its release is counted. R − V of an active pool therefore never falls
+below :math:`-(7 n_e - 1 + 8 n_e n_c)`, with :math:`n_e` = ``NUM_ENGINES``
+and :math:`n_c` = ``NUM_CONTEXTS`` (−623 in the default build). The terms
+are the overshoot of the update that exhausts the pool (:math:`n_e - 1`), six
+cycles of passes from the
+compare to the first slot cycle that obeys the pulse, and up to L passes of
+every context still on its way to its first leaf.
 
 Under the cap and unlimited policies the pool of the symbol is inactive, it
 is never exhausted and no budget pulse is issued for its vectors.

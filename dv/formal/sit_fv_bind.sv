@@ -24,7 +24,10 @@ bind sit_sched sit_fv_sched_sva #(
     .ctx_free_i     (ctx_free_i),
     .stop_o         (stop_o),
     .head_valid     (head_valid),
-    .gate_open      (gate_open)
+    .gate_open      (gate_open),
+    .pool_active    (pool_active),
+    .remainder      (remainder),
+    .reserve        (reserve)
 );
 
 bind sit_reorder sit_fv_reorder_sva u_fv_sva (

@@ -1,5 +1,5 @@
 # ============================================================================
-# sit_fv_sched.sby : Dispatch order, ownership and progress proofs
+# sit_fv_sched.sby : Dispatch order, progress and budget pool proofs
 # ============================================================================
 
 [tasks]
@@ -8,13 +8,17 @@ order_bmc order bmc
 progress_prove progress prove
 progress_bmc progress bmc
 order_cover order cover
+pool_bmc pool bmc
+pool_cover pool cover
 
 [options]
 prove: mode prove
 bmc: mode bmc
 bmc: depth 25
+pool_bmc: depth 30
 cover: mode cover
 cover: depth 24
+pool_cover: depth 30
 
 [engines]
 prove: abc pdr
@@ -28,6 +32,8 @@ progress: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=1 sit_pkg.sv sit_f
 # free values, so ordering and ownership hold whatever the times are.
 order: cutpoint w:u_sched.late w:u_sched.gate_open w:u_sched.stop_hit
 progress: cutpoint w:u_sched.late w:u_sched.stop_hit
+pool: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=1 -G POOL_ENV=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_sched.sv
+pool: cutpoint w:u_sched.late w:u_sched.stop_hit
 # The prepare products carry no control and are cut to keep the model small
 cutpoint w:u_sched.u_prepare.s4_g_prod w:u_sched.u_prepare.s4_a_prod w:u_sched.u_prepare.s4_scale
 cutpoint w:u_sched.u_prepare.s6_an_prod w:u_sched.u_prepare.s6_center_prod

@@ -8,7 +8,9 @@ module sit_fv_sched
     parameter int unsigned ENGINES     = 2,
     parameter int unsigned CONTEXTS    = 2,
     parameter int unsigned QUEUE_DEPTH = 4,
-    parameter bit          FRIENDLY    = 1'b0
+    parameter bit          FRIENDLY    = 1'b0,
+    parameter bit          POOL_ENV    = 1'b0,
+    parameter int unsigned FLOOR       = 7 * ENGINES - 1 + ENGINES * CONTEXTS * LEVELS
 ) (
     input logic                                  clk,
     input logic                                  vec_valid,
@@ -18,7 +20,11 @@ module sit_fv_sched
     input logic                                  rrec_sc_valid,
     input logic           [          SLOT_W-1:0] slot_ptr_any,
     input logic                                  ers_ready_any,
-    input logic           [ENGINES*CONTEXTS-1:0] finish_any
+    input logic           [ENGINES*CONTEXTS-1:0] finish_any,
+    input logic                                  sym_valid_any,
+    input sit_sym_info_t                         sym_any,
+    input logic           [         ENGINES-1:0] pass_any,
+    input logic           [         ENGINES-1:0][1:0] pass_ctx_any
 );
 
   // ==========================================================================
@@ -83,8 +89,19 @@ module sit_fv_sched
   logic                                       ers_valid;
   sit_result_t                                ers;
   sit_events_t                                events;
+  logic                                       sym_valid;
+  sit_sym_info_t                              sym;
+  logic          [ ENGINES-1:0]               pass_valid;
+  logic          [ ENGINES-1:0][         1:0] pass_ctx;
+  logic          [ ENGINES-1:0][CONTEXTS-1:0] first_leaf;
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Without the pool environment no symbol is admitted and no engine passes
+  assign sym_valid  = POOL_ENV ? sym_valid_any : 1'b0;
+  assign sym        = POOL_ENV ? sym_any : '0;
+  assign pass_valid = POOL_ENV ? pass_any : '0;
+  assign pass_ctx   = POOL_ENV ? pass_ctx_any : '0;
 
   sit_sched #(
       .CFG   (CFG),
@@ -96,8 +113,8 @@ module sit_fv_sched
       .rst_n             (rst_n),
       .cycle_i           (cycle_q),
       .applied_desc_i    (applied_desc),
-      .sym_valid_i       (1'b0),
-      .sym_i             ('0),
+      .sym_valid_i       (sym_valid),
+      .sym_i             (sym),
       .vec_valid_i       (vec_valid),
       .vec_ready_o       (vec_ready),
       .vec_i             (vec),
@@ -115,9 +132,9 @@ module sit_fv_sched
       .load_o            (load),
       .stop_o            (stop),
       .ctx_free_i        (ctx_free),
-      .pass_valid_i      ('0),
-      .pass_ctx_i        ('0),
-      .first_leaf_i      ('0),
+      .pass_valid_i      (pass_valid),
+      .pass_ctx_i        (pass_ctx),
+      .first_leaf_i      (first_leaf),
       .ers_valid_o       (ers_valid),
       .ers_ready_i       (ers_ready),
       .ers_o             (ers),
@@ -199,15 +216,83 @@ module sit_fv_sched
   end
 
   // ==========================================================================
+  // Environment: engine contract of the search
+  // ==========================================================================
+
+  // A context records its first leaf with its L-th pass and reports it four
+  // cycles later, it passes only in its slot cycles, and it obeys a budget
+  // pulse once it holds a leaf. Deadline stops are free: a context may stop
+  // passing at any time.
+  logic [TOTAL-1:0]      pass_hot;
+  logic [TOTAL-1:0][3:0] levels_q;
+  logic [TOTAL-1:0][3:0] passes_q;
+  logic [TOTAL-1:0][3:0] due_q;
+  logic [TOTAL-1:0][3:0] quiet_q;
+  logic [TOTAL-1:0]      leaf_q;
+  logic [TOTAL-1:0]      budget_q;
+  logic [TOTAL-1:0]      leaf_now;
+  logic [TOTAL-1:0]      leaf_pass;
+  logic [TOTAL-1:0]      budget_pulse;
+
+  for (genvar index = 0; index < TOTAL; index++) begin : g_engine
+    assign pass_hot[index] = pass_valid[index/CONTEXTS]
+        && (32'(pass_ctx[index/CONTEXTS]) == index % CONTEXTS);
+    assign first_leaf[index/CONTEXTS][index%CONTEXTS] = due_q[index][3];
+    assign budget_pulse[index] = stop[index/CONTEXTS][index%CONTEXTS].budget;
+    assign leaf_now[index] = leaf_q[index] || due_q[index][3];
+    assign leaf_pass[index] = pass_hot[index] && (passes_q[index] + 4'd1 == levels_q[index]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        levels_q[index] <= '0;
+        passes_q[index] <= '0;
+        due_q[index]    <= '0;
+        quiet_q[index]  <= '1;
+        leaf_q[index]   <= 1'b0;
+        budget_q[index] <= 1'b0;
+      end else if (load_hot[index]) begin
+        levels_q[index] <= load.n_levels;
+        passes_q[index] <= '0;
+        due_q[index]    <= '0;
+        quiet_q[index]  <= '1;
+        leaf_q[index]   <= 1'b0;
+        budget_q[index] <= 1'b0;
+      end else begin
+        if (pass_hot[index] && passes_q[index] != '1) passes_q[index] <= passes_q[index] + 1'b1;
+        due_q[index] <= {due_q[index][2:0], leaf_pass[index]};
+        if (pass_hot[index]) quiet_q[index] <= '0;
+        else if (quiet_q[index] != '1) quiet_q[index] <= quiet_q[index] + 1'b1;
+        if (due_q[index][3]) leaf_q[index] <= 1'b1;
+        if (budget_pulse[index]) budget_q[index] <= 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (rst_n && POOL_ENV) begin
+        if (pass_hot[index]) begin
+          assume (busy_q[index] && !finish_any[index]);
+          assume (cycle_q[1:0] == 2'(index % CONTEXTS));
+          assume (!(leaf_now[index] && budget_q[index]));
+        end
+        if (finish_any[index]) assume (quiet_q[index] >= 4'd8 && due_q[index] == '0);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Assumptions
   // ==========================================================================
 
-  sit_rvec_t vec_q;
-  logic      vec_wait_q;
+  sit_rvec_t      vec_q;
+  logic           vec_wait_q;
+  sit_desc_full_t desc_q;
+  logic           desc_seen_q;
 
   always_ff @(posedge clk) begin
-    vec_q      <= vec_any;
-    vec_wait_q <= rst_n && vec_valid && !vec_ready;
+    vec_q       <= vec_any;
+    vec_wait_q  <= rst_n && vec_valid && !vec_ready;
+    desc_q      <= applied_desc[0];
+    desc_seen_q <= rst_n;
   end
 
   always_comb begin
@@ -229,6 +314,22 @@ module sit_fv_sched
 
       // Only a busy context is freed
       assume ((finish_any & ~busy_q) == '0);
+
+      // Passes name an existing context. Both applied slots hold one fixed
+      // descriptor, so every vector has the tree levels of its pool, and a
+      // pool is at least its first-leaf reserve, as the commit check ensures.
+      if (POOL_ENV) begin
+        for (int engine = 0; engine < ENGINES; engine++) begin
+          if (pass_valid[engine]) assume (32'(pass_ctx[engine]) < CONTEXTS);
+        end
+        assume (applied_desc[0] == applied_desc[1]);
+        if (desc_seen_q) assume (applied_desc[0] == desc_q);
+        if (sym_valid) begin
+          assume (sym.n_vec >= NVEC_W'(8) && sym.n_vec <= NVEC_W'(64));
+          assume (32'(applied_desc[0].desc.pool_size)
+                  >= 2 * 32'(applied_desc[0].desc.n_streams) * 32'(sym.n_vec));
+        end
+      end
       if (FRIENDLY) begin
         assume (busy_q != '1);
       end
@@ -269,7 +370,30 @@ module sit_fv_sched
     always_ff @(posedge clk) begin
       if (rst_n) begin
         if (stop[index/CONTEXTS][index%CONTEXTS].deadline) a_stop_busy : assert (busy_q[index]);
-        a_no_budget_stop : assert (!stop[index/CONTEXTS][index%CONTEXTS].budget);
+        if (stop[index/CONTEXTS][index%CONTEXTS].budget) a_budget_busy : assert (busy_q[index]);
+        if (!POOL_ENV) a_no_budget_stop : assert (!stop[index/CONTEXTS][index%CONTEXTS].budget);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pool floor
+  // ==========================================================================
+
+  // Once the remainder reaches the reserve, leaf holders are stopped within
+  // the charge lag, and a search without a leaf spends no more than the L
+  // passes it reserves. An active pool therefore never falls below its
+  // reserve by more than FLOOR passes: the overshoot of the exhausting cycle
+  // (ENGINES - 1), six cycles of passes between the compare and the obeyed
+  // pulse, and L passes of every context still on its way to a first leaf.
+  logic signed [31:0] headroom [2];
+
+  for (genvar pool = 0; pool < 2; pool++) begin : g_floor
+    assign headroom[pool] = 32'($signed(u_sched.remainder[pool])) - 32'(u_sched.reserve[pool]);
+
+    always_ff @(posedge clk) begin
+      if (rst_n && POOL_ENV && u_sched.pool_active[pool]) begin
+        a_pool_floor : assert (headroom[pool] >= -$signed(32'(FLOOR)));
       end
     end
   end
@@ -283,6 +407,12 @@ module sit_fv_sched
       c_a_erased : cover (ers_new && (leave_mark == MARK_A));
       c_b_loaded : cover (load_valid && (leave_mark == MARK_B) && a_out_q);
       c_queue_full : cover (!vec_ready && a_in_q && !a_out_q);
+      if (POOL_ENV) begin
+        c_pool_exhausted : cover (events.pool_exhausted);
+        c_budget_stop : cover (budget_pulse != '0);
+        c_pass_after_stop : cover ((pass_hot & budget_q) != '0);
+        c_leaf_after_exhaustion : cover (u_sched.pool_exhausted != '0 && first_leaf != '0);
+      end
     end
   end
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// sit_fv_sched_sva.sv : Dispatch order and ownership assertions
+// sit_fv_sched_sva.sv : Dispatch order, ownership and pool assertions
 // ============================================================================
 
 module sit_fv_sched_sva
@@ -26,13 +26,21 @@ module sit_fv_sched_sva
     input logic      [          ENGINES-1:0][CONTEXTS-1:0] ctx_free_i,
     input sit_stop_t [          ENGINES-1:0][CONTEXTS-1:0] stop_o,
     input logic                                            head_valid,
-    input logic                                            gate_open
+    input logic                                            gate_open,
+    input logic      [                  1:0]               pool_active,
+    input logic      [                  1:0][POOL_W+1:0]   remainder,
+    input logic      [                  1:0][        13:0] reserve
 );
 
   localparam int unsigned TOTAL = ENGINES * CONTEXTS;
   localparam int unsigned SPAN = QUEUE_DEPTH + 8;
   localparam int unsigned SPAN_W = $clog2(SPAN + 1);
   localparam int unsigned PROGRESS_BOUND = 12;
+
+  // Largest overshoot of a pool below its reserve: the exhausting cycle, six
+  // cycles of passes up to the obeyed pulse, and L passes of every context
+  // still on its way to a first leaf
+  localparam int FLOOR = 7 * ENGINES - 1 + TOTAL * LEVELS;
 
   sit_tag_t              expected_q [SPAN];
   logic     [SPAN_W-1:0] write_q;
@@ -95,9 +103,18 @@ module sit_fv_sched_sva
     assert property (@(posedge clk) disable iff (!rst_n)
                      stop_o[index/CONTEXTS][index%CONTEXTS].deadline |->
                      !ctx_free_i[index/CONTEXTS][index%CONTEXTS]);
-    a_sched_no_budget_stop :
+    a_sched_budget_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     !stop_o[index/CONTEXTS][index%CONTEXTS].budget);
+                     stop_o[index/CONTEXTS][index%CONTEXTS].budget |->
+                     !ctx_free_i[index/CONTEXTS][index%CONTEXTS]);
+  end
+
+  for (genvar pool = 0; pool < 2; pool++) begin : g_pool
+    a_sched_pool_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pool_active[pool] |->
+                     ($signed({{6{remainder[pool][POOL_W+1]}}, remainder[pool]})
+                      - $signed({18'd0, reserve[pool]})) >= -FLOOR);
   end
 
 endmodule
