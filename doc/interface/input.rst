@@ -211,6 +211,19 @@ that flip on, the upload is treated as discarded, so its later matrices are
 dropped and it ends without an end token. Its bank can then drain, and a
 later upload that starts there is not marked complete by a stale token.
 
+No matrix of an upload discarded at a flip is inside the channel path at
+that time. A symbol whose descriptor carries a new channel is admitted only
+when the channel FIFO, ``sit_qrd`` and the write sequencer of ``sit_chmem``
+were empty in the cycle before (rule channel written below), and no channel
+beat transfers in the cycle of the flip. Every matrix of the upload that was
+completed before the flip has therefore been written into its bank while
+that bank was still active and incomplete, and no column beat that
+transfers after the flip is stored. A result that reaches ``sit_chmem``
+always belongs to the upload that last started on its bank, so a bank that
+drains and starts a new upload never receives a matrix of an earlier
+upload. For this reason results carry no upload tag, and ``sit_chmem``
+writes every result it accepts.
+
 Admission
 ~~~~~~~~~
 
