@@ -5,9 +5,10 @@
 module sit_ingress
   import sit_pkg::*;
 #(
-    parameter sit_cfg_t CFG    = SIT_CFG_DEFAULT,
-    parameter type      chan_t = sit_chan_req_t,
-    parameter type      vec_t  = sit_vec_req_t
+    parameter sit_cfg_t    CFG     = SIT_CFG_DEFAULT,
+    parameter type         chan_t  = sit_chan_req_t,
+    parameter type         vec_t   = sit_vec_req_t,
+    parameter int unsigned CYCLE_W = TIME_W
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -48,7 +49,8 @@ module sit_ingress
 
   localparam int unsigned HOLD_DEPTH = CFG.DATA_FIFO_VECTORS;
   localparam int unsigned HOLD_W = $clog2(HOLD_DEPTH + 1);
-  localparam int unsigned WIN_W = 24;
+  localparam int unsigned WIN_MAX_W = 24;
+  localparam int unsigned WIN_W = (CYCLE_W < WIN_MAX_W) ? CYCLE_W : WIN_MAX_W;
   localparam int unsigned VEC_W = $bits(vec_t);
   localparam int unsigned PROD_W = SC_W + C_W;
   localparam int unsigned SPAN_W = NVEC_W + C_W;
@@ -95,14 +97,15 @@ module sit_ingress
   // Cycle counter
   // ==========================================================================
 
-  logic [TIME_W-1:0] cycle;
+  // A reduced CYCLE_W wraps the counter early, for the proof of the windows
+  logic [CYCLE_W-1:0] cycle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cycle <= '0;
     else cycle <= cycle + 1'b1;
   end
 
-  assign cycle_o = cycle;
+  assign cycle_o = TIME_W'(cycle);
 
   // ==========================================================================
   // Applying descriptor
@@ -322,7 +325,7 @@ module sit_ingress
   logic [SLOT_W-1:0] next_base;
   logic [NVEC_W-1:0] ctx_n;
   logic [   C_W-1:0] ctx_c;
-  logic [TIME_W-1:0] ctx_first;
+  logic [CYCLE_W-1:0] ctx_first;
   logic              ctx_desc_slot;
   logic              ctx_pool;
   logic              pool_next;
@@ -354,7 +357,7 @@ module sit_ingress
         next_base     <= next_base + SLOT_W'(cand_n);
         ctx_n         <= cand_n;
         ctx_c         <= cand_c;
-        ctx_first     <= cycle + TIME_W'(cand_d);
+        ctx_first     <= cycle + CYCLE_W'(cand_d);
         ctx_desc_slot <= cand_due ? !cur_desc_slot : cur_desc_slot;
         ctx_pool      <= pool_next;
         pool_next     <= !pool_next;
@@ -375,7 +378,7 @@ module sit_ingress
     sym_o.sym_idx   = ctx_sym;
     sym_o.slot_base = ctx_base;
     sym_o.n_vec     = ctx_n;
-    sym_o.t_first   = ctx_first;
+    sym_o.t_first   = TIME_W'(ctx_first);
     sym_o.cadence_c = ctx_c;
     sym_o.desc_slot = ctx_desc_slot;
     sym_o.bank      = sym_bank;
@@ -400,7 +403,7 @@ module sit_ingress
   samples_t                            stage2_y;
   sit_tag_t                            stage2_tag;
   logic     [              PROD_W-1:0] stage2_offset;
-  logic     [              TIME_W-1:0] stage2_first;
+  logic     [             CYCLE_W-1:0] stage2_first;
 
   vec_t                                vec_in;
   logic                                fifo_room;
@@ -446,7 +449,7 @@ module sit_ingress
     vec_in            = '0;
     vec_in.y          = stage2_y;
     vec_in.tag        = stage2_tag;
-    vec_in.tag.t_slot = stage2_first + TIME_W'(stage2_offset);
+    vec_in.tag.t_slot = TIME_W'(stage2_first + CYCLE_W'(stage2_offset));
   end
 
   assign vec_inc_valid_o = stage1_valid;
@@ -536,36 +539,44 @@ module sit_ingress
   assert property (@(posedge clk) disable iff (!rst_n) hold_count <= HOLD_W'(HOLD_DEPTH));
   a_start_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) admitted |=> !admitted [* 2]);
-  // Absolute slot times of the two previous symbols, for checking only
-  logic [TIME_W-1:0] check_last1;
-  logic [TIME_W-1:0] check_end1;
-  logic [TIME_W-1:0] check_last2;
-  logic              check_valid1;
-  logic              check_valid2;
+  // Slot times of the two previous symbols, for checking only. Each is
+  // compared only while its flag shows that the slot has not passed, so the
+  // check holds across a wrap of the cycle counter.
+  logic [CYCLE_W-1:0] check_last1;
+  logic [CYCLE_W-1:0] check_end1;
+  logic [CYCLE_W-1:0] check_last2;
+  logic               check_live1;
+  logic               check_live2;
+  logic [CYCLE_W-1:0] check_last_new;
+  logic [CYCLE_W-1:0] check_gap;
+
+  assign check_last_new = cycle + CYCLE_W'(cand_d) + CYCLE_W'(n_minus_one) * CYCLE_W'(cand_c);
+  assign check_gap = cycle + CYCLE_W'(cand_d) - check_end1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_valid1 <= 1'b0;
-      check_valid2 <= 1'b0;
+      check_live1 <= 1'b0;
+      check_live2 <= 1'b0;
+      check_last1 <= '0;
+      check_end1  <= '0;
+      check_last2 <= '0;
     end else if (admitted) begin
-      check_valid1 <= 1'b1;
-      check_valid2 <= check_valid1;
-      check_last2  <= check_last1;
-      check_last1  <= cycle + TIME_W'(cand_d) + TIME_W'(n_minus_one) * TIME_W'(cand_c);
-      check_end1   <= cycle + TIME_W'(cand_d) + TIME_W'(n_minus_one + 1'b1) * TIME_W'(cand_c);
+      check_live1 <= (check_last_new != cycle);
+      check_live2 <= check_live1 && (check_last1 != cycle);
+      check_last2 <= check_last1;
+      check_last1 <= check_last_new;
+      check_end1  <= check_last_new + CYCLE_W'(cand_c);
+    end else begin
+      if (check_last1 == cycle) check_live1 <= 1'b0;
+      if (check_last2 == cycle) check_live2 <= 1'b0;
     end
   end
 
   a_start_two_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) admitted && check_valid2 |-> $signed(
-      cycle - check_last2
-  ) > 0);
+  assert property (@(posedge clk) disable iff (!rst_n) admitted |-> !check_live2);
   a_start_windows :
-  assert property (@(posedge clk) disable iff (!rst_n) admitted && check_valid1 && ($signed(
-      cycle - check_last1
-  ) <= 0) |-> $signed(
-      cycle + TIME_W'(cand_d) - check_end1
-  ) >= 0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   admitted && check_live1 |-> !check_gap[CYCLE_W-1]);
   a_start_channel :
   assert property (@(posedge clk) disable iff (!rst_n) flip_o |-> $past(chan_idle));
   a_start_stable :

@@ -311,6 +311,9 @@ module sit_ingress_chan
   a_start_not_draining :
   assert property (@(posedge clk) disable iff (!rst_n)
                    beat_valid_i |-> (target_state_i != BANK_DRAINING));
+  // Nothing of an upload that a flip discards is queued at the flip
+  a_flip_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) flip_i |-> empty_o);
   a_commit_token_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit && token_push));
 `endif

@@ -26,6 +26,10 @@ proofs=(
   "tse_cover       sit_fv_tse.sby      cover         cover"
   "reorder         sit_fv_reorder.sby  bmc           bounded"
   "reorder_cover   sit_fv_reorder.sby  cover         cover"
+  "ingress_admit   sit_fv_ingress.sby  admit_prove   full"
+  "ingress_flip    sit_fv_ingress.sby  flip_prove    full"
+  "ingress_cover   sit_fv_ingress.sby  admit_cover   cover"
+  "flip_cover      sit_fv_ingress.sby  flip_cover    cover"
 )
 
 only=("$@")
