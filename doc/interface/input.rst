@@ -104,6 +104,11 @@ rsp_ready_i         1             in         rotated vector ready
 rsp_o               rsp_t         out        rotated vector and tag
 ==================  ============  =========  ===============================
 
+The cycle counter, the slot times and the window counters of
+``sit_ingress`` are ``CYCLE_W`` bits wide (parameter, default 32), the
+window counters at most 24 bits. Only the formal proofs reduce
+``CYCLE_W``, so that the counter wraps within a short trace.
+
 Input acceptance
 ~~~~~~~~~~~~~~~~
 

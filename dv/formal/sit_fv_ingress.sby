@@ -15,7 +15,8 @@ cover: mode cover
 cover: depth 48
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 # The proofs use an 8-bit cycle counter, which wraps every 256 cycles. The

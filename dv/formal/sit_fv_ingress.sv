@@ -42,7 +42,7 @@ module sit_fv_ingress
   localparam int unsigned HOLD_DEPTH = CFG.DATA_FIFO_VECTORS;
   localparam int unsigned HOLD_W = $clog2(HOLD_DEPTH + 1);
   localparam int unsigned SPAN_LIMIT = 2 ** (CYCLE_W - 1) - 1;
-  localparam int unsigned WIDE_W = 32;
+  localparam int unsigned WIDE_W = NVEC_W + C_W + 1;
 
   logic rst_n;
   // The derived reset drives the asynchronous reset of the unit
@@ -273,6 +273,9 @@ module sit_fv_ingress
   logic [1:0] stale_q;
   logic [1:0] stale_seen_q;
   logic [CYCLE_W-1:0] first_q;
+  logic [CYCLE_W-1:0] since_last1;
+
+  assign since_last1 = ref_cycle - last1_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -437,9 +440,9 @@ module sit_fv_ingress
         // A start held by a window whose last slot lies beyond the wrap
         c_wrap_hold : cover (offered_start && s_valid && !s_ready && live1_q && gap[CYCLE_W-1]
                              && (last1_q < ref_cycle) && rule_spacing && rule_stable && rule_room);
-        // A start admitted after an earlier window has passed, where a plain
-        // compare with that window would hold it
-        c_idle_admit : cover (admitted && (sym_q != '0) && !live1_q && gap[CYCLE_W-1]);
+        // A start admitted so long after the last slot of the symbol before
+        // that a plain compare would put that slot in the future
+        c_idle_admit : cover (admitted && (sym_q != '0) && !live1_q && since_last1[CYCLE_W-1]);
       end
     end
   end else begin : g_flip_cover
