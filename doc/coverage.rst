@@ -20,6 +20,15 @@ own database. Only the databases of passing tests are summed, so a failing
 test adds nothing to the figures. The run is started with ``make
 coverage``, and every figure in this document was measured by that target.
 
+The tests are run by the same runner as ``make test`` (``dv/run_tests.sh``),
+in its coverage mode. It reads the same test list format, options and
+environment (``JOBS``, ``BUILD_JOBS``, ``TB_BUILD``, ``REUSE_BUILD``), adds
+the known-failure list, builds with coverage and counts a test as passed
+only when its database was written. ``dv/coverage/run.sh`` then counts
+every build, merges the databases of the passing tests and runs the report.
+Named tests can be run alone, as in ``bash dv/coverage/run.sh identity_hard
+random_basic``.
+
 The measured points are defined in the following table.
 
 =============  =============================================================

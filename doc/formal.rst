@@ -181,6 +181,72 @@ to 32 cycles, reaches a written and a missing beat of W, the last beat of a
 second symbol, a beat shown after a drop (cycle 30), and a written W shown
 after a drop.
 
+Input admission
+===============
+
+The admission rule of ``sit_ingress`` is proved with its cycle counter
+reduced to 8 bits (``CYCLE_W`` 8), so the counter wraps every 256 cycles and
+the proof covers the states after any number of wraps. The wrapper drives
+data beats, the pending descriptor, ``vec_ready_i`` and the busy inputs
+freely and limits every descriptor to :math:`D + N C \le 127` with
+:math:`N \ge 1`, so that a window fits in half of the reduced range, as
+every window of the product fits in half of the 32-bit range. The
+configuration is the small one with a data FIFO of 4 vectors.
+
+A reference in the wrapper follows the timing model, not the unit. It keeps
+the last slot of each of the two previous symbols as a counter value with a
+flag that clears in the cycle after the counter equals that slot, and
+evaluates every rule of the admission table of the input section for the
+current cycle. The admission task offers data beats only. The flip task
+also offers channel beats and follows the active bank.
+
+Both tasks are full proofs by k-induction (engine ``smtbmc`` with
+bitwuzla, induction depth 4). An ``abc pdr`` run of the admission task had
+not finished after about four minutes and was stopped. The induction needs lemmas that tie the
+counters of the unit to the reference, for example that a window counter
+holds the last slot minus the cycle minus one while its slot lies ahead.
+Every lemma is proved together with the properties.
+
+The properties are listed in the following table.
+
+=====================  ================================================  ==========  ======
+Property               Statement                                         Kind        Result
+=====================  ================================================  ==========  ======
+a_admit_rules          for every offered start beat, ``s_axis_tready``   full        pass
+                       equals the conjunction of the admission rules
+                       (spacing, stable descriptor, room, windows in
+                       order, two symbols, channel written)
+a_t_first              every admitted symbol carries :math:`t + D`       full        pass
+                       modulo :math:`2^{CYCLE\_W}`
+a_flip_idle            a flip finds the channel FIFO, ``sit_qrd`` and    full        pass
+                       the write sequencer empty in the cycle before,
+                       and ``chan_valid_o`` low
+a_no_stale             no matrix or end token of the bank that started   full        pass
+                       draining at a flip is sent to ``sit_qrd`` before
+                       an upload starts on that bank
+=====================  ================================================  ==========  ======
+
+The cover tasks use ``CYCLE_W`` 5, so that the counter wraps every 32
+cycles within their depth of 48. They reach a start held by a window whose
+last slot lies beyond the wrap (step 22), a start admitted so long after
+the last slot of the symbol before that a plain compare would place that
+slot in the future (step 20), a flip that discards the upload open on the
+bank that starts draining (step 7), and a matrix of a new upload on a bank
+after such a flip (step 8).
+
+A copy of ``sit_ingress`` whose window counters keep counting down past
+−1 instead of stopping there, the fault of design review row 15, was run
+once by hand. It is a deliberate test bug on a copy and not part of ``make
+formal``. It fails the induction, and a bounded run from reset at
+``CYCLE_W`` 5 fails lemma l_last2_sign at step 18.
+
+The checker ``sit_fv_ingress_sva.sv`` holds the admission, flip and stale
+properties as concurrent assertions at the full counter width, with the
+channel FIFO part of the channel rule taken from the unit's own empty flag.
+It binds itself into ``sit_ingress``. The room rule of the reference, in
+the proof and in the checker, counts vectors from the unit's accept event
+and its output handshake.
+
 Results
 =======
 

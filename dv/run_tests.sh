@@ -3,20 +3,38 @@
 # run_tests.sh : Builds the top-level bench and runs the listed tests
 # ============================================================================
 #
-# Usage: dv/run_tests.sh SIMULATOR [TEST...]
+# Usage: dv/run_tests.sh [--coverage] SIMULATOR [TEST...]
 #   SIMULATOR is verilator, or the name of a simulator whose command the make
 #   include defines as <NAME>_SIM (upper case). With TEST names, only those
-#   tests of the list run. JOBS sets how many tests run at once (default:
-#   the number of processors), and TB_BUILD the build folder (default
-#   build/tb/SIMULATOR).
+#   tests of the list run, and a name that is in no list fails. JOBS sets
+#   how many tests run at once (default: the number of processors),
+#   BUILD_JOBS the build threads (default 0, every processor), and TB_BUILD
+#   the build folder (default build/tb/SIMULATOR). REUSE_BUILD=1 runs on the
+#   builds of the previous run where they exist.
+#
+#   --coverage builds with line and user coverage (verilator only), also
+#   runs the coverage known-failure list, writes one database per test into
+#   TB_BUILD/dat (default build/coverage) and counts a test as passed only
+#   when its database was written. dv/coverage/run.sh merges and reports.
 set -u
 cd "$(dirname "$0")/.."
 
+coverage=0
+if [ "${1:-}" = "--coverage" ]; then
+  coverage=1
+  shift
+fi
 sim="${1:-verilator}"
 shift || true
 only=("$@")
-list="dv/tests/tests.list"
-build="${TB_BUILD:-build/tb/${sim}}"
+lists=("dv/tests/tests.list")
+known_list="dv/coverage/known_failures.list"
+if [ "$coverage" -eq 1 ]; then
+  lists+=("$known_list")
+  build="${TB_BUILD:-build/coverage}"
+else
+  build="${TB_BUILD:-build/tb/${sim}}"
+fi
 mkdir -p "$build"
 
 # One run at a time per build folder, so that builds and logs are not shared
@@ -36,6 +54,8 @@ make_var() {
   make -s --no-print-directory -f Makefile -f "$probe" print-var 2>/dev/null
 }
 
+rand_init=""
+rand_var=""
 if [ "$sim" = "verilator" ]; then
   sim_cmd="${VERILATOR:-$(make_var VERILATOR)}"
 else
@@ -62,8 +82,13 @@ done
 
 missing=""
 [ -n "$sim_cmd" ] || missing="no command for simulator $sim in the make variables"
+[ "$coverage" -eq 0 ] || [ "$sim" = "verilator" ] \
+  || missing="${missing:+$missing; }coverage needs the verilator build"
 [ -f "$rtl_list" ] || missing="${missing:+$missing; }$rtl_list is missing"
 [ -f dv/model/sit_model.h ] || missing="${missing:+$missing; }reference model is missing"
+for list in "${lists[@]}"; do
+  [ -f "$list" ] || missing="${missing:+$missing; }test list $list is missing"
+done
 
 # ============================================================================
 # Verilator builds, one per configuration
@@ -72,12 +97,20 @@ missing=""
 build_verilator() {
   local cfg="$1"
   local dir="$build/$cfg"
-  local defines=()
+  local defines=() instrument=()
   [ "$cfg" = "small" ] && defines=(-DSIT_CFG_SMALL)
+  # Functions are split small because the settle function of the
+  # instrumented bench takes over half an hour to compile in one piece.
+  [ "$coverage" -eq 1 ] && instrument=(--coverage-line --coverage-user --output-split-cfuncs 300)
   mkdir -p "$dir"
   rm -f "$dir/built"
-  if $sim_cmd --binary --timing --assert -j 0 --timescale 1ns/1ps \
-      -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+  if [ "${REUSE_BUILD:-0}" = "1" ] && [ -x "$dir/obj/Vtb" ]; then
+    echo "reusing the build in $dir/obj" >"$dir/build.log"
+    echo ok >"$dir/built"
+    return
+  fi
+  if $sim_cmd --binary --timing --assert -j "${BUILD_JOBS:-0}" --timescale 1ns/1ps \
+      "${instrument[@]}" -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
       "${defines[@]}" --top-module tb -Mdir "$dir/obj" \
       -CFLAGS -O2 -CFLAGS "-I$PWD/dv/model" \
       -f "$rtl_list" "${macros[@]}" -f dv/tb/tb.f "${model[@]/#/$PWD/}" \
@@ -92,11 +125,12 @@ build_verilator() {
 # One test
 # ============================================================================
 
-# Writes "PASS|FAIL detail" into build/tb/<sim>/<name>.result
+# Writes "PASS|FAIL detail" into <build>/<name>.result
 run_test() {
   local name="$1" cfg="$2" seed="$3" options="$4"
   local log="$build/${name}.log"
   local out="$build/${name}.result"
+  local dat="$build/dat/${name}.dat"
   local plusargs=("+TEST=${name%%@*}")
   local rand=0 status opt gen_dir gen_args reason
   local defines=() extra=() runargs=()
@@ -128,6 +162,11 @@ run_test() {
     fi
     runargs=("+verilator+seed+$seed")
     [ "$rand" -eq 1 ] && runargs+=("+verilator+rand+reset+2")
+    if [ "$coverage" -eq 1 ]; then
+      mkdir -p "$build/dat"
+      rm -f "$dat"
+      runargs+=("+verilator+coverage+file+$dat")
+    fi
     timeout 1800 "$build/$cfg/obj/Vtb" "${runargs[@]}" "${plusargs[@]}" >"$log" 2>&1
     status=$?
   else
@@ -146,7 +185,11 @@ run_test() {
 
   if [ "$status" -eq 0 ] && grep -q "^TEST PASSED: ${name%%@*}\$" "$log" \
       && ! grep -q "TEST FAILED" "$log"; then
-    echo "PASS ($cfg, seed $seed)" >"$out"
+    if [ "$coverage" -eq 1 ] && [ ! -s "$dat" ]; then
+      echo "FAIL ($cfg, seed $seed) no coverage database written" >"$out"
+    else
+      echo "PASS ($cfg, seed $seed)" >"$out"
+    fi
   else
     reason=$(grep -m1 -E "ERROR|TEST FAILED|%Error|Assertion" "$log" | cut -c1-150)
     [ "$status" -eq 124 ] && reason="wall-clock time-out"
@@ -158,22 +201,38 @@ run_test() {
 # Test list
 # ============================================================================
 
+# Tests of the known-failure list are kept out of the top-level list until
+# they pass. The coverage run includes them, and they count as failures
+# while they fail.
 names=()
-declare -A cfg_of seed_of options_of
-while read -r name cfg seed options; do
-  case "$name" in
-    '' | \#*) continue ;;
-  esac
-  if [ "${#only[@]}" -gt 0 ]; then
-    match=0
-    for o in "${only[@]}"; do [ "$o" = "$name" ] && match=1; done
-    [ "$match" -eq 1 ] || continue
-  fi
-  names+=("$name")
-  cfg_of[$name]="$cfg"
-  seed_of[$name]="$seed"
-  options_of[$name]="$options"
-done <"$list"
+declare -A cfg_of seed_of options_of known_of
+for list in "${lists[@]}"; do
+  [ -f "$list" ] || continue
+  while read -r name cfg seed options; do
+    case "$name" in
+      '' | \#*) continue ;;
+    esac
+    if [ "${#only[@]}" -gt 0 ]; then
+      match=0
+      for o in "${only[@]}"; do [ "$o" = "$name" ] && match=1; done
+      [ "$match" -eq 1 ] || continue
+    fi
+    names+=("$name")
+    cfg_of[$name]="$cfg"
+    seed_of[$name]="$seed"
+    options_of[$name]="$options"
+    [ "$list" = "$known_list" ] && known_of[$name]=1
+  done <"$list"
+done
+
+# A requested name in no list fails rather than selecting nothing
+unknown=()
+for o in "${only[@]}"; do
+  [ -n "${cfg_of[$o]+set}" ] || unknown+=("$o")
+done
+if [ "${#only[@]}" -eq 0 ] && [ "${#names[@]}" -eq 0 ] && [ -z "$missing" ]; then
+  missing="no test selected from ${lists[*]}"
+fi
 
 for name in "${names[@]}"; do
   rm -f "$build/${name}.result"
@@ -185,8 +244,20 @@ done
 
 jobs_max="${JOBS:-$(nproc)}"
 
+# Longest tests of the previous run first, so the slowest one does not
+# start last
+order=()
+while read -r _ name; do
+  order+=("$name")
+done < <(for name in "${names[@]}"; do
+  seconds=$(grep -ho 'walltime [0-9.]*' "$build/${name}.log" 2>/dev/null | tail -n 1 | cut -d' ' -f2)
+  echo "${seconds:-0} $name"
+done | sort -s -rn -k1,1)
+
 if [ -z "$missing" ]; then
   if [ "$sim" = "verilator" ]; then
+    # Only the configurations of this run keep a build marker
+    rm -f "$build"/*/built
     declare -A wanted
     for name in "${names[@]}"; do wanted[${cfg_of[$name]}]=1; done
     for cfg in "${!wanted[@]}"; do
@@ -195,7 +266,7 @@ if [ -z "$missing" ]; then
     wait
   fi
 
-  for name in "${names[@]}"; do
+  for name in "${order[@]}"; do
     while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
       wait -n
     done
@@ -210,6 +281,8 @@ fi
 
 passed=0
 failed=0
+rm -f "$build/passed.list"
+touch "$build/passed.list"
 for name in "${names[@]}"; do
   if [ -n "$missing" ]; then
     line="FAIL ($missing)"
@@ -218,13 +291,24 @@ for name in "${names[@]}"; do
     [ -n "$line" ] || line="FAIL (no result written)"
   fi
   status="${line%% *}"
+  note=""
+  [ -n "${known_of[$name]:-}" ] && note=" (known failure list)"
   if [ "$status" = "PASS" ]; then
     passed=$((passed + 1))
+    echo "$name" >>"$build/passed.list"
   else
     failed=$((failed + 1))
   fi
-  printf '%-4s %-22s %s\n' "$status" "$name" "${line#* }"
+  printf '%-4s %-22s %s%s\n' "$status" "$name" "${line#* }" "$note"
 done
+for name in "${unknown[@]}"; do
+  failed=$((failed + 1))
+  printf '%-4s %-22s %s\n' "FAIL" "$name" "(not in ${lists[*]})"
+done
+if [ "${#names[@]}" -eq 0 ] && [ "${#unknown[@]}" -eq 0 ] && [ -n "$missing" ]; then
+  failed=$((failed + 1))
+  echo "FAIL ($missing)"
+fi
 
 # ============================================================================
 # Timing over the random tests
@@ -233,9 +317,11 @@ done
 # Every beat of a random test with the sink always ready is shown exactly
 # D + nC cycles after its symbol start; the deviation required is zero.
 timing_logs=()
-for f in "$build"/random_*.log "$build"/timing.log; do
-  [ -f "$f" ] && timing_logs+=("$f")
-done
+if [ "$coverage" -eq 0 ]; then
+  for f in "$build"/random_*.log "$build"/timing.log; do
+    [ -f "$f" ] && timing_logs+=("$f")
+  done
+fi
 if [ "${#timing_logs[@]}" -gt 0 ]; then
   grep -h '^timing (make test' "${timing_logs[@]}" | awk '
     function lo(a, b) { return (a == "" || b + 0 < a + 0) ? b + 0 : a }
