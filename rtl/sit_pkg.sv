@@ -120,8 +120,8 @@ package sit_pkg;
   localparam int unsigned AN_FRAC = 10;
 
   // Partial Euclidean distances and metrics, unsigned, saturating
-  localparam int unsigned PED_W = 32;
-  localparam int unsigned PED_FRAC = 12;
+  localparam int unsigned PED_W = 40;
+  localparam int unsigned PED_FRAC = 20;
   localparam logic [PED_W-1:0] PED_MAX = '1;
 
   // Lattice point, odd integer in [-(M-1), M-1], or 0
