@@ -24,7 +24,8 @@ constexpr int      kCWidth   = 20;
 constexpr int      kGWidth   = 22;
 constexpr int      kAWidth   = 24;
 constexpr int      kPassW    = 24;
-constexpr uint64_t kPedMax   = 0xFFFFFFFFull;
+constexpr int      kPedW     = 40;
+constexpr uint64_t kPedMax   = (uint64_t(1) << kPedW) - 1;
 
 enum Mode {
   kModeSmall     = 0,
@@ -134,7 +135,7 @@ Problem unpack(const svBitVecVal* bits) {
   for (int l = kLevels - 1; l >= 0; l--) p.center[l] = r.take_signed(kCWidth);
   for (int l = kLevels - 1; l >= 0; l--) p.resid[l] = r.take_signed(kZWidth);
   p.soft_en = static_cast<int>(r.take(1));
-  for (int k = kStreams - 1; k >= 0; k--) p.clip[k] = r.take(32);
+  for (int k = kStreams - 1; k >= 0; k--) p.clip[k] = r.take(kPedW);
   p.cap     = static_cast<int>(r.take(16));
   p.cap_en  = static_cast<int>(r.take(1));
   for (int k = kStreams - 1; k >= 0; k--) p.perm[k] = static_cast<int>(r.take(2));
@@ -158,7 +159,7 @@ void pack(const Problem& p, svBitVecVal* bits) {
   for (int l = kLevels - 1; l >= 0; l--) w.put(p.center[l], kCWidth);
   for (int l = kLevels - 1; l >= 0; l--) w.put(p.resid[l], kZWidth);
   w.put(p.soft_en, 1);
-  for (int k = kStreams - 1; k >= 0; k--) w.put(p.clip[k], 32);
+  for (int k = kStreams - 1; k >= 0; k--) w.put(p.clip[k], kPedW);
   w.put(p.cap, 16);
   w.put(p.cap_en, 1);
   for (int k = kStreams - 1; k >= 0; k--) w.put(p.perm[k], 2);
@@ -204,8 +205,9 @@ void fix_point(const Problem& p, Vec& v, int level, int64_t point) {
 }
 
 uint64_t ped_add(uint64_t parent, int64_t diff) {
-  uint64_t square = static_cast<uint64_t>(diff * diff) >> 20;
-  uint64_t total  = parent + square;
+  uint64_t square = static_cast<uint64_t>(diff * diff) >> 12;
+  if (square > kPedMax) square = kPedMax;
+  uint64_t total = parent + square;
   return total > kPedMax ? kPedMax : total;
 }
 
@@ -257,6 +259,7 @@ struct Node {
 
 struct Entry {
   bool     valid;
+  bool     ordered;
   Order    order;
   uint64_t ped;
   uint64_t parent_ped;
@@ -266,6 +269,7 @@ struct Entry {
 };
 
 struct Children {
+  bool     ordered;
   int      best;
   uint64_t best_ped;
   Vec      best_vec;
@@ -293,6 +297,9 @@ Children expand(const Problem& p, const Node& x) {
   else if (d0 < -g && start > 0) best = start - 1;
   int64_t d_best = z - g * point_of(best, bits);
   Order   order{best, best, d_best < 0};
+  int64_t s_best = point_of(best, bits);
+  ch.ordered     = g == 0 || ((best == top || z - g * (s_best + 1) <= 0) &&
+                          (best == 0 || z - g * (s_best - 1) >= 0));
   ch.best       = best;
   ch.best_ped   = ped_add(x.ped, d_best);
   ch.best_vec   = x.own;
@@ -333,10 +340,10 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
   while ((t & 3) != ctx) t++;
 
   for (;;) {
-    int deepest = -1;
+    int lowest = -1;
     for (int l = kLevels - 1; l >= 0; l--)
-      if (buffer[l].valid) deepest = l;
-    bool has_node = forward_valid || deepest >= 0;
+      if (buffer[l].valid) lowest = l;
+    bool has_node = forward_valid || lowest >= 0;
     bool deadline = t_deadline >= 0 && t_deadline < t;
     bool budget   = t_budget >= 0 && t_budget < t;
     bool capped   = p.cap_en && out.passes >= static_cast<uint64_t>(p.cap);
@@ -353,12 +360,14 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
     bool from_buffer = !forward_valid;
     Node x;
     if (from_buffer) {
-      const Entry& e = buffer[deepest];
-      x              = Node{deepest, e.ped, e.path, e.own};
+      const Entry& e = buffer[lowest];
+      x              = Node{lowest, e.ped, e.path, e.own};
     } else {
       x = forward;
     }
-    int lx = x.level;
+    int  lx      = x.level;
+    int  l       = lx - 1;
+    bool written[kLevels] = {};
 
     // Next sibling
     bool     sibling_exists = false;
@@ -378,16 +387,16 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
 
     // Children
     Children ch{};
-    if (lx >= 1) ch = expand(p, x);
+    if (l >= 0) ch = expand(p, x);
 
     // Leaf rule
-    uint64_t radius = out.radius;
-    bool     accept = false;
-    uint64_t leaf_ped = 0;
+    uint64_t radius    = out.radius;
+    bool     accept    = false;
+    uint64_t leaf_ped  = 0;
     Path     leaf_path = 0;
-    if (lx <= 1) {
-      leaf_ped  = lx == 0 ? x.ped : ch.best_ped;
-      leaf_path = lx == 0 ? x.path : with_index(x.path, 0, ch.best);
+    if (l <= 0) {
+      leaf_ped  = l == 0 ? ch.best_ped : x.ped;
+      leaf_path = l == 0 ? with_index(x.path, 0, ch.best) : x.path;
       accept    = !out.leaf || leaf_ped < radius || (leaf_ped == radius && leaf_path < out.best);
     }
     uint64_t new_radius = accept ? leaf_ped : radius;
@@ -396,14 +405,16 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
       out.leaf   = true;
       out.radius = leaf_ped;
       out.best   = leaf_path;
-      for (int l = 0; l < kLevels; l++)
-        if (buffer[l].valid && buffer[l].ped > new_radius) buffer[l].valid = false;
     }
+    uint64_t bound     = radius;
+    uint64_t new_bound = new_radius;
 
-    // Buffer and forwarded node
+    // Sibling into its own entry
     if (from_buffer) {
-      Entry& e = buffer[lx];
-      e.valid  = sibling_exists && sibling_ped <= new_radius;
+      Entry&   e   = buffer[lx];
+      uint64_t key = e.ordered ? sibling_ped : e.parent_ped;
+      written[lx]  = true;
+      e.valid      = sibling_exists && key <= new_bound;
       if (e.valid) {
         e.order = sibling;
         e.ped   = sibling_ped;
@@ -411,27 +422,37 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
         e.own   = sibling_vec;
       }
     }
+
+    // Children into the buffer and the forwarded node
     forward_valid = false;
-    if (lx == 1) {
-      Entry& e = buffer[0];
-      e.valid  = ch.second_exists && ch.second_ped <= new_radius;
-      if (e.valid) {
-        e = Entry{true, ch.second, ch.second_ped, x.ped, with_index(x.path, 0, ch.second.index()),
-                  x.own, ch.second_vec};
+    if (l >= 0) {
+      uint64_t second_key = ch.ordered ? ch.second_ped : x.ped;
+      bool     keep       = false;
+      if (l == 0) {
+        keep = ch.second_exists && second_key <= new_bound;
+      } else {
+        bool best_in = ch.best_ped <= bound;
+        if (best_in) {
+          forward_valid = true;
+          forward       = Node{l, ch.best_ped, with_index(x.path, l, ch.best), ch.best_vec};
+        }
+        keep = ch.second_exists && second_key <= bound && (!ch.ordered || best_in);
       }
-    } else if (lx >= 2) {
-      int  l    = lx - 1;
-      bool keep = ch.best_ped <= radius;
+      Entry& e   = buffer[l];
+      written[l] = true;
+      e.valid    = keep;
       if (keep) {
-        forward_valid = true;
-        forward       = Node{l, ch.best_ped, with_index(x.path, l, ch.best), ch.best_vec};
+        e = Entry{true,  ch.ordered, ch.second, ch.second_ped, x.ped,
+                  with_index(x.path, l, ch.second.index()), x.own, ch.second_vec};
       }
-      Entry& e = buffer[l];
-      e.valid  = keep && ch.second_exists && ch.second_ped <= radius;
-      if (e.valid) {
-        e = Entry{true, ch.second, ch.second_ped, x.ped, with_index(x.path, l, ch.second.index()),
-                  x.own, ch.second_vec};
-      }
+    }
+
+    // Pruning by the new radius
+    for (int m = 0; m < kLevels; m++) {
+      Entry& e = buffer[m];
+      if (written[m] || !e.valid) continue;
+      uint64_t key = e.ordered ? e.ped : e.parent_ped;
+      if (key > new_radius) e.valid = false;
     }
     t += 4;
   }
@@ -603,7 +624,7 @@ Problem generate(int mode) {
   }
 
   p.soft_en = 0;
-  for (int k = 0; k < kStreams; k++) p.clip[k] = g_rng() & 0xFFFFFFFF;
+  for (int k = 0; k < kStreams; k++) p.clip[k] = g_rng() & kPedMax;
   p.cap_en  = 0;
   p.cap     = 0;
   for (int k = 0; k < kStreams; k++) p.perm[k] = uniform_int(0, 3);
@@ -667,7 +688,7 @@ void tse_expect(const svBitVecVal* load, int mode, int ctx, int t_load, int t_de
   write_tag(w, p.tag);
   for (int k = kStreams - 1; k >= 0; k--) w.put(p.perm[k], 2);
   for (int l = kLevels - 1; l >= 0; l--) w.put((out.best >> (6 * l)) & 63, 6);
-  w.put(out.radius, 32);
+  w.put(out.radius, kPedW);
   w.put(out.passes, kPassW);
   w.put(!out.leaf, 1);
   w.put(!out.leaf, 1);
