@@ -15,6 +15,8 @@ module tb_tse;
 
   localparam int LOAD_W = $bits(sit_ctx_load_t);
   localparam int HEAD_W = $bits(sit_res_head_t);
+  localparam int LABELS_W = $bits(sit_labels_t);
+  localparam int CBAR_W = RESULT_BEATS * BITS_PER_STR * PED_W;
   // Default build with the context count set by TSE_CONTEXTS
   function automatic sit_cfg_t tse_cfg();
     sit_cfg_t cfg;
@@ -30,10 +32,16 @@ module tb_tse;
   import "DPI-C" function void tse_init(
     input int seed,
     input int load_width,
-    input int head_width
+    input int head_width,
+    input int labels_width
+  );
+  import "DPI-C" function void tse_gen_labels(
+    input int slot,
+    output bit [LABELS_W-1:0] table_bits
   );
   import "DPI-C" function void tse_gen_load(
     input int mode,
+    input int soft_percent,
     output int actual_mode,
     output bit [LOAD_W-1:0] load,
     output int deadline_offset,
@@ -47,11 +55,13 @@ module tb_tse;
     input int t_deadline,
     input int t_budget,
     output bit [HEAD_W-1:0] head,
+    output bit [CBAR_W-1:0] cbar,
     output int t_end,
     output int t_first_leaf
   );
   import "DPI-C" function void tse_exhaustive_stats(
     output int checked,
+    output int soft_checked,
     output int failed
   );
 
@@ -65,6 +75,7 @@ module tb_tse;
   logic                         load_valid;
   logic          [         1:0] load_ctx;
   sit_ctx_load_t                load;
+  sit_labels_t   [         1:0] labels;
   sit_stop_t     [CONTEXTS-1:0] stop;
   logic          [CONTEXTS-1:0] ctx_free;
   logic                         pass_valid;
@@ -85,7 +96,7 @@ module tb_tse;
       .load_valid_i(load_valid),
       .load_ctx_i  (load_ctx),
       .load_i      (load),
-      .labels_i    ('0),
+      .labels_i    (labels),
       .stop_i      (stop),
       .ctx_free_o  (ctx_free),
       .pass_valid_o(pass_valid),
@@ -105,6 +116,10 @@ module tb_tse;
 
   int                   seed;
   int                   mode;
+  int                   soft_percent;
+  int                   label_percent;
+  int                   label_changes;
+  int                   count_soft;
   int                   loads_total;
   int                   ready_percent;
   int                   load_percent;
@@ -132,7 +147,9 @@ module tb_tse;
   int                   pass_count     [CONTEXTS];
   int                   leaf_pulses    [CONTEXTS];
   bit                   offered        [CONTEXTS];
+  bit                   soft_load      [CONTEXTS];
   sit_res_head_t        expected_head  [CONTEXTS];
+  logic [RESULT_BEATS-1:0][BITS_PER_STR-1:0][PED_W-1:0] expected_cbar[CONTEXTS];
 
   int                   out_ctx;
   int                   out_beat;
@@ -185,6 +202,7 @@ module tb_tse;
     int              budget_offset;
     bit [LOAD_W-1:0] load_bits;
     bit [HEAD_W-1:0] head_bits;
+    bit [CBAR_W-1:0] cbar_bits;
     int              candidate;
     int              load_mode;
 
@@ -221,10 +239,24 @@ module tb_tse;
       out_head = res.head;
     end
 
+    // The four beats follow without a gap
+    if (!res_valid && (out_ctx >= 0)) fail($sformatf("result valid dropped before beat %0d", out_beat));
+
     if (res_valid) begin
       if (res.beat != 2'(out_beat)) fail($sformatf("beat %0d, expected %0d", res.beat, out_beat));
       if (res.head != out_head) fail("head changed between beats");
-      if (res.cbar != '0) fail("cbar is not zero");
+      if (res.cbar != expected_cbar[out_ctx][out_beat]) begin
+        fail($sformatf("context %0d slot %0d beat %0d cbar mismatch", out_ctx, res.head.tag.slot,
+                       out_beat));
+        if (errors_shown <= 20) begin
+          for (int b = 0; b < BITS_PER_STR; b++) begin
+            if (res.cbar[b] != expected_cbar[out_ctx][out_beat][b]) begin
+              $display("  entry %0d got %0d expected %0d", b, res.cbar[b],
+                       expected_cbar[out_ctx][out_beat][b]);
+            end
+          end
+        end
+      end
     end
 
     if (fire) begin
@@ -247,6 +279,7 @@ module tb_tse;
           end
         end
         count_no_leaf += int'(res.head.no_leaf);
+        count_soft += int'(soft_load[out_ctx]);
         count_deadline += int'(res.head.deadline_stop);
         count_budget += int'(res.head.budget_stop);
         pass_sum += longint'(res.head.passes);
@@ -296,12 +329,29 @@ module tb_tse;
       stop[c].budget   = busy[c] && (t_budget[c] == now);
     end
 
+    // New label tables for a slot that no busy context reads
+    if ($urandom_range(999) < label_percent) begin
+      bit in_use;
+      int table_slot;
+      table_slot = $urandom_range(1);
+      in_use = 1'b0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (busy[c] && (expected_head[c].tag.desc_slot == 1'(table_slot))) in_use = 1'b1;
+      end
+      if (!in_use) begin
+        bit [LABELS_W-1:0] table_bits;
+        tse_gen_labels(table_slot, table_bits);
+        labels[table_slot] = sit_labels_t'(table_bits);
+        label_changes++;
+      end
+    end
+
     // Load of a free context
     load_valid = 1'b0;
     if (loads_done < loads_total && $urandom_range(99) < load_percent) begin
       candidate = $urandom_range(CONTEXTS - 1);
       if (!busy[candidate] && ctx_free[candidate]) begin
-        tse_gen_load(mode, load_mode, load_bits, deadline_offset, budget_offset);
+        tse_gen_load(mode, soft_percent, load_mode, load_bits, deadline_offset, budget_offset);
         load                   = sit_ctx_load_t'(load_bits);
         load.tag.slot          = next_slot;
         next_slot              = next_slot + 16'($urandom_range(1, 3));
@@ -316,8 +366,10 @@ module tb_tse;
         pass_count[candidate]  = 0;
         leaf_pulses[candidate] = 0;
         tse_expect(load_bits, load_mode, candidate, now, t_deadline[candidate], t_budget[candidate],
-                   head_bits, t_end[candidate], t_first_leaf[candidate]);
+                   head_bits, cbar_bits, t_end[candidate], t_first_leaf[candidate]);
         expected_head[candidate] = sit_res_head_t'(head_bits);
+        expected_cbar[candidate] = cbar_bits;
+        soft_load[candidate]     = load.soft_en;
         loads_done++;
       end
     end
@@ -329,15 +381,25 @@ module tb_tse;
 
   initial begin
     int checked;
+    int soft_checked;
     int exhaustive_failed;
+    bit [LABELS_W-1:0] table_bits;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("mode=%d", mode)) mode = -1;
     if (!$value$plusargs("loads=%d", loads_total)) loads_total = 200;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
     if (!$value$plusargs("rate=%d", load_percent)) load_percent = 30;
+    if (!$value$plusargs("soft=%d", soft_percent)) soft_percent = 0;
+    if (!$value$plusargs("relabel=%d", label_percent)) label_percent = 5;
     void'($urandom(seed));
-    tse_init(seed, LOAD_W, HEAD_W);
+    tse_init(seed, LOAD_W, HEAD_W, LABELS_W);
+    for (int slot = 0; slot < 2; slot++) begin
+      tse_gen_labels(slot, table_bits);
+      labels[slot] = sit_labels_t'(table_bits);
+    end
+    label_changes = 0;
+    count_soft = 0;
 
     passed = 0;
     failed = 0;
@@ -411,12 +473,13 @@ module tb_tse;
       end
     end
 
-    tse_exhaustive_stats(checked, exhaustive_failed);
+    tse_exhaustive_stats(checked, soft_checked, exhaustive_failed);
     passed += checked - exhaustive_failed;
     failed += exhaustive_failed;
     $display(
-        "tse: seed %0d mode %0d: %0d results, %0d abandoned at reset, %0d exhaustive checks, %0d cycles",
-        seed, mode, results_done, abandoned, checked, total_cycles);
+        "tse: seed %0d mode %0d soft %0d%%: %0d results (%0d soft), %0d abandoned at reset, %0d exhaustive checks (%0d soft), %0d label changes, %0d cycles",
+        seed, mode, soft_percent, results_done, count_soft, abandoned, checked, soft_checked,
+        label_changes, total_cycles);
     $display("tse: passes mean %0d max %0d, deadline stops %0d, budget stops %0d, no leaf %0d",
              results_done > 0 ? pass_sum / results_done : 0, pass_max, count_deadline,
              count_budget, count_no_leaf);

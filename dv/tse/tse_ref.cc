@@ -1,11 +1,12 @@
 // ============================================================================
-// tse_ref.cc : Tree search reference, load generator, exhaustive check
+// tse_ref.cc : Tree search reference, load generator, exhaustive checks
 // ============================================================================
 
+#include <algorithm>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <cmath>
 #include <random>
 #include <vector>
 
@@ -17,23 +18,33 @@ namespace {
 // Formats
 // ============================================================================
 
-constexpr int      kLevels   = 8;
-constexpr int      kStreams  = 4;
-constexpr int      kZWidth   = 28;
-constexpr int      kCWidth   = 20;
-constexpr int      kGWidth   = 22;
-constexpr int      kAWidth   = 24;
-constexpr int      kPassW    = 24;
-constexpr int      kPedW     = 40;
-constexpr uint64_t kPedMax   = (uint64_t(1) << kPedW) - 1;
+constexpr int      kLevels     = 8;
+constexpr int      kStreams    = 4;
+constexpr int      kLabelBits  = 6;
+constexpr int      kTableBits  = 642;
+constexpr int      kZWidth     = 28;
+constexpr int      kCWidth     = 20;
+constexpr int      kGWidth     = 22;
+constexpr int      kAWidth     = 24;
+constexpr int      kPedW       = 40;
+constexpr int      kPassW      = 24;
+constexpr int      kBeats      = 4;
+constexpr int      kBeatBits   = 12;
+constexpr uint64_t kPedMax     = (uint64_t(1) << kPedW) - 1;
+constexpr uint64_t kSmallTree  = 4096;
+constexpr uint64_t kWideTree   = 16384;
+constexpr uint64_t kTinyTree   = 1024;
 
 enum Mode {
-  kModeSmall     = 0,
-  kModeMixed     = 1,
-  kModeTinyG     = 2,
-  kModeTies      = 3,
-  kModeExtreme   = 4,
-  kModeCount     = 5
+  kModeSmall    = 0,
+  kModeMixed    = 1,
+  kModeTinyG    = 2,
+  kModeTies     = 3,
+  kModeExtreme  = 4,
+  kModeSingular = 5,
+  kModeCenters  = 6,
+  kModeWide     = 7,
+  kModeCount    = 8
 };
 
 // ============================================================================
@@ -74,6 +85,19 @@ struct BitWriter {
 };
 
 // ============================================================================
+// Label tables of the two descriptor slots
+// ============================================================================
+
+// Label of point i of a p-bit axis, per slot, axis (0 for I, 1 for Q) and p
+uint32_t g_labels[2][2][kLabelBits + 1][64];
+int      g_label_style[2][2][kLabelBits + 1];
+
+int label_offset(int bits) {
+  static const int offset[kLabelBits + 1] = {0, 0, 2, 10, 34, 98, 258};
+  return offset[bits];
+}
+
+// ============================================================================
 // Search problem
 // ============================================================================
 
@@ -82,23 +106,25 @@ struct Tag {
 };
 
 struct Problem {
-  int     levels;
-  int     bits[kLevels];
-  int64_t g[kStreams];
-  int64_t a[6][2];
-  int64_t an[6][2];
-  int64_t center[kLevels];
-  int64_t resid[kLevels];
-  int     soft_en;
+  int      levels;
+  int      bits[kLevels];
+  int64_t  g[kStreams];
+  int64_t  a[6][2];
+  int64_t  an[6][2];
+  int64_t  center[kLevels];
+  int64_t  resid[kLevels];
+  int      soft_en;
   uint64_t clip[kStreams];
-  int     cap;
-  int     cap_en;
-  int     perm[kStreams];
-  Tag     tag;
+  int      cap;
+  int      cap_en;
+  int      perm[kStreams];
+  Tag      tag;
+  uint32_t label[kLevels][64];
 };
 
-int g_load_width = 0;
-int g_head_width = 0;
+int g_load_width   = 0;
+int g_head_width   = 0;
+int g_labels_width = 0;
 
 void read_tag(BitReader& r, Tag& t) {
   t.slot      = r.take(16);
@@ -122,6 +148,13 @@ void write_tag(BitWriter& w, const Tag& t) {
   w.put(t.t_slot, 32);
 }
 
+void attach_labels(Problem& p) {
+  int slot = static_cast<int>(p.tag.desc_slot);
+  for (int m = 0; m < kLevels; m++)
+    for (int i = 0; i < 64; i++)
+      p.label[m][i] = p.bits[m] == 0 ? 0 : g_labels[slot][(m & 1) ? 0 : 1][p.bits[m]][i & ((1 << p.bits[m]) - 1)];
+}
+
 Problem unpack(const svBitVecVal* bits) {
   Problem   p{};
   BitReader r{bits, g_load_width};
@@ -136,14 +169,15 @@ Problem unpack(const svBitVecVal* bits) {
   for (int l = kLevels - 1; l >= 0; l--) p.resid[l] = r.take_signed(kZWidth);
   p.soft_en = static_cast<int>(r.take(1));
   for (int k = kStreams - 1; k >= 0; k--) p.clip[k] = r.take(kPedW);
-  p.cap     = static_cast<int>(r.take(16));
-  p.cap_en  = static_cast<int>(r.take(1));
+  p.cap    = static_cast<int>(r.take(16));
+  p.cap_en = static_cast<int>(r.take(1));
   for (int k = kStreams - 1; k >= 0; k--) p.perm[k] = static_cast<int>(r.take(2));
   read_tag(r, p.tag);
   if (r.pos != 0) {
     fprintf(stderr, "tse_ref: load layout mismatch, %d bits left\n", r.pos);
     exit(2);
   }
+  attach_labels(p);
   return p;
 }
 
@@ -166,8 +200,10 @@ void pack(const Problem& p, svBitVecVal* bits) {
   write_tag(w, p.tag);
 }
 
+bool bit_exists(const Problem& p, int m, int j) { return m < p.levels && j < p.bits[m]; }
+
 // ============================================================================
-// Metric and updates, as in the tree search section of the specification
+// Metric and updates
 // ============================================================================
 
 struct Vec {
@@ -204,10 +240,17 @@ void fix_point(const Problem& p, Vec& v, int level, int64_t point) {
   }
 }
 
+// The square of a 29-bit difference fits 58 bits, so no wider type is needed
 uint64_t ped_add(uint64_t parent, int64_t diff) {
-  uint64_t square = static_cast<uint64_t>(diff * diff) >> 12;
+  uint64_t magnitude = static_cast<uint64_t>(diff < 0 ? -diff : diff);
+  uint64_t square    = (magnitude * magnitude) >> 12;
   if (square > kPedMax) square = kPedMax;
   uint64_t total = parent + square;
+  return total > kPedMax ? kPedMax : total;
+}
+
+uint64_t ped_sum(uint64_t a, uint64_t b) {
+  uint64_t total = a + b;
   return total > kPedMax ? kPedMax : total;
 }
 
@@ -219,10 +262,14 @@ int64_t floor_div(int64_t a, int64_t b) {
   return q;
 }
 
+// ============================================================================
+// Enumeration
+// ============================================================================
+
 struct Order {
-  int hi, lo;
+  int  hi, lo;
   bool last_up;
-  int index() const { return last_up ? hi : lo; }
+  int  index() const { return last_up ? hi : lo; }
 };
 
 bool next_point(const Order& o, int bits, Order& out) {
@@ -250,6 +297,12 @@ Path with_index(Path path, int level, int index) {
   return path | (Path(index) << (6 * level));
 }
 
+int index_at(Path path, int level) { return static_cast<int>((path >> (6 * level)) & 63); }
+
+uint32_t label_at(const Problem& p, Path path, int level) {
+  return p.label[level][index_at(path, level)];
+}
+
 struct Node {
   int      level;
   uint64_t ped;
@@ -266,6 +319,7 @@ struct Entry {
   Path     path;
   Vec      parent;
   Vec      own;
+  uint64_t key() const { return ordered ? ped : parent_ped; }
 };
 
 struct Children {
@@ -295,15 +349,15 @@ Children expand(const Problem& p, const Node& x) {
   int     best = start;
   if (d0 > g && start < top) best = start + 1;
   else if (d0 < -g && start > 0) best = start - 1;
-  int64_t d_best = z - g * point_of(best, bits);
-  Order   order{best, best, d_best < 0};
   int64_t s_best = point_of(best, bits);
-  ch.ordered     = g == 0 || ((best == top || z - g * (s_best + 1) <= 0) &&
+  int64_t d_best = z - g * s_best;
+  Order   order{best, best, d_best < 0};
+  ch.ordered  = g == 0 || ((best == top || z - g * (s_best + 1) <= 0) &&
                           (best == 0 || z - g * (s_best - 1) >= 0));
-  ch.best       = best;
-  ch.best_ped   = ped_add(x.ped, d_best);
-  ch.best_vec   = x.own;
-  fix_point(p, ch.best_vec, l, point_of(best, bits));
+  ch.best     = best;
+  ch.best_ped = ped_add(x.ped, d_best);
+  ch.best_vec = x.own;
+  fix_point(p, ch.best_vec, l, s_best);
   ch.second_exists = next_point(order, bits, ch.second);
   if (ch.second_exists) {
     int64_t s     = point_of(ch.second.index(), bits);
@@ -314,6 +368,10 @@ Children expand(const Problem& p, const Node& x) {
   return ch;
 }
 
+// ============================================================================
+// Search with the engine's slot timing
+// ============================================================================
+
 struct Outcome {
   uint64_t radius;
   bool     leaf;
@@ -323,14 +381,81 @@ struct Outcome {
   bool     budget_stop;
   int64_t  t_end;
   int64_t  t_first_leaf;
+  uint64_t cbar[kLevels][kLabelBits];
+  uint64_t rounds;
+  uint64_t round_prunes;
+  uint64_t clamps;
+  uint64_t unordered;
 };
 
-// Sequential search with the engine's slot timing
+// Threshold round, computed after its pass and applied with the next one
+struct Round {
+  bool     active;
+  uint64_t bound;
+  bool     prune[kLevels];
+};
+
+int g_trace_slot = -1;
+
+uint64_t threshold(const Problem& p, const Outcome& out, const Entry& e, int level) {
+  uint64_t value = out.radius;
+  for (int m = 0; m < p.levels; m++) {
+    uint32_t differ = 0;
+    if (m > level) differ = label_at(p, e.path, m) ^ label_at(p, out.best, m);
+    for (int j = 0; j < p.bits[m]; j++) {
+      if (m <= level || ((differ >> j) & 1u)) value = std::max(value, out.cbar[m][j]);
+    }
+  }
+  return value;
+}
+
+Round make_round(const Problem& p, const Outcome& out, const Entry* buffer) {
+  Round r{};
+  r.active = true;
+  r.bound  = out.radius;
+  for (int m = 0; m < p.levels; m++)
+    for (int j = 0; j < p.bits[m]; j++) r.bound = std::max(r.bound, out.cbar[m][j]);
+  for (int l = 0; l < kLevels; l++)
+    r.prune[l] = buffer[l].valid && buffer[l].key() > threshold(p, out, buffer[l], l);
+  return r;
+}
+
+void soft_leaf(const Problem& p, Outcome& out, bool accept, uint64_t radius, uint64_t leaf_ped,
+               Path leaf_path, bool had_leaf) {
+  for (int m = 0; m < p.levels; m++) {
+    uint32_t ml     = had_leaf ? label_at(p, out.best, m) : 0;
+    uint32_t differ = label_at(p, leaf_path, m) ^ ml;
+    for (int j = 0; j < p.bits[m]; j++) {
+      if (!((differ >> j) & 1u)) continue;
+      if (accept) out.cbar[m][j] = radius;
+      else out.cbar[m][j] = std::min(out.cbar[m][j], leaf_ped);
+    }
+  }
+  if (!accept) return;
+  for (int m = 0; m < p.levels; m++) {
+    uint64_t clamp = ped_sum(leaf_ped, p.clip[m >> 1]);
+    for (int j = 0; j < p.bits[m]; j++) {
+      if (clamp < out.cbar[m][j]) out.clamps++;
+      out.cbar[m][j] = std::min(out.cbar[m][j], clamp);
+    }
+  }
+}
+
 Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, int64_t t_budget) {
-  Outcome out{kPedMax, false, 0, 0, false, false, -1, -1};
-  Entry   buffer[kLevels] = {};
-  bool    forward_valid   = true;
-  Node    forward{p.levels, 0, 0, {}};
+  Outcome out{};
+  out.radius       = kPedMax;
+  out.t_end        = -1;
+  out.t_first_leaf = -1;
+  for (int m = 0; m < kLevels; m++)
+    for (int j = 0; j < kLabelBits; j++) out.cbar[m][j] = kPedMax;
+
+  bool     soft            = p.soft_en != 0;
+  bool     trace           = static_cast<int>(p.tag.slot) == g_trace_slot;
+  uint64_t bound_soft      = kPedMax;
+  Round    pending         = {};
+  Entry    buffer[kLevels] = {};
+  bool     forward_valid   = true;
+  Node     forward{p.levels, 0, 0, {}};
   for (int l = 0; l < kLevels; l++) {
     forward.own.z[l] = p.resid[l];
     forward.own.c[l] = p.center[l];
@@ -365,8 +490,8 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
     } else {
       x = forward;
     }
-    int  lx      = x.level;
-    int  l       = lx - 1;
+    int  lx               = x.level;
+    int  l                = lx - 1;
     bool written[kLevels] = {};
 
     // Next sibling
@@ -388,26 +513,45 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
     // Children
     Children ch{};
     if (l >= 0) ch = expand(p, x);
+    if (l >= 0 && !ch.ordered) out.unordered++;
 
-    // Leaf rule
+    // Leaf rule and counter-hypotheses
     uint64_t radius    = out.radius;
+    bool     had_leaf  = out.leaf;
+    bool     candidate = l <= 0;
     bool     accept    = false;
     uint64_t leaf_ped  = 0;
     Path     leaf_path = 0;
-    if (l <= 0) {
+    if (candidate) {
       leaf_ped  = l == 0 ? ch.best_ped : x.ped;
       leaf_path = l == 0 ? with_index(x.path, 0, ch.best) : x.path;
-      accept    = !out.leaf || leaf_ped < radius || (leaf_ped == radius && leaf_path < out.best);
+      accept    = !had_leaf || leaf_ped < radius || (leaf_ped == radius && leaf_path < out.best);
+      if (soft) soft_leaf(p, out, accept, radius, leaf_ped, leaf_path, had_leaf);
     }
     uint64_t new_radius = accept ? leaf_ped : radius;
     if (accept) {
-      if (!out.leaf) out.t_first_leaf = t + 4;
+      if (!had_leaf) out.t_first_leaf = t + 4;
       out.leaf   = true;
       out.radius = leaf_ped;
       out.best   = leaf_path;
     }
-    uint64_t bound     = radius;
-    uint64_t new_bound = new_radius;
+    uint64_t bound     = soft ? bound_soft : radius;
+    uint64_t new_bound = soft ? bound_soft : new_radius;
+
+    if (trace) {
+      fprintf(stderr,
+              "tse_ref: t %lld level %d ped %llu path %012llx from %s bound %llu", static_cast<long long>(t),
+              lx, static_cast<unsigned long long>(x.ped), static_cast<unsigned long long>(x.path),
+              from_buffer ? "buffer" : "forward", static_cast<unsigned long long>(bound));
+      if (l >= 0)
+        fprintf(stderr, " best %d/%llu second %d/%llu ordered %d", ch.best,
+                static_cast<unsigned long long>(ch.best_ped),
+                ch.second_exists ? ch.second.index() : -1,
+                static_cast<unsigned long long>(ch.second_ped), ch.ordered);
+      if (candidate)
+        fprintf(stderr, " leaf %llu accept %d", static_cast<unsigned long long>(leaf_ped), accept);
+      fprintf(stderr, "\n");
+    }
 
     // Sibling into its own entry
     if (from_buffer) {
@@ -447,12 +591,29 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
       }
     }
 
-    // Pruning by the new radius
-    for (int m = 0; m < kLevels; m++) {
-      Entry& e = buffer[m];
-      if (written[m] || !e.valid) continue;
-      uint64_t key = e.ordered ? e.ped : e.parent_ped;
-      if (key > new_radius) e.valid = false;
+    // Hard mode: pruning by the new radius
+    if (!soft) {
+      for (int m = 0; m < kLevels; m++) {
+        Entry& e = buffer[m];
+        if (!written[m] && e.valid && e.key() > new_radius) e.valid = false;
+      }
+    }
+
+    // Soft mode: the previous pass's round lands at the edge of this pass's
+    // writes, and entries written by this pass are exempt from it
+    if (soft && pending.active) {
+      bound_soft = pending.bound;
+      for (int m = 0; m < kLevels; m++) {
+        if (!written[m] && buffer[m].valid && pending.prune[m]) {
+          buffer[m].valid = false;
+          out.round_prunes++;
+        }
+      }
+      pending.active = false;
+    }
+    if (soft && candidate) {
+      pending = make_round(p, out, buffer);
+      out.rounds++;
     }
     t += 4;
   }
@@ -464,23 +625,24 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
 // Exhaustive search under the same metric
 // ============================================================================
 
+struct Leaf {
+  uint64_t ped;
+  Path     path;
+};
+
 void exhaustive_walk(const Problem& p, int level, uint64_t ped, Path path, const Vec& v,
-                     uint64_t& best_ped, Path& best_path, bool& found) {
+                     std::vector<Leaf>& leaves) {
   if (level < 0) {
-    if (!found || ped < best_ped || (ped == best_ped && path < best_path)) {
-      found     = true;
-      best_ped  = ped;
-      best_path = path;
-    }
+    leaves.push_back(Leaf{ped, path});
     return;
   }
   int bits = p.bits[level];
   for (int i = 0; i < (1 << bits); i++) {
-    int64_t  s = point_of(i, bits);
-    uint64_t t = ped_add(ped, v.z[level] - p.g[level >> 1] * s);
+    int64_t  s     = point_of(i, bits);
+    uint64_t t     = ped_add(ped, v.z[level] - p.g[level >> 1] * s);
     Vec      child = v;
     fix_point(p, child, level, s);
-    exhaustive_walk(p, level - 1, t, with_index(path, level, i), child, best_ped, best_path, found);
+    exhaustive_walk(p, level - 1, t, with_index(path, level, i), child, leaves);
   }
 }
 
@@ -490,8 +652,75 @@ uint64_t leaf_count(const Problem& p) {
   return count;
 }
 
+int      g_exhaustive_checked = 0;
+uint64_t g_rounds             = 0;
+uint64_t g_round_prunes       = 0;
+uint64_t g_clamps             = 0;
+uint64_t g_unordered          = 0;
+int      g_exhaustive_soft    = 0;
+int      g_exhaustive_failed  = 0;
+int      g_reported           = 0;
+
+void report(const Problem& p, int mode, const char* what) {
+  g_exhaustive_failed++;
+  if (g_reported++ < 10)
+    fprintf(stderr, "tse_ref: exhaustive mismatch (mode %d, soft %d, slot %llu): %s\n", mode,
+            p.soft_en, static_cast<unsigned long long>(p.tag.slot), what);
+}
+
+void exhaustive_check(const Problem& p, int mode, const Outcome& out) {
+  Vec root;
+  for (int l = 0; l < kLevels; l++) {
+    root.z[l] = p.resid[l];
+    root.c[l] = p.center[l];
+  }
+  std::vector<Leaf> leaves;
+  exhaustive_walk(p, p.levels - 1, 0, 0, root, leaves);
+  Leaf best = leaves[0];
+  for (const Leaf& f : leaves)
+    if (f.ped < best.ped || (f.ped == best.ped && f.path < best.path)) best = f;
+
+  g_exhaustive_checked++;
+  char text[200];
+  if (!out.leaf || best.ped != out.radius || best.path != out.best) {
+    snprintf(text, sizeof text, "search %llu/%012llx, exhaustive %llu/%012llx",
+             static_cast<unsigned long long>(out.radius), static_cast<unsigned long long>(out.best),
+             static_cast<unsigned long long>(best.ped), static_cast<unsigned long long>(best.path));
+    report(p, mode, text);
+    return;
+  }
+  if (!p.soft_en) return;
+
+  // Counter-hypotheses by brute force over every leaf
+  g_exhaustive_soft++;
+  uint64_t counter[kLevels][kLabelBits];
+  for (int m = 0; m < kLevels; m++)
+    for (int j = 0; j < kLabelBits; j++) counter[m][j] = kPedMax;
+  for (const Leaf& f : leaves) {
+    for (int m = 0; m < p.levels; m++) {
+      uint32_t differ = label_at(p, f.path, m) ^ label_at(p, best.path, m);
+      for (int j = 0; j < p.bits[m]; j++)
+        if ((differ >> j) & 1u) counter[m][j] = std::min(counter[m][j], f.ped);
+    }
+  }
+  for (int m = 0; m < kLevels; m++) {
+    for (int j = 0; j < kLabelBits; j++) {
+      uint64_t expected = kPedMax;
+      if (bit_exists(p, m, j))
+        expected = std::min(counter[m][j], ped_sum(best.ped, p.clip[m >> 1]));
+      if (out.cbar[m][j] != expected) {
+        snprintf(text, sizeof text, "bit (%d, %d): search %llu, exhaustive %llu", m, j,
+                 static_cast<unsigned long long>(out.cbar[m][j]),
+                 static_cast<unsigned long long>(expected));
+        report(p, mode, text);
+        return;
+      }
+    }
+  }
+}
+
 // ============================================================================
-// Load generator
+// Generators
 // ============================================================================
 
 std::mt19937_64 g_rng;
@@ -501,6 +730,10 @@ double uniform(double lo, double hi) {
 }
 
 int uniform_int(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(g_rng); }
+
+uint64_t uniform_u64(uint64_t lo, uint64_t hi) {
+  return std::uniform_int_distribution<uint64_t>(lo, hi)(g_rng);
+}
 
 int64_t round_to(double value, int frac) { return std::llround(value * std::ldexp(1.0, frac)); }
 
@@ -514,17 +747,180 @@ double coupling(const double a[6][2], int m, int j) {
   return (m & 1) ? -a[q][1] : a[q][0];
 }
 
-int g_exhaustive_checked = 0;
-int g_exhaustive_failed  = 0;
-int g_reported           = 0;
+// Value times 1024 / g in the lattice domain, at the rail of its sign for g = 0
+int64_t lattice(int64_t value, int64_t g, int width) {
+  if (g == 0) {
+    if (value == 0) return 0;
+    return value > 0 ? (int64_t(1) << (width - 1)) - 1 : -(int64_t(1) << (width - 1));
+  }
+  double ratio = static_cast<double>(value) * 1024.0 / static_cast<double>(g);
+  if (ratio > 1e15) ratio = 1e15;
+  if (ratio < -1e15) ratio = -1e15;
+  return saturate(std::llround(ratio), width);
+}
 
-Problem generate(int mode) {
+void make_labels(int slot) {
+  for (int axis = 0; axis < 2; axis++) {
+    for (int bits = 1; bits <= kLabelBits; bits++) {
+      int size  = 1 << bits;
+      int style = uniform_int(0, 3);
+      int perm[kLabelBits];
+      for (int j = 0; j < bits; j++) perm[j] = j;
+      std::shuffle(perm, perm + bits, g_rng);
+      uint32_t flip = static_cast<uint32_t>(g_rng()) & (size - 1);
+      for (int i = 0; i < size; i++) {
+        uint32_t gray  = static_cast<uint32_t>(i ^ (i >> 1));
+        uint32_t value = 0;
+        if (style == 0) {
+          value = gray;
+        } else if (style == 1) {
+          for (int j = 0; j < bits; j++) value |= ((gray >> j) & 1u) << perm[j];
+          value ^= flip;
+        } else if (style == 2) {
+          value = static_cast<uint32_t>(i) ^ flip;
+        } else {
+          value = static_cast<uint32_t>(g_rng()) & (size - 1);
+        }
+        g_labels[slot][axis][bits][i] = value;
+      }
+      g_label_style[slot][axis][bits] = style;
+    }
+  }
+}
+
+uint64_t random_clip() {
+  switch (uniform_int(0, 7)) {
+    case 0: return 0;
+    case 1: return uniform_u64(0, 1u << 12);
+    case 2: return uniform_u64(0, 1u << 20);
+    case 3: return uniform_u64(1u << 20, uint64_t(1) << 26);
+    case 4: return uniform_u64(uint64_t(1) << 26, uint64_t(1) << 34);
+    case 5: return uniform_u64(0, (uint64_t(1) << 39) - 1);
+    case 6: return kPedMax;
+    default: return uniform_u64(0, uint64_t(1) << 24);
+  }
+}
+
+void extreme_values(Problem& p) {
+  for (int k = 0; k < kStreams; k++) p.g[k] = static_cast<int64_t>(g_rng() & 0x3FFFFF);
+  for (int q = 0; q < 6; q++)
+    for (int part = 0; part < 2; part++) {
+      p.a[q][part]  = saturate(static_cast<int64_t>(g_rng() % (1 << 24)) - (1 << 23), kAWidth);
+      p.an[q][part] = saturate(static_cast<int64_t>(g_rng() % (1 << 24)) - (1 << 23), kAWidth);
+      if (uniform_int(0, 1)) {
+        p.a[q][part] >>= uniform_int(4, 16);
+        p.an[q][part] >>= uniform_int(4, 16);
+      }
+    }
+  for (int l = 0; l < kLevels; l++) {
+    p.resid[l]  = static_cast<int64_t>(g_rng() % (1 << 28)) - (1 << 27);
+    p.center[l] = static_cast<int64_t>(g_rng() % (1 << 20)) - (1 << 19);
+    if (uniform_int(0, 1)) {
+      p.resid[l] >>= uniform_int(4, 12);
+      p.center[l] >>= uniform_int(4, 10);
+    }
+  }
+
+  // Unit couplings beside values a few steps from the saturation limits,
+  // so that updates land exactly on a limit
+  if (uniform_int(0, 2) == 0) {
+    for (int q = 0; q < 6; q++)
+      for (int part = 0; part < 2; part++) {
+        p.a[q][part]  = uniform_int(0, 1) ? 1 : -1;
+        p.an[q][part] = uniform_int(0, 1) ? 1 : -1;
+      }
+    for (int l = 0; l < kLevels; l++) {
+      int64_t step = uniform_int(0, 3);
+      p.resid[l]   = uniform_int(0, 1) ? (int64_t(1) << 27) - 1 - step : -(int64_t(1) << 27) + step;
+      p.center[l]  = uniform_int(0, 1) ? (int64_t(1) << 19) - 1 - step : -(int64_t(1) << 19) + step;
+    }
+  }
+}
+
+void channel_values(Problem& p, int mode) {
+  static const int lower_of[6] = {0, 0, 0, 1, 1, 2};
+  double           g[kStreams];
+  double           a[6][2];
+  for (int k = 0; k < kStreams; k++) {
+    int64_t raw;
+    if (mode == kModeTinyG) {
+      raw = round_to(uniform_int(0, 1) ? uniform(1.0, 64.0) / 65536.0 : uniform(0.2, 4.0), 16);
+    } else if (mode == kModeTies) {
+      raw = round_to(uniform_int(1, 3) * 0.5, 16);
+    } else if (mode == kModeSingular) {
+      int choice = uniform_int(0, 3);
+      if (choice == 0) raw = 0;
+      else if (choice == 1) raw = uniform_int(1, 64);
+      else if (choice == 2) raw = uniform_int(64, 4096);
+      else raw = round_to(uniform(0.2, 4.0), 16);
+    } else {
+      raw = round_to(uniform(0.2, 4.0), 16);
+    }
+    p.g[k] = raw;
+    g[k]   = std::ldexp(static_cast<double>(raw), -16);
+  }
+
+  for (int q = 0; q < 6; q++) {
+    double gl = g[lower_of[q]];
+    for (int part = 0; part < 2; part++) {
+      double value;
+      if (mode == kModeTies) value = 0.5 * uniform_int(-2, 2) * gl;
+      else if (mode == kModeTinyG) value = uniform(-1.0, 1.0);
+      else if (mode == kModeSingular && uniform_int(0, 2) == 0) value = uniform(-127.0, 127.0);
+      else value = uniform(-0.5, 0.5) * std::max(gl, 0.2);
+      p.a[q][part]  = saturate(round_to(value, 16), kAWidth);
+      a[q][part]    = std::ldexp(static_cast<double>(p.a[q][part]), -16);
+      p.an[q][part] = lattice(p.a[q][part], p.g[lower_of[q]], kAWidth);
+      if (mode == kModeSingular && uniform_int(0, 3) == 0)
+        p.an[q][part] = saturate(static_cast<int64_t>(g_rng() % (1 << 24)) - (1 << 23), kAWidth);
+    }
+  }
+
+  // Transmitted points and noise
+  int    index[kLevels];
+  double noise_scale = (mode == kModeSmall) ? uniform(0.0, 1.5) : uniform(0.0, 0.6);
+  for (int l = 0; l < kLevels; l++) index[l] = uniform_int(0, (1 << p.bits[l]) - 1);
+  for (int m = 0; m < kLevels; m++) {
+    double value = g[m >> 1] * point_of(index[m], p.bits[m]);
+    for (int j = 0; j < kLevels; j++)
+      if ((m >> 1) < (j >> 1)) value += coupling(a, m, j) * point_of(index[j], p.bits[j]);
+    if (mode == kModeTies) {
+      // Exactly on a point or exactly halfway between two
+      value += g[m >> 1] * uniform_int(-1, 1);
+    } else if (mode == kModeSingular && g[m >> 1] < 0.01) {
+      value += uniform(-2.0, 2.0);
+    } else {
+      value += g[m >> 1] * uniform(-1.0, 1.0) * noise_scale * 2.0;
+    }
+    p.resid[m]  = saturate(round_to(value, 16), kZWidth);
+    p.center[m] = lattice(p.resid[m], p.g[m >> 1], kCWidth);
+
+    // A center one step off an exact tie reaches the correction boundary
+    if (mode == kModeTies) p.center[m] += uniform_int(-1, 1);
+
+    // Centers at a rail or several spacings away from z / g
+    if (mode == kModeCenters) {
+      int choice = uniform_int(0, 4);
+      if (choice == 1) {
+        p.center[m] = uniform_int(0, 1) ? (int64_t(1) << 19) - 1 : -(int64_t(1) << 19);
+      } else if (choice == 2 || choice == 3) {
+        int spacings = uniform_int(2, 8) * (uniform_int(0, 1) ? 1 : -1);
+        p.center[m]  = saturate(p.center[m] + spacings * 2048 + uniform_int(-1023, 1023), kCWidth);
+      } else if (choice == 4) {
+        p.center[m] = saturate(p.center[m] + uniform_int(-2047, 2047), kCWidth);
+      }
+    }
+  }
+}
+
+Problem generate(int mode, bool soft) {
   Problem p{};
   int     streams = uniform_int(1, 4);
   p.levels        = 2 * streams;
   int modulation[kStreams];
   for (int k = 0; k < kStreams; k++) {
-    if (mode == kModeSmall || mode == kModeTies) modulation[k] = uniform_int(0, 2);
+    if (mode == kModeSmall || mode == kModeTies || mode == kModeSingular || mode == kModeCenters)
+      modulation[k] = uniform_int(0, 2);
     else modulation[k] = uniform_int(0, 6);
     if (k >= streams) modulation[k] = uniform_int(0, 6);
   }
@@ -533,100 +929,27 @@ Problem generate(int mode) {
     modulation[0] = 0;
     modulation[1] = 6;
   }
+  if (mode == kModeWide) {
+    for (int k = 0; k < streams; k++) modulation[k] = uniform_int(0, 2) ? 0 : 6;
+    if (streams >= 2) {
+      int bpsk = uniform_int(0, streams - 1);
+      int wide = (bpsk + uniform_int(1, streams - 1)) % streams;
+      modulation[bpsk] = 0;
+      modulation[wide] = 6;
+    }
+  }
   for (int k = 0; k < kStreams; k++) {
     p.bits[2 * k + 1] = pam_i(modulation[k]);
     p.bits[2 * k]     = pam_q(modulation[k]);
   }
 
-  if (mode == kModeExtreme) {
-    for (int k = 0; k < kStreams; k++) p.g[k] = static_cast<int64_t>(g_rng() & 0x3FFFFF);
-    for (int q = 0; q < 6; q++)
-      for (int part = 0; part < 2; part++) {
-        p.a[q][part]  = saturate(static_cast<int64_t>(g_rng() % (1 << 24)) - (1 << 23), kAWidth);
-        p.an[q][part] = saturate(static_cast<int64_t>(g_rng() % (1 << 24)) - (1 << 23), kAWidth);
-        if (uniform_int(0, 1)) {
-          p.a[q][part] >>= uniform_int(4, 16);
-          p.an[q][part] >>= uniform_int(4, 16);
-        }
-      }
-    for (int l = 0; l < kLevels; l++) {
-      p.resid[l]  = static_cast<int64_t>(g_rng() % (1 << 28)) - (1 << 27);
-      p.center[l] = static_cast<int64_t>(g_rng() % (1 << 20)) - (1 << 19);
-      if (uniform_int(0, 1)) {
-        p.resid[l] >>= uniform_int(4, 12);
-        p.center[l] >>= uniform_int(4, 10);
-      }
-    }
+  if (mode == kModeExtreme) extreme_values(p);
+  else channel_values(p, mode);
 
-    // Unit couplings beside values a few steps from the saturation limits,
-    // so that updates land exactly on a limit
-    if (uniform_int(0, 2) == 0) {
-      for (int q = 0; q < 6; q++)
-        for (int part = 0; part < 2; part++) {
-          p.a[q][part]  = uniform_int(0, 1) ? 1 : -1;
-          p.an[q][part] = uniform_int(0, 1) ? 1 : -1;
-        }
-      for (int l = 0; l < kLevels; l++) {
-        int64_t step = uniform_int(0, 3);
-        p.resid[l]   = uniform_int(0, 1) ? (int64_t(1) << 27) - 1 - step : -(int64_t(1) << 27) + step;
-        p.center[l]  = uniform_int(0, 1) ? (int64_t(1) << 19) - 1 - step : -(int64_t(1) << 19) + step;
-      }
-    }
-  } else {
-    // Channel gains and couplings in the real domain
-    double g[kStreams];
-    double a[6][2];
-    for (int k = 0; k < kStreams; k++) {
-      if (mode == kModeTinyG) g[k] = uniform_int(0, 1) ? uniform(1.0, 64.0) / 65536.0 : uniform(0.2, 4.0);
-      else if (mode == kModeTies) g[k] = uniform_int(1, 3) * 0.5;
-      else g[k] = uniform(0.2, 4.0);
-      p.g[k] = round_to(g[k], 16);
-      g[k]   = std::ldexp(static_cast<double>(p.g[k]), -16);
-    }
-    for (int q = 0; q < 6; q++) {
-      static const int lower_of[6] = {0, 0, 0, 1, 1, 2};
-      double            gl          = g[lower_of[q]];
-      for (int part = 0; part < 2; part++) {
-        double value;
-        if (mode == kModeTies) value = 0.5 * uniform_int(-2, 2) * gl;
-        else if (mode == kModeTinyG) value = uniform(-1.0, 1.0);
-        else value = uniform(-0.5, 0.5) * gl;
-        p.a[q][part]  = saturate(round_to(value, 16), kAWidth);
-        a[q][part]    = std::ldexp(static_cast<double>(p.a[q][part]), -16);
-        p.an[q][part] = saturate(std::llround(static_cast<double>(p.a[q][part]) * 1024.0 /
-                                              static_cast<double>(p.g[lower_of[q]])),
-                                 kAWidth);
-      }
-    }
-
-    // Transmitted points and noise
-    int    index[kLevels];
-    double noise_scale = (mode == kModeSmall) ? uniform(0.0, 1.5) : uniform(0.0, 0.6);
-    for (int l = 0; l < kLevels; l++) index[l] = uniform_int(0, (1 << p.bits[l]) - 1);
-    for (int m = 0; m < kLevels; m++) {
-      double value = g[m >> 1] * point_of(index[m], p.bits[m]);
-      for (int j = 0; j < kLevels; j++)
-        if ((m >> 1) < (j >> 1)) value += coupling(a, m, j) * point_of(index[j], p.bits[j]);
-      if (mode == kModeTies) {
-        // Exactly on a point or exactly halfway between two
-        value += g[m >> 1] * uniform_int(-1, 1);
-        p.resid[m] = saturate(round_to(value, 16), kZWidth);
-      } else {
-        value += g[m >> 1] * uniform(-1.0, 1.0) * noise_scale * 2.0;
-        p.resid[m] = saturate(round_to(value, 16), kZWidth);
-      }
-      p.center[m] = saturate(std::llround(static_cast<double>(p.resid[m]) * 1024.0 /
-                                          static_cast<double>(p.g[m >> 1] ? p.g[m >> 1] : 1)),
-                             kCWidth);
-      // A center one step off an exact tie reaches the correction boundary
-      if (mode == kModeTies) p.center[m] += uniform_int(-1, 1);
-    }
-  }
-
-  p.soft_en = 0;
-  for (int k = 0; k < kStreams; k++) p.clip[k] = g_rng() & kPedMax;
-  p.cap_en  = 0;
-  p.cap     = 0;
+  p.soft_en = soft ? 1 : 0;
+  for (int k = 0; k < kStreams; k++) p.clip[k] = soft ? random_clip() : (g_rng() & kPedMax);
+  p.cap_en = 0;
+  p.cap    = 0;
   for (int k = 0; k < kStreams; k++) p.perm[k] = uniform_int(0, 3);
   p.tag.sym       = g_rng() & 0xFFFF;
   p.tag.vec       = g_rng() & 0x3FF;
@@ -638,6 +961,12 @@ Problem generate(int mode) {
   return p;
 }
 
+uint64_t tree_limit(int mode) {
+  if (mode == kModeWide) return kWideTree;
+  if (mode == kModeExtreme) return kTinyTree;
+  return kSmallTree;
+}
+
 }  // namespace
 
 // ============================================================================
@@ -646,41 +975,78 @@ Problem generate(int mode) {
 
 extern "C" {
 
-void tse_init(int seed, int load_width, int head_width) {
+void tse_init(int seed, int load_width, int head_width, int labels_width) {
   g_rng.seed(static_cast<uint64_t>(seed) * 0x9E3779B97F4A7C15ull + 1);
-  g_load_width = load_width;
-  g_head_width = head_width;
+  g_load_width   = load_width;
+  g_head_width   = head_width;
+  g_labels_width = labels_width;
+  const char* trace = getenv("TSE_TRACE_SLOT");
+  if (trace) g_trace_slot = atoi(trace);
+}
+
+// New random label tables of a descriptor slot, packed as sit_labels_t
+void tse_gen_labels(int slot, svBitVecVal* table) {
+  slot &= 1;
+  make_labels(slot);
+  BitWriter w{table, g_labels_width};
+  for (int axis = 0; axis < 2; axis++) {
+    std::vector<int> bits(kTableBits, 0);
+    for (int p = 1; p <= kLabelBits; p++)
+      for (int i = 0; i < (1 << p); i++)
+        for (int j = 0; j < p; j++)
+          bits[label_offset(p) + p * i + j] = (g_labels[slot][axis][p][i] >> j) & 1u;
+    for (int b = kTableBits - 1; b >= 0; b--) w.put(static_cast<uint64_t>(bits[b]), 1);
+  }
+  if (w.pos != 0) {
+    fprintf(stderr, "tse_ref: label layout mismatch, %d bits left\n", w.pos);
+    exit(2);
+  }
 }
 
 // Random load of the given mode, stop offsets after the load (-1 for none)
-void tse_gen_load(int mode, int* actual_mode, svBitVecVal* load, int* deadline_offset,
-                  int* budget_offset) {
+void tse_gen_load(int mode, int soft_percent, int* actual_mode, svBitVecVal* load,
+                  int* deadline_offset, int* budget_offset) {
   if (mode < 0 || mode >= kModeCount) mode = uniform_int(0, kModeCount - 1);
   *actual_mode = mode;
-  Problem p = generate(mode);
+  bool    soft = uniform_int(0, 99) < soft_percent;
+  Problem p    = generate(mode, soft);
 
   *deadline_offset = -1;
   *budget_offset   = -1;
-  bool large       = leaf_count(p) > 4096 || mode == kModeExtreme || mode == kModeTinyG;
+  bool small       = leaf_count(p) <= tree_limit(mode);
   int  choice      = uniform_int(0, 9);
-  if ((mode == kModeSmall || mode == kModeTies) && !large && choice < 6) {
+  if (small && choice < 5) {
     // Unlimited search, checked against the exhaustive one
   } else {
-    if (choice < 4 || large) *deadline_offset = uniform_int(1, large ? 600 : 200);
+    if (choice < 4 || !small) *deadline_offset = uniform_int(1, small ? 200 : 600);
     if (choice >= 4 && choice < 7) *budget_offset = uniform_int(1, 120);
     if (choice >= 6) {
       p.cap_en = 1;
       p.cap    = uniform_int(0, 40);
     }
+    // Stops before the first leaf or just after it
+    int early = uniform_int(0, 7);
+    if (early == 0) *deadline_offset = uniform_int(1, 12);
+    if (early == 1) {
+      p.cap_en = 1;
+      p.cap    = uniform_int(0, 2);
+    }
+    if (early == 2) *budget_offset = uniform_int(1, 8);
   }
   pack(p, load);
 }
 
-// Expected result head, end-of-search cycle and first-leaf cycle
+// Expected result head and counter-hypotheses of every beat, end-of-search
+// cycle and first-leaf cycle
 void tse_expect(const svBitVecVal* load, int mode, int ctx, int t_load, int t_deadline,
-                int t_budget, svBitVecVal* head, int* t_end, int* t_first_leaf) {
+                int t_budget, svBitVecVal* head, svBitVecVal* cbar, int* t_end,
+                int* t_first_leaf) {
   Problem p   = unpack(load);
   Outcome out = search(p, ctx, t_load, t_deadline, t_budget);
+  g_rounds += out.rounds;
+  g_round_prunes += out.round_prunes;
+  g_clamps += out.clamps;
+  g_unordered += out.unordered;
   *t_end        = static_cast<int>(out.t_end);
   *t_first_leaf = static_cast<int>(out.t_first_leaf);
 
@@ -701,38 +1067,25 @@ void tse_expect(const svBitVecVal* load, int mode, int ctx, int t_load, int t_de
     exit(2);
   }
 
-  // Exhaustive decision for small unlimited searches of consistent problems
+  BitWriter c{cbar, kBeats * kBeatBits * kPedW};
+  for (int beat = kBeats - 1; beat >= 0; beat--)
+    for (int b = kBeatBits - 1; b >= 0; b--) {
+      int      m     = b < 6 ? 2 * beat + 1 : 2 * beat;
+      uint64_t value = out.cbar[m][b % 6];
+      c.put(p.soft_en ? value : 0, kPedW);
+    }
+
   bool unlimited = t_deadline < 0 && t_budget < 0 && !p.cap_en;
-  if (unlimited && (mode == kModeSmall || mode == kModeTies) && leaf_count(p) <= 4096) {
-    Vec root;
-    for (int l = 0; l < kLevels; l++) {
-      root.z[l] = p.resid[l];
-      root.c[l] = p.center[l];
-    }
-    uint64_t best_ped  = 0;
-    Path     best_path = 0;
-    bool     found     = false;
-    exhaustive_walk(p, p.levels - 1, 0, 0, root, best_ped, best_path, found);
-    g_exhaustive_checked++;
-    if (!found || best_ped != out.radius || best_path != out.best) {
-      g_exhaustive_failed++;
-      if (g_reported++ < 10) {
-        fprintf(stderr,
-                "tse_ref: exhaustive mismatch (mode %d, slot %llu): search %llu/%012llx, "
-                "exhaustive %llu/%012llx\n",
-                mode, static_cast<unsigned long long>(p.tag.slot),
-                static_cast<unsigned long long>(out.radius),
-                static_cast<unsigned long long>(out.best),
-                static_cast<unsigned long long>(best_ped),
-                static_cast<unsigned long long>(best_path));
-      }
-    }
-  }
+  if (unlimited && leaf_count(p) <= tree_limit(mode)) exhaustive_check(p, mode, out);
 }
 
-void tse_exhaustive_stats(int* checked, int* failed) {
-  *checked = g_exhaustive_checked;
-  *failed  = g_exhaustive_failed;
+void tse_exhaustive_stats(int* checked, int* soft_checked, int* failed) {
+  *checked      = g_exhaustive_checked;
+  *soft_checked = g_exhaustive_soft;
+  *failed       = g_exhaustive_failed;
+  fprintf(stdout, "tse_ref: %llu threshold rounds, %llu entries pruned by rounds, %llu clamps, %llu unordered children\n",
+          static_cast<unsigned long long>(g_rounds), static_cast<unsigned long long>(g_round_prunes),
+          static_cast<unsigned long long>(g_clamps), static_cast<unsigned long long>(g_unordered));
 }
 
 }  // extern "C"
