@@ -18,6 +18,7 @@ rtl/sit_rot.sv
 rtl/sit_sched_prepare.sv
 rtl/sit_sched.sv
 rtl/sit_tse_expand.sv
+rtl/sit_tse_thresh.sv
 rtl/sit_tse.sv
 rtl/sit_llr.sv
 rtl/sit_reorder.sv

@@ -453,6 +453,57 @@ package sit_pkg;
   } sit_llr_beat_t;
 
   // ==========================================================================
+  // Search engine internals
+  // ==========================================================================
+
+  // Enumerator state: highest and lowest index so far, side of the last one
+  typedef struct packed {
+    logic [PT_IDX_W-1:0] hi;
+    logic [PT_IDX_W-1:0] lo;
+    logic                last_up;
+  } sit_order_t;
+
+  typedef logic [LEVELS-1:0][PT_IDX_W-1:0]     sit_path_t;
+  typedef logic [LEVELS-1:0][MAX_PAM_BITS-1:0] sit_path_labels_t;
+  typedef logic [LEVELS-1:0][Z_W-1:0]          sit_resid_t;
+  typedef logic [LEVELS-1:0][CTR_W-1:0]        sit_center_t;
+
+  // Child or next sibling formed by a pass
+  typedef struct packed {
+    logic                    exists;
+    sit_order_t              order;
+    logic [PED_W-1:0]        ped;
+    logic [MAX_PAM_BITS-1:0] label;
+    sit_resid_t              z;
+    sit_center_t             c;
+  } sit_tse_node_t;
+
+  // Pass entering the last stage
+  typedef struct packed {
+    logic [1:0]       ctx;
+    logic [3:0]       level;
+    logic             from_buffer;
+    logic [PED_W-1:0] ped;
+    sit_resid_t       own_z;
+    sit_center_t      own_c;
+    logic             ordered;
+    sit_tse_node_t    best;
+    sit_tse_node_t    second;
+    sit_tse_node_t    sibling;
+  } sit_tse_pass_t;
+
+  // Leaf event of a soft search
+  typedef struct packed {
+    logic [1:0]                    ctx;
+    logic                          accepted;
+    logic [PED_W-1:0]              leaf_ped;
+    logic [PED_W-1:0]              radius;
+    sit_path_labels_t              differ;
+    logic [STREAMS-1:0][PED_W-1:0] clamp;
+    sit_path_labels_t              parent_labels;
+  } sit_tse_event_t;
+
+  // ==========================================================================
   // Events and counters
   // ==========================================================================
 

@@ -18,10 +18,7 @@ module sit_tse
     input  logic                             load_valid_i,
     input  logic      [                 1:0] load_ctx_i,
     input  load_t                            load_i,
-    // Label tables of the two applied descriptors, read by the soft search
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  sit_labels_t [                 1:0] labels_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+      input  sit_labels_t [                 1:0] labels_i,
     input  sit_stop_t [CFG.NUM_CONTEXTS-1:0] stop_i,
     output logic      [CFG.NUM_CONTEXTS-1:0] ctx_free_o,
     output logic                             pass_valid_o,
@@ -39,42 +36,59 @@ module sit_tse
   localparam int unsigned CONTEXTS = CFG.NUM_CONTEXTS;
   // The round-robin always has four slots, and contexts above CONTEXTS stay idle
   localparam int unsigned SLOTS = 4;
-  localparam int unsigned ORDER_W = 2 * PT_IDX_W + 1;
 
   typedef struct packed {
-    logic [PT_IDX_W-1:0] hi;
-    logic [PT_IDX_W-1:0] lo;
-    logic                last_up;
-  } order_t;
-
-  typedef logic [LEVELS-1:0][PT_IDX_W-1:0] path_t;
-  typedef logic [LEVELS-1:0][Z_W-1:0] resid_t;
-  typedef logic [LEVELS-1:0][CTR_W-1:0] center_t;
-
-  typedef struct packed {
-    order_t           order;
+    sit_order_t       order;
+    logic             ordered;
     logic [PED_W-1:0] ped;
     logic [PED_W-1:0] parent_ped;
-    path_t            path;
+    sit_path_t        path;
+    sit_path_labels_t labels;
   } entry_t;
 
   typedef struct packed {
     logic [3:0]       level;
     logic [PED_W-1:0] ped;
-    path_t            path;
-    resid_t           own_z;
-    center_t          own_c;
+    sit_path_t        path;
+    sit_path_labels_t labels;
+    sit_resid_t       own_z;
+    sit_center_t      own_c;
   } forward_t;
 
-  function automatic logic [PT_IDX_W-1:0] order_index(input order_t order);
+  function automatic logic [PT_IDX_W-1:0] order_index(input sit_order_t order);
     return order.last_up ? order.hi : order.lo;
   endfunction
 
-  function automatic path_t with_index(input path_t path, input logic [2:0] level,
-                                       input logic [PT_IDX_W-1:0] index);
-    path_t result;
+  function automatic sit_path_t with_index(input sit_path_t path, input logic [2:0] level,
+                                           input logic [PT_IDX_W-1:0] index);
+    sit_path_t result;
     result = path;
     result[level] = index;
+    return result;
+  endfunction
+
+  function automatic sit_path_labels_t with_label(input sit_path_labels_t labels,
+                                                  input logic [2:0] level,
+                                                  input logic [MAX_PAM_BITS-1:0] label);
+    sit_path_labels_t result;
+    result = labels;
+    result[level] = label;
+    return result;
+  endfunction
+
+  // Own PED for ordered children, parent PED for unordered ones
+  function automatic logic [PED_W-1:0] key_of(input logic ordered, input logic [PED_W-1:0] ped,
+                                              input logic [PED_W-1:0] parent_ped);
+    return ordered ? ped : parent_ped;
+  endfunction
+
+  // Bits of the tree: level below n_levels, bit below the level's label size
+  function automatic sit_path_labels_t existing_bits(input logic [3:0] levels,
+                                                     input logic [LEVELS-1:0][2:0] bits);
+    sit_path_labels_t result;
+    for (int m = 0; m < LEVELS; m++) begin
+      result[m] = (4'(m) < levels) ? MAX_PAM_BITS'((7'd1 << bits[m]) - 7'd1) : '0;
+    end
     return result;
   endfunction
 
@@ -88,60 +102,60 @@ module sit_tse
   // Context state
   // ==========================================================================
 
-  logic     [ SLOTS-1:0]                                 busy_q;
-  logic     [ SLOTS-1:0]                                 ended_q;
-  logic     [ SLOTS-1:0]                                 leaf_q;
-  logic     [ SLOTS-1:0]                                 deadline_q;
-  logic     [ SLOTS-1:0]                                 budget_q;
-  logic     [ SLOTS-1:0]                                 deadline_stop_q;
-  logic     [ SLOTS-1:0]                                 budget_stop_q;
-  logic     [ SLOTS-1:0][  PED_W-1:0]                    radius_q;
-  path_t    [ SLOTS-1:0]                                 best_q;
-  logic     [ SLOTS-1:0][ PASS_W-1:0]                    passes_q;
-  logic     [ SLOTS-1:0]                                 forward_valid_q;
-  forward_t [ SLOTS-1:0]                                 forward_q;
-  logic     [ SLOTS-1:0][ LEVELS-1:0]                    buffer_valid_q;
-  entry_t   [ SLOTS-1:0][ LEVELS-1:0]                    buffer_q;
+  logic             [ SLOTS-1:0]                                 busy_q;
+  logic             [ SLOTS-1:0]                                 ended_q;
+  logic             [ SLOTS-1:0]                                 leaf_q;
+  logic             [ SLOTS-1:0]                                 deadline_q;
+  logic             [ SLOTS-1:0]                                 budget_q;
+  logic             [ SLOTS-1:0]                                 deadline_stop_q;
+  logic             [ SLOTS-1:0]                                 budget_stop_q;
+  logic             [ SLOTS-1:0][  PED_W-1:0]                    radius_q;
+  sit_path_t        [ SLOTS-1:0]                                 best_q;
+  sit_path_labels_t [ SLOTS-1:0]                                 ml_labels_q;
+  logic             [ SLOTS-1:0][ PASS_W-1:0]                    passes_q;
+  logic             [ SLOTS-1:0]                                 forward_valid_q;
+  forward_t         [ SLOTS-1:0]                                 forward_q;
+  logic             [ SLOTS-1:0][ LEVELS-1:0]                    buffer_valid_q;
+  entry_t           [ SLOTS-1:0][ LEVELS-1:0]                    buffer_q;
 
   // Buffer vectors of the slot context, from the per-level stores
-  resid_t   [LEVELS-1:0]                                 stored_parent_z;
-  center_t  [LEVELS-1:0]                                 stored_parent_c;
-  resid_t   [LEVELS-1:0]                                 stored_own_z;
-  center_t  [LEVELS-1:0]                                 stored_own_c;
+  sit_resid_t       [LEVELS-1:0]                                 stored_parent_z;
+  sit_center_t      [LEVELS-1:0]                                 stored_parent_c;
+  sit_resid_t       [LEVELS-1:0]                                 stored_own_z;
+  sit_center_t      [LEVELS-1:0]                                 stored_own_c;
 
   // Search problem, held while the context is busy
-  logic     [ SLOTS-1:0][        3:0]                    levels_q;
-  logic     [ SLOTS-1:0][ LEVELS-1:0][    2:0]           level_bits_q;
-  logic     [ SLOTS-1:0][STREAMS-1:0][G_W-1:0]           g_q;
-  logic     [ SLOTS-1:0][        5:0][    1:0][ A_W-1:0] a_q;
-  logic     [ SLOTS-1:0][        5:0][    1:0][AN_W-1:0] a_norm_q;
-  logic     [ SLOTS-1:0][  CAP_W-1:0]                    cap_q;
-  logic     [ SLOTS-1:0]                                 cap_en_q;
-  logic     [ SLOTS-1:0][STREAMS-1:0][    1:0]           perm_q;
-  sit_tag_t [ SLOTS-1:0]                                 tag_q;
+  logic             [ SLOTS-1:0][        3:0]                    levels_q;
+  logic             [ SLOTS-1:0][ LEVELS-1:0][    2:0]           level_bits_q;
+  logic             [ SLOTS-1:0][STREAMS-1:0][G_W-1:0]           g_q;
+  logic             [ SLOTS-1:0][        5:0][    1:0][ A_W-1:0] a_q;
+  logic             [ SLOTS-1:0][        5:0][    1:0][AN_W-1:0] a_norm_q;
+  logic             [ SLOTS-1:0]                                 soft_q;
+  logic             [ SLOTS-1:0][STREAMS-1:0][PED_W-1:0]         clip_q;
+  logic             [ SLOTS-1:0][  CAP_W-1:0]                    cap_q;
+  logic             [ SLOTS-1:0]                                 cap_en_q;
+  logic             [ SLOTS-1:0][STREAMS-1:0][    1:0]           perm_q;
+  sit_tag_t         [ SLOTS-1:0]                                 tag_q;
 
-  // Soft-output fields of the load are not used by the hard-output search.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                  load_soft_en;
-  logic     [STREAMS-1:0][PED_W-1:0]                     load_clip_metric;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Label tables and existing bits of every context
+  sit_labels_t      [ SLOTS-1:0]                                 context_labels;
+  sit_path_labels_t [ SLOTS-1:0]                                 exists;
 
-  assign load_soft_en         = load_i.soft_en;
-  assign load_clip_metric = load_i.clip_metric;
-
-  logic [SLOTS-1:0] load_hit;
-  logic [SLOTS-1:0] stop_deadline;
-  logic [SLOTS-1:0] stop_budget;
+  logic             [ SLOTS-1:0]                                 load_hit;
+  logic             [ SLOTS-1:0]                                 stop_deadline;
+  logic             [ SLOTS-1:0]                                 stop_budget;
 
   always_comb begin
     for (int c = 0; c < SLOTS; c++) begin
-      load_hit[c]      = load_valid_i && (load_ctx_i == 2'(c)) && (c < CONTEXTS);
-      stop_deadline[c] = 1'b0;
-      stop_budget[c]   = 1'b0;
+      load_hit[c]       = load_valid_i && (load_ctx_i == 2'(c)) && (c < CONTEXTS);
+      stop_deadline[c]  = 1'b0;
+      stop_budget[c]    = 1'b0;
       if (c < CONTEXTS) begin
         stop_deadline[c] = stop_i[c].deadline;
         stop_budget[c]   = stop_i[c].budget;
       end
+      context_labels[c] = labels_i[tag_q[c].desc_slot];
+      exists[c]         = existing_bits(levels_q[c], level_bits_q[c]);
     end
   end
 
@@ -149,24 +163,24 @@ module sit_tse
   // Stage 1: context slot and node select
   // ==========================================================================
 
-  logic    [       1:0] slot_ctx;
-  logic                 slot_active;
-  logic                 has_node;
-  logic                 cap_reached;
-  logic                 stop_now;
-  logic                 issue;
-  logic                 finish;
-  logic                 from_buffer;
-  logic    [       2:0] deepest;
-  logic    [       3:0] select_level;
-  logic    [ PED_W-1:0] select_ped;
-  resid_t               select_own_z;
-  center_t              select_own_c;
-  logic    [ PED_W-1:0] select_parent_ped;
-  resid_t               select_parent_z;
-  center_t              select_parent_c;
-  order_t               select_order;
-  logic    [PASS_W-1:0] passes_next;
+  logic                     [       1:0] slot_ctx;
+  logic                                  slot_active;
+  logic                                  has_node;
+  logic                                  cap_reached;
+  logic                                  stop_now;
+  logic                                  issue;
+  logic                                  finish;
+  logic                                  from_buffer;
+  logic                     [       2:0] deepest;
+  logic                     [       3:0] select_level;
+  logic                     [ PED_W-1:0] select_ped;
+  sit_resid_t                            select_own_z;
+  sit_center_t                           select_own_c;
+  logic                     [ PED_W-1:0] select_parent_ped;
+  sit_resid_t                            select_parent_z;
+  sit_center_t                           select_parent_c;
+  sit_order_t                            select_order;
+  logic                     [PASS_W-1:0] passes_next;
 
   always_comb begin
     slot_ctx    = cycle_i[1:0];
@@ -202,129 +216,140 @@ module sit_tse
   // Stages 2 and 3: children and sibling arithmetic
   // ==========================================================================
 
-  logic                   exp_valid;
-  logic    [         1:0] exp_ctx;
-  logic    [         3:0] exp_level;
-  logic                   exp_from_buffer;
-  logic    [   PED_W-1:0] exp_ped;
-  resid_t                 exp_own_z;
-  logic                   exp_sibling_exists;
-  order_t                 exp_sibling_order;
-  logic    [   PED_W-1:0] exp_sibling_ped;
-  logic    [PT_IDX_W-1:0] exp_best_index;
-  logic    [   PED_W-1:0] exp_best_ped;
-  resid_t                 exp_best_z;
-  center_t                exp_best_c;
-  logic                   exp_second_exists;
-  order_t                 exp_second_order;
-  logic    [   PED_W-1:0] exp_second_ped;
-
-  // No buffer entry lies above level 7, so the top level of these vectors
-  // is never stored.
-  /* verilator lint_off UNUSEDSIGNAL */
-  center_t                exp_own_c;
-  resid_t                 exp_sibling_z;
-  center_t                exp_sibling_c;
-  resid_t                 exp_second_z;
-  center_t                exp_second_c;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic          exp_valid;
+  sit_tse_pass_t exp;
+  logic [1:0]    exp_ctx;
+  logic [3:0]    exp_level;
 
   sit_tse_expand #(
       .CONTEXTS(SLOTS)
   ) u_expand (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .sel_valid_i         (issue),
-      .sel_ctx_i           (slot_ctx),
-      .sel_level_i         (select_level),
-      .sel_from_buffer_i   (from_buffer),
-      .sel_ped_i           (select_ped),
-      .sel_own_z_i         (select_own_z),
-      .sel_own_c_i         (select_own_c),
-      .sel_parent_ped_i    (select_parent_ped),
-      .sel_parent_z_i      (select_parent_z),
-      .sel_parent_c_i      (select_parent_c),
-      .sel_order_i         (ORDER_W'(select_order)),
-      .level_bits_i        (level_bits_q),
-      .g_i                 (g_q),
-      .a_i                 (a_q),
-      .a_norm_i            (a_norm_q),
-      .exp_valid_o         (exp_valid),
-      .exp_ctx_o           (exp_ctx),
-      .exp_level_o         (exp_level),
-      .exp_from_buffer_o   (exp_from_buffer),
-      .exp_ped_o           (exp_ped),
-      .exp_own_z_o         (exp_own_z),
-      .exp_own_c_o         (exp_own_c),
-      .exp_sibling_exists_o(exp_sibling_exists),
-      .exp_sibling_order_o (exp_sibling_order),
-      .exp_sibling_ped_o   (exp_sibling_ped),
-      .exp_sibling_z_o     (exp_sibling_z),
-      .exp_sibling_c_o     (exp_sibling_c),
-      .exp_best_index_o    (exp_best_index),
-      .exp_best_ped_o      (exp_best_ped),
-      .exp_best_z_o        (exp_best_z),
-      .exp_best_c_o        (exp_best_c),
-      .exp_second_exists_o (exp_second_exists),
-      .exp_second_order_o  (exp_second_order),
-      .exp_second_ped_o    (exp_second_ped),
-      .exp_second_z_o      (exp_second_z),
-      .exp_second_c_o      (exp_second_c)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .sel_valid_i      (issue),
+      .sel_ctx_i        (slot_ctx),
+      .sel_level_i      (select_level),
+      .sel_from_buffer_i(from_buffer),
+      .sel_ped_i        (select_ped),
+      .sel_own_z_i      (select_own_z),
+      .sel_own_c_i      (select_own_c),
+      .sel_parent_ped_i (select_parent_ped),
+      .sel_parent_z_i   (select_parent_z),
+      .sel_parent_c_i   (select_parent_c),
+      .sel_order_i      (select_order),
+      .level_bits_i     (level_bits_q),
+      .g_i              (g_q),
+      .a_i              (a_q),
+      .a_norm_i         (a_norm_q),
+      .labels_i         (context_labels),
+      .exp_valid_o      (exp_valid),
+      .exp_o            (exp)
   );
 
+  assign exp_ctx   = exp.ctx;
+  assign exp_level = exp.level;
+
   // ==========================================================================
-  // Stage 4: leaf rule, radius compares and buffer write
+  // Stage 4: leaf rule, bound compares and buffer write
   // ==========================================================================
 
-  logic  [       3:0] child_level;
-  logic               node_is_leaf;
-  logic               children_are_leaves;
-  path_t              node_path;
-  path_t              best_path;
-  logic  [ PED_W-1:0] radius;
-  logic  [ PED_W-1:0] leaf_ped;
-  path_t              leaf_path;
-  logic               accept;
-  logic               sibling_keep;
-  logic               second_keep;
-  logic               forward_keep;
-  logic  [LEVELS-1:0] prune;
+  logic             [       3:0]              child_level;
+  logic                                       node_is_leaf;
+  logic                                       children_are_leaves;
+  logic                                       node_ordered;
+  logic             [ PED_W-1:0]              node_parent_ped;
+  sit_path_t                                  node_path;
+  sit_path_labels_t                           node_labels;
+  sit_path_t                                  best_path;
+  sit_path_labels_t                           best_labels;
+  logic                                       soft_search;
+  logic             [ PED_W-1:0]              radius;
+  logic             [ PED_W-1:0]              bound;
+  logic             [ PED_W-1:0]              leaf_ped;
+  sit_path_t                                  leaf_path;
+  sit_path_labels_t                           leaf_labels;
+  logic                                       leaf_candidate;
+  logic                                       accept;
+  logic                                       shrink;
+  logic                                       sibling_keep;
+  logic                                       second_keep;
+  logic                                       forward_keep;
+  logic             [LEVELS-1:0]              prune;
+  logic                                       event_valid;
+  sit_tse_event_t                             leaf_event;
+  logic             [ SLOTS-1:0][PED_W-1:0]   bound_q;
+  logic             [ SLOTS-1:0][LEVELS-1:0][PED_W-1:0] keys;
 
-  // Compare every stored and new PED against the old radius and against the
+  // Compare every stored and new key against the old bound and against the
   // candidate leaf in parallel, then combine with the leaf decision.
-  function automatic logic within_new_radius(
-      input logic [PED_W-1:0] ped, input logic [PED_W-1:0] old_radius, input logic [PED_W-1:0] leaf,
-      input logic leaf_accepted);
-    return (ped <= old_radius) && !(leaf_accepted && (ped > leaf));
+  function automatic logic within_bound(input logic [PED_W-1:0] key,
+                                        input logic [PED_W-1:0] old_bound,
+                                        input logic [PED_W-1:0] leaf, input logic leaf_shrinks);
+    return (key <= old_bound) && !(leaf_shrinks && (key > leaf));
+  endfunction
+
+  function automatic logic [PED_W-1:0] clamp_sum(input logic [PED_W-1:0] ped,
+                                                 input logic [PED_W-1:0] clip);
+    logic [PED_W:0] sum;
+    sum = {1'b0, ped} + {1'b0, clip};
+    return sum[PED_W] ? PED_MAX : sum[PED_W-1:0];
   endfunction
 
   always_comb begin
-    child_level = exp_level - 4'd1;
-    node_is_leaf = exp_level == 4'd0;
-    children_are_leaves = exp_level == 4'd1;
-    node_path = exp_from_buffer ? buffer_q[exp_ctx][exp_level[2:0]].path : forward_q[exp_ctx].path;
-    best_path = with_index(node_path, child_level[2:0], exp_best_index);
-    radius = radius_q[exp_ctx];
-    leaf_ped = node_is_leaf ? exp_ped : exp_best_ped;
+    child_level = exp.level - 4'd1;
+    node_is_leaf = exp.level == 4'd0;
+    children_are_leaves = exp.level == 4'd1;
+    leaf_candidate = node_is_leaf || children_are_leaves;
+    node_ordered = buffer_q[exp.ctx][exp.level[2:0]].ordered;
+    node_parent_ped = buffer_q[exp.ctx][exp.level[2:0]].parent_ped;
+    node_path = exp.from_buffer ? buffer_q[exp.ctx][exp.level[2:0]].path : forward_q[exp.ctx].path;
+    node_labels = exp.from_buffer ? buffer_q[exp.ctx][exp.level[2:0]].labels :
+        forward_q[exp.ctx].labels;
+    best_path = with_index(node_path, child_level[2:0], exp.best.order.hi);
+    best_labels = with_label(node_labels, child_level[2:0], exp.best.label);
+    soft_search = soft_q[exp.ctx];
+    radius = radius_q[exp.ctx];
+    bound = soft_search ? bound_q[exp.ctx] : radius;
+    leaf_ped = node_is_leaf ? exp.ped : exp.best.ped;
     leaf_path = node_is_leaf ? node_path : best_path;
+    leaf_labels = node_is_leaf ? node_labels : best_labels;
 
-    accept = exp_valid && (node_is_leaf || children_are_leaves) &&
-        (!leaf_q[exp_ctx] || (leaf_ped < radius) ||
-         ((leaf_ped == radius) && (leaf_path < best_q[exp_ctx])));
+    accept = exp_valid && leaf_candidate &&
+        (!leaf_q[exp.ctx] || (leaf_ped < radius) ||
+         ((leaf_ped == radius) && (leaf_path < best_q[exp.ctx])));
+    // Only the radius of a hard search shrinks the bound within the pass
+    shrink = accept && !soft_search;
 
-    sibling_keep = exp_from_buffer && exp_sibling_exists &&
-        within_new_radius(exp_sibling_ped, radius, leaf_ped, accept);
-    forward_keep = !node_is_leaf && !children_are_leaves && (exp_best_ped <= radius);
+    sibling_keep = exp.from_buffer && exp.sibling.exists &&
+        (node_ordered ? within_bound(exp.sibling.ped, bound, leaf_ped, shrink) :
+                        within_bound(node_parent_ped, bound, leaf_ped, shrink));
+    forward_keep = !leaf_candidate && (exp.best.ped <= bound);
     if (children_are_leaves) begin
-      second_keep = exp_second_exists &&
-          within_new_radius(exp_second_ped, radius, leaf_ped, accept);
+      second_keep = exp.second.exists &&
+          (exp.ordered ? within_bound(exp.second.ped, bound, leaf_ped, shrink) :
+                         within_bound(exp.ped, bound, leaf_ped, shrink));
     end else begin
-      second_keep = forward_keep && exp_second_exists && (exp_second_ped <= radius);
+      second_keep = exp.second.exists &&
+          (exp.ordered ? (exp.second.ped <= bound) && (exp.best.ped <= bound) :
+                         (exp.ped <= bound));
     end
 
     for (int level = 0; level < LEVELS; level++) begin
-      prune[level] = accept && (buffer_q[exp_ctx][level].ped > leaf_ped);
+      prune[level] = shrink && (key_of(buffer_q[exp.ctx][level].ordered, buffer_q[exp.ctx][level].ped,
+                                   buffer_q[exp.ctx][level].parent_ped) > leaf_ped);
     end
+
+    // Leaf event of a soft search, for the threshold unit
+    event_valid = exp_valid && soft_search && leaf_candidate;
+    leaf_event.ctx = exp.ctx;
+    leaf_event.accepted = accept;
+    leaf_event.leaf_ped = leaf_ped;
+    leaf_event.radius = radius;
+    leaf_event.differ = (leaf_labels ^ ml_labels_q[exp.ctx]) & exists[exp.ctx];
+    for (int k = 0; k < STREAMS; k++) begin
+      leaf_event.clamp[k] = clamp_sum(leaf_ped, clip_q[exp.ctx][k]);
+    end
+    leaf_event.parent_labels = node_labels;
   end
 
   // First leaf, registered to keep the leaf rule off the output path
@@ -333,10 +358,48 @@ module sit_tse
       first_leaf_o <= '0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        first_leaf_o[c] <= accept && (exp_ctx == 2'(c)) && !leaf_q[c];
+        first_leaf_o[c] <= accept && (exp.ctx == 2'(c)) && !leaf_q[c];
       end
     end
   end
+
+  // ==========================================================================
+  // Threshold rounds of the soft search
+  // ==========================================================================
+
+  logic                                                  round_valid;
+  logic             [       1:0]                         round_ctx;
+  logic             [LEVELS-1:0]                         round_prune;
+  logic             [ SLOTS-1:0][LEVELS-1:0][MAX_PAM_BITS-1:0][PED_W-1:0] cbar;
+
+  always_comb begin
+    for (int c = 0; c < SLOTS; c++) begin
+      for (int level = 0; level < LEVELS; level++) begin
+        keys[c][level] = key_of(
+            buffer_q[c][level].ordered, buffer_q[c][level].ped, buffer_q[c][level].parent_ped
+        );
+      end
+    end
+  end
+
+  sit_tse_thresh #(
+      .CONTEXTS(SLOTS)
+  ) u_thresh (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear_i      (load_hit),
+      .event_valid_i(event_valid),
+      .event_i      (leaf_event),
+      .exists_i     (exists),
+      .radius_i     (radius_q),
+      .ml_labels_i  (ml_labels_q),
+      .keys_i       (keys),
+      .prune_valid_o(round_valid),
+      .prune_ctx_o  (round_ctx),
+      .prune_o      (round_prune),
+      .bound_o      (bound_q),
+      .cbar_o       (cbar)
+  );
 
   // ==========================================================================
   // Result port
@@ -370,6 +433,7 @@ module sit_tse
   assign res_valid_o = lock_q || ((|waiting) && ended_q[choice]);
   assign fire        = res_valid_o && res_ready_i;
 
+  // Beat j carries sorted stream j, I axis first
   always_comb begin
     res_o                    = '0;
     res_o.beat               = beat_q;
@@ -382,6 +446,12 @@ module sit_tse
     res_o.head.no_leaf       = !leaf_q[out_ctx];
     res_o.head.deadline_stop = deadline_stop_q[out_ctx];
     res_o.head.budget_stop   = budget_stop_q[out_ctx];
+    if (soft_q[out_ctx]) begin
+      for (int b = 0; b < MAX_PAM_BITS; b++) begin
+        res_o.cbar[b]                = cbar[out_ctx][{beat_q, 1'b1}][b];
+        res_o.cbar[b+MAX_PAM_BITS] = cbar[out_ctx][{beat_q, 1'b0}][b];
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -421,6 +491,7 @@ module sit_tse
       budget_stop_q   <= '0;
       radius_q        <= '0;
       best_q          <= '0;
+      ml_labels_q     <= '0;
       passes_q        <= '0;
       forward_valid_q <= '0;
       buffer_valid_q  <= '0;
@@ -441,18 +512,27 @@ module sit_tse
         budget_stop_q[slot_ctx]   <= has_node && !deadline_q[slot_ctx];
       end
 
+      // Threshold round; the entries that a pass writes at the same edge
+      // take the pass result below
+      if (round_valid) begin
+        for (int level = 0; level < LEVELS; level++) begin
+          if (round_prune[level]) buffer_valid_q[round_ctx][level] <= 1'b0;
+        end
+      end
+
       // Pass results
       if (exp_valid) begin
         for (int level = 0; level < LEVELS; level++) begin
-          if (prune[level]) buffer_valid_q[exp_ctx][level] <= 1'b0;
+          if (prune[level]) buffer_valid_q[exp.ctx][level] <= 1'b0;
         end
-        if (exp_from_buffer) buffer_valid_q[exp_ctx][exp_level[2:0]] <= sibling_keep;
-        if (!node_is_leaf) buffer_valid_q[exp_ctx][child_level[2:0]] <= second_keep;
-        forward_valid_q[exp_ctx] <= forward_keep;
+        if (exp.from_buffer) buffer_valid_q[exp.ctx][exp.level[2:0]] <= sibling_keep;
+        if (!node_is_leaf) buffer_valid_q[exp.ctx][child_level[2:0]] <= second_keep;
+        forward_valid_q[exp.ctx] <= forward_keep;
         if (accept) begin
-          leaf_q[exp_ctx]   <= 1'b1;
-          radius_q[exp_ctx] <= leaf_ped;
-          best_q[exp_ctx]   <= leaf_path;
+          leaf_q[exp.ctx]      <= 1'b1;
+          radius_q[exp.ctx]    <= leaf_ped;
+          best_q[exp.ctx]      <= leaf_path;
+          ml_labels_q[exp.ctx] <= leaf_labels;
         end
       end
 
@@ -471,6 +551,7 @@ module sit_tse
           budget_stop_q[c]   <= 1'b0;
           radius_q[c]        <= PED_MAX;
           best_q[c]          <= '0;
+          ml_labels_q[c]     <= '0;
           passes_q[c]        <= '0;
           forward_valid_q[c] <= 1'b1;
           buffer_valid_q[c]  <= '0;
@@ -485,26 +566,32 @@ module sit_tse
 
   always_ff @(posedge clk) begin
     if (exp_valid) begin
-      if (exp_from_buffer) begin
-        buffer_q[exp_ctx][exp_level[2:0]].order <= exp_sibling_order;
-        buffer_q[exp_ctx][exp_level[2:0]].ped <= exp_sibling_ped;
-        buffer_q[exp_ctx][exp_level[2:0]].path <= with_index(
-            node_path, exp_level[2:0], order_index(exp_sibling_order)
+      if (exp.from_buffer) begin
+        buffer_q[exp.ctx][exp.level[2:0]].order <= exp.sibling.order;
+        buffer_q[exp.ctx][exp.level[2:0]].ped <= exp.sibling.ped;
+        buffer_q[exp.ctx][exp.level[2:0]].path <= with_index(
+            node_path, exp.level[2:0], order_index(exp.sibling.order)
+        );
+        buffer_q[exp.ctx][exp.level[2:0]].labels <= with_label(
+            node_labels, exp.level[2:0], exp.sibling.label
         );
       end
       if (!node_is_leaf) begin
-        buffer_q[exp_ctx][child_level[2:0]] <= '{
-            order: exp_second_order,
-            ped: exp_second_ped,
-            parent_ped: exp_ped,
-            path: with_index(node_path, child_level[2:0], order_index(exp_second_order))
+        buffer_q[exp.ctx][child_level[2:0]] <= '{
+            order: exp.second.order,
+            ordered: exp.ordered,
+            ped: exp.second.ped,
+            parent_ped: exp.ped,
+            path: with_index(node_path, child_level[2:0], order_index(exp.second.order)),
+            labels: with_label(node_labels, child_level[2:0], exp.second.label)
         };
-        forward_q[exp_ctx] <= '{
+        forward_q[exp.ctx] <= '{
             level: child_level,
-            ped: exp_best_ped,
+            ped: exp.best.ped,
             path: best_path,
-            own_z: exp_best_z,
-            own_c: exp_best_c
+            labels: best_labels,
+            own_z: exp.best.z,
+            own_c: exp.best.c
         };
       end
     end
@@ -515,6 +602,7 @@ module sit_tse
             level: load_i.n_levels,
             ped: '0,
             path: '0,
+            labels: '0,
             own_z: load_i.resid,
             own_c: load_i.center
         };
@@ -523,6 +611,8 @@ module sit_tse
         g_q[c] <= load_i.g;
         a_q[c] <= load_i.a;
         a_norm_q[c] <= load_i.a_norm;
+        soft_q[c] <= load_i.soft_en;
+        clip_q[c] <= load_i.clip_metric;
         cap_q[c] <= load_i.cap;
         cap_en_q[c] <= load_i.cap_en;
         perm_q[c] <= load_i.perm;
@@ -542,13 +632,13 @@ module sit_tse
     logic second_write;
     logic [SLOTS-1:0][level:0][Z_W-1:0] parent_z_q;
 
-    assign second_write = exp_valid && (exp_level == 4'(level + 1));
+    assign second_write = exp_valid && (exp.level == 4'(level + 1));
 
     always_ff @(posedge clk) begin
-      if (second_write) parent_z_q[exp_ctx] <= exp_own_z[level:0];
+      if (second_write) parent_z_q[exp.ctx] <= exp.own_z[level:0];
     end
 
-    assign stored_parent_z[level] = resid_t'(parent_z_q[slot_ctx]);
+    assign stored_parent_z[level] = sit_resid_t'(parent_z_q[slot_ctx]);
 
     if (level > 0) begin : g_lower
       logic sibling_write;
@@ -556,22 +646,22 @@ module sit_tse
       logic [SLOTS-1:0][level-1:0][Z_W-1:0] own_z_q;
       logic [SLOTS-1:0][level-1:0][CTR_W-1:0] own_c_q;
 
-      assign sibling_write = exp_valid && exp_from_buffer && (exp_level == 4'(level));
+      assign sibling_write = exp_valid && exp.from_buffer && (exp.level == 4'(level));
 
       always_ff @(posedge clk) begin
         if (second_write) begin
-          parent_c_q[exp_ctx] <= exp_own_c[level-1:0];
-          own_z_q[exp_ctx]    <= exp_second_z[level-1:0];
-          own_c_q[exp_ctx]    <= exp_second_c[level-1:0];
+          parent_c_q[exp.ctx] <= exp.own_c[level-1:0];
+          own_z_q[exp.ctx]    <= exp.second.z[level-1:0];
+          own_c_q[exp.ctx]    <= exp.second.c[level-1:0];
         end else if (sibling_write) begin
-          own_z_q[exp_ctx] <= exp_sibling_z[level-1:0];
-          own_c_q[exp_ctx] <= exp_sibling_c[level-1:0];
+          own_z_q[exp.ctx] <= exp.sibling.z[level-1:0];
+          own_c_q[exp.ctx] <= exp.sibling.c[level-1:0];
         end
       end
 
-      assign stored_parent_c[level] = center_t'(parent_c_q[slot_ctx]);
-      assign stored_own_z[level]    = resid_t'(own_z_q[slot_ctx]);
-      assign stored_own_c[level]    = center_t'(own_c_q[slot_ctx]);
+      assign stored_parent_c[level] = sit_center_t'(parent_c_q[slot_ctx]);
+      assign stored_own_z[level]    = sit_resid_t'(own_z_q[slot_ctx]);
+      assign stored_own_c[level]    = sit_center_t'(own_c_q[slot_ctx]);
     end else begin : g_leaf
       assign stored_parent_c[level] = '0;
       assign stored_own_z[level]    = '0;
@@ -587,6 +677,16 @@ module sit_tse
   function automatic logic bits_in_range(input logic [LEVELS-1:0][2:0] bits);
     for (int level = 0; level < LEVELS; level++) begin
       if (bits[level] > 3'(MAX_PAM_BITS)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Every valid entry of a hard search has its key within the radius
+  function automatic logic keys_within(input logic [LEVELS-1:0] valid,
+                                       input logic [LEVELS-1:0][PED_W-1:0] entry_keys,
+                                       input logic [PED_W-1:0] limit);
+    for (int level = 0; level < LEVELS; level++) begin
+      if (valid[level] && (entry_keys[level] > limit)) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -616,6 +716,9 @@ module sit_tse
   a_pass_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
                    exp_valid |-> exp_ctx == 2'(cycle_i[1:0] - 2'd3));
+  a_expand_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   exp_valid |-> exp_level <= levels_q[exp_ctx]);
   a_pass_level :
   assert property (@(posedge clk) disable iff (!rst_n)
                    issue |-> select_level <= levels_q[slot_ctx] &&
@@ -624,9 +727,16 @@ module sit_tse
   assert property (@(posedge clk) disable iff (!rst_n)
                    issue |-> (buffer_valid_q[slot_ctx] &
                               LEVELS'((9'd1 << select_level) - 9'd1)) == '0);
-  a_buffer_within_radius :
+  a_hard_keys_within_radius :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   issue && from_buffer |-> select_ped <= radius_q[slot_ctx]);
+                   issue && !soft_q[slot_ctx] |->
+                   keys_within(buffer_valid_q[slot_ctx], keys[slot_ctx], radius_q[slot_ctx]));
+  a_soft_bound_above_radius :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   busy_q[slot_ctx] && soft_q[slot_ctx] |-> bound_q[slot_ctx] >= radius_q[slot_ctx]);
+  a_round_not_hard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   round_valid |-> soft_q[round_ctx]);
   a_ended_not_issuing :
   assert property (@(posedge clk) disable iff (!rst_n)
                    issue |-> !ended_q[slot_ctx] && busy_q[slot_ctx]);

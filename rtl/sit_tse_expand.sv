@@ -11,46 +11,28 @@ module sit_tse_expand
     input logic rst_n,
 
     // Selected node, stage 1
-    input logic                           sel_valid_i,
-    input logic [         1:0]            sel_ctx_i,
-    input logic [         3:0]            sel_level_i,
-    input logic                           sel_from_buffer_i,
-    input logic [   PED_W-1:0]            sel_ped_i,
-    input logic [  LEVELS-1:0][  Z_W-1:0] sel_own_z_i,
-    input logic [  LEVELS-1:0][CTR_W-1:0] sel_own_c_i,
-    input logic [   PED_W-1:0]            sel_parent_ped_i,
-    input logic [  LEVELS-1:0][  Z_W-1:0] sel_parent_z_i,
-    input logic [  LEVELS-1:0][CTR_W-1:0] sel_parent_c_i,
-    input logic [2*PT_IDX_W:0]            sel_order_i,
+    input logic                       sel_valid_i,
+    input logic        [         1:0] sel_ctx_i,
+    input logic        [         3:0] sel_level_i,
+    input logic                       sel_from_buffer_i,
+    input logic        [   PED_W-1:0] sel_ped_i,
+    input sit_resid_t                 sel_own_z_i,
+    input sit_center_t                sel_own_c_i,
+    input logic        [   PED_W-1:0] sel_parent_ped_i,
+    input sit_resid_t                 sel_parent_z_i,
+    input sit_center_t                sel_parent_c_i,
+    input sit_order_t                 sel_order_i,
 
     // Search problem of every context
-    input logic [CONTEXTS-1:0][ LEVELS-1:0][    2:0]           level_bits_i,
-    input logic [CONTEXTS-1:0][STREAMS-1:0][G_W-1:0]           g_i,
-    input logic [CONTEXTS-1:0][        5:0][    1:0][ A_W-1:0] a_i,
-    input logic [CONTEXTS-1:0][        5:0][    1:0][AN_W-1:0] a_norm_i,
+    input logic        [CONTEXTS-1:0][ LEVELS-1:0][    2:0]           level_bits_i,
+    input logic        [CONTEXTS-1:0][STREAMS-1:0][G_W-1:0]           g_i,
+    input logic        [CONTEXTS-1:0][        5:0][    1:0][ A_W-1:0] a_i,
+    input logic        [CONTEXTS-1:0][        5:0][    1:0][AN_W-1:0] a_norm_i,
+    input sit_labels_t [CONTEXTS-1:0]                                 labels_i,
 
-    // Expanded node, stage 4
-    output logic                           exp_valid_o,
-    output logic [         1:0]            exp_ctx_o,
-    output logic [         3:0]            exp_level_o,
-    output logic                           exp_from_buffer_o,
-    output logic [   PED_W-1:0]            exp_ped_o,
-    output logic [  LEVELS-1:0][  Z_W-1:0] exp_own_z_o,
-    output logic [  LEVELS-1:0][CTR_W-1:0] exp_own_c_o,
-    output logic                           exp_sibling_exists_o,
-    output logic [2*PT_IDX_W:0]            exp_sibling_order_o,
-    output logic [   PED_W-1:0]            exp_sibling_ped_o,
-    output logic [  LEVELS-1:0][  Z_W-1:0] exp_sibling_z_o,
-    output logic [  LEVELS-1:0][CTR_W-1:0] exp_sibling_c_o,
-    output logic [PT_IDX_W-1:0]            exp_best_index_o,
-    output logic [   PED_W-1:0]            exp_best_ped_o,
-    output logic [  LEVELS-1:0][  Z_W-1:0] exp_best_z_o,
-    output logic [  LEVELS-1:0][CTR_W-1:0] exp_best_c_o,
-    output logic                           exp_second_exists_o,
-    output logic [2*PT_IDX_W:0]            exp_second_order_o,
-    output logic [   PED_W-1:0]            exp_second_ped_o,
-    output logic [  LEVELS-1:0][  Z_W-1:0] exp_second_z_o,
-    output logic [  LEVELS-1:0][CTR_W-1:0] exp_second_c_o
+    // Pass entering stage 4
+    output logic          exp_valid_o,
+    output sit_tse_pass_t exp_o
 );
 
   // ==========================================================================
@@ -60,38 +42,39 @@ module sit_tse_expand
   localparam int unsigned DIFF_W = 32;
   localparam int unsigned PROD_W = 34;
   localparam int unsigned SQUARE_W = 27;
+  // Square of a Z-format increment over the PED resolution
+  localparam int unsigned SQUARE_SHIFT = 2 * Z_FRAC - PED_FRAC;
+  localparam int unsigned TOTAL_W = 2 * SQUARE_W + 1;
   localparam int OFFSETS = 9;
-  localparam int CENTER_OFFSET = 4;
+  localparam int CENTER = 4;
+  localparam int CHOICES = 5;
+  // Levels of streams 0 to 2, the only ones a lower point can update
+  localparam int UPDATED = LEVELS - 2;
+  localparam int unsigned HALF_W = CTR_W - CTR_FRAC - 1;
 
   typedef struct packed {
-    logic [PT_IDX_W-1:0] hi;
-    logic [PT_IDX_W-1:0] lo;
-    logic                last_up;
-  } order_t;
-
-  typedef struct packed {
-    logic   exists;
-    order_t order;
+    logic       exists;
+    sit_order_t order;
   } step_t;
 
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [PT_W-1:0] point_t;
 
   function automatic logic [PT_IDX_W-1:0] max_index(input logic [2:0] bits);
     return PT_IDX_W'((7'd1 << bits) - 7'd1);
   endfunction
 
-  function automatic logic signed [PT_W-1:0] point_of(input logic [PT_IDX_W-1:0] index,
-                                                      input logic [2:0] bits);
+  function automatic point_t point_of(input logic [PT_IDX_W-1:0] index, input logic [2:0] bits);
     return PT_W'({1'b0, index, 1'b0} - {2'b0, max_index(bits)});
   endfunction
 
-  function automatic logic [PT_IDX_W-1:0] index_of(input order_t order);
+  function automatic logic [PT_IDX_W-1:0] index_of(input sit_order_t order);
     return order.last_up ? order.hi : order.lo;
   endfunction
 
   // Next point in Schnorr-Euchner order, preferring the side opposite the last
-  function automatic step_t next_point(input order_t order, input logic [2:0] bits);
+  function automatic step_t next_point(input sit_order_t order, input logic [2:0] bits);
     logic  up_ok;
     logic  down_ok;
     step_t step;
@@ -107,20 +90,6 @@ module sit_tse_expand
       step.order.last_up = 1'b0;
     end
     return step;
-  endfunction
-
-  // Odd point nearest the center, clamped to the axis
-  function automatic logic [PT_IDX_W-1:0] start_index(input logic [CTR_W-CTR_FRAC-2:0] center_half,
-                                                      input logic [2:0] bits);
-    logic signed [CTR_W-CTR_FRAC-2:0] half;
-    logic signed [CTR_W-CTR_FRAC+1:0] index;
-    logic        [      PT_IDX_W-1:0] half_points;
-    half        = $signed(center_half);
-    half_points = PT_IDX_W'(({1'b0, max_index(bits)} + 1'b1) >> 1);
-    index       = (CTR_W - CTR_FRAC + 2)'(half) + $signed({6'b0, half_points});
-    if (bits == '0 || index < 0) return '0;
-    if (index > $signed({6'b0, max_index(bits)})) return max_index(bits);
-    return PT_IDX_W'(index);
   endfunction
 
   // Pair index of a lower and an upper stream
@@ -162,55 +131,123 @@ module sit_tse_expand
     logic signed [SQUARE_W-1:0] narrow;
     // Fraction bits below the PED resolution are dropped
     /* verilator lint_off UNUSEDSIGNAL */
-    logic        [2*SQUARE_W:0] total;
+    logic        [ TOTAL_W-1:0] total;
     /* verilator lint_on UNUSEDSIGNAL */
     fits   = (diff[DIFF_W-1:SQUARE_W-1] == '0) || (diff[DIFF_W-1:SQUARE_W-1] == '1);
     narrow = diff[SQUARE_W-1:0];
-    total  = (2 * SQUARE_W + 1)'(narrow * narrow) + (2 * SQUARE_W + 1)'({parent, 20'b0});
-    return (!fits || (|total[2*SQUARE_W:PED_W+20])) ? PED_MAX : total[PED_W+19:20];
+    total  = TOTAL_W'(narrow * narrow) + TOTAL_W'({parent, SQUARE_SHIFT'(0)});
+    if (!fits || (|total[TOTAL_W-1:PED_W+SQUARE_SHIFT])) return PED_MAX;
+    return total[PED_W+SQUARE_SHIFT-1:SQUARE_SHIFT];
   endfunction
 
-  // Increment of the point a given number of indices from the start
-  function automatic diff_t diff_at(input diff_t [OFFSETS-1:0] diff,
-                                    input logic signed [2:0] offset);
-    case (offset)
-      -3'sd2:  return diff[CENTER_OFFSET-4];
-      -3'sd1:  return diff[CENTER_OFFSET-2];
-      3'sd1:   return diff[CENTER_OFFSET+2];
-      3'sd2:   return diff[CENTER_OFFSET+4];
-      default: return diff[CENTER_OFFSET];
-    endcase
+  // Label of a point index in one axis table
+  function automatic logic [MAX_PAM_BITS-1:0] label_of(input logic [LABEL_BITS-1:0] table_bits,
+                                                       input logic [2:0] bits,
+                                                       input logic [PT_IDX_W-1:0] index);
+    logic [MAX_PAM_BITS-1:0] label;
+    logic [MAX_PAM_BITS-1:0] mask;
+    label = '0;
+    mask  = MAX_PAM_BITS'((7'd1 << bits) - 7'd1);
+    for (int p = 1; p <= MAX_PAM_BITS; p++) begin
+      for (int i = 0; i < (1 << p); i++) begin
+        if ((bits == 3'(p)) && (index == PT_IDX_W'(i))) begin
+          label = table_bits[label_offset(3'(p))+p*i+:MAX_PAM_BITS];
+        end
+      end
+    end
+    return label & mask;
+  endfunction
+
+  function automatic logic [LABEL_BITS-1:0] axis_table(input sit_labels_t labels,
+                                                       input logic level_odd);
+    return level_odd ? labels.label_i : labels.label_q;
   endfunction
 
   // ==========================================================================
-  // Stage 1: start index and next sibling
+  // Stage 1: start point, candidate points and next sibling
   // ==========================================================================
 
-  logic  [         2:0] s1_child_level;
-  logic  [         2:0] s1_child_bits;
-  logic  [PT_IDX_W-1:0] s1_start;
-  step_t                s1_sibling;
+  typedef struct packed {
+    logic [1:0]                   ctx;
+    logic [3:0]                   level;
+    logic                         from_buffer;
+    logic [PED_W-1:0]             ped;
+    logic [PED_W-1:0]             parent_ped;
+    logic [PT_IDX_W-1:0]          start;
+    logic [OFFSETS-1:0][PT_W-1:0] point;
+    logic [PT_W-1:0]              start_negated;
+    step_t                        sibling;
+    logic [PT_W-1:0]              sibling_point;
+    logic [PT_W-1:0]              sibling_negated;
+    sit_resid_t                   own_z;
+    sit_center_t                  own_c;
+    sit_resid_t                   parent_z;
+    sit_center_t                  parent_c;
+  } stage2_t;
 
+  logic        [         2:0] s1_child_level;
+  logic        [         2:0] s1_child_bits;
+  logic        [         2:0] s1_node_bits;
+  logic signed [  HALF_W-1:0] s1_half;
+  logic signed [  HALF_W-1:0] s1_half_clamped;
+  logic signed [    HALF_W:0] s1_half_points;
+  logic signed [    HALF_W:0] s1_half_wide;
+  logic        [         5:0] s1_half_count;
+  logic        [PT_IDX_W-1:0] s1_sibling_index;
+  stage2_t                    s1;
+
+  // The start point is the odd integer 2*floor(c/2)+1 clamped to the axis,
+  // so it and its negation come from the clamped half without an add.
   always_comb begin
-    s1_child_level = 3'(sel_level_i - 4'd1);
-    s1_child_bits  = level_bits_i[sel_ctx_i][s1_child_level];
-    s1_start       = start_index(sel_own_c_i[s1_child_level][CTR_W-1:CTR_FRAC+1], s1_child_bits);
-    s1_sibling     = next_point(order_t'(sel_order_i), level_bits_i[sel_ctx_i][sel_level_i[2:0]]);
-    if (!sel_from_buffer_i) s1_sibling.exists = 1'b0;
+    s1_child_level      = 3'(sel_level_i - 4'd1);
+    s1_child_bits       = level_bits_i[sel_ctx_i][s1_child_level];
+    s1_node_bits        = level_bits_i[sel_ctx_i][sel_level_i[2:0]];
+    s1_half             = $signed(sel_own_c_i[s1_child_level][CTR_W-1:CTR_FRAC+1]);
+    s1_half_count       = (s1_child_bits == '0) ? '0 : 6'd1 << (s1_child_bits - 3'd1);
+    s1_half_points      = $signed((HALF_W + 1)'(s1_half_count));
+    s1_half_wide        = $signed({s1_half[HALF_W-1], s1_half});
+    if (s1_half_wide >= s1_half_points) begin
+      s1_half_clamped = HALF_W'(s1_half_points) - HALF_W'(1);
+    end else if (s1_half_wide < -s1_half_points) begin
+      s1_half_clamped = HALF_W'(-s1_half_points);
+    end else begin
+      s1_half_clamped = s1_half;
+    end
+
+    s1             = '0;
+    s1.ctx         = sel_ctx_i;
+    s1.level       = sel_level_i;
+    s1.from_buffer = sel_from_buffer_i;
+    s1.ped         = sel_ped_i;
+    s1.parent_ped  = sel_parent_ped_i;
+    s1.own_z       = sel_own_z_i;
+    s1.own_c       = sel_own_c_i;
+    s1.parent_z    = sel_parent_z_i;
+    s1.parent_c    = sel_parent_c_i;
+
+    if (s1_child_bits == '0) begin
+      s1.start = '0;
+      for (int offset = 0; offset < OFFSETS; offset++) begin
+        s1.point[offset] = PT_W'(offset - CENTER);
+      end
+      s1.start_negated = '0;
+    end else begin
+      s1.start = PT_IDX_W'(s1_half_clamped + HALF_W'(s1_half_points));
+      for (int offset = 0; offset < OFFSETS; offset++) begin
+        s1.point[offset] = PT_W'({s1_half_clamped, 1'b1}) + PT_W'(offset - CENTER);
+      end
+      s1.start_negated = PT_W'({~s1_half_clamped, 1'b1});
+    end
+
+    s1.sibling = next_point(sel_order_i, s1_node_bits);
+    if (!sel_from_buffer_i) s1.sibling.exists = 1'b0;
+    s1_sibling_index   = index_of(s1.sibling.order);
+    s1.sibling_point   = point_of(s1_sibling_index, s1_node_bits);
+    s1.sibling_negated = point_of(~s1_sibling_index & max_index(s1_node_bits), s1_node_bits);
   end
 
-  logic                            s2_valid;
-  logic  [         1:0]            s2_ctx;
-  logic  [         3:0]            s2_level;
-  logic                            s2_from_buffer;
-  logic  [PT_IDX_W-1:0]            s2_start;
-  logic  [   PED_W-1:0]            s2_ped;
-  logic  [  LEVELS-1:0][  Z_W-1:0] s2_own_z;
-  logic  [  LEVELS-1:0][CTR_W-1:0] s2_own_c;
-  logic  [   PED_W-1:0]            s2_parent_ped;
-  logic  [  LEVELS-1:0][  Z_W-1:0] s2_parent_z;
-  logic  [  LEVELS-1:0][CTR_W-1:0] s2_parent_c;
-  step_t                           s2_sibling;
+  logic    s2_valid;
+  stage2_t s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s2_valid <= 1'b0;
@@ -218,120 +255,130 @@ module sit_tse_expand
   end
 
   always_ff @(posedge clk) begin
-    if (sel_valid_i) begin
-      s2_ctx         <= sel_ctx_i;
-      s2_level       <= sel_level_i;
-      s2_from_buffer <= sel_from_buffer_i;
-      s2_start       <= s1_start;
-      s2_ped         <= sel_ped_i;
-      s2_own_z       <= sel_own_z_i;
-      s2_own_c       <= sel_own_c_i;
-      s2_parent_ped  <= sel_parent_ped_i;
-      s2_parent_z    <= sel_parent_z_i;
-      s2_parent_c    <= sel_parent_c_i;
-      s2_sibling     <= s1_sibling;
-    end
+    if (sel_valid_i) s2 <= s1;
   end
 
   // ==========================================================================
-  // Stage 2: increments and update products
+  // Stage 2: increments, update products and labels
   // ==========================================================================
 
-  logic        [        2:0] s2_child_level;
-  logic        [        2:0] s2_child_bits;
-  logic        [        1:0] s2_child_stream;
-  logic        [        1:0] s2_node_stream;
-  logic signed [   PT_W-1:0] s2_start_point;
-  logic signed [   PT_W-1:0] s2_sibling_point;
-  logic signed [      G_W:0] s2_child_g;
-  logic signed [      G_W:0] s2_node_g;
-  diff_t                     s2_g_start;
-  logic        [        2:0] s2_room_up;
-  logic        [        2:0] s2_room_down;
-  diff_t       [OFFSETS-1:0] s2_diff;
-  diff_t                     s2_sibling_diff;
-  prod_t       [ LEVELS-1:0] s2_child_part_z;
-  prod_t       [ LEVELS-1:0] s2_child_part_c;
-  prod_t       [ LEVELS-1:0] s2_sibling_part_z;
-  prod_t       [ LEVELS-1:0] s2_sibling_part_c;
+  typedef struct packed {
+    logic [1:0]                                 ctx;
+    logic [3:0]                                 level;
+    logic                                       from_buffer;
+    logic [PED_W-1:0]                           ped;
+    logic [PED_W-1:0]                           parent_ped;
+    logic [PT_IDX_W-1:0]                        start;
+    step_t                                      sibling;
+    logic [2:0]                                 room_up;
+    logic [2:0]                                 room_down;
+    logic                                       g_zero;
+    logic [OFFSETS-1:0][DIFF_W-1:0]             diff;
+    logic [DIFF_W-1:0]                          sibling_diff;
+    logic [UPDATED-1:0][PROD_W-1:0]             child_part_z;
+    logic [UPDATED-1:0][PROD_W-1:0]             child_part_c;
+    logic [UPDATED-1:0][A_W-1:0]                child_coef_z;
+    logic [UPDATED-1:0][AN_W-1:0]               child_coef_c;
+    logic [UPDATED-1:0]                         child_negated;
+    logic [UPDATED-1:0][PROD_W-1:0]             sibling_part_z;
+    logic [UPDATED-1:0][PROD_W-1:0]             sibling_part_c;
+    logic [CHOICES-1:0][MAX_PAM_BITS-1:0]       child_label;
+    logic [MAX_PAM_BITS-1:0]                    sibling_label;
+    sit_resid_t                                 own_z;
+    sit_center_t                                own_c;
+    sit_resid_t                                 parent_z;
+    sit_center_t                                parent_c;
+  } stage3_t;
+
+  logic        [2:0] s2_child_level;
+  logic        [2:0] s2_child_bits;
+  logic        [2:0] s2_node_bits;
+  logic        [1:0] s2_child_stream;
+  logic        [1:0] s2_node_stream;
+  logic signed [G_W:0] s2_child_g;
+  logic signed [G_W:0] s2_node_g;
+  stage3_t           s2_out;
 
   always_comb begin
-    s2_child_level   = 3'(s2_level - 4'd1);
-    s2_child_bits    = level_bits_i[s2_ctx][s2_child_level[2:0]];
-    s2_child_stream  = s2_child_level[2:1];
-    s2_node_stream   = s2_level[2:1];
-    s2_start_point   = point_of(s2_start, s2_child_bits);
-    s2_sibling_point = point_of(index_of(s2_sibling.order), level_bits_i[s2_ctx][s2_level[2:0]]);
-    s2_child_g       = $signed({1'b0, g_i[s2_ctx][s2_child_stream]});
-    s2_node_g        = $signed({1'b0, g_i[s2_ctx][s2_node_stream]});
+    s2_child_level  = 3'(s2.level - 4'd1);
+    s2_child_bits   = level_bits_i[s2.ctx][s2_child_level];
+    s2_node_bits    = level_bits_i[s2.ctx][s2.level[2:0]];
+    s2_child_stream = s2_child_level[2:1];
+    s2_node_stream  = s2.level[2:1];
+    s2_child_g      = $signed({1'b0, g_i[s2.ctx][s2_child_stream]});
+    s2_node_g       = $signed({1'b0, g_i[s2.ctx][s2_node_stream]});
 
-    // Room above and below the best child for each correction
+    s2_out             = '0;
+    s2_out.ctx         = s2.ctx;
+    s2_out.level       = s2.level;
+    s2_out.from_buffer = s2.from_buffer;
+    s2_out.ped         = s2.ped;
+    s2_out.parent_ped  = s2.parent_ped;
+    s2_out.start       = s2.start;
+    s2_out.sibling     = s2.sibling;
+    s2_out.own_z       = s2.own_z;
+    s2_out.own_c       = s2.own_c;
+    s2_out.parent_z    = s2.parent_z;
+    s2_out.parent_c    = s2.parent_c;
+    s2_out.g_zero      = g_i[s2.ctx][s2_child_stream] == '0;
+
+    // Room above and below the start for each correction
     for (int offset = 0; offset < 3; offset++) begin
-      s2_room_up[offset] = ({1'b0, s2_start} + 7'(offset)) <
+      s2_out.room_up[offset] = ({1'b0, s2.start} + 7'(offset)) <
           ({1'b0, max_index(s2_child_bits)} + 7'd1);
-      s2_room_down[offset] = ({1'b0, s2_start} + 7'(offset)) > 7'd1;
+      s2_out.room_down[offset] = ({1'b0, s2.start} + 7'(offset)) > 7'd1;
     end
 
-    // Children increments around the start point
-    s2_g_start = DIFF_W'(s2_child_g * s2_start_point);
-    // Three points away is never a first or second child
+    // Increments of the children around the start, and of the sibling
     for (int offset = 0; offset < OFFSETS; offset++) begin
-      if ((offset - CENTER_OFFSET == 3) || (offset - CENTER_OFFSET == -3)) begin
-        s2_diff[offset] = '0;
-      end else begin
-        s2_diff[offset] = DIFF_W'($signed(s2_own_z[s2_child_level[2:0]])) - s2_g_start -
-            DIFF_W'(s2_child_g * (offset - CENTER_OFFSET));
-      end
+      s2_out.diff[offset] = DIFF_W'($signed(s2.own_z[s2_child_level])) -
+          DIFF_W'(s2_child_g * $signed(s2.point[offset]));
     end
-    s2_sibling_diff = DIFF_W'($signed(s2_parent_z[s2_level[2:0]])) -
-        DIFF_W'(s2_node_g * s2_sibling_point);
+    s2_out.sibling_diff = DIFF_W'($signed(s2.parent_z[s2.level[2:0]])) -
+        DIFF_W'(s2_node_g * $signed(s2.sibling_point));
 
-    // Lower-level updates, product merged with the subtract
-    for (int m = 0; m < LEVELS; m++) begin
+    // Lower-level updates for the start point and the sibling
+    for (int m = 0; m < UPDATED; m++) begin
       logic [1:0] child_coupling;
       logic [1:0] node_coupling;
       logic [2:0] child_pair;
       logic [2:0] node_pair;
-      logic signed [PT_W:0] child_point;
-      logic signed [PT_W:0] node_point;
+      logic signed [PT_W-1:0] child_point;
+      logic signed [PT_W-1:0] node_point;
       child_coupling = coupling_of(1'(m), s2_child_level[0]);
-      node_coupling = coupling_of(1'(m), s2_level[0]);
+      node_coupling = coupling_of(1'(m), s2.level[0]);
       child_pair = pair_of(2'(m >> 1), s2_child_stream);
       node_pair = pair_of(2'(m >> 1), s2_node_stream);
-      child_point = child_coupling[0] ? -(PT_W + 1)'(s2_start_point) : (PT_W + 1)'(s2_start_point);
-      node_point     = node_coupling[0] ? -(PT_W + 1)'(s2_sibling_point) :
-          (PT_W + 1)'(s2_sibling_point);
-      s2_child_part_z[m] = PROD_W'($signed(s2_own_z[m])) -
-          PROD_W'($signed(a_i[s2_ctx][child_pair][child_coupling[1]]) * child_point);
-      s2_child_part_c[m] = PROD_W'($signed(s2_own_c[m])) -
-          PROD_W'($signed(a_norm_i[s2_ctx][child_pair][child_coupling[1]]) * child_point);
-      s2_sibling_part_z[m] = PROD_W'($signed(s2_parent_z[m])) -
-          PROD_W'($signed(a_i[s2_ctx][node_pair][node_coupling[1]]) * node_point);
-      s2_sibling_part_c[m] = PROD_W'($signed(s2_parent_c[m])) -
-          PROD_W'($signed(a_norm_i[s2_ctx][node_pair][node_coupling[1]]) * node_point);
+      child_point = child_coupling[0] ? s2.start_negated : s2.point[CENTER];
+      node_point = node_coupling[0] ? s2.sibling_negated : s2.sibling_point;
+      s2_out.child_coef_z[m] = a_i[s2.ctx][child_pair][child_coupling[1]];
+      s2_out.child_coef_c[m] = a_norm_i[s2.ctx][child_pair][child_coupling[1]];
+      s2_out.child_negated[m] = child_coupling[0];
+      s2_out.child_part_z[m] = PROD_W'($signed(s2.own_z[m])) -
+          PROD_W'($signed(a_i[s2.ctx][child_pair][child_coupling[1]]) * child_point);
+      s2_out.child_part_c[m] = PROD_W'($signed(s2.own_c[m])) -
+          PROD_W'($signed(a_norm_i[s2.ctx][child_pair][child_coupling[1]]) * child_point);
+      s2_out.sibling_part_z[m] = PROD_W'($signed(s2.parent_z[m])) -
+          PROD_W'($signed(a_i[s2.ctx][node_pair][node_coupling[1]]) * node_point);
+      s2_out.sibling_part_c[m] = PROD_W'($signed(s2.parent_c[m])) -
+          PROD_W'($signed(a_norm_i[s2.ctx][node_pair][node_coupling[1]]) * node_point);
     end
+
+    // Labels of the candidate children and of the sibling
+    for (int choice = 0; choice < CHOICES; choice++) begin
+      s2_out.child_label[choice] = label_of(
+          axis_table(labels_i[s2.ctx], s2_child_level[0]),
+          s2_child_bits,
+          PT_IDX_W'(s2.start + PT_IDX_W'(choice - 2))
+      );
+    end
+    s2_out.sibling_label = label_of(
+        axis_table(labels_i[s2.ctx], s2.level[0]), s2_node_bits, index_of(s2.sibling.order)
+    );
   end
 
-  logic                            s3_valid;
-  logic  [         1:0]            s3_ctx;
-  logic  [         3:0]            s3_level;
-  logic                            s3_from_buffer;
-  logic  [PT_IDX_W-1:0]            s3_start;
-  logic  [   PED_W-1:0]            s3_ped;
-  logic  [  LEVELS-1:0][  Z_W-1:0] s3_own_z;
-  logic  [  LEVELS-1:0][CTR_W-1:0] s3_own_c;
-  logic  [   PED_W-1:0]            s3_parent_ped;
-  logic  [  LEVELS-1:0][  Z_W-1:0] s3_parent_z;
-  logic  [  LEVELS-1:0][CTR_W-1:0] s3_parent_c;
-  step_t                           s3_sibling;
-  diff_t [ OFFSETS-1:0]            s3_diff;
-  diff_t                           s3_sibling_diff;
-  logic  [         2:0]            s3_room_up;
-  logic  [         2:0]            s3_room_down;
-  prod_t [  LEVELS-1:0]            s3_child_part_z;
-  prod_t [  LEVELS-1:0]            s3_child_part_c;
-  prod_t [  LEVELS-1:0]            s3_sibling_part_z;
-  prod_t [  LEVELS-1:0]            s3_sibling_part_c;
+  logic    s3_valid;
+  stage3_t s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s3_valid <= 1'b0;
@@ -339,119 +386,152 @@ module sit_tse_expand
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid) begin
-      s3_ctx            <= s2_ctx;
-      s3_level          <= s2_level;
-      s3_from_buffer    <= s2_from_buffer;
-      s3_start          <= s2_start;
-      s3_ped            <= s2_ped;
-      s3_own_z          <= s2_own_z;
-      s3_own_c          <= s2_own_c;
-      s3_parent_ped     <= s2_parent_ped;
-      s3_parent_z       <= s2_parent_z;
-      s3_parent_c       <= s2_parent_c;
-      s3_sibling        <= s2_sibling;
-      s3_diff           <= s2_diff;
-      s3_sibling_diff   <= s2_sibling_diff;
-      s3_room_up        <= s2_room_up;
-      s3_room_down      <= s2_room_down;
-      s3_child_part_z   <= s2_child_part_z;
-      s3_child_part_c   <= s2_child_part_c;
-      s3_sibling_part_z <= s2_sibling_part_z;
-      s3_sibling_part_c <= s2_sibling_part_c;
-    end
+    if (s2_valid) s3 <= s2_out;
   end
 
   // ==========================================================================
-  // Stage 3: order, PEDs and vector updates
+  // Stage 3: correction, order, PEDs and vector updates
   // ==========================================================================
 
-  logic        [         2:0]            s3_child_level;
-  logic        [         1:0]            s3_child_stream;
-  logic        [         1:0]            s3_node_stream;
-  logic                                  s3_has_children;
-  logic                                  s3_move_up;
-  logic                                  s3_move_down;
-  logic        [PT_IDX_W-1:0]            s3_best;
-  logic signed [         2:0]            s3_best_offset;
-  logic signed [         2:0]            s3_second_offset;
-  diff_t                                 s3_best_diff;
-  diff_t                                 s3_second_diff;
-  step_t                                 s3_second;
-  logic                                  s3_up_ok;
-  logic                                  s3_down_ok;
-  logic                                  s3_take_up;
-  logic        [   PED_W-1:0]            s3_best_ped;
-  logic        [   PED_W-1:0]            s3_second_ped;
-  logic        [   PED_W-1:0]            s3_sibling_ped;
-  logic        [  LEVELS-1:0][  Z_W-1:0] s3_best_z;
-  logic        [  LEVELS-1:0][CTR_W-1:0] s3_best_c;
-  logic        [  LEVELS-1:0][  Z_W-1:0] s3_second_z;
-  logic        [  LEVELS-1:0][CTR_W-1:0] s3_second_c;
-  logic        [  LEVELS-1:0][  Z_W-1:0] s3_sibling_z;
-  logic        [  LEVELS-1:0][CTR_W-1:0] s3_sibling_c;
+  // Every candidate is squared and updated in parallel, and the correction
+  // only selects among the results, so that no compare sits in front of the
+  // multipliers or adders.
+
+  logic        [         1:0]                s3_child_stream;
+  logic        [         1:0]                s3_node_stream;
+  logic                                      s3_has_children;
+  logic                                      s3_move_up;
+  logic                                      s3_move_down;
+  logic signed [         2:0]                s3_best_offset;
+  logic signed [         2:0]                s3_second_offset;
+  logic        [         2:0]                s3_best_choice;
+  logic        [         2:0]                s3_second_choice;
+  logic                                      s3_up_ok;
+  logic                                      s3_down_ok;
+  logic                                      s3_up_first;
+  logic                                      s3_above_clear;
+  logic                                      s3_below_clear;
+  logic                                      s3_take_up;
+  logic        [PT_IDX_W-1:0]                s3_best;
+  logic        [ CHOICES-1:0][   PED_W-1:0]  s3_ped;
+  logic        [UPDATED-1:0][CHOICES-1:0][Z_W-1:0]   s3_choice_z;
+  logic        [UPDATED-1:0][CHOICES-1:0][CTR_W-1:0] s3_choice_c;
+  sit_tse_pass_t                             s3_out;
+
+  function automatic logic is_negative(input logic [DIFF_W-1:0] value);
+    return value[DIFF_W-1];
+  endfunction
+
+  function automatic logic is_positive(input logic [DIFF_W-1:0] value);
+    return !value[DIFF_W-1] && (value != '0);
+  endfunction
+
+  // Candidate of an index step from the start, with the coupling sign
+  function automatic logic [2:0] choice_of(input logic signed [2:0] offset, input logic negated);
+    return negated ? 3'(3'sd2 - offset) : 3'(offset + 3'sd2);
+  endfunction
 
   always_comb begin
-    s3_child_level = 3'(s3_level - 4'd1);
-    s3_child_stream = s3_child_level[2:1];
-    s3_node_stream = s3_level[2:1];
-    s3_has_children = s3_level != '0;
+    s3_child_stream = 2'((s3.level - 4'd1) >> 1);
+    s3_node_stream  = s3.level[2:1];
+    s3_has_children = s3.level != '0;
 
     // One correction step, then the direction of the order
-    s3_move_up = !s3_diff[CENTER_OFFSET+1][DIFF_W-1] && (s3_diff[CENTER_OFFSET+1] != '0) &&
-        s3_room_up[1];
-    s3_move_down = !s3_move_up && s3_diff[CENTER_OFFSET-1][DIFF_W-1] && s3_room_down[1];
+    s3_move_up = is_positive(s3.diff[CENTER+1]) && s3.room_up[1];
+    s3_move_down = !s3_move_up && is_negative(s3.diff[CENTER-1]) && s3.room_down[1];
     s3_best_offset = s3_move_up ? 3'sd1 : (s3_move_down ? -3'sd1 : 3'sd0);
-    s3_best = s3_start + PT_IDX_W'(s3_best_offset);
-    s3_best_diff = diff_at(s3_diff, s3_best_offset);
+    s3_best = s3.start + PT_IDX_W'(s3_best_offset);
+    s3_best_choice = 3'(s3_best_offset + 3'sd2);
+
+    // Neighbours of the best child, and the increments halfway to them
+    s3_up_ok = s3.room_up[2'(unsigned'(s3_best_offset + 3'sd1))];
+    s3_down_ok = s3.room_down[2'(unsigned'(s3_best_offset + 3'sd1))];
+    case (s3_best_offset)
+      -3'sd1: begin
+        s3_up_first    = !is_negative(s3.diff[CENTER-2]);
+        s3_above_clear = !is_positive(s3.diff[CENTER-1]);
+        s3_below_clear = !is_negative(s3.diff[CENTER-3]);
+      end
+      3'sd1: begin
+        s3_up_first    = !is_negative(s3.diff[CENTER+2]);
+        s3_above_clear = !is_positive(s3.diff[CENTER+3]);
+        s3_below_clear = !is_negative(s3.diff[CENTER+1]);
+      end
+      default: begin
+        s3_up_first    = !is_negative(s3.diff[CENTER]);
+        s3_above_clear = !is_positive(s3.diff[CENTER+1]);
+        s3_below_clear = !is_negative(s3.diff[CENTER-1]);
+      end
+    endcase
 
     // Second child, preferring the side of the residual
-    // Room is indexed by the best offset plus one, taken as unsigned so that
-    // a signed index never falls outside the array
-    s3_up_ok = s3_room_up[2'(unsigned'(s3_best_offset+3'sd1))];
-    s3_down_ok = s3_room_down[2'(unsigned'(s3_best_offset+3'sd1))];
-    s3_take_up = s3_up_ok && (!s3_best_diff[DIFF_W-1] || !s3_down_ok);
-    s3_second.exists = s3_up_ok || s3_down_ok;
-    s3_second.order.hi = s3_take_up ? s3_best + 1'b1 : s3_best;
-    s3_second.order.lo = s3_take_up ? s3_best : s3_best - 1'b1;
-    s3_second.order.last_up = s3_take_up;
+    s3_take_up = s3_up_ok && (s3_up_first || !s3_down_ok);
     s3_second_offset = s3_take_up ? s3_best_offset + 3'sd1 : s3_best_offset - 3'sd1;
-    s3_second_diff = diff_at(s3_diff, s3_second_offset);
-    if (!s3_has_children) s3_second.exists = 1'b0;
+    s3_second_choice = 3'(s3_second_offset + 3'sd2);
 
-    s3_best_ped    = ped_of(s3_best_diff, s3_ped);
-    s3_second_ped  = ped_of(s3_second_diff, s3_ped);
-    s3_sibling_ped = ped_of(s3_sibling_diff, s3_parent_ped);
+    // PEDs of every candidate child
+    for (int choice = 0; choice < CHOICES; choice++) begin
+      s3_ped[choice] = ped_of(s3.diff[CENTER+2*(choice-2)], s3.ped);
+    end
 
-    // Lower levels of lower streams take the fixed point
-    s3_best_z      = s3_own_z;
-    s3_best_c      = s3_own_c;
-    s3_second_z    = s3_own_z;
-    s3_second_c    = s3_own_c;
-    s3_sibling_z   = s3_parent_z;
-    s3_sibling_c   = s3_parent_c;
-    for (int m = 0; m < LEVELS; m++) begin
-      logic [1:0] coupling;
-      logic [2:0] pair;
-      logic signed [A_W-1:0] coefficient;
-      logic signed [AN_W-1:0] coefficient_norm;
-      logic signed [3:0] best_step;
-      logic signed [3:0] second_step;
-      coupling = coupling_of(1'(m), s3_child_level[0]);
-      pair = pair_of(2'(m >> 1), s3_child_stream);
-      coefficient = a_i[s3_ctx][pair][coupling[1]];
-      coefficient_norm = a_norm_i[s3_ctx][pair][coupling[1]];
-      best_step = coupling[0] ? -4'(2 * s3_best_offset) : 4'(2 * s3_best_offset);
-      second_step = coupling[0] ? -4'(2 * s3_second_offset) : 4'(2 * s3_second_offset);
-      if (s3_has_children && (2'(m >> 1) < s3_child_stream)) begin
-        s3_best_z[m]   = saturate_z(s3_child_part_z[m] - PROD_W'(coefficient * best_step));
-        s3_best_c[m]   = saturate_c(s3_child_part_c[m] - PROD_W'(coefficient_norm * best_step));
-        s3_second_z[m] = saturate_z(s3_child_part_z[m] - PROD_W'(coefficient * second_step));
-        s3_second_c[m] = saturate_c(s3_child_part_c[m] - PROD_W'(coefficient_norm * second_step));
+    // Lower-level updates of every candidate, completed by a shifted coefficient
+    for (int m = 0; m < UPDATED; m++) begin
+      for (int choice = 0; choice < CHOICES; choice++) begin
+        logic signed [3:0] step;
+        step = 4'(2 * (choice - 2));
+        s3_choice_z[m][choice] = saturate_z(
+            $signed(s3.child_part_z[m]) - PROD_W'($signed(s3.child_coef_z[m]) * step));
+        s3_choice_c[m][choice] = saturate_c(
+            $signed(s3.child_part_c[m]) - PROD_W'($signed(s3.child_coef_c[m]) * step));
       end
-      if (s3_from_buffer && (2'(m >> 1) < s3_node_stream)) begin
-        s3_sibling_z[m] = saturate_z(s3_sibling_part_z[m]);
-        s3_sibling_c[m] = saturate_c(s3_sibling_part_c[m]);
+    end
+
+    s3_out             = '0;
+    s3_out.ctx         = s3.ctx;
+    s3_out.level       = s3.level;
+    s3_out.from_buffer = s3.from_buffer;
+    s3_out.ped         = s3.ped;
+    s3_out.own_z       = s3.own_z;
+    s3_out.own_c       = s3.own_c;
+    s3_out.ordered     = s3.g_zero || ((!s3_up_ok || s3_above_clear) &&
+                                       (!s3_down_ok || s3_below_clear));
+
+    s3_out.best.exists        = s3_has_children;
+    s3_out.best.order.hi      = s3_best;
+    s3_out.best.order.lo      = s3_best;
+    s3_out.best.order.last_up = !s3_up_first;
+    s3_out.best.ped           = s3_ped[s3_best_choice];
+    s3_out.best.label         = s3.child_label[s3_best_choice];
+
+    s3_out.second.exists        = s3_has_children && (s3_up_ok || s3_down_ok);
+    s3_out.second.order.hi      = s3_take_up ? s3_best + 1'b1 : s3_best;
+    s3_out.second.order.lo      = s3_take_up ? s3_best : s3_best - 1'b1;
+    s3_out.second.order.last_up = s3_take_up;
+    s3_out.second.ped           = s3_ped[s3_second_choice];
+    s3_out.second.label         = s3.child_label[s3_second_choice];
+
+    s3_out.sibling.exists = s3.sibling.exists;
+    s3_out.sibling.order  = s3.sibling.order;
+    s3_out.sibling.ped    = ped_of(s3.sibling_diff, s3.parent_ped);
+    s3_out.sibling.label  = s3.sibling_label;
+
+    // Levels of the same or a higher stream keep the parent's values
+    s3_out.best.z    = s3.own_z;
+    s3_out.best.c    = s3.own_c;
+    s3_out.second.z  = s3.own_z;
+    s3_out.second.c  = s3.own_c;
+    s3_out.sibling.z = s3.parent_z;
+    s3_out.sibling.c = s3.parent_c;
+    for (int m = 0; m < UPDATED; m++) begin
+      if (s3_has_children && (2'(m >> 1) < s3_child_stream)) begin
+        s3_out.best.z[m] = s3_choice_z[m][choice_of(s3_best_offset, s3.child_negated[m])];
+        s3_out.best.c[m] = s3_choice_c[m][choice_of(s3_best_offset, s3.child_negated[m])];
+        s3_out.second.z[m] = s3_choice_z[m][choice_of(s3_second_offset, s3.child_negated[m])];
+        s3_out.second.c[m] = s3_choice_c[m][choice_of(s3_second_offset, s3.child_negated[m])];
+      end
+      if (s3.from_buffer && (2'(m >> 1) < s3_node_stream)) begin
+        s3_out.sibling.z[m] = saturate_z(s3.sibling_part_z[m]);
+        s3_out.sibling.c[m] = saturate_c(s3.sibling_part_c[m]);
       end
     end
   end
@@ -462,28 +542,7 @@ module sit_tse_expand
   end
 
   always_ff @(posedge clk) begin
-    if (s3_valid) begin
-      exp_ctx_o            <= s3_ctx;
-      exp_level_o          <= s3_level;
-      exp_from_buffer_o    <= s3_from_buffer;
-      exp_ped_o            <= s3_ped;
-      exp_own_z_o          <= s3_own_z;
-      exp_own_c_o          <= s3_own_c;
-      exp_sibling_exists_o <= s3_sibling.exists;
-      exp_sibling_order_o  <= s3_sibling.order;
-      exp_sibling_ped_o    <= s3_sibling_ped;
-      exp_sibling_z_o      <= s3_sibling_z;
-      exp_sibling_c_o      <= s3_sibling_c;
-      exp_best_index_o     <= s3_best;
-      exp_best_ped_o       <= s3_best_ped;
-      exp_best_z_o         <= s3_best_z;
-      exp_best_c_o         <= s3_best_c;
-      exp_second_exists_o  <= s3_second.exists;
-      exp_second_order_o   <= s3_second.order;
-      exp_second_ped_o     <= s3_second_ped;
-      exp_second_z_o       <= s3_second_z;
-      exp_second_c_o       <= s3_second_c;
-    end
+    if (s3_valid) exp_o <= s3_out;
   end
 
   // ==========================================================================
@@ -495,11 +554,18 @@ module sit_tse_expand
   assert property (@(posedge clk) disable iff (!rst_n)
                    s3_valid && s3_has_children |-> s3_second_offset >= -3'sd2 &&
                    s3_second_offset <= 3'sd2);
+  a_start_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s2_valid && s2.level != '0 |-> s2.start <= max_index(s2_child_bits));
+  a_start_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s2_valid && s2.level != '0 |->
+                   s2.point[CENTER] == point_of(s2.start, s2_child_bits));
   a_child_level_defined :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> s2_level <= 4'(LEVELS));
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> s2.level <= 4'(LEVELS));
   a_sibling_from_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   s2_valid && s2_from_buffer |-> s2_level < 4'(LEVELS));
+                   s2_valid && s2.from_buffer |-> s2.level < 4'(LEVELS));
 `endif
 
 endmodule
