@@ -478,11 +478,8 @@ package sit_pkg;
     sit_center_t             c;
   } sit_tse_node_t;
 
-  // Pass entering the last stage
+  // Node of a pass and its children, entering the last stage
   typedef struct packed {
-    logic [1:0]       ctx;
-    logic [3:0]       level;
-    logic             from_buffer;
     logic [PED_W-1:0] ped;
     sit_resid_t       own_z;
     sit_center_t      own_c;

@@ -182,8 +182,19 @@ module sit_tse
   sit_order_t                            select_order;
   logic                     [PASS_W-1:0] passes_next;
 
+  logic [1:0] phase_q;
+
+  // The slot phase comes from the previous cycle, which keeps the cycle
+  // counter input off the node select. The counter steps by one every cycle,
+  // so the two agree from the second cycle after reset, before any context
+  // can be busy.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phase_q <= '0;
+    else phase_q <= cycle_i[1:0] + 2'd1;
+  end
+
   always_comb begin
-    slot_ctx    = cycle_i[1:0];
+    slot_ctx    = phase_q;
     slot_active = busy_q[slot_ctx] && !ended_q[slot_ctx];
     has_node    = forward_valid_q[slot_ctx] || (|buffer_valid_q[slot_ctx]);
     cap_reached = cap_en_q[slot_ctx] && (passes_q[slot_ctx] >= PASS_W'(cap_q[slot_ctx]));
@@ -217,9 +228,10 @@ module sit_tse
   // ==========================================================================
 
   logic          exp_valid;
-  sit_tse_pass_t exp;
   logic [1:0]    exp_ctx;
   logic [3:0]    exp_level;
+  logic          exp_from_buffer;
+  sit_tse_pass_t exp;
 
   sit_tse_expand #(
       .CONTEXTS(SLOTS)
@@ -243,11 +255,11 @@ module sit_tse
       .a_norm_i         (a_norm_q),
       .labels_i         (context_labels),
       .exp_valid_o      (exp_valid),
+      .exp_ctx_o        (exp_ctx),
+      .exp_level_o      (exp_level),
+      .exp_from_buffer_o(exp_from_buffer),
       .exp_o            (exp)
   );
-
-  assign exp_ctx   = exp.ctx;
-  assign exp_level = exp.level;
 
   // ==========================================================================
   // Stage 4: leaf rule, bound compares and buffer write
@@ -296,31 +308,31 @@ module sit_tse
   endfunction
 
   always_comb begin
-    child_level = exp.level - 4'd1;
-    node_is_leaf = exp.level == 4'd0;
-    children_are_leaves = exp.level == 4'd1;
+    child_level = exp_level - 4'd1;
+    node_is_leaf = exp_level == 4'd0;
+    children_are_leaves = exp_level == 4'd1;
     leaf_candidate = node_is_leaf || children_are_leaves;
-    node_ordered = buffer_q[exp.ctx][exp.level[2:0]].ordered;
-    node_parent_ped = buffer_q[exp.ctx][exp.level[2:0]].parent_ped;
-    node_path = exp.from_buffer ? buffer_q[exp.ctx][exp.level[2:0]].path : forward_q[exp.ctx].path;
-    node_labels = exp.from_buffer ? buffer_q[exp.ctx][exp.level[2:0]].labels :
-        forward_q[exp.ctx].labels;
+    node_ordered = buffer_q[exp_ctx][exp_level[2:0]].ordered;
+    node_parent_ped = buffer_q[exp_ctx][exp_level[2:0]].parent_ped;
+    node_path = exp_from_buffer ? buffer_q[exp_ctx][exp_level[2:0]].path : forward_q[exp_ctx].path;
+    node_labels = exp_from_buffer ? buffer_q[exp_ctx][exp_level[2:0]].labels :
+        forward_q[exp_ctx].labels;
     best_path = with_index(node_path, child_level[2:0], exp.best.order.hi);
     best_labels = with_label(node_labels, child_level[2:0], exp.best.label);
-    soft_search = soft_q[exp.ctx];
-    radius = radius_q[exp.ctx];
-    bound = soft_search ? bound_q[exp.ctx] : radius;
+    soft_search = soft_q[exp_ctx];
+    radius = radius_q[exp_ctx];
+    bound = soft_search ? bound_q[exp_ctx] : radius;
     leaf_ped = node_is_leaf ? exp.ped : exp.best.ped;
     leaf_path = node_is_leaf ? node_path : best_path;
     leaf_labels = node_is_leaf ? node_labels : best_labels;
 
     accept = exp_valid && leaf_candidate &&
-        (!leaf_q[exp.ctx] || (leaf_ped < radius) ||
-         ((leaf_ped == radius) && (leaf_path < best_q[exp.ctx])));
+        (!leaf_q[exp_ctx] || (leaf_ped < radius) ||
+         ((leaf_ped == radius) && (leaf_path < best_q[exp_ctx])));
     // Only the radius of a hard search shrinks the bound within the pass
     shrink = accept && !soft_search;
 
-    sibling_keep = exp.from_buffer && exp.sibling.exists &&
+    sibling_keep = exp_from_buffer && exp.sibling.exists &&
         (node_ordered ? within_bound(exp.sibling.ped, bound, leaf_ped, shrink) :
                         within_bound(node_parent_ped, bound, leaf_ped, shrink));
     forward_keep = !leaf_candidate && (exp.best.ped <= bound);
@@ -335,19 +347,19 @@ module sit_tse
     end
 
     for (int level = 0; level < LEVELS; level++) begin
-      prune[level] = shrink && (key_of(buffer_q[exp.ctx][level].ordered, buffer_q[exp.ctx][level].ped,
-                                   buffer_q[exp.ctx][level].parent_ped) > leaf_ped);
+      prune[level] = shrink && (key_of(buffer_q[exp_ctx][level].ordered, buffer_q[exp_ctx][level].ped,
+                                   buffer_q[exp_ctx][level].parent_ped) > leaf_ped);
     end
 
     // Leaf event of a soft search, for the threshold unit
     event_valid = exp_valid && soft_search && leaf_candidate;
-    leaf_event.ctx = exp.ctx;
+    leaf_event.ctx = exp_ctx;
     leaf_event.accepted = accept;
     leaf_event.leaf_ped = leaf_ped;
     leaf_event.radius = radius;
-    leaf_event.differ = (leaf_labels ^ ml_labels_q[exp.ctx]) & exists[exp.ctx];
+    leaf_event.differ = (leaf_labels ^ ml_labels_q[exp_ctx]) & exists[exp_ctx];
     for (int k = 0; k < STREAMS; k++) begin
-      leaf_event.clamp[k] = clamp_sum(leaf_ped, clip_q[exp.ctx][k]);
+      leaf_event.clamp[k] = clamp_sum(leaf_ped, clip_q[exp_ctx][k]);
     end
     leaf_event.parent_labels = node_labels;
   end
@@ -358,7 +370,7 @@ module sit_tse
       first_leaf_o <= '0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        first_leaf_o[c] <= accept && (exp.ctx == 2'(c)) && !leaf_q[c];
+        first_leaf_o[c] <= accept && (exp_ctx == 2'(c)) && !leaf_q[c];
       end
     end
   end
@@ -405,27 +417,45 @@ module sit_tse
   // Result port
   // ==========================================================================
 
-  logic             lock_q;
-  logic [      1:0] lock_ctx_q;
-  logic [      1:0] beat_q;
-  logic [SLOTS-1:0] waiting;
-  logic [      1:0] winner_low;
-  logic [      1:0] winner_high;
-  logic [      1:0] choice;
-  logic [      1:0] out_ctx;
-  logic             fire;
+  logic                         lock_q;
+  logic [      1:0]             lock_ctx_q;
+  logic [      1:0]             beat_q;
+  logic [SLOTS-1:0][SLOTS-1:0] older_q;
+  logic [SLOTS-1:0]             waiting;
+  logic [      1:0]             winner_low;
+  logic [      1:0]             winner_high;
+  logic [      1:0]             choice;
+  logic [      1:0]             out_ctx;
+  logic                         fire;
+
+  // Slot order of every pair of contexts, set when either one is loaded, to
+  // keep the slot compares off the result path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_q <= '0;
+    end else begin
+      for (int c = 0; c < SLOTS; c++) begin
+        if (load_hit[c]) begin
+          for (int other = 0; other < SLOTS; other++) begin
+            if (other != c) begin
+              older_q[c][other] <= slot_before(load_i.tag.slot, tag_q[other].slot);
+              older_q[other][c] <= slot_before(tag_q[other].slot, load_i.tag.slot);
+            end
+          end
+        end
+      end
+    end
+  end
 
   // The oldest busy context owns the port and is offered once its search has
   // ended. A newer result that ended early is held back, because once offered
   // it could not be replaced and would block the older one behind it.
   always_comb begin
     waiting = busy_q;
-    winner_low = (waiting[0] && (!waiting[1] || !slot_before(tag_q[1].slot, tag_q[0].slot))) ?
-        2'd0 : 2'd1;
-    winner_high = (waiting[2] && (!waiting[3] || !slot_before(tag_q[3].slot, tag_q[2].slot))) ?
-        2'd2 : 2'd3;
-    choice = (waiting[winner_low] && (!waiting[winner_high] || !slot_before(
-                                      tag_q[winner_high].slot, tag_q[winner_low].slot))) ?
+    winner_low = (waiting[0] && (!waiting[1] || !older_q[1][0])) ? 2'd0 : 2'd1;
+    winner_high = (waiting[2] && (!waiting[3] || !older_q[3][2])) ? 2'd2 : 2'd3;
+    choice = (waiting[winner_low] && (!waiting[winner_high] ||
+                                      !older_q[winner_high][winner_low])) ?
         winner_low : winner_high;
     out_ctx = lock_q ? lock_ctx_q : choice;
   end
@@ -434,6 +464,17 @@ module sit_tse
   assign fire        = res_valid_o && res_ready_i;
 
   // Beat j carries sorted stream j, I axis first
+  logic [SLOTS-1:0][BITS_PER_STR-1:0][PED_W-1:0] beat_cbar;
+
+  always_comb begin
+    for (int c = 0; c < SLOTS; c++) begin
+      for (int b = 0; b < MAX_PAM_BITS; b++) begin
+        beat_cbar[c][b]              = cbar[c][{beat_q, 1'b1}][b];
+        beat_cbar[c][b+MAX_PAM_BITS] = cbar[c][{beat_q, 1'b0}][b];
+      end
+    end
+  end
+
   always_comb begin
     res_o                    = '0;
     res_o.beat               = beat_q;
@@ -446,12 +487,7 @@ module sit_tse
     res_o.head.no_leaf       = !leaf_q[out_ctx];
     res_o.head.deadline_stop = deadline_stop_q[out_ctx];
     res_o.head.budget_stop   = budget_stop_q[out_ctx];
-    if (soft_q[out_ctx]) begin
-      for (int b = 0; b < MAX_PAM_BITS; b++) begin
-        res_o.cbar[b]                = cbar[out_ctx][{beat_q, 1'b1}][b];
-        res_o.cbar[b+MAX_PAM_BITS] = cbar[out_ctx][{beat_q, 1'b0}][b];
-      end
-    end
+    if (soft_q[out_ctx]) res_o.cbar = beat_cbar[out_ctx];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -523,16 +559,16 @@ module sit_tse
       // Pass results
       if (exp_valid) begin
         for (int level = 0; level < LEVELS; level++) begin
-          if (prune[level]) buffer_valid_q[exp.ctx][level] <= 1'b0;
+          if (prune[level]) buffer_valid_q[exp_ctx][level] <= 1'b0;
         end
-        if (exp.from_buffer) buffer_valid_q[exp.ctx][exp.level[2:0]] <= sibling_keep;
-        if (!node_is_leaf) buffer_valid_q[exp.ctx][child_level[2:0]] <= second_keep;
-        forward_valid_q[exp.ctx] <= forward_keep;
+        if (exp_from_buffer) buffer_valid_q[exp_ctx][exp_level[2:0]] <= sibling_keep;
+        if (!node_is_leaf) buffer_valid_q[exp_ctx][child_level[2:0]] <= second_keep;
+        forward_valid_q[exp_ctx] <= forward_keep;
         if (accept) begin
-          leaf_q[exp.ctx]      <= 1'b1;
-          radius_q[exp.ctx]    <= leaf_ped;
-          best_q[exp.ctx]      <= leaf_path;
-          ml_labels_q[exp.ctx] <= leaf_labels;
+          leaf_q[exp_ctx]      <= 1'b1;
+          radius_q[exp_ctx]    <= leaf_ped;
+          best_q[exp_ctx]      <= leaf_path;
+          ml_labels_q[exp_ctx] <= leaf_labels;
         end
       end
 
@@ -566,18 +602,18 @@ module sit_tse
 
   always_ff @(posedge clk) begin
     if (exp_valid) begin
-      if (exp.from_buffer) begin
-        buffer_q[exp.ctx][exp.level[2:0]].order <= exp.sibling.order;
-        buffer_q[exp.ctx][exp.level[2:0]].ped <= exp.sibling.ped;
-        buffer_q[exp.ctx][exp.level[2:0]].path <= with_index(
-            node_path, exp.level[2:0], order_index(exp.sibling.order)
+      if (exp_from_buffer) begin
+        buffer_q[exp_ctx][exp_level[2:0]].order <= exp.sibling.order;
+        buffer_q[exp_ctx][exp_level[2:0]].ped <= exp.sibling.ped;
+        buffer_q[exp_ctx][exp_level[2:0]].path <= with_index(
+            node_path, exp_level[2:0], order_index(exp.sibling.order)
         );
-        buffer_q[exp.ctx][exp.level[2:0]].labels <= with_label(
-            node_labels, exp.level[2:0], exp.sibling.label
+        buffer_q[exp_ctx][exp_level[2:0]].labels <= with_label(
+            node_labels, exp_level[2:0], exp.sibling.label
         );
       end
       if (!node_is_leaf) begin
-        buffer_q[exp.ctx][child_level[2:0]] <= '{
+        buffer_q[exp_ctx][child_level[2:0]] <= '{
             order: exp.second.order,
             ordered: exp.ordered,
             ped: exp.second.ped,
@@ -585,7 +621,7 @@ module sit_tse
             path: with_index(node_path, child_level[2:0], order_index(exp.second.order)),
             labels: with_label(node_labels, child_level[2:0], exp.second.label)
         };
-        forward_q[exp.ctx] <= '{
+        forward_q[exp_ctx] <= '{
             level: child_level,
             ped: exp.best.ped,
             path: best_path,
@@ -632,10 +668,10 @@ module sit_tse
     logic second_write;
     logic [SLOTS-1:0][level:0][Z_W-1:0] parent_z_q;
 
-    assign second_write = exp_valid && (exp.level == 4'(level + 1));
+    assign second_write = exp_valid && (exp_level == 4'(level + 1));
 
     always_ff @(posedge clk) begin
-      if (second_write) parent_z_q[exp.ctx] <= exp.own_z[level:0];
+      if (second_write) parent_z_q[exp_ctx] <= exp.own_z[level:0];
     end
 
     assign stored_parent_z[level] = sit_resid_t'(parent_z_q[slot_ctx]);
@@ -646,16 +682,16 @@ module sit_tse
       logic [SLOTS-1:0][level-1:0][Z_W-1:0] own_z_q;
       logic [SLOTS-1:0][level-1:0][CTR_W-1:0] own_c_q;
 
-      assign sibling_write = exp_valid && exp.from_buffer && (exp.level == 4'(level));
+      assign sibling_write = exp_valid && exp_from_buffer && (exp_level == 4'(level));
 
       always_ff @(posedge clk) begin
         if (second_write) begin
-          parent_c_q[exp.ctx] <= exp.own_c[level-1:0];
-          own_z_q[exp.ctx]    <= exp.second.z[level-1:0];
-          own_c_q[exp.ctx]    <= exp.second.c[level-1:0];
+          parent_c_q[exp_ctx] <= exp.own_c[level-1:0];
+          own_z_q[exp_ctx]    <= exp.second.z[level-1:0];
+          own_c_q[exp_ctx]    <= exp.second.c[level-1:0];
         end else if (sibling_write) begin
-          own_z_q[exp.ctx] <= exp.sibling.z[level-1:0];
-          own_c_q[exp.ctx] <= exp.sibling.c[level-1:0];
+          own_z_q[exp_ctx] <= exp.sibling.z[level-1:0];
+          own_c_q[exp_ctx] <= exp.sibling.c[level-1:0];
         end
       end
 
@@ -737,6 +773,9 @@ module sit_tse
   a_round_not_hard :
   assert property (@(posedge clk) disable iff (!rst_n)
                    round_valid |-> soft_q[round_ctx]);
+  a_phase_follows_counter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $past(rst_n) |-> phase_q == cycle_i[1:0] || busy_q == '0);
   a_ended_not_issuing :
   assert property (@(posedge clk) disable iff (!rst_n)
                    issue |-> !ended_q[slot_ctx] && busy_q[slot_ctx]);

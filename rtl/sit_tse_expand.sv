@@ -30,9 +30,12 @@ module sit_tse_expand
     input logic        [CONTEXTS-1:0][        5:0][    1:0][AN_W-1:0] a_norm_i,
     input sit_labels_t [CONTEXTS-1:0]                                 labels_i,
 
-    // Pass entering stage 4
-    output logic          exp_valid_o,
-    output sit_tse_pass_t exp_o
+    // Pass entering stage 4, its control apart from its arithmetic
+    output logic                exp_valid_o,
+    output logic          [1:0] exp_ctx_o,
+    output logic          [3:0] exp_level_o,
+    output logic                exp_from_buffer_o,
+    output sit_tse_pass_t       exp_o
 );
 
   // ==========================================================================
@@ -175,10 +178,19 @@ module sit_tse_expand
     logic [PED_W-1:0]             parent_ped;
     logic [PT_IDX_W-1:0]          start;
     logic [OFFSETS-1:0][PT_W-1:0] point;
-    logic [PT_W-1:0]              start_negated;
     step_t                        sibling;
     logic [PT_W-1:0]              sibling_point;
-    logic [PT_W-1:0]              sibling_negated;
+    logic [G_W-1:0]               child_g;
+    logic [G_W-1:0]               node_g;
+    logic [Z_W-1:0]               child_z;
+    logic [Z_W-1:0]               node_z;
+    logic [UPDATED-1:0][A_W-1:0]  child_coef_z;
+    logic [UPDATED-1:0][AN_W-1:0] child_coef_c;
+    logic [UPDATED-1:0]           child_negated;
+    logic [UPDATED-1:0][PT_W-1:0] child_point;
+    logic [UPDATED-1:0][A_W-1:0]  node_coef_z;
+    logic [UPDATED-1:0][AN_W-1:0] node_coef_c;
+    logic [UPDATED-1:0][PT_W-1:0] node_point;
     sit_resid_t                   own_z;
     sit_center_t                  own_c;
     sit_resid_t                   parent_z;
@@ -194,6 +206,9 @@ module sit_tse_expand
   logic signed [    HALF_W:0] s1_half_wide;
   logic        [         5:0] s1_half_count;
   logic        [PT_IDX_W-1:0] s1_sibling_index;
+  logic        [    PT_W-1:0] s1_start_negated;
+  logic        [    PT_W-1:0] s1_sibling_negated;
+  logic        [ UPDATED-1:0] s1_node_negated;
   stage2_t                    s1;
 
   // The start point is the odd integer 2*floor(c/2)+1 clamped to the axis,
@@ -230,20 +245,49 @@ module sit_tse_expand
       for (int offset = 0; offset < OFFSETS; offset++) begin
         s1.point[offset] = PT_W'(offset - CENTER);
       end
-      s1.start_negated = '0;
+      s1_start_negated = '0;
     end else begin
       s1.start = PT_IDX_W'(s1_half_clamped + HALF_W'(s1_half_points));
       for (int offset = 0; offset < OFFSETS; offset++) begin
         s1.point[offset] = PT_W'({s1_half_clamped, 1'b1}) + PT_W'(offset - CENTER);
       end
-      s1.start_negated = PT_W'({~s1_half_clamped, 1'b1});
+      s1_start_negated = PT_W'({~s1_half_clamped, 1'b1});
+    end
+
+    // Scales and coupling coefficients of the two levels, so that stage 2
+    // starts its products from registers
+    s1.child_g = g_i[sel_ctx_i][s1_child_level[2:1]];
+    s1.node_g  = g_i[sel_ctx_i][sel_level_i[2:1]];
+    s1.child_z = sel_own_z_i[s1_child_level];
+    s1.node_z  = sel_parent_z_i[sel_level_i[2:0]];
+    for (int m = 0; m < UPDATED; m++) begin
+      logic [1:0] child_coupling;
+      logic [1:0] node_coupling;
+      logic [2:0] child_pair;
+      logic [2:0] node_pair;
+      child_coupling = coupling_of(1'(m), s1_child_level[0]);
+      node_coupling = coupling_of(1'(m), sel_level_i[0]);
+      child_pair = pair_of(2'(m >> 1), s1_child_level[2:1]);
+      node_pair = pair_of(2'(m >> 1), sel_level_i[2:1]);
+      s1.child_coef_z[m] = a_i[sel_ctx_i][child_pair][child_coupling[1]];
+      s1.child_coef_c[m] = a_norm_i[sel_ctx_i][child_pair][child_coupling[1]];
+      s1.child_negated[m] = child_coupling[0];
+      s1.node_coef_z[m] = a_i[sel_ctx_i][node_pair][node_coupling[1]];
+      s1.node_coef_c[m] = a_norm_i[sel_ctx_i][node_pair][node_coupling[1]];
+      s1_node_negated[m] = node_coupling[0];
     end
 
     s1.sibling = next_point(sel_order_i, s1_node_bits);
     if (!sel_from_buffer_i) s1.sibling.exists = 1'b0;
-    s1_sibling_index   = index_of(s1.sibling.order);
-    s1.sibling_point   = point_of(s1_sibling_index, s1_node_bits);
-    s1.sibling_negated = point_of(~s1_sibling_index & max_index(s1_node_bits), s1_node_bits);
+    s1_sibling_index = index_of(s1.sibling.order);
+    s1.sibling_point = point_of(s1_sibling_index, s1_node_bits);
+    s1_sibling_negated  = point_of(~s1_sibling_index & max_index(s1_node_bits), s1_node_bits);
+
+    // One register of the signed point per product, to spread the fan-out
+    for (int m = 0; m < UPDATED; m++) begin
+      s1.child_point[m] = s1.child_negated[m] ? s1_start_negated : s1.point[CENTER];
+      s1.node_point[m]  = s1_node_negated[m] ? s1_sibling_negated : s1.sibling_point;
+    end
   end
 
   logic    s2_valid;
@@ -293,20 +337,12 @@ module sit_tse_expand
   logic        [2:0] s2_child_level;
   logic        [2:0] s2_child_bits;
   logic        [2:0] s2_node_bits;
-  logic        [1:0] s2_child_stream;
-  logic        [1:0] s2_node_stream;
-  logic signed [G_W:0] s2_child_g;
-  logic signed [G_W:0] s2_node_g;
   stage3_t           s2_out;
 
   always_comb begin
-    s2_child_level  = 3'(s2.level - 4'd1);
-    s2_child_bits   = level_bits_i[s2.ctx][s2_child_level];
-    s2_node_bits    = level_bits_i[s2.ctx][s2.level[2:0]];
-    s2_child_stream = s2_child_level[2:1];
-    s2_node_stream  = s2.level[2:1];
-    s2_child_g      = $signed({1'b0, g_i[s2.ctx][s2_child_stream]});
-    s2_node_g       = $signed({1'b0, g_i[s2.ctx][s2_node_stream]});
+    s2_child_level = 3'(s2.level - 4'd1);
+    s2_child_bits  = level_bits_i[s2.ctx][s2_child_level];
+    s2_node_bits   = level_bits_i[s2.ctx][s2.level[2:0]];
 
     s2_out             = '0;
     s2_out.ctx         = s2.ctx;
@@ -320,7 +356,10 @@ module sit_tse_expand
     s2_out.own_c       = s2.own_c;
     s2_out.parent_z    = s2.parent_z;
     s2_out.parent_c    = s2.parent_c;
-    s2_out.g_zero      = g_i[s2.ctx][s2_child_stream] == '0;
+    s2_out.g_zero      = s2.child_g == '0;
+    s2_out.child_coef_z  = s2.child_coef_z;
+    s2_out.child_coef_c  = s2.child_coef_c;
+    s2_out.child_negated = s2.child_negated;
 
     // Room above and below the start for each correction
     for (int offset = 0; offset < 3; offset++) begin
@@ -331,37 +370,22 @@ module sit_tse_expand
 
     // Increments of the children around the start, and of the sibling
     for (int offset = 0; offset < OFFSETS; offset++) begin
-      s2_out.diff[offset] = DIFF_W'($signed(s2.own_z[s2_child_level])) -
-          DIFF_W'(s2_child_g * $signed(s2.point[offset]));
+      s2_out.diff[offset] = DIFF_W'($signed(s2.child_z)) -
+          DIFF_W'($signed({1'b0, s2.child_g}) * $signed(s2.point[offset]));
     end
-    s2_out.sibling_diff = DIFF_W'($signed(s2.parent_z[s2.level[2:0]])) -
-        DIFF_W'(s2_node_g * $signed(s2.sibling_point));
+    s2_out.sibling_diff = DIFF_W'($signed(s2.node_z)) -
+        DIFF_W'($signed({1'b0, s2.node_g}) * $signed(s2.sibling_point));
 
     // Lower-level updates for the start point and the sibling
     for (int m = 0; m < UPDATED; m++) begin
-      logic [1:0] child_coupling;
-      logic [1:0] node_coupling;
-      logic [2:0] child_pair;
-      logic [2:0] node_pair;
-      logic signed [PT_W-1:0] child_point;
-      logic signed [PT_W-1:0] node_point;
-      child_coupling = coupling_of(1'(m), s2_child_level[0]);
-      node_coupling = coupling_of(1'(m), s2.level[0]);
-      child_pair = pair_of(2'(m >> 1), s2_child_stream);
-      node_pair = pair_of(2'(m >> 1), s2_node_stream);
-      child_point = child_coupling[0] ? s2.start_negated : s2.point[CENTER];
-      node_point = node_coupling[0] ? s2.sibling_negated : s2.sibling_point;
-      s2_out.child_coef_z[m] = a_i[s2.ctx][child_pair][child_coupling[1]];
-      s2_out.child_coef_c[m] = a_norm_i[s2.ctx][child_pair][child_coupling[1]];
-      s2_out.child_negated[m] = child_coupling[0];
       s2_out.child_part_z[m] = PROD_W'($signed(s2.own_z[m])) -
-          PROD_W'($signed(a_i[s2.ctx][child_pair][child_coupling[1]]) * child_point);
+          PROD_W'($signed(s2.child_coef_z[m]) * $signed(s2.child_point[m]));
       s2_out.child_part_c[m] = PROD_W'($signed(s2.own_c[m])) -
-          PROD_W'($signed(a_norm_i[s2.ctx][child_pair][child_coupling[1]]) * child_point);
+          PROD_W'($signed(s2.child_coef_c[m]) * $signed(s2.child_point[m]));
       s2_out.sibling_part_z[m] = PROD_W'($signed(s2.parent_z[m])) -
-          PROD_W'($signed(a_i[s2.ctx][node_pair][node_coupling[1]]) * node_point);
+          PROD_W'($signed(s2.node_coef_z[m]) * $signed(s2.node_point[m]));
       s2_out.sibling_part_c[m] = PROD_W'($signed(s2.parent_c[m])) -
-          PROD_W'($signed(a_norm_i[s2.ctx][node_pair][node_coupling[1]]) * node_point);
+          PROD_W'($signed(s2.node_coef_c[m]) * $signed(s2.node_point[m]));
     end
 
     // Labels of the candidate children and of the sibling
@@ -416,7 +440,14 @@ module sit_tse_expand
   logic        [ CHOICES-1:0][   PED_W-1:0]  s3_ped;
   logic        [UPDATED-1:0][CHOICES-1:0][Z_W-1:0]   s3_choice_z;
   logic        [UPDATED-1:0][CHOICES-1:0][CTR_W-1:0] s3_choice_c;
-  sit_tse_pass_t                             s3_out;
+  typedef struct packed {
+    logic [1:0]    ctx;
+    logic [3:0]    level;
+    logic          from_buffer;
+    sit_tse_pass_t pass;
+  } stage4_t;
+
+  stage4_t                                   s3_out;
 
   function automatic logic is_negative(input logic [DIFF_W-1:0] value);
     return value[DIFF_W-1];
@@ -490,48 +521,48 @@ module sit_tse_expand
     s3_out.ctx         = s3.ctx;
     s3_out.level       = s3.level;
     s3_out.from_buffer = s3.from_buffer;
-    s3_out.ped         = s3.ped;
-    s3_out.own_z       = s3.own_z;
-    s3_out.own_c       = s3.own_c;
-    s3_out.ordered     = s3.g_zero || ((!s3_up_ok || s3_above_clear) &&
+    s3_out.pass.ped         = s3.ped;
+    s3_out.pass.own_z       = s3.own_z;
+    s3_out.pass.own_c       = s3.own_c;
+    s3_out.pass.ordered     = s3.g_zero || ((!s3_up_ok || s3_above_clear) &&
                                        (!s3_down_ok || s3_below_clear));
 
-    s3_out.best.exists        = s3_has_children;
-    s3_out.best.order.hi      = s3_best;
-    s3_out.best.order.lo      = s3_best;
-    s3_out.best.order.last_up = !s3_up_first;
-    s3_out.best.ped           = s3_ped[s3_best_choice];
-    s3_out.best.label         = s3.child_label[s3_best_choice];
+    s3_out.pass.best.exists        = s3_has_children;
+    s3_out.pass.best.order.hi      = s3_best;
+    s3_out.pass.best.order.lo      = s3_best;
+    s3_out.pass.best.order.last_up = !s3_up_first;
+    s3_out.pass.best.ped           = s3_ped[s3_best_choice];
+    s3_out.pass.best.label         = s3.child_label[s3_best_choice];
 
-    s3_out.second.exists        = s3_has_children && (s3_up_ok || s3_down_ok);
-    s3_out.second.order.hi      = s3_take_up ? s3_best + 1'b1 : s3_best;
-    s3_out.second.order.lo      = s3_take_up ? s3_best : s3_best - 1'b1;
-    s3_out.second.order.last_up = s3_take_up;
-    s3_out.second.ped           = s3_ped[s3_second_choice];
-    s3_out.second.label         = s3.child_label[s3_second_choice];
+    s3_out.pass.second.exists        = s3_has_children && (s3_up_ok || s3_down_ok);
+    s3_out.pass.second.order.hi      = s3_take_up ? s3_best + 1'b1 : s3_best;
+    s3_out.pass.second.order.lo      = s3_take_up ? s3_best : s3_best - 1'b1;
+    s3_out.pass.second.order.last_up = s3_take_up;
+    s3_out.pass.second.ped           = s3_ped[s3_second_choice];
+    s3_out.pass.second.label         = s3.child_label[s3_second_choice];
 
-    s3_out.sibling.exists = s3.sibling.exists;
-    s3_out.sibling.order  = s3.sibling.order;
-    s3_out.sibling.ped    = ped_of(s3.sibling_diff, s3.parent_ped);
-    s3_out.sibling.label  = s3.sibling_label;
+    s3_out.pass.sibling.exists = s3.sibling.exists;
+    s3_out.pass.sibling.order  = s3.sibling.order;
+    s3_out.pass.sibling.ped    = ped_of(s3.sibling_diff, s3.parent_ped);
+    s3_out.pass.sibling.label  = s3.sibling_label;
 
     // Levels of the same or a higher stream keep the parent's values
-    s3_out.best.z    = s3.own_z;
-    s3_out.best.c    = s3.own_c;
-    s3_out.second.z  = s3.own_z;
-    s3_out.second.c  = s3.own_c;
-    s3_out.sibling.z = s3.parent_z;
-    s3_out.sibling.c = s3.parent_c;
+    s3_out.pass.best.z    = s3.own_z;
+    s3_out.pass.best.c    = s3.own_c;
+    s3_out.pass.second.z  = s3.own_z;
+    s3_out.pass.second.c  = s3.own_c;
+    s3_out.pass.sibling.z = s3.parent_z;
+    s3_out.pass.sibling.c = s3.parent_c;
     for (int m = 0; m < UPDATED; m++) begin
       if (s3_has_children && (2'(m >> 1) < s3_child_stream)) begin
-        s3_out.best.z[m] = s3_choice_z[m][choice_of(s3_best_offset, s3.child_negated[m])];
-        s3_out.best.c[m] = s3_choice_c[m][choice_of(s3_best_offset, s3.child_negated[m])];
-        s3_out.second.z[m] = s3_choice_z[m][choice_of(s3_second_offset, s3.child_negated[m])];
-        s3_out.second.c[m] = s3_choice_c[m][choice_of(s3_second_offset, s3.child_negated[m])];
+        s3_out.pass.best.z[m] = s3_choice_z[m][choice_of(s3_best_offset, s3.child_negated[m])];
+        s3_out.pass.best.c[m] = s3_choice_c[m][choice_of(s3_best_offset, s3.child_negated[m])];
+        s3_out.pass.second.z[m] = s3_choice_z[m][choice_of(s3_second_offset, s3.child_negated[m])];
+        s3_out.pass.second.c[m] = s3_choice_c[m][choice_of(s3_second_offset, s3.child_negated[m])];
       end
       if (s3.from_buffer && (2'(m >> 1) < s3_node_stream)) begin
-        s3_out.sibling.z[m] = saturate_z(s3.sibling_part_z[m]);
-        s3_out.sibling.c[m] = saturate_c(s3.sibling_part_c[m]);
+        s3_out.pass.sibling.z[m] = saturate_z(s3.sibling_part_z[m]);
+        s3_out.pass.sibling.c[m] = saturate_c(s3.sibling_part_c[m]);
       end
     end
   end
@@ -541,9 +572,16 @@ module sit_tse_expand
     else exp_valid_o <= s3_valid;
   end
 
+  stage4_t s4;
+
   always_ff @(posedge clk) begin
-    if (s3_valid) exp_o <= s3_out;
+    if (s3_valid) s4 <= s3_out;
   end
+
+  assign exp_ctx_o         = s4.ctx;
+  assign exp_level_o       = s4.level;
+  assign exp_from_buffer_o = s4.from_buffer;
+  assign exp_o             = s4.pass;
 
   // ==========================================================================
   // Assertions

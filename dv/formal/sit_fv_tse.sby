@@ -16,11 +16,13 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top sit_fv_tse sit_pkg.sv sit_tse_expand.sv sit_tse.sv sit_fv_tse.sv
-# The pass arithmetic is replaced by free values, so every result below holds
-# whatever metric, order or index a pass computes.
-cutpoint w:u_tse.u_expand.exp_ped_o w:u_tse.u_expand.exp_own_z_o w:u_tse.u_expand.exp_own_c_o
-cutpoint w:u_tse.u_expand.exp_sibling_* w:u_tse.u_expand.exp_best_* w:u_tse.u_expand.exp_second_*
+read_slang -D FORMAL --top sit_fv_tse sit_pkg.sv sit_tse_expand.sv sit_tse_thresh.sv sit_tse.sv sit_fv_tse.sv
+# The pass arithmetic and the threshold rounds are replaced by free values,
+# so every result below holds whatever metric, order, index, bound or round
+# pruning they compute.
+cutpoint w:u_tse.u_expand.exp_o
+cutpoint w:u_tse.u_thresh.prune_valid_o w:u_tse.u_thresh.prune_ctx_o w:u_tse.u_thresh.prune_o
+cutpoint w:u_tse.u_thresh.bound_o w:u_tse.u_thresh.cbar_o
 prep -top sit_fv_tse
 # Map to single-bit cells before the cleanup, so that the unread bits of
 # wide registers and memories leave the model instead of the whole word
@@ -35,5 +37,6 @@ opt_clean -purge
 [files]
 ../../rtl/sit_pkg.sv
 ../../rtl/sit_tse_expand.sv
+../../rtl/sit_tse_thresh.sv
 ../../rtl/sit_tse.sv
 sit_fv_tse.sv

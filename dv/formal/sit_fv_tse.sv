@@ -143,6 +143,38 @@ module sit_fv_tse
   end
 
   // ==========================================================================
+  // Buffer writes
+  // ==========================================================================
+
+  // An entry becomes valid only by a pass of its own context that writes its
+  // level: the sibling at the node level or the second child below it. A
+  // threshold round only clears entries.
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_write
+    logic [LEVELS-1:0] valid_q;
+    logic [LEVELS-1:0] written_q;
+    logic [LEVELS-1:0] written;
+
+    always_comb begin
+      written = '0;
+      if (u_tse.exp_valid && (u_tse.exp_ctx == 2'(c))) begin
+        if (u_tse.exp_from_buffer) written[u_tse.exp_level[2:0]] = 1'b1;
+        if (u_tse.exp_level != '0) written[3'(u_tse.exp_level-4'd1)] = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      valid_q   <= u_tse.buffer_valid_q[c];
+      written_q <= written;
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n && started_q) begin
+        a_valid_by_write : assert ((u_tse.buffer_valid_q[c] & ~valid_q & ~written_q) == '0);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Deadline stop
   // ==========================================================================
 
