@@ -9,24 +9,24 @@ module sit_tse
     parameter type      load_t = sit_ctx_load_t,
     parameter type      res_t  = sit_result_t
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
+    input  logic                               clk,
+    input  logic                               rst_n,
     // Only the phase of the cycle counter selects the context slot.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [          TIME_W-1:0] cycle_i,
+    input  logic        [          TIME_W-1:0] cycle_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                             load_valid_i,
-    input  logic      [                 1:0] load_ctx_i,
-    input  load_t                            load_i,
-      input  sit_labels_t [                 1:0] labels_i,
-    input  sit_stop_t [CFG.NUM_CONTEXTS-1:0] stop_i,
-    output logic      [CFG.NUM_CONTEXTS-1:0] ctx_free_o,
-    output logic                             pass_valid_o,
-    output logic      [                 1:0] pass_ctx_o,
-    output logic      [CFG.NUM_CONTEXTS-1:0] first_leaf_o,
-    output logic                             res_valid_o,
-    input  logic                             res_ready_i,
-    output res_t                             res_o
+    input  logic                               load_valid_i,
+    input  logic        [                 1:0] load_ctx_i,
+    input  load_t                              load_i,
+    input  sit_labels_t [                 1:0] labels_i,
+    input  sit_stop_t   [CFG.NUM_CONTEXTS-1:0] stop_i,
+    output logic        [CFG.NUM_CONTEXTS-1:0] ctx_free_o,
+    output logic                               pass_valid_o,
+    output logic        [                 1:0] pass_ctx_o,
+    output logic        [CFG.NUM_CONTEXTS-1:0] first_leaf_o,
+    output logic                               res_valid_o,
+    input  logic                               res_ready_i,
+    output res_t                               res_o
 );
 
   // ==========================================================================
@@ -102,54 +102,54 @@ module sit_tse
   // Context state
   // ==========================================================================
 
-  logic             [ SLOTS-1:0]                                 busy_q;
-  logic             [ SLOTS-1:0]                                 ended_q;
-  logic             [ SLOTS-1:0]                                 leaf_q;
-  logic             [ SLOTS-1:0]                                 deadline_q;
-  logic             [ SLOTS-1:0]                                 budget_q;
-  logic             [ SLOTS-1:0]                                 deadline_stop_q;
-  logic             [ SLOTS-1:0]                                 budget_stop_q;
-  logic             [ SLOTS-1:0][  PED_W-1:0]                    radius_q;
-  sit_path_t        [ SLOTS-1:0]                                 best_q;
-  sit_path_labels_t [ SLOTS-1:0]                                 ml_labels_q;
-  logic             [ SLOTS-1:0][ PASS_W-1:0]                    passes_q;
-  logic             [ SLOTS-1:0]                                 forward_valid_q;
-  forward_t         [ SLOTS-1:0]                                 forward_q;
-  logic             [ SLOTS-1:0][ LEVELS-1:0]                    buffer_valid_q;
-  entry_t           [ SLOTS-1:0][ LEVELS-1:0]                    buffer_q;
+  logic             [ SLOTS-1:0]                                   busy_q;
+  logic             [ SLOTS-1:0]                                   ended_q;
+  logic             [ SLOTS-1:0]                                   leaf_q;
+  logic             [ SLOTS-1:0]                                   deadline_q;
+  logic             [ SLOTS-1:0]                                   budget_q;
+  logic             [ SLOTS-1:0]                                   deadline_stop_q;
+  logic             [ SLOTS-1:0]                                   budget_stop_q;
+  logic             [ SLOTS-1:0][  PED_W-1:0]                      radius_q;
+  sit_path_t        [ SLOTS-1:0]                                   best_q;
+  sit_path_labels_t [ SLOTS-1:0]                                   ml_labels_q;
+  logic             [ SLOTS-1:0][ PASS_W-1:0]                      passes_q;
+  logic             [ SLOTS-1:0]                                   forward_valid_q;
+  forward_t         [ SLOTS-1:0]                                   forward_q;
+  logic             [ SLOTS-1:0][ LEVELS-1:0]                      buffer_valid_q;
+  entry_t           [ SLOTS-1:0][ LEVELS-1:0]                      buffer_q;
 
   // Buffer vectors of the slot context, from the per-level stores
-  sit_resid_t       [LEVELS-1:0]                                 stored_parent_z;
-  sit_center_t      [LEVELS-1:0]                                 stored_parent_c;
-  sit_resid_t       [LEVELS-1:0]                                 stored_own_z;
-  sit_center_t      [LEVELS-1:0]                                 stored_own_c;
+  sit_resid_t       [LEVELS-1:0]                                   stored_parent_z;
+  sit_center_t      [LEVELS-1:0]                                   stored_parent_c;
+  sit_resid_t       [LEVELS-1:0]                                   stored_own_z;
+  sit_center_t      [LEVELS-1:0]                                   stored_own_c;
 
   // Search problem, held while the context is busy
-  logic             [ SLOTS-1:0][        3:0]                    levels_q;
-  logic             [ SLOTS-1:0][ LEVELS-1:0][    2:0]           level_bits_q;
-  logic             [ SLOTS-1:0][STREAMS-1:0][G_W-1:0]           g_q;
-  logic             [ SLOTS-1:0][        5:0][    1:0][ A_W-1:0] a_q;
-  logic             [ SLOTS-1:0][        5:0][    1:0][AN_W-1:0] a_norm_q;
-  logic             [ SLOTS-1:0]                                 soft_q;
-  logic             [ SLOTS-1:0][STREAMS-1:0][PED_W-1:0]         clip_q;
-  logic             [ SLOTS-1:0][  CAP_W-1:0]                    cap_q;
-  logic             [ SLOTS-1:0]                                 cap_en_q;
-  logic             [ SLOTS-1:0][STREAMS-1:0][    1:0]           perm_q;
-  sit_tag_t         [ SLOTS-1:0]                                 tag_q;
+  logic             [ SLOTS-1:0][        3:0]                      levels_q;
+  logic             [ SLOTS-1:0][ LEVELS-1:0][      2:0]           level_bits_q;
+  logic             [ SLOTS-1:0][STREAMS-1:0][  G_W-1:0]           g_q;
+  logic             [ SLOTS-1:0][        5:0][      1:0][ A_W-1:0] a_q;
+  logic             [ SLOTS-1:0][        5:0][      1:0][AN_W-1:0] a_norm_q;
+  logic             [ SLOTS-1:0]                                   soft_q;
+  logic             [ SLOTS-1:0][STREAMS-1:0][PED_W-1:0]           clip_q;
+  logic             [ SLOTS-1:0][  CAP_W-1:0]                      cap_q;
+  logic             [ SLOTS-1:0]                                   cap_en_q;
+  logic             [ SLOTS-1:0][STREAMS-1:0][      1:0]           perm_q;
+  sit_tag_t         [ SLOTS-1:0]                                   tag_q;
 
   // Label tables and existing bits of every context
-  sit_labels_t      [ SLOTS-1:0]                                 context_labels;
-  sit_path_labels_t [ SLOTS-1:0]                                 exists;
+  sit_labels_t      [ SLOTS-1:0]                                   context_labels;
+  sit_path_labels_t [ SLOTS-1:0]                                   exists;
 
-  logic             [ SLOTS-1:0]                                 load_hit;
-  logic             [ SLOTS-1:0]                                 stop_deadline;
-  logic             [ SLOTS-1:0]                                 stop_budget;
+  logic             [ SLOTS-1:0]                                   load_hit;
+  logic             [ SLOTS-1:0]                                   stop_deadline;
+  logic             [ SLOTS-1:0]                                   stop_budget;
 
   always_comb begin
     for (int c = 0; c < SLOTS; c++) begin
-      load_hit[c]       = load_valid_i && (load_ctx_i == 2'(c)) && (c < CONTEXTS);
-      stop_deadline[c]  = 1'b0;
-      stop_budget[c]    = 1'b0;
+      load_hit[c]      = load_valid_i && (load_ctx_i == 2'(c)) && (c < CONTEXTS);
+      stop_deadline[c] = 1'b0;
+      stop_budget[c]   = 1'b0;
       if (c < CONTEXTS) begin
         stop_deadline[c] = stop_i[c].deadline;
         stop_budget[c]   = stop_i[c].budget;
@@ -163,26 +163,26 @@ module sit_tse
   // Stage 1: context slot and node select
   // ==========================================================================
 
-  logic                     [       1:0] slot_ctx;
-  logic                                  slot_active;
-  logic                                  has_node;
-  logic                                  cap_reached;
-  logic                                  stop_now;
-  logic                                  issue;
-  logic                                  finish;
-  logic                                  from_buffer;
-  logic                     [       2:0] deepest;
-  logic                     [       3:0] select_level;
-  logic                     [ PED_W-1:0] select_ped;
-  sit_resid_t                            select_own_z;
-  sit_center_t                           select_own_c;
-  logic                     [ PED_W-1:0] select_parent_ped;
-  sit_resid_t                            select_parent_z;
-  sit_center_t                           select_parent_c;
-  sit_order_t                            select_order;
-  logic                     [PASS_W-1:0] passes_next;
+  logic        [       1:0] slot_ctx;
+  logic                     slot_active;
+  logic                     has_node;
+  logic                     cap_reached;
+  logic                     stop_now;
+  logic                     issue;
+  logic                     finish;
+  logic                     from_buffer;
+  logic        [       2:0] deepest;
+  logic        [       3:0] select_level;
+  logic        [ PED_W-1:0] select_ped;
+  sit_resid_t               select_own_z;
+  sit_center_t              select_own_c;
+  logic        [ PED_W-1:0] select_parent_ped;
+  sit_resid_t               select_parent_z;
+  sit_center_t              select_parent_c;
+  sit_order_t               select_order;
+  logic        [PASS_W-1:0] passes_next;
 
-  logic [1:0] phase_q;
+  logic        [       1:0] phase_q;
 
   // The slot phase comes from the previous cycle, which keeps the cycle
   // counter input off the node select. The counter steps by one every cycle,
@@ -227,11 +227,11 @@ module sit_tse
   // Stages 2 and 3: children and sibling arithmetic
   // ==========================================================================
 
-  logic          exp_valid;
-  logic [1:0]    exp_ctx;
-  logic [3:0]    exp_level;
-  logic          exp_from_buffer;
-  sit_tse_pass_t exp;
+  logic                exp_valid;
+  logic          [1:0] exp_ctx;
+  logic          [3:0] exp_level;
+  logic                exp_from_buffer;
+  sit_tse_pass_t       exp;
 
   sit_tse_expand #(
       .CONTEXTS(SLOTS)
@@ -265,31 +265,31 @@ module sit_tse
   // Stage 4: leaf rule, bound compares and buffer write
   // ==========================================================================
 
-  logic             [       3:0]              child_level;
-  logic                                       node_is_leaf;
-  logic                                       children_are_leaves;
-  logic                                       node_ordered;
-  logic             [ PED_W-1:0]              node_parent_ped;
-  sit_path_t                                  node_path;
-  sit_path_labels_t                           node_labels;
-  sit_path_t                                  best_path;
-  sit_path_labels_t                           best_labels;
-  logic                                       soft_search;
-  logic             [ PED_W-1:0]              radius;
-  logic             [ PED_W-1:0]              bound;
-  logic             [ PED_W-1:0]              leaf_ped;
-  sit_path_t                                  leaf_path;
-  sit_path_labels_t                           leaf_labels;
-  logic                                       leaf_candidate;
-  logic                                       accept;
-  logic                                       shrink;
-  logic                                       sibling_keep;
-  logic                                       second_keep;
-  logic                                       forward_keep;
-  logic             [LEVELS-1:0]              prune;
-  logic                                       event_valid;
-  sit_tse_event_t                             leaf_event;
-  logic             [ SLOTS-1:0][PED_W-1:0]   bound_q;
+  logic             [       3:0]                        child_level;
+  logic                                                 node_is_leaf;
+  logic                                                 children_are_leaves;
+  logic                                                 node_ordered;
+  logic             [ PED_W-1:0]                        node_parent_ped;
+  sit_path_t                                            node_path;
+  sit_path_labels_t                                     node_labels;
+  sit_path_t                                            best_path;
+  sit_path_labels_t                                     best_labels;
+  logic                                                 soft_search;
+  logic             [ PED_W-1:0]                        radius;
+  logic             [ PED_W-1:0]                        bound;
+  logic             [ PED_W-1:0]                        leaf_ped;
+  sit_path_t                                            leaf_path;
+  sit_path_labels_t                                     leaf_labels;
+  logic                                                 leaf_candidate;
+  logic                                                 accept;
+  logic                                                 shrink;
+  logic                                                 sibling_keep;
+  logic                                                 second_keep;
+  logic                                                 forward_keep;
+  logic             [LEVELS-1:0]                        prune;
+  logic                                                 event_valid;
+  sit_tse_event_t                                       leaf_event;
+  logic             [ SLOTS-1:0][ PED_W-1:0]            bound_q;
   logic             [ SLOTS-1:0][LEVELS-1:0][PED_W-1:0] keys;
 
   // Compare every stored and new key against the old bound and against the
@@ -334,12 +334,12 @@ module sit_tse
 
     sibling_keep = exp_from_buffer && exp.sibling.exists &&
         (node_ordered ? within_bound(exp.sibling.ped, bound, leaf_ped, shrink) :
-                        within_bound(node_parent_ped, bound, leaf_ped, shrink));
+         within_bound(node_parent_ped, bound, leaf_ped, shrink));
     forward_keep = !leaf_candidate && (exp.best.ped <= bound);
     if (children_are_leaves) begin
       second_keep = exp.second.exists &&
           (exp.ordered ? within_bound(exp.second.ped, bound, leaf_ped, shrink) :
-                         within_bound(exp.ped, bound, leaf_ped, shrink));
+           within_bound(exp.ped, bound, leaf_ped, shrink));
     end else begin
       second_keep = exp.second.exists &&
           (exp.ordered ? (exp.second.ped <= bound) && (exp.best.ped <= bound) :
@@ -347,8 +347,11 @@ module sit_tse
     end
 
     for (int level = 0; level < LEVELS; level++) begin
-      prune[level] = shrink && (key_of(buffer_q[exp_ctx][level].ordered, buffer_q[exp_ctx][level].ped,
-                                   buffer_q[exp_ctx][level].parent_ped) > leaf_ped);
+      prune[level] = shrink && (key_of(
+        buffer_q[exp_ctx][level].ordered,
+        buffer_q[exp_ctx][level].ped,
+        buffer_q[exp_ctx][level].parent_ped
+      ) > leaf_ped);
     end
 
     // Leaf event of a soft search, for the threshold unit
@@ -379,17 +382,16 @@ module sit_tse
   // Threshold rounds of the soft search
   // ==========================================================================
 
-  logic                                                  round_valid;
-  logic             [       1:0]                         round_ctx;
-  logic             [LEVELS-1:0]                         round_prune;
-  logic             [ SLOTS-1:0][LEVELS-1:0][MAX_PAM_BITS-1:0][PED_W-1:0] cbar;
+  logic                                                       round_valid;
+  logic [       1:0]                                          round_ctx;
+  logic [LEVELS-1:0]                                          round_prune;
+  logic [ SLOTS-1:0][LEVELS-1:0][MAX_PAM_BITS-1:0][PED_W-1:0] cbar;
 
   always_comb begin
     for (int c = 0; c < SLOTS; c++) begin
       for (int level = 0; level < LEVELS; level++) begin
-        keys[c][level] = key_of(
-            buffer_q[c][level].ordered, buffer_q[c][level].ped, buffer_q[c][level].parent_ped
-        );
+        keys[c][level] = key_of(buffer_q[c][level].ordered, buffer_q[c][level].ped,
+                                buffer_q[c][level].parent_ped);
       end
     end
   end
@@ -417,16 +419,16 @@ module sit_tse
   // Result port
   // ==========================================================================
 
-  logic                         lock_q;
-  logic [      1:0]             lock_ctx_q;
-  logic [      1:0]             beat_q;
+  logic                        lock_q;
+  logic [      1:0]            lock_ctx_q;
+  logic [      1:0]            beat_q;
   logic [SLOTS-1:0][SLOTS-1:0] older_q;
-  logic [SLOTS-1:0]             waiting;
-  logic [      1:0]             winner_low;
-  logic [      1:0]             winner_high;
-  logic [      1:0]             choice;
-  logic [      1:0]             out_ctx;
-  logic                         fire;
+  logic [SLOTS-1:0]            waiting;
+  logic [      1:0]            winner_low;
+  logic [      1:0]            winner_high;
+  logic [      1:0]            choice;
+  logic [      1:0]            out_ctx;
+  logic                        fire;
 
   // Slot order of every pair of contexts, set when either one is loaded, to
   // keep the slot compares off the result path
@@ -764,18 +766,18 @@ module sit_tse
                    issue |-> (buffer_valid_q[slot_ctx] &
                               LEVELS'((9'd1 << select_level) - 9'd1)) == '0);
   a_hard_keys_within_radius :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   issue && !soft_q[slot_ctx] |->
-                   keys_within(buffer_valid_q[slot_ctx], keys[slot_ctx], radius_q[slot_ctx]));
+  assert property (@(posedge clk) disable iff (!rst_n) issue && !soft_q[slot_ctx] |-> keys_within(
+      buffer_valid_q[slot_ctx], keys[slot_ctx], radius_q[slot_ctx]
+  ));
   a_soft_bound_above_radius :
   assert property (@(posedge clk) disable iff (!rst_n)
                    busy_q[slot_ctx] && soft_q[slot_ctx] |-> bound_q[slot_ctx] >= radius_q[slot_ctx]);
   a_round_not_hard :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   round_valid |-> soft_q[round_ctx]);
+  assert property (@(posedge clk) disable iff (!rst_n) round_valid |-> soft_q[round_ctx]);
   a_phase_follows_counter :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $past(rst_n) |-> phase_q == cycle_i[1:0] || busy_q == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> phase_q == cycle_i[1:0] || busy_q == '0);
   a_ended_not_issuing :
   assert property (@(posedge clk) disable iff (!rst_n)
                    issue |-> !ended_q[slot_ctx] && busy_q[slot_ctx]);

@@ -11,17 +11,17 @@ module sit_tse_expand
     input logic rst_n,
 
     // Selected node, stage 1
-    input logic                       sel_valid_i,
-    input logic        [         1:0] sel_ctx_i,
-    input logic        [         3:0] sel_level_i,
-    input logic                       sel_from_buffer_i,
-    input logic        [   PED_W-1:0] sel_ped_i,
-    input sit_resid_t                 sel_own_z_i,
-    input sit_center_t                sel_own_c_i,
-    input logic        [   PED_W-1:0] sel_parent_ped_i,
-    input sit_resid_t                 sel_parent_z_i,
-    input sit_center_t                sel_parent_c_i,
-    input sit_order_t                 sel_order_i,
+    input logic                    sel_valid_i,
+    input logic        [      1:0] sel_ctx_i,
+    input logic        [      3:0] sel_level_i,
+    input logic                    sel_from_buffer_i,
+    input logic        [PED_W-1:0] sel_ped_i,
+    input sit_resid_t              sel_own_z_i,
+    input sit_center_t             sel_own_c_i,
+    input logic        [PED_W-1:0] sel_parent_ped_i,
+    input sit_resid_t              sel_parent_z_i,
+    input sit_center_t             sel_parent_c_i,
+    input sit_order_t              sel_order_i,
 
     // Search problem of every context
     input logic        [CONTEXTS-1:0][ LEVELS-1:0][    2:0]           level_bits_i,
@@ -214,13 +214,13 @@ module sit_tse_expand
   // The start point is the odd integer 2*floor(c/2)+1 clamped to the axis,
   // so it and its negation come from the clamped half without an add.
   always_comb begin
-    s1_child_level      = 3'(sel_level_i - 4'd1);
-    s1_child_bits       = level_bits_i[sel_ctx_i][s1_child_level];
-    s1_node_bits        = level_bits_i[sel_ctx_i][sel_level_i[2:0]];
-    s1_half             = $signed(sel_own_c_i[s1_child_level][CTR_W-1:CTR_FRAC+1]);
-    s1_half_count       = (s1_child_bits == '0) ? '0 : 6'd1 << (s1_child_bits - 3'd1);
-    s1_half_points      = $signed((HALF_W + 1)'(s1_half_count));
-    s1_half_wide        = $signed({s1_half[HALF_W-1], s1_half});
+    s1_child_level = 3'(sel_level_i - 4'd1);
+    s1_child_bits  = level_bits_i[sel_ctx_i][s1_child_level];
+    s1_node_bits   = level_bits_i[sel_ctx_i][sel_level_i[2:0]];
+    s1_half        = $signed(sel_own_c_i[s1_child_level][CTR_W-1:CTR_FRAC+1]);
+    s1_half_count  = (s1_child_bits == '0) ? '0 : 6'd1 << (s1_child_bits - 3'd1);
+    s1_half_points = $signed((HALF_W + 1)'(s1_half_count));
+    s1_half_wide   = $signed({s1_half[HALF_W-1], s1_half});
     if (s1_half_wide >= s1_half_points) begin
       s1_half_clamped = HALF_W'(s1_half_points) - HALF_W'(1);
     end else if (s1_half_wide < -s1_half_points) begin
@@ -279,9 +279,9 @@ module sit_tse_expand
 
     s1.sibling = next_point(sel_order_i, s1_node_bits);
     if (!sel_from_buffer_i) s1.sibling.exists = 1'b0;
-    s1_sibling_index = index_of(s1.sibling.order);
-    s1.sibling_point = point_of(s1_sibling_index, s1_node_bits);
-    s1_sibling_negated  = point_of(~s1_sibling_index & max_index(s1_node_bits), s1_node_bits);
+    s1_sibling_index   = index_of(s1.sibling.order);
+    s1.sibling_point   = point_of(s1_sibling_index, s1_node_bits);
+    s1_sibling_negated = point_of(~s1_sibling_index & max_index(s1_node_bits), s1_node_bits);
 
     // One register of the signed point per product, to spread the fan-out
     for (int m = 0; m < UPDATED; m++) begin
@@ -307,56 +307,56 @@ module sit_tse_expand
   // ==========================================================================
 
   typedef struct packed {
-    logic [1:0]                                 ctx;
-    logic [3:0]                                 level;
-    logic                                       from_buffer;
-    logic [PED_W-1:0]                           ped;
-    logic [PED_W-1:0]                           parent_ped;
-    logic [PT_IDX_W-1:0]                        start;
-    step_t                                      sibling;
-    logic [2:0]                                 room_up;
-    logic [2:0]                                 room_down;
-    logic                                       g_zero;
-    logic [OFFSETS-1:0][DIFF_W-1:0]             diff;
-    logic [DIFF_W-1:0]                          sibling_diff;
-    logic [UPDATED-1:0][PROD_W-1:0]             child_part_z;
-    logic [UPDATED-1:0][PROD_W-1:0]             child_part_c;
-    logic [UPDATED-1:0][A_W-1:0]                child_coef_z;
-    logic [UPDATED-1:0][AN_W-1:0]               child_coef_c;
-    logic [UPDATED-1:0]                         child_negated;
-    logic [UPDATED-1:0][PROD_W-1:0]             sibling_part_z;
-    logic [UPDATED-1:0][PROD_W-1:0]             sibling_part_c;
-    logic [CHOICES-1:0][MAX_PAM_BITS-1:0]       child_label;
-    logic [MAX_PAM_BITS-1:0]                    sibling_label;
-    sit_resid_t                                 own_z;
-    sit_center_t                                own_c;
-    sit_resid_t                                 parent_z;
-    sit_center_t                                parent_c;
+    logic [1:0]                           ctx;
+    logic [3:0]                           level;
+    logic                                 from_buffer;
+    logic [PED_W-1:0]                     ped;
+    logic [PED_W-1:0]                     parent_ped;
+    logic [PT_IDX_W-1:0]                  start;
+    step_t                                sibling;
+    logic [2:0]                           room_up;
+    logic [2:0]                           room_down;
+    logic                                 g_zero;
+    logic [OFFSETS-1:0][DIFF_W-1:0]       diff;
+    logic [DIFF_W-1:0]                    sibling_diff;
+    logic [UPDATED-1:0][PROD_W-1:0]       child_part_z;
+    logic [UPDATED-1:0][PROD_W-1:0]       child_part_c;
+    logic [UPDATED-1:0][A_W-1:0]          child_coef_z;
+    logic [UPDATED-1:0][AN_W-1:0]         child_coef_c;
+    logic [UPDATED-1:0]                   child_negated;
+    logic [UPDATED-1:0][PROD_W-1:0]       sibling_part_z;
+    logic [UPDATED-1:0][PROD_W-1:0]       sibling_part_c;
+    logic [CHOICES-1:0][MAX_PAM_BITS-1:0] child_label;
+    logic [MAX_PAM_BITS-1:0]              sibling_label;
+    sit_resid_t                           own_z;
+    sit_center_t                          own_c;
+    sit_resid_t                           parent_z;
+    sit_center_t                          parent_c;
   } stage3_t;
 
-  logic        [2:0] s2_child_level;
-  logic        [2:0] s2_child_bits;
-  logic        [2:0] s2_node_bits;
-  stage3_t           s2_out;
+  logic    [2:0] s2_child_level;
+  logic    [2:0] s2_child_bits;
+  logic    [2:0] s2_node_bits;
+  stage3_t       s2_out;
 
   always_comb begin
-    s2_child_level = 3'(s2.level - 4'd1);
-    s2_child_bits  = level_bits_i[s2.ctx][s2_child_level];
-    s2_node_bits   = level_bits_i[s2.ctx][s2.level[2:0]];
+    s2_child_level       = 3'(s2.level - 4'd1);
+    s2_child_bits        = level_bits_i[s2.ctx][s2_child_level];
+    s2_node_bits         = level_bits_i[s2.ctx][s2.level[2:0]];
 
-    s2_out             = '0;
-    s2_out.ctx         = s2.ctx;
-    s2_out.level       = s2.level;
-    s2_out.from_buffer = s2.from_buffer;
-    s2_out.ped         = s2.ped;
-    s2_out.parent_ped  = s2.parent_ped;
-    s2_out.start       = s2.start;
-    s2_out.sibling     = s2.sibling;
-    s2_out.own_z       = s2.own_z;
-    s2_out.own_c       = s2.own_c;
-    s2_out.parent_z    = s2.parent_z;
-    s2_out.parent_c    = s2.parent_c;
-    s2_out.g_zero      = s2.child_g == '0;
+    s2_out               = '0;
+    s2_out.ctx           = s2.ctx;
+    s2_out.level         = s2.level;
+    s2_out.from_buffer   = s2.from_buffer;
+    s2_out.ped           = s2.ped;
+    s2_out.parent_ped    = s2.parent_ped;
+    s2_out.start         = s2.start;
+    s2_out.sibling       = s2.sibling;
+    s2_out.own_z         = s2.own_z;
+    s2_out.own_c         = s2.own_c;
+    s2_out.parent_z      = s2.parent_z;
+    s2_out.parent_c      = s2.parent_c;
+    s2_out.g_zero        = s2.child_g == '0;
     s2_out.child_coef_z  = s2.child_coef_z;
     s2_out.child_coef_c  = s2.child_coef_c;
     s2_out.child_negated = s2.child_negated;
@@ -391,14 +391,15 @@ module sit_tse_expand
     // Labels of the candidate children and of the sibling
     for (int choice = 0; choice < CHOICES; choice++) begin
       s2_out.child_label[choice] = label_of(
-          axis_table(labels_i[s2.ctx], s2_child_level[0]),
-          s2_child_bits,
-          PT_IDX_W'(s2.start + PT_IDX_W'(choice - 2))
+        axis_table(
+          labels_i[s2.ctx], s2_child_level[0]
+        ),
+        s2_child_bits,
+        PT_IDX_W'(s2.start + PT_IDX_W'(choice - 2))
       );
     end
-    s2_out.sibling_label = label_of(
-        axis_table(labels_i[s2.ctx], s2.level[0]), s2_node_bits, index_of(s2.sibling.order)
-    );
+    s2_out.sibling_label = label_of(axis_table(labels_i[s2.ctx], s2.level[0]), s2_node_bits,
+                                    index_of(s2.sibling.order));
   end
 
   logic    s3_valid;
@@ -421,25 +422,23 @@ module sit_tse_expand
   // only selects among the results, so that no compare sits in front of the
   // multipliers or adders.
 
-  logic        [         1:0]                s3_child_stream;
-  logic        [         1:0]                s3_node_stream;
-  logic                                      s3_has_children;
-  logic                                      s3_move_up;
-  logic                                      s3_move_down;
-  logic signed [         2:0]                s3_best_offset;
-  logic signed [         2:0]                s3_second_offset;
-  logic        [         2:0]                s3_best_choice;
-  logic        [         2:0]                s3_second_choice;
-  logic                                      s3_up_ok;
-  logic                                      s3_down_ok;
-  logic                                      s3_up_first;
-  logic                                      s3_above_clear;
-  logic                                      s3_below_clear;
-  logic                                      s3_take_up;
-  logic        [PT_IDX_W-1:0]                s3_best;
-  logic        [ CHOICES-1:0][   PED_W-1:0]  s3_ped;
-  logic        [UPDATED-1:0][CHOICES-1:0][Z_W-1:0]   s3_choice_z;
-  logic        [UPDATED-1:0][CHOICES-1:0][CTR_W-1:0] s3_choice_c;
+  logic        [         1:0]                         s3_child_stream;
+  logic        [         1:0]                         s3_node_stream;
+  logic                                               s3_has_children;
+  logic                                               s3_move_up;
+  logic                                               s3_move_down;
+  logic signed [         2:0]                         s3_best_offset;
+  logic signed [         2:0]                         s3_second_offset;
+  logic                                               s3_up_ok;
+  logic                                               s3_down_ok;
+  logic                                               s3_up_first;
+  logic                                               s3_above_clear;
+  logic                                               s3_below_clear;
+  logic                                               s3_take_up;
+  logic        [PT_IDX_W-1:0]                         s3_best;
+  logic        [ CHOICES-1:0][  PED_W-1:0]            s3_ped;
+  logic        [ UPDATED-1:0][CHOICES-1:0][  Z_W-1:0] s3_choice_z;
+  logic        [ UPDATED-1:0][CHOICES-1:0][CTR_W-1:0] s3_choice_c;
   typedef struct packed {
     logic [1:0]    ctx;
     logic [3:0]    level;
@@ -447,7 +446,7 @@ module sit_tse_expand
     sit_tse_pass_t pass;
   } stage4_t;
 
-  stage4_t                                   s3_out;
+  stage4_t s3_out;
 
   function automatic logic is_negative(input logic [DIFF_W-1:0] value);
     return value[DIFF_W-1];
@@ -457,14 +456,51 @@ module sit_tse_expand
     return !value[DIFF_W-1] && (value != '0);
   endfunction
 
-  // Candidate of an index step from the start, with the coupling sign
-  function automatic logic [2:0] choice_of(input logic signed [2:0] offset, input logic negated);
-    return negated ? 3'(3'sd2 - offset) : 3'(offset + 3'sd2);
+  // Candidate of an index step from the start, with the coupling sign, one-hot
+  function automatic logic [CHOICES-1:0] pick_of(input logic signed [2:0] offset,
+                                                 input logic negated);
+    logic signed [2:0] step;
+    logic [CHOICES-1:0] pick;
+    step = negated ? -offset : offset;
+    for (int choice = 0; choice < CHOICES; choice++) pick[choice] = step == 3'(choice - 2);
+    return pick;
+  endfunction
+
+  function automatic logic [PED_W-1:0] pick_ped(input logic [CHOICES-1:0][PED_W-1:0] values,
+                                                input logic [CHOICES-1:0] pick);
+    logic [PED_W-1:0] result;
+    result = '0;
+    for (int choice = 0; choice < CHOICES; choice++) if (pick[choice]) result |= values[choice];
+    return result;
+  endfunction
+
+  function automatic logic [MAX_PAM_BITS-1:0] pick_label(
+      input logic [CHOICES-1:0][MAX_PAM_BITS-1:0] values, input logic [CHOICES-1:0] pick);
+    logic [MAX_PAM_BITS-1:0] result;
+    result = '0;
+    for (int choice = 0; choice < CHOICES; choice++) if (pick[choice]) result |= values[choice];
+    return result;
+  endfunction
+
+  function automatic logic [Z_W-1:0] pick_z(input logic [CHOICES-1:0][Z_W-1:0] values,
+                                            input logic [CHOICES-1:0] pick);
+    logic [Z_W-1:0] result;
+    result = '0;
+    for (int choice = 0; choice < CHOICES; choice++) if (pick[choice]) result |= values[choice];
+    return result;
+  endfunction
+
+  function automatic logic [CTR_W-1:0] pick_c(input logic [CHOICES-1:0][CTR_W-1:0] values,
+                                              input logic [CHOICES-1:0] pick);
+    logic [CTR_W-1:0] result;
+    result = '0;
+    for (int choice = 0; choice < CHOICES; choice++) if (pick[choice]) result |= values[choice];
+    return result;
   endfunction
 
   always_comb begin
     s3_child_stream = 2'((s3.level - 4'd1) >> 1);
-    s3_node_stream  = s3.level[2:1];
+    s3_node_stream = s3.level[2:1];
     s3_has_children = s3.level != '0;
 
     // One correction step, then the direction of the order
@@ -472,23 +508,26 @@ module sit_tse_expand
     s3_move_down = !s3_move_up && is_negative(s3.diff[CENTER-1]) && s3.room_down[1];
     s3_best_offset = s3_move_up ? 3'sd1 : (s3_move_down ? -3'sd1 : 3'sd0);
     s3_best = s3.start + PT_IDX_W'(s3_best_offset);
-    s3_best_choice = 3'(s3_best_offset + 3'sd2);
 
     // Neighbours of the best child, and the increments halfway to them
-    s3_up_ok = s3.room_up[2'(unsigned'(s3_best_offset + 3'sd1))];
-    s3_down_ok = s3.room_down[2'(unsigned'(s3_best_offset + 3'sd1))];
     case (s3_best_offset)
       -3'sd1: begin
+        s3_up_ok       = s3.room_up[0];
+        s3_down_ok     = s3.room_down[0];
         s3_up_first    = !is_negative(s3.diff[CENTER-2]);
         s3_above_clear = !is_positive(s3.diff[CENTER-1]);
         s3_below_clear = !is_negative(s3.diff[CENTER-3]);
       end
       3'sd1: begin
+        s3_up_ok       = s3.room_up[2];
+        s3_down_ok     = s3.room_down[2];
         s3_up_first    = !is_negative(s3.diff[CENTER+2]);
         s3_above_clear = !is_positive(s3.diff[CENTER+3]);
         s3_below_clear = !is_negative(s3.diff[CENTER+1]);
       end
       default: begin
+        s3_up_ok       = s3.room_up[1];
+        s3_down_ok     = s3.room_down[1];
         s3_up_first    = !is_negative(s3.diff[CENTER]);
         s3_above_clear = !is_positive(s3.diff[CENTER+1]);
         s3_below_clear = !is_negative(s3.diff[CENTER-1]);
@@ -498,7 +537,6 @@ module sit_tse_expand
     // Second child, preferring the side of the residual
     s3_take_up = s3_up_ok && (s3_up_first || !s3_down_ok);
     s3_second_offset = s3_take_up ? s3_best_offset + 3'sd1 : s3_best_offset - 3'sd1;
-    s3_second_choice = 3'(s3_second_offset + 3'sd2);
 
     // PEDs of every candidate child
     for (int choice = 0; choice < CHOICES; choice++) begin
@@ -510,55 +548,59 @@ module sit_tse_expand
       for (int choice = 0; choice < CHOICES; choice++) begin
         logic signed [3:0] step;
         step = 4'(2 * (choice - 2));
-        s3_choice_z[m][choice] = saturate_z(
-            $signed(s3.child_part_z[m]) - PROD_W'($signed(s3.child_coef_z[m]) * step));
-        s3_choice_c[m][choice] = saturate_c(
-            $signed(s3.child_part_c[m]) - PROD_W'($signed(s3.child_coef_c[m]) * step));
+        s3_choice_z[m][choice] =
+            saturate_z($signed(s3.child_part_z[m]) - PROD_W'($signed(s3.child_coef_z[m]) * step));
+        s3_choice_c[m][choice] =
+            saturate_c($signed(s3.child_part_c[m]) - PROD_W'($signed(s3.child_coef_c[m]) * step));
       end
     end
 
-    s3_out             = '0;
-    s3_out.ctx         = s3.ctx;
-    s3_out.level       = s3.level;
+    s3_out = '0;
+    s3_out.ctx = s3.ctx;
+    s3_out.level = s3.level;
     s3_out.from_buffer = s3.from_buffer;
-    s3_out.pass.ped         = s3.ped;
-    s3_out.pass.own_z       = s3.own_z;
-    s3_out.pass.own_c       = s3.own_c;
+    s3_out.pass.ped = s3.ped;
+    s3_out.pass.own_z = s3.own_z;
+    s3_out.pass.own_c = s3.own_c;
     s3_out.pass.ordered     = s3.g_zero || ((!s3_up_ok || s3_above_clear) &&
                                        (!s3_down_ok || s3_below_clear));
 
-    s3_out.pass.best.exists        = s3_has_children;
-    s3_out.pass.best.order.hi      = s3_best;
-    s3_out.pass.best.order.lo      = s3_best;
+    s3_out.pass.best.exists = s3_has_children;
+    s3_out.pass.best.order.hi = s3_best;
+    s3_out.pass.best.order.lo = s3_best;
     s3_out.pass.best.order.last_up = !s3_up_first;
-    s3_out.pass.best.ped           = s3_ped[s3_best_choice];
-    s3_out.pass.best.label         = s3.child_label[s3_best_choice];
+    s3_out.pass.best.ped = pick_ped(s3_ped, pick_of(s3_best_offset, 1'b0));
+    s3_out.pass.best.label = pick_label(s3.child_label, pick_of(s3_best_offset, 1'b0));
 
-    s3_out.pass.second.exists        = s3_has_children && (s3_up_ok || s3_down_ok);
-    s3_out.pass.second.order.hi      = s3_take_up ? s3_best + 1'b1 : s3_best;
-    s3_out.pass.second.order.lo      = s3_take_up ? s3_best : s3_best - 1'b1;
+    s3_out.pass.second.exists = s3_has_children && (s3_up_ok || s3_down_ok);
+    s3_out.pass.second.order.hi = s3_take_up ? s3_best + 1'b1 : s3_best;
+    s3_out.pass.second.order.lo = s3_take_up ? s3_best : s3_best - 1'b1;
     s3_out.pass.second.order.last_up = s3_take_up;
-    s3_out.pass.second.ped           = s3_ped[s3_second_choice];
-    s3_out.pass.second.label         = s3.child_label[s3_second_choice];
+    s3_out.pass.second.ped = pick_ped(s3_ped, pick_of(s3_second_offset, 1'b0));
+    s3_out.pass.second.label = pick_label(s3.child_label, pick_of(s3_second_offset, 1'b0));
 
     s3_out.pass.sibling.exists = s3.sibling.exists;
-    s3_out.pass.sibling.order  = s3.sibling.order;
-    s3_out.pass.sibling.ped    = ped_of(s3.sibling_diff, s3.parent_ped);
-    s3_out.pass.sibling.label  = s3.sibling_label;
+    s3_out.pass.sibling.order = s3.sibling.order;
+    s3_out.pass.sibling.ped = ped_of(s3.sibling_diff, s3.parent_ped);
+    s3_out.pass.sibling.label = s3.sibling_label;
 
     // Levels of the same or a higher stream keep the parent's values
-    s3_out.pass.best.z    = s3.own_z;
-    s3_out.pass.best.c    = s3.own_c;
-    s3_out.pass.second.z  = s3.own_z;
-    s3_out.pass.second.c  = s3.own_c;
+    s3_out.pass.best.z = s3.own_z;
+    s3_out.pass.best.c = s3.own_c;
+    s3_out.pass.second.z = s3.own_z;
+    s3_out.pass.second.c = s3.own_c;
     s3_out.pass.sibling.z = s3.parent_z;
     s3_out.pass.sibling.c = s3.parent_c;
     for (int m = 0; m < UPDATED; m++) begin
       if (s3_has_children && (2'(m >> 1) < s3_child_stream)) begin
-        s3_out.pass.best.z[m] = s3_choice_z[m][choice_of(s3_best_offset, s3.child_negated[m])];
-        s3_out.pass.best.c[m] = s3_choice_c[m][choice_of(s3_best_offset, s3.child_negated[m])];
-        s3_out.pass.second.z[m] = s3_choice_z[m][choice_of(s3_second_offset, s3.child_negated[m])];
-        s3_out.pass.second.c[m] = s3_choice_c[m][choice_of(s3_second_offset, s3.child_negated[m])];
+        s3_out.pass.best.z[m] =
+            pick_z(s3_choice_z[m], pick_of(s3_best_offset, s3.child_negated[m]));
+        s3_out.pass.best.c[m] =
+            pick_c(s3_choice_c[m], pick_of(s3_best_offset, s3.child_negated[m]));
+        s3_out.pass.second.z[m] =
+            pick_z(s3_choice_z[m], pick_of(s3_second_offset, s3.child_negated[m]));
+        s3_out.pass.second.c[m] =
+            pick_c(s3_choice_c[m], pick_of(s3_second_offset, s3.child_negated[m]));
       end
       if (s3.from_buffer && (2'(m >> 1) < s3_node_stream)) begin
         s3_out.pass.sibling.z[m] = saturate_z(s3.sibling_part_z[m]);
@@ -594,11 +636,15 @@ module sit_tse_expand
                    s3_second_offset <= 3'sd2);
   a_start_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   s2_valid && s2.level != '0 |-> s2.start <= max_index(s2_child_bits));
+                   s2_valid && s2.level != '0 |-> s2.start <= max_index(
+      s2_child_bits
+  ));
   a_start_point :
   assert property (@(posedge clk) disable iff (!rst_n)
                    s2_valid && s2.level != '0 |->
-                   s2.point[CENTER] == point_of(s2.start, s2_child_bits));
+                   s2.point[CENTER] == point_of(
+      s2.start, s2_child_bits
+  ));
   a_child_level_defined :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> s2.level <= 4'(LEVELS));
   a_sibling_from_buffer :

@@ -24,10 +24,10 @@ module sit_tse_thresh
     input logic             [CONTEXTS-1:0][LEVELS-1:0][PED_W-1:0] keys_i,
 
     // Round result, at the edge that ends the compare cycle
-    output logic                                                          prune_valid_o,
-    output logic [         1:0]                                           prune_ctx_o,
-    output logic [  LEVELS-1:0]                                           prune_o,
-    output logic [CONTEXTS-1:0][ PED_W-1:0]                               bound_o,
+    output logic                                                         prune_valid_o,
+    output logic [         1:0]                                          prune_ctx_o,
+    output logic [  LEVELS-1:0]                                          prune_o,
+    output logic [CONTEXTS-1:0][ PED_W-1:0]                              bound_o,
     output logic [CONTEXTS-1:0][LEVELS-1:0][MAX_PAM_BITS-1:0][PED_W-1:0] cbar_o
 );
 
@@ -118,7 +118,7 @@ module sit_tse_thresh
   // Metrics of every context
   // ==========================================================================
 
-  metrics_t [CONTEXTS-1:0] cbar_q;
+  metrics_t [CONTEXTS-1:0]            cbar_q;
   logic     [CONTEXTS-1:0][PED_W-1:0] bound_q;
 
   assign cbar_o  = cbar_q;
@@ -128,10 +128,10 @@ module sit_tse_thresh
   // Leaf update, the cycle after stage 4
   // ==========================================================================
 
-  logic           update_valid_q;
-  sit_tse_event_t update_q;
-  metrics_t       update_old;
-  metrics_t       update_new;
+  logic             update_valid_q;
+  sit_tse_event_t   update_q;
+  metrics_t         update_old;
+  metrics_t         update_new;
   sit_path_labels_t update_exists;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,11 +177,11 @@ module sit_tse_thresh
   // Level maxima, two cycles after stage 4
   // ==========================================================================
 
-  logic             level_valid_q;
-  logic [1:0]       level_ctx_q;
-  sit_path_labels_t level_parent_q;
-  level_metric_t    level_all;
-  level_metric_t    level_differ;
+  logic                   level_valid_q;
+  logic             [1:0] level_ctx_q;
+  sit_path_labels_t       level_parent_q;
+  level_metric_t          level_all;
+  level_metric_t          level_differ;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) level_valid_q <= 1'b0;
@@ -199,8 +199,8 @@ module sit_tse_thresh
     for (int m = 0; m < LEVELS; m++) begin
       level_all[m] = set_max6(cbar_q[level_ctx_q][m], exists_i[level_ctx_q][m]);
       level_differ[m] = set_max6(
-          cbar_q[level_ctx_q][m],
-          exists_i[level_ctx_q][m] & (level_parent_q[m] ^ ml_labels_i[level_ctx_q][m])
+        cbar_q[level_ctx_q][m],
+        exists_i[level_ctx_q][m] & (level_parent_q[m] ^ ml_labels_i[level_ctx_q][m])
       );
     end
   end
@@ -210,12 +210,12 @@ module sit_tse_thresh
   // ==========================================================================
 
   logic                                               round_valid_q;
-  logic [1:0]                                         round_ctx_q;
+  logic          [             1:0]                   round_ctx_q;
   level_metric_t                                      round_all_q;
   level_metric_t                                      round_differ_q;
-  logic [ROUND_VALUES-1:0][PED_W-1:0]                 round_values;
-  logic [ROUND_VALUES-1:0][ROUND_VALUES-1:0]          round_at_least;
-  logic [PED_W-1:0]                                   round_bound;
+  logic          [ROUND_VALUES-1:0][       PED_W-1:0] round_values;
+  logic          [ROUND_VALUES-1:0][ROUND_VALUES-1:0] round_at_least;
+  logic          [       PED_W-1:0]                   round_bound;
   level_metric_t                                      round_threshold;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -254,10 +254,10 @@ module sit_tse_thresh
   // Key compares, four cycles after stage 4
   // ==========================================================================
 
-  logic             compare_valid_q;
-  logic [1:0]       compare_ctx_q;
-  logic [PED_W-1:0] compare_bound_q;
-  level_metric_t    compare_threshold_q;
+  logic                      compare_valid_q;
+  logic          [      1:0] compare_ctx_q;
+  logic          [PED_W-1:0] compare_bound_q;
+  level_metric_t             compare_threshold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) compare_valid_q <= 1'b0;
@@ -308,8 +308,9 @@ module sit_tse_thresh
                      event_valid_i && (event_i.ctx == 2'(c)) |->
                      !clear_i[c] [* 5]);
     a_bound_never_rises :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     !clear_i[c] |=> bound_q[c] <= $past(bound_q[c]));
+    assert property (@(posedge clk) disable iff (!rst_n) !clear_i[c] |=> bound_q[c] <= $past(
+        bound_q[c]
+    ));
     a_bound_covers_radius :
     assert property (@(posedge clk) disable iff (!rst_n)
                      compare_valid_q && (compare_ctx_q == 2'(c)) |->
