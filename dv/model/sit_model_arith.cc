@@ -265,21 +265,33 @@ uint32_t derive_mult(uint32_t scale, uint32_t sigma2) {
   return q > 0xffffffffull ? 0xffffffffu : static_cast<uint32_t>(q);
 }
 
-uint32_t derive_clip(uint32_t clip, uint32_t mult) {
-  if (mult == 0) return 0xffffffffu;
-  uint64_t num = static_cast<uint64_t>(clip) << 24;
+uint64_t derive_clip(uint32_t clip, uint32_t mult) {
+  if (mult == 0) return PED_MAX;
+  uint64_t num = static_cast<uint64_t>(clip) << 32;
   uint64_t q = (num + mult - 1) / mult;
-  return q > 0xffffffffull ? 0xffffffffu : static_cast<uint32_t>(q);
+  return q > PED_MAX ? PED_MAX : q;
 }
 
 // ============================================================================
-// Hard LLRs
+// LLRs
 // ============================================================================
 
-void hard_llr(const LlrDesc& desc, const ResultHead& head, uint8_t llr[48]) {
+uint32_t soft_magnitude(uint64_t cbar, uint64_t lambda, uint32_t mult,
+                        uint32_t clip) {
+  using u128 = unsigned __int128;
+  uint64_t delta = cbar > lambda ? cbar - lambda : 0;
+  u128 scaled = (static_cast<u128>(delta) * mult + (static_cast<u128>(1) << 31)) >> 32;
+  if (scaled < 1) scaled = 1;
+  if (scaled > clip) scaled = clip;
+  return static_cast<uint32_t>(scaled);
+}
+
+void llr_beat(const LlrDesc& desc, const ResultHead& head, uint8_t llr[48]) {
   std::memset(llr, 0, 48);
   if (head.erasure || head.no_leaf) return;
-  static const int offset[7] = {0, 0, 2, 10, 34, 98, 258};
+  bool stopped = head.deadline_stop || head.budget_stop;
+  bool soft = desc.soft_en && (!stopped || desc.early_keep);
+  uint32_t clip = desc.llr_clip & 0x7f;
   int n_s = std::max(0, std::min(desc.n_streams, 4));
   for (int k = 0; k < n_s; ++k) {
     int p = -1;
@@ -293,23 +305,18 @@ void hard_llr(const LlrDesc& desc, const ResultHead& head, uint8_t llr[48]) {
     int code = desc.modulation[k];
     int bits_i = pam_bits_i(code);
     int bits_q = pam_bits_q(code);
-    int index_i = head.ml_idx[2 * p + 1];
-    int index_q = head.ml_idx[2 * p];
-    uint32_t label_i = 0;
-    uint32_t label_q = 0;
-    if (bits_i > 0) {
-      label_i = static_cast<uint32_t>(
-          get_bits(desc.label_i, offset[bits_i] + bits_i * index_i, bits_i));
-    }
-    if (bits_q > 0) {
-      label_q = static_cast<uint32_t>(
-          get_bits(desc.label_q, offset[bits_q] + bits_q * index_q, bits_q));
-    }
-    uint8_t plus = static_cast<uint8_t>(desc.llr_clip & 0x7f);
-    uint8_t minus = static_cast<uint8_t>(-static_cast<int>(desc.llr_clip & 0x7f));
+    uint32_t label_i = point_label(desc.label_i, bits_i, head.ml_idx[2 * p + 1]);
+    uint32_t label_q = point_label(desc.label_q, bits_q, head.ml_idx[2 * p]);
     for (int b = 0; b < bits_i + bits_q; ++b) {
-      int bit = b < bits_i ? (label_i >> b) & 1 : (label_q >> (b - bits_i)) & 1;
-      llr[12 * k + b] = bit ? minus : plus;
+      bool i_axis = b < bits_i;
+      int bit = i_axis ? (label_i >> b) & 1 : (label_q >> (b - bits_i)) & 1;
+      uint32_t magnitude = clip;
+      if (soft) {
+        uint64_t cbar = i_axis ? head.cbar[2 * p + 1][b] : head.cbar[2 * p][b - bits_i];
+        magnitude = soft_magnitude(cbar, head.lambda_ml, desc.llr_mult[k], clip);
+      }
+      llr[12 * k + b] = static_cast<uint8_t>(bit ? -static_cast<int>(magnitude)
+                                                 : static_cast<int>(magnitude));
     }
   }
 }

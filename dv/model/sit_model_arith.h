@@ -38,22 +38,29 @@ void pack_rrec(const RRecord& rrec, uint32_t* words);
 
 uint32_t derive_sigma(uint32_t sigma2);
 uint32_t derive_mult(uint32_t scale, uint32_t sigma2);
-uint32_t derive_clip(uint32_t clip, uint32_t mult);
+uint64_t derive_clip(uint32_t clip, uint32_t mult);
 
 // ============================================================================
-// Hard LLR beat
+// LLR beat
 // ============================================================================
 
 struct LlrDesc {
   int      n_streams     = 1;
   int      modulation[4] = {};
+  int      soft_en       = 0;
+  int      early_keep    = 0;
   uint32_t llr_clip      = 0;
+  uint32_t llr_mult[4]   = {};
   uint32_t label_i[21]   = {};
   uint32_t label_q[21]   = {};
 };
 
+// Soft LLR magnitude from a counter-hypothesis metric
+uint32_t soft_magnitude(uint64_t cbar, uint64_t lambda, uint32_t mult,
+                        uint32_t clip);
+
 // 48 bytes of LLRs for a result; zero for an erasure
-void hard_llr(const LlrDesc& desc, const ResultHead& head, uint8_t llr[48]);
+void llr_beat(const LlrDesc& desc, const ResultHead& head, uint8_t llr[48]);
 
 }  // namespace sit
 

@@ -64,7 +64,7 @@ constexpr uint32_t kIrqApplied = 16;
 constexpr uint32_t kIrqCommitError = 17;
 
 constexpr int kCommitChecked = 1;   // check in s + 1
-constexpr int kCommitDone = 76;     // derived at the edge ending s + 76
+constexpr int kCommitDone = 84;     // derived at the edge ending s + 84
 
 // Writable bits of the shadow registers
 uint32_t rw_mask(uint32_t addr) {
@@ -152,9 +152,7 @@ std::string Model::limits() const {
       "regs: a commit whose setup cycle is the cycle of an apply is "
       "predicted before that beat is known (counted as assumed)\n"
       "budget: the pooled policy behaves as the cap policy, as the dispatch "
-      "section states for now\n"
-      "llr: hard LLRs for every descriptor, as the output section states for "
-      "now\n";
+      "section states for now\n";
 }
 
 // ============================================================================

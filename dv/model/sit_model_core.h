@@ -64,7 +64,7 @@ struct Desc {
   int      new_channel    = 0;
   uint32_t sigma[4]       = {};
   uint32_t llr_mult[4]    = {};
-  uint32_t clip_metric[4] = {};
+  uint64_t clip_metric[4] = {};
 };
 
 struct QrdParams {
@@ -139,6 +139,7 @@ struct Context {
   uint32_t   t_stop     = 0;
   int        n_streams  = 1;
   Search     search;
+  Labels     labels;
   ResultHead head;
 };
 

@@ -11,7 +11,7 @@ namespace sit {
 
 using i128 = __int128;
 
-constexpr uint32_t PED_MAX = 0xffffffffu;
+constexpr uint64_t PED_MAX = (1ull << 40) - 1;
 
 // Round to nearest, ties away from zero, dropping s fraction bits
 inline i128 rnd(i128 x, int s) {

@@ -6,6 +6,7 @@
 
 #include <algorithm>
 #include <cstring>
+#include <vector>
 
 namespace sit {
 
@@ -88,11 +89,9 @@ CtxLoad prepare(const PrepareDesc& desc, const RRecord& rrec,
   }
 
   load.soft_en = desc.soft_en;
-  uint32_t clip_max = 0;
-  for (int i = 0; i < n_s; ++i) {
-    if (desc.clip_metric[i] > clip_max) clip_max = desc.clip_metric[i];
+  for (int k = 0; k < n_s; ++k) {
+    load.clip_metric[k] = desc.clip_metric[rrec.perm[k] & 3];
   }
-  load.clip_metric_max = clip_max;
   load.cap_en = (desc.budget_policy == 1 || desc.budget_policy == 2) ? 1 : 0;
   load.cap    = desc.budget_cap;
   load.tag    = tag;
@@ -105,18 +104,35 @@ CtxLoad prepare(const PrepareDesc& desc, const RRecord& rrec,
 
 namespace {
 
-uint32_t ped_add(uint32_t parent, uint64_t e) {
-  uint64_t sum = static_cast<uint64_t>(parent) + e;
-  return sum > PED_MAX ? PED_MAX : static_cast<uint32_t>(sum);
+uint64_t ped_add(uint64_t parent, uint64_t e) {
+  uint64_t sum = parent + e;
+  return sum > PED_MAX ? PED_MAX : sum;
 }
 
 uint64_t increment(int64_t z, uint32_t g, int s) {
   i128 d  = static_cast<i128>(z) - static_cast<i128>(g) * s;
-  i128 sq = (d * d) >> 20;
-  return sq > PED_MAX ? PED_MAX : static_cast<uint64_t>(sq);
+  i128 sq = (d * d) >> 12;
+  return sq > static_cast<i128>(PED_MAX) ? PED_MAX : static_cast<uint64_t>(sq);
 }
 
+const int kLabelOffset[7] = {0, 0, 2, 10, 34, 98, 258};
+
 }  // namespace
+
+uint32_t point_label(const uint32_t* table, int bits, int index) {
+  if (bits <= 0) return 0;
+  return static_cast<uint32_t>(
+      get_bits(table, kLabelOffset[bits] + bits * index, bits));
+}
+
+uint32_t Search::label(int level, int index) const {
+  const uint32_t* table = (level & 1) ? labels_.label_i : labels_.label_q;
+  return point_label(table, load_.pam_bits[level], index);
+}
+
+bool Search::bit_exists(int level, int bit) const {
+  return level < load_.n_levels && bit < load_.pam_bits[level];
+}
 
 bool Search::path_less(const int* a, const int* b) const {
   for (int l = 7; l >= 0; --l) {
@@ -188,9 +204,14 @@ Search::Node Search::first_child(const Node& parent, int level) const {
   } else if (d0 < -g && i0 > 0) {
     ib = i0 - 1;
   }
-  i128 db = static_cast<i128>(z) - g * (2 * ib - (size - 1));
+  int sb = 2 * ib - (size - 1);
+  i128 db = static_cast<i128>(z) - g * sb;
   bool up = db >= 0;
+  bool ordered = g == 0 ||
+                 ((ib == size - 1 || static_cast<i128>(z) - g * (sb + 1) <= 0) &&
+                  (ib == 0 || static_cast<i128>(z) - g * (sb - 1) >= 0));
   Node node = child(parent, level, ib);
+  node.ordered = ordered;
   node.hi = ib;
   node.lo = ib;
   node.last_up = up ? 0 : 1;
@@ -217,18 +238,26 @@ bool Search::next_sibling(const Node& node, Node* sibling) const {
   parent.own_vec = node.parent_vec;
   std::memcpy(parent.path, node.path, sizeof(parent.path));
   *sibling = child(parent, node.level, index);
+  sibling->ordered = node.ordered;
   sibling->hi = up ? index : node.hi;
   sibling->lo = up ? node.lo : index;
   sibling->last_up = up ? 1 : 0;
   return true;
 }
 
-void Search::load(const CtxLoad& load) {
+void Search::load(const CtxLoad& load, const Labels& labels) {
   load_   = load;
+  labels_ = labels;
   leaf_   = false;
   radius_ = PED_MAX;
   passes_ = 0;
+  bound_  = PED_MAX;
+  round_  = Round();
   std::memset(best_, 0, sizeof(best_));
+  std::memset(ml_label_, 0, sizeof(ml_label_));
+  for (auto& level : cbar_) {
+    for (auto& metric : level) metric = PED_MAX;
+  }
   for (auto& entry : buffer_) entry.valid = false;
   forward_ = Node();
   forward_.valid = true;
@@ -268,7 +297,9 @@ void Search::pass() {
     from_buffer = true;
   }
   int l = x.level - 1;
-  uint32_t lambda = radius_;
+  bool soft = load_.soft_en != 0;
+  uint64_t lambda = radius_;
+  uint64_t beta = soft ? bound_ : lambda;
   bool written[8] = {};
 
   // Children of X
@@ -287,19 +318,21 @@ void Search::pass() {
   if (leaf != nullptr) {
     bool accept = !leaf_ || leaf->ped < lambda ||
                   (leaf->ped == lambda && path_less(leaf->path, best_));
+    if (soft) soft_leaf(*leaf, accept, lambda);
     if (accept) {
       leaf_   = true;
       radius_ = leaf->ped;
       std::memcpy(best_, leaf->path, sizeof(best_));
+      for (int m = 0; m < 8; ++m) ml_label_[m] = label(m, best_[m]);
     }
   }
-  uint32_t lambda_new = radius_;
+  uint64_t beta_new = soft ? bound_ : radius_;
 
   // Next sibling of a buffered node
   if (from_buffer) {
     Node sibling;
     bool has = next_sibling(x, &sibling);
-    if (has && sibling.ped <= lambda_new) {
+    if (has && key(sibling) <= beta_new) {
       buffer_[x.level] = sibling;
     } else {
       buffer_[x.level].valid = false;
@@ -307,16 +340,19 @@ void Search::pass() {
     written[x.level] = true;
   }
 
+  // Second child; unordered children are judged by the parent PED
+  uint64_t second_key = best_child.ordered ? second_child.ped : x.ped;
   if (l == 0) {
-    if (has_second && second_child.ped <= lambda_new) {
+    if (has_second && second_key <= beta_new) {
       buffer_[0] = second_child;
     } else {
       buffer_[0].valid = false;
     }
     written[0] = true;
   } else if (l > 0) {
-    if (best_child.ped <= lambda) forward_ = best_child;
-    if (has_second && best_child.ped <= lambda && second_child.ped <= lambda) {
+    if (best_child.ped <= beta) forward_ = best_child;
+    if (has_second && second_key <= beta &&
+        (!best_child.ordered || best_child.ped <= beta)) {
       buffer_[l] = second_child;
     } else {
       buffer_[l].valid = false;
@@ -325,16 +361,91 @@ void Search::pass() {
   }
 
   // Prune
+  if (!soft) {
+    for (int m = 0; m < 8; ++m) {
+      if (!written[m] && buffer_[m].valid && key(buffer_[m]) > radius_) {
+        buffer_[m].valid = false;
+      }
+    }
+    return;
+  }
+
+  // The round of the previous leaf event lands at the edge of this pass's
+  // writes, so entries written now are not pruned by it.
+  if (round_.pending) {
+    bound_ = round_.bound;
+    for (int m = 0; m < 8; ++m) {
+      if (!written[m] && buffer_[m].valid && key(buffer_[m]) > round_.theta[m]) {
+        buffer_[m].valid = false;
+      }
+    }
+    round_.pending = false;
+  }
+  if (leaf != nullptr) start_round();
+}
+
+// ============================================================================
+// Soft mode
+// ============================================================================
+
+void Search::soft_leaf(const Node& leaf, bool accept, uint64_t lambda) {
   for (int m = 0; m < 8; ++m) {
-    if (!written[m] && buffer_[m].valid && buffer_[m].ped > lambda_new) {
-      buffer_[m].valid = false;
+    uint32_t differ = label(m, leaf.path[m]) ^ ml_label_[m];
+    for (int j = 0; j < 6; ++j) {
+      if (!bit_exists(m, j) || !((differ >> j) & 1u)) continue;
+      if (accept) {
+        cbar_[m][j] = lambda;
+      } else {
+        cbar_[m][j] = std::min(cbar_[m][j], leaf.ped);
+      }
+    }
+  }
+  if (!accept) return;
+  for (int m = 0; m < 8; ++m) {
+    uint64_t clamp = ped_add(leaf.ped, load_.clip_metric[m / 2]);
+    for (int j = 0; j < 6; ++j) {
+      if (bit_exists(m, j)) cbar_[m][j] = std::min(cbar_[m][j], clamp);
     }
   }
 }
 
-uint32_t search_unlimited(const CtxLoad& load, ResultHead* head) {
+// Bound and entry thresholds from the state after this pass
+void Search::start_round() {
+  uint64_t level_max[8] = {};
+  uint64_t bound = radius_;
+  for (int m = 0; m < 8; ++m) {
+    for (int j = 0; j < 6; ++j) {
+      if (bit_exists(m, j)) level_max[m] = std::max(level_max[m], cbar_[m][j]);
+    }
+    bound = std::max(bound, level_max[m]);
+  }
+  round_.pending = true;
+  round_.bound   = bound;
+  for (int level = 0; level < 8; ++level) {
+    const Node& entry = buffer_[level];
+    uint64_t theta = radius_;
+    if (entry.valid) {
+      for (int m = 0; m < 8; ++m) {
+        if (m <= level) {
+          theta = std::max(theta, level_max[m]);
+          continue;
+        }
+        uint32_t differ = label(m, entry.path[m]) ^ ml_label_[m];
+        for (int j = 0; j < 6; ++j) {
+          if (bit_exists(m, j) && ((differ >> j) & 1u)) {
+            theta = std::max(theta, cbar_[m][j]);
+          }
+        }
+      }
+    }
+    round_.theta[level] = theta;
+  }
+}
+
+uint32_t search_unlimited(const CtxLoad& load, ResultHead* head,
+                          const Labels& labels) {
   Search search;
-  search.load(load);
+  search.load(load, labels);
   while (search.has_node()) search.pass();
   if (head != nullptr) {
     head->tag = load.tag;
@@ -346,6 +457,11 @@ uint32_t search_unlimited(const CtxLoad& load, ResultHead* head) {
     head->passes    = search.passes();
     head->no_leaf   = !search.has_leaf();
     head->erasure   = head->no_leaf;
+    for (int m = 0; m < 8; ++m) {
+      for (int j = 0; j < 6; ++j) {
+        head->cbar[m][j] = load.soft_en ? search.cbar(m, j) : 0;
+      }
+    }
   }
   return search.passes();
 }
@@ -356,15 +472,27 @@ uint32_t search_unlimited(const CtxLoad& load, ResultHead* head) {
 
 namespace {
 
+struct Leaf {
+  int      path[8];
+  uint64_t ped;
+};
+
 struct Exhaustive {
   const CtxLoad* load;
   int path[8];
   int best[8];
-  uint32_t best_ped;
+  uint64_t best_ped;
   bool found;
+  std::vector<Leaf>* leaves = nullptr;
 
-  void descend(int level, uint32_t ped, const int64_t* z) {
+  void descend(int level, uint64_t ped, const int64_t* z) {
     if (level < 0) {
+      if (leaves != nullptr) {
+        Leaf leaf;
+        std::memcpy(leaf.path, path, sizeof(leaf.path));
+        leaf.ped = ped;
+        leaves->push_back(leaf);
+      }
       // Index order from the top level makes the first minimum the smallest
       if (!found || ped < best_ped) {
         found = true;
@@ -377,7 +505,7 @@ struct Exhaustive {
     int k = level / 2;
     for (int index = 0; index < size; ++index) {
       int s = 2 * index - (size - 1);
-      uint32_t next = ped_add(ped, increment(z[level], load->g[k], s));
+      uint64_t next = ped_add(ped, increment(z[level], load->g[k], s));
       int64_t child[8];
       std::memcpy(child, z, sizeof(child));
       for (int m = 0; m < 2 * k; ++m) {
@@ -406,7 +534,7 @@ struct Exhaustive {
 }  // namespace
 
 bool exhaustive_ml(const CtxLoad& load, long max_leaves, int* ml_idx,
-                   uint32_t* lambda) {
+                   uint64_t* lambda) {
   long leaves = 1;
   for (int l = 0; l < load.n_levels; ++l) {
     leaves <<= load.pam_bits[l];
@@ -421,6 +549,45 @@ bool exhaustive_ml(const CtxLoad& load, long max_leaves, int* ml_idx,
   run.descend(load.n_levels - 1, 0, load.resid);
   for (int l = 0; l < 8; ++l) ml_idx[l] = run.best[l];
   *lambda = run.best_ped;
+  return true;
+}
+
+bool exhaustive_cbar(const CtxLoad& load, const Labels& labels,
+                     long max_leaves, uint64_t cbar[8][6]) {
+  long count = 1;
+  for (int l = 0; l < load.n_levels; ++l) {
+    count <<= load.pam_bits[l];
+    if (count > max_leaves) return false;
+  }
+  std::vector<Leaf> leaves;
+  Exhaustive run;
+  run.load = &load;
+  run.leaves = &leaves;
+  std::memset(run.path, 0, sizeof(run.path));
+  std::memset(run.best, 0, sizeof(run.best));
+  run.best_ped = PED_MAX;
+  run.found = false;
+  run.descend(load.n_levels - 1, 0, load.resid);
+
+  auto label = [&](int m, int index) {
+    const uint32_t* table = (m & 1) ? labels.label_i : labels.label_q;
+    return point_label(table, load.pam_bits[m], index);
+  };
+  for (int m = 0; m < 8; ++m) {
+    for (int j = 0; j < 6; ++j) {
+      cbar[m][j] = PED_MAX;
+      if (m >= load.n_levels || j >= load.pam_bits[m]) continue;
+      uint32_t ml_bit = (label(m, run.best[m]) >> j) & 1u;
+      uint64_t lowest = PED_MAX;
+      for (const Leaf& leaf : leaves) {
+        if (((label(m, leaf.path[m]) >> j) & 1u) != ml_bit) {
+          lowest = std::min(lowest, leaf.ped);
+        }
+      }
+      uint64_t clamp = run.best_ped + load.clip_metric[m / 2];
+      cbar[m][j] = std::min(lowest, std::min(clamp, PED_MAX));
+    }
+  }
   return true;
 }
 

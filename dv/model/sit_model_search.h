@@ -42,7 +42,7 @@ struct CtxLoad {
   int64_t  center[8]       = {};
   int64_t  resid[8]        = {};
   int      soft_en         = 0;
-  uint32_t clip_metric_max = 0;
+  uint64_t clip_metric[4]  = {};
   uint32_t cap             = 0;
   int      cap_en          = 0;
   int      perm[4]         = {0, 1, 2, 3};
@@ -53,7 +53,7 @@ struct ResultHead {
   Tag      tag;
   int      perm[4]       = {0, 1, 2, 3};
   int      ml_idx[8]     = {};
-  uint32_t lambda_ml     = 0;
+  uint64_t lambda_ml     = 0;
   uint32_t passes        = 0;
   bool     erasure       = false;
   bool     no_leaf       = false;
@@ -61,7 +61,17 @@ struct ResultHead {
   bool     late          = false;
   bool     deadline_stop = false;
   bool     budget_stop   = false;
+  uint64_t cbar[8][6]    = {};   // [level][bit], zero in hard mode
 };
+
+// Label tables of one applied descriptor
+struct Labels {
+  uint32_t label_i[21] = {};
+  uint32_t label_q[21] = {};
+};
+
+// Label of point index of a p-bit axis, zero for p = 0
+uint32_t point_label(const uint32_t* table, int bits, int index);
 
 // Descriptor fields the prepare step reads
 struct PrepareDesc {
@@ -70,7 +80,7 @@ struct PrepareDesc {
   int      soft_en         = 0;
   int      budget_policy   = 0;
   uint32_t budget_cap      = 0;
-  uint32_t clip_metric[4]  = {};
+  uint64_t clip_metric[4]  = {};
 };
 
 // Pair index of sorted streams (k, j), k < j
@@ -95,15 +105,17 @@ CtxLoad prepare(const PrepareDesc& desc, const RRecord& rrec,
 
 class Search {
  public:
-  void load(const CtxLoad& load);
+  void load(const CtxLoad& load, const Labels& labels = Labels());
   bool has_node() const;
   void pass();
 
   bool     has_leaf() const { return leaf_; }
-  uint32_t radius() const { return radius_; }
+  uint64_t radius() const { return radius_; }
   uint32_t passes() const { return passes_; }
   const int* best() const { return best_; }
   const CtxLoad& problem() const { return load_; }
+  uint64_t cbar(int level, int bit) const { return cbar_[level][bit]; }
+  uint64_t bound() const { return bound_; }
 
  private:
   struct Vec {
@@ -112,9 +124,10 @@ class Search {
   };
   struct Node {
     bool     valid = false;
+    bool     ordered = true;
     int      level = 0;
-    uint32_t ped   = 0;
-    uint32_t parent_ped = 0;
+    uint64_t ped   = 0;
+    uint64_t parent_ped = 0;
     int      path[8] = {};
     Vec      parent_vec{};
     Vec      own_vec{};
@@ -123,27 +136,53 @@ class Search {
     int      last_up = 0;
   };
 
+  // Threshold round of a soft leaf event, applied with the next pass
+  struct Round {
+    bool     pending = false;
+    uint64_t bound   = PED_MAX;
+    uint64_t theta[8] = {};
+  };
+
   Node child(const Node& parent, int level, int index) const;
   Node first_child(const Node& parent, int level) const;
   bool next_sibling(const Node& node, Node* sibling) const;
   bool path_less(const int* a, const int* b) const;
+  static uint64_t key(const Node& node) {
+    return node.ordered ? node.ped : node.parent_ped;
+  }
+  uint32_t label(int level, int index) const;
+  bool bit_exists(int level, int bit) const;
+  void soft_leaf(const Node& leaf, bool accept, uint64_t lambda);
+  void start_round();
 
   CtxLoad  load_;
+  Labels   labels_;
   bool     leaf_   = false;
-  uint32_t radius_ = PED_MAX;
+  uint64_t radius_ = PED_MAX;
   uint32_t passes_ = 0;
   int      best_[8] = {};
+  uint32_t ml_label_[8] = {};
+  uint64_t cbar_[8][6] = {};
+  uint64_t bound_ = PED_MAX;
+  Round    round_;
   Node     forward_;
   Node     buffer_[8];
 };
 
 // Run a search without any stop; returns the pass count
-uint32_t search_unlimited(const CtxLoad& load, ResultHead* head);
+uint32_t search_unlimited(const CtxLoad& load, ResultHead* head,
+                          const Labels& labels = Labels());
 
 // Exhaustive search under the same fixed-point metric. Returns false when
 // the tree has more than max_leaves leaves.
 bool exhaustive_ml(const CtxLoad& load, long max_leaves, int* ml_idx,
-                   uint32_t* lambda);
+                   uint64_t* lambda);
+
+// Exhaustive counter-hypothesis metrics of the ML leaf, clamped at
+// lambda + clip_k of each stream; PED_MAX for bits that do not exist.
+// Returns false when the tree has more than max_leaves leaves.
+bool exhaustive_cbar(const CtxLoad& load, const Labels& labels,
+                     long max_leaves, uint64_t cbar[8][6]);
 
 }  // namespace sit
 

@@ -133,7 +133,7 @@ Outcome run(const Scenario& sc) {
   };
   auto apb = [&](int addr, uint32_t data) {
     int err = sit_model_apb_write(cycle, addr, static_cast<int>(data), 0xF);
-    tick(addr == kCommit ? 78 : 2);
+    tick(addr == kCommit ? 86 : 2);
     return err;
   };
 
@@ -300,7 +300,7 @@ int replay(const std::string& folder, int engines) {
     unsigned data = 0;
     fields >> kind >> std::hex >> addr >> data;
     sit_model_apb_write(cycle, static_cast<int>(addr), static_cast<int>(data), 0xF);
-    tick(addr == 0x024 ? 78 : 2, &seen);
+    tick(addr == 0x024 ? 86 : 2, &seen);
   }
 
   std::ifstream beats(folder + "/beats.hex");
@@ -415,7 +415,7 @@ int search_check(int problems, unsigned seed, int* compared) {
     sit::ResultHead head;
     sit::search_unlimited(load, &head);
     int idx[8];
-    uint32_t lambda = 0;
+    uint64_t lambda = 0;
     sit::exhaustive_ml(load, 1L << 16, idx, &lambda);
     ++*compared;
     bool same = !head.no_leaf && head.lambda_ml == lambda;
@@ -539,7 +539,7 @@ int chan_written_check(int matrices) {
   };
   auto apb = [&](int addr, uint32_t data) {
     sit_model_apb_write(cycle, addr, static_cast<int>(data), 0xF);
-    tick(addr == kCommit ? 78 : 2);
+    tick(addr == kCommit ? 86 : 2);
   };
   apb(kCfg, 4u | (4u << 4) | (1u << 8));
   apb(kMod, 0x2222u);
@@ -592,7 +592,7 @@ int drain_discard_check(int* bank_errors, int* framing_errors) {
   };
   auto apb = [&](int addr, uint32_t data) {
     int err = sit_model_apb_write(cycle, addr, static_cast<int>(data), 0xF);
-    tick(addr == kCommit ? 78 : 2);
+    tick(addr == kCommit ? 86 : 2);
     return err;
   };
   auto read_bank = [&]() {

@@ -499,6 +499,11 @@ void Model::finish_context(int index, uint32_t t, bool stopped) {
     for (int l = 0; l < load.n_levels; ++l) head.ml_idx[l] = search.best()[l];
   }
   head.lambda_ml     = search.has_leaf() ? search.radius() : PED_MAX;
+  if (load.soft_en) {
+    for (int m = 0; m < 8; ++m) {
+      for (int j = 0; j < 6; ++j) head.cbar[m][j] = search.cbar(m, j);
+    }
+  }
   head.passes        = search.passes();
   head.no_leaf       = !search.has_leaf();
   head.erasure       = head.no_leaf;
@@ -506,10 +511,11 @@ void Model::finish_context(int index, uint32_t t, bool stopped) {
   head.budget_stop   = stopped && !head.deadline_stop;
   if (trace_ >= 2) {
     std::printf("model: cycle %u ctx %d slot %u sym %u vec %u loaded %u passes %u "
-                "leaf %d stop %d deadline %d lambda %u\n",
+                "leaf %d stop %d deadline %d lambda %llu\n",
                 t, index, head.tag.slot, head.tag.sym_idx, head.tag.vec_idx,
                 ctx.t_load, head.passes, search.has_leaf() ? 1 : 0,
-                stopped ? 1 : 0, ctx.deadline ? 1 : 0, head.lambda_ml);
+                stopped ? 1 : 0, ctx.deadline ? 1 : 0,
+                static_cast<unsigned long long>(head.lambda_ml));
   }
   if (!stopped) check_ml(ctx);
 }
@@ -517,20 +523,29 @@ void Model::finish_context(int index, uint32_t t, bool stopped) {
 void Model::check_ml(const Context& ctx) {
   const CtxLoad& load = ctx.search.problem();
   int idx[8];
-  uint32_t lambda = 0;
+  uint64_t lambda = 0;
   if (!exhaustive_ml(load, 1L << 16, idx, &lambda)) return;
   ++ml_checked_;
   bool same = ctx.search.has_leaf() && lambda == ctx.search.radius();
   for (int l = 0; l < load.n_levels && same; ++l) {
     if (idx[l] != ctx.search.best()[l]) same = false;
   }
+  if (same && load.soft_en) {
+    uint64_t cbar[8][6];
+    exhaustive_cbar(load, ctx.labels, 1L << 16, cbar);
+    for (int m = 0; m < 8; ++m) {
+      for (int j = 0; j < 6; ++j) same = same && cbar[m][j] == ctx.search.cbar(m, j);
+    }
+  }
   if (same) return;
   ++ml_mismatch_;
   char text[160];
   std::snprintf(text, sizeof(text),
-                "search differs from exhaustive ML: sym %u vec %u lambda %u "
-                "vs %u",
-                load.tag.sym_idx, load.tag.vec_idx, ctx.search.radius(), lambda);
+                "search differs from exhaustive ML: sym %u vec %u lambda %llu "
+                "vs %llu",
+                load.tag.sym_idx, load.tag.vec_idx,
+                static_cast<unsigned long long>(ctx.search.radius()),
+                static_cast<unsigned long long>(lambda));
   note_ = text;
 }
 
@@ -624,7 +639,7 @@ void Model::step_engines(uint32_t t) {
       llr_port_      = winner;
       LlrResult result;
       result.head   = ports_[winner].head;
-      result.arrive = t + 8;
+      result.arrive = t + 10;
       llr_out_.push_back(result);
       if (result.head.budget_stop) event(t + 2, kBudget);
       if (result.head.no_leaf) event(t + 2, kNoLeaf);
@@ -642,7 +657,10 @@ void Model::step_engines(uint32_t t) {
     ctx.armed     = true;
     ctx.t_stop    = load_item_.t_stop;
     ctx.n_streams = load_item_.n_streams;
-    ctx.search.load(load_item_.load);
+    const Desc& desc = applied_[load_item_.tag.desc_slot];
+    std::memcpy(ctx.labels.label_i, desc.label_i, sizeof(desc.label_i));
+    std::memcpy(ctx.labels.label_q, desc.label_q, sizeof(desc.label_q));
+    ctx.search.load(load_item_.load, ctx.labels);
     ++vectors_;
   }
 
@@ -769,8 +787,13 @@ void Model::step_reorder(uint32_t t) {
     margins_[t + 1] = static_cast<uint32_t>(margin);
     const Desc& desc = applied_[head.tag.desc_slot];
     LlrDesc ld;
-    ld.n_streams = desc.n_streams;
-    for (int k = 0; k < 4; ++k) ld.modulation[k] = desc.modulation[k];
+    ld.n_streams  = desc.n_streams;
+    ld.soft_en    = desc.soft_en;
+    ld.early_keep = desc.early_keep;
+    for (int k = 0; k < 4; ++k) {
+      ld.modulation[k] = desc.modulation[k];
+      ld.llr_mult[k]   = desc.llr_mult[k];
+    }
     ld.llr_clip = desc.llr_clip;
     std::memcpy(ld.label_i, desc.label_i, sizeof(ld.label_i));
     std::memcpy(ld.label_q, desc.label_q, sizeof(ld.label_q));
@@ -779,7 +802,7 @@ void Model::step_reorder(uint32_t t) {
     entry.slot    = head.tag.slot;
     entry.erasure = head.erasure || head.no_leaf;
     entry.early   = head.deadline_stop || head.budget_stop;
-    hard_llr(ld, head, entry.llr);
+    llr_beat(ld, head, entry.llr);
     rob_writes_.push_back({t + 1, entry});
   }
 }
