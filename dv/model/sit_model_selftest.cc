@@ -64,6 +64,9 @@ struct Scenario {
   int cadence = 8;
   int budget = 0;
   int cap = 0;
+  int soft = 0;
+  int early_keep = 0;
+  int llr_clip = 100;
   double snr_db = 40.0;
   int engines = 2;
   unsigned seed = 1;
@@ -81,6 +84,7 @@ struct Outcome {
   int ml_checked = 0;
   int ml_mismatch = 0;
   int passes = 0;
+  int soft_values = 0;
 };
 
 int pam_bits(int code) { return code <= 1 ? 1 : code; }
@@ -112,13 +116,17 @@ Outcome run(const Scenario& sc) {
         if (show != t0[sym] + sc.latency + vec * sc.cadence) ++out.timing_errors;
         if ((tuser >> 26) & 1) {
           ++out.erased;
-        } else if ((tuser >> 28) & 1) {
-          ++out.early;
         } else {
+          // Early beats carry the best leaf found so far, so only their
+          // magnitudes are counted
+          bool early = (tuser >> 28) & 1;
+          if (early) ++out.early;
           int index = sym * sc.n_vec + vec;
           for (int b = 0; b < 48; ++b) {
             int sent = sent_bits[48 * index + b];
             int8_t value = static_cast<int8_t>((data[b / 4] >> (8 * (b % 4))) & 0xFF);
+            if (value != 0 && value != sc.llr_clip && value != -sc.llr_clip) ++out.soft_values;
+            if (early) continue;
             if (sent < 0) {
               if (value != 0) ++out.sign_errors;
             } else if ((value < 0) != (sent == 1) || value == 0) {
@@ -138,7 +146,8 @@ Outcome run(const Scenario& sc) {
   };
 
   // Descriptor with Gray labels
-  uint32_t cfg = sc.streams | (sc.antennas << 4) | (sc.mmse << 8) | (sc.budget << 12);
+  uint32_t cfg = sc.streams | (sc.antennas << 4) | (sc.mmse << 8) | (sc.soft << 9) |
+                 (sc.early_keep << 10) | (sc.budget << 12);
   apb(kCfg, cfg);
   uint32_t mod = 0;
   for (int k = 0; k < 4; ++k) mod |= static_cast<uint32_t>(sc.modulation) << (4 * k);
@@ -149,7 +158,7 @@ Outcome run(const Scenario& sc) {
   uint32_t sigma2_code = static_cast<uint32_t>(std::lround(sigma2 * 65536.0));
   if (sigma2_code == 0) sigma2_code = 1;
   for (int k = 0; k < 4; ++k) apb(kSigma2 + 4 * k, sigma2_code);
-  apb(kLlr, 256u | (100u << 16));
+  apb(kLlr, 256u | (static_cast<uint32_t>(sc.llr_clip) << 16));
   apb(kLatency, static_cast<uint32_t>(sc.latency));
   apb(kCadence, static_cast<uint32_t>(sc.cadence) | (static_cast<uint32_t>(sc.n_vec) << 16));
   apb(kCap, static_cast<uint32_t>(sc.cap));
@@ -253,10 +262,10 @@ Outcome run(const Scenario& sc) {
 
 void report(const char* name, const Outcome& got) {
   std::printf("%-28s beats %4d timing %d signs %d erased %d early %d vectors %d "
-              "ml %d/%d passes %d\n",
+              "ml %d/%d passes %d soft %d\n",
               name, got.beats, got.timing_errors, got.sign_errors, got.erased,
               got.early, got.vectors, got.ml_checked - got.ml_mismatch,
-              got.ml_checked, got.passes);
+              got.ml_checked, got.passes, got.soft_values);
 }
 
 // ============================================================================
@@ -357,29 +366,135 @@ int replay(const std::string& folder, int engines) {
 // Search against exhaustive ML on random problems
 // ============================================================================
 
-// Random channels, modulations and noise through QRD, rotation and prepare;
-// the unlimited search must return the exhaustive leaf and metric.
-int search_check(int problems, unsigned seed, int* compared) {
+struct SearchCounts {
+  int problems = 0;
+  int hard_differ = 0;
+  int soft_ml_differ = 0;
+  int cbar_differ = 0;
+  int cbar_bits = 0;
+  int clamped_bits = 0;
+  int unordered = 0;
+  int saturated_centers = 0;
+  int saturated_peds = 0;
+  long hard_passes = 0;
+  long soft_passes = 0;
+};
+
+const int kLabelOffsets[7] = {0, 0, 2, 10, 34, 98, 258};
+
+sit::Labels random_labels(std::mt19937& rng) {
+  sit::Labels labels;
+  if (rng() % 2 == 0) {
+    for (int w = 0; w < 21; ++w) {
+      labels.label_i[w] = rng();
+      labels.label_q[w] = rng();
+    }
+    labels.label_i[20] &= 3u;
+    labels.label_q[20] &= 3u;
+    return labels;
+  }
+  for (int p = 1; p <= 6; ++p) {
+    for (int i = 0; i < (1 << p); ++i) {
+      int gray = i ^ (i >> 1);
+      sit::set_bits(labels.label_i, kLabelOffsets[p] + p * i, p, gray);
+      sit::set_bits(labels.label_q, kLabelOffsets[p] + p * i, p, gray ^ ((1 << p) - 1));
+    }
+  }
+  return labels;
+}
+
+uint64_t random_clip(std::mt19937_64& rng) {
+  switch (rng() % 5) {
+    case 0: return 0;
+    case 1: return rng() % (1u << 20);
+    case 2: return rng() % (1ull << 28);
+    case 3: return rng() % (1ull << 39);
+    default: return sit::PED_MAX;
+  }
+}
+
+// Hard and soft search of one problem against the exhaustive leaf and
+// counter-hypothesis metrics
+void compare_search(sit::CtxLoad load, const sit::Labels& labels,
+                    SearchCounts* counts) {
+  int idx[8];
+  uint64_t lambda = 0;
+  if (!sit::exhaustive_ml(load, 1L << 16, idx, &lambda)) return;
+  ++counts->problems;
+  if (lambda == sit::PED_MAX) ++counts->saturated_peds;
+  for (int l = 0; l < load.n_levels; ++l) {
+    if (load.center[l] == (1 << 19) - 1 || load.center[l] == -(1 << 19)) {
+      ++counts->saturated_centers;
+      break;
+    }
+  }
+
+  load.soft_en = 0;
+  sit::ResultHead hard;
+  counts->hard_passes += sit::search_unlimited(load, &hard, labels);
+  bool same = !hard.no_leaf && hard.lambda_ml == lambda;
+  for (int l = 0; l < 8; ++l) same = same && hard.ml_idx[l] == idx[l];
+  if (!same) ++counts->hard_differ;
+
+  load.soft_en = 1;
+  sit::ResultHead soft;
+  counts->soft_passes += sit::search_unlimited(load, &soft, labels);
+  same = !soft.no_leaf && soft.lambda_ml == lambda;
+  for (int l = 0; l < 8; ++l) same = same && soft.ml_idx[l] == idx[l];
+  if (!same) ++counts->soft_ml_differ;
+
+  uint64_t cbar[8][6];
+  sit::exhaustive_cbar(load, labels, 1L << 16, cbar);
+  bool cbar_same = true;
+  for (int m = 0; m < 8; ++m) {
+    for (int j = 0; j < 6; ++j) {
+      if (m < load.n_levels && j < load.pam_bits[m]) {
+        ++counts->cbar_bits;
+        uint64_t clamp = std::min<uint64_t>(lambda + load.clip_metric[m / 2], sit::PED_MAX);
+        if (cbar[m][j] == clamp) ++counts->clamped_bits;
+      }
+      cbar_same = cbar_same && soft.cbar[m][j] == cbar[m][j];
+    }
+  }
+  if (!cbar_same) ++counts->cbar_differ;
+}
+
+// Problems through QRD, rotation and prepare: well-conditioned, nearly
+// singular channels and large receive samples that saturate the centers
+void search_chain(int problems, unsigned seed, SearchCounts* counts) {
   std::mt19937 rng(seed);
+  std::mt19937_64 rng64(seed);
   std::normal_distribution<double> normal(0.0, 1.0);
-  int differ = 0;
-  *compared = 0;
   for (int n = 0; n < problems; ++n) {
+    int kind = static_cast<int>(rng() % 4);
     int n_s = 1 + static_cast<int>(rng() % 4);
     int n_a = n_s + static_cast<int>(rng() % (9 - n_s));
+    if (kind == 1) n_a = n_s;
     int32_t h[8][4][2] = {};
     int32_t y[8][2] = {};
     double level = (rng() % 4 == 0) ? 3.0 : 0.7;
+    double y_level = kind == 2 ? 7.0 : 1.5;
+    auto clamp16 = [](double v) {
+      return static_cast<int32_t>(std::max(-32768.0, std::min(32767.0, v)));
+    };
     for (int i = 0; i < n_a; ++i) {
       for (int j = 0; j < n_s; ++j) {
         for (int part = 0; part < 2; ++part) {
-          double v = normal(rng) * level * 4096.0;
-          h[i][j][part] = static_cast<int32_t>(std::max(-32768.0, std::min(32767.0, v)));
+          h[i][j][part] = clamp16(normal(rng) * level * 4096.0);
         }
       }
       for (int part = 0; part < 2; ++part) {
-        double v = normal(rng) * 1.5 * 4096.0;
-        y[i][part] = static_cast<int32_t>(std::max(-32768.0, std::min(32767.0, v)));
+        y[i][part] = clamp16(normal(rng) * y_level * 4096.0);
+      }
+    }
+    // Nearly dependent columns give a tiny r_kk and a saturated reciprocal
+    if (kind == 1 && n_s >= 2) {
+      int j = 1 + static_cast<int>(rng() % (n_s - 1));
+      double spread = (rng() % 2) ? 0.0 : 8.0;
+      for (int i = 0; i < n_a; ++i) {
+        for (int part = 0; part < 2; ++part) {
+          h[i][j][part] = clamp16(h[i][0][part] + normal(rng) * spread);
+        }
       }
     }
     uint32_t sigma2[4];
@@ -388,7 +503,7 @@ int search_check(int problems, unsigned seed, int* compared) {
       sigma2[k] = 1 + static_cast<uint32_t>(rng() % 30000);
       sigma[k] = sit::derive_sigma(sigma2[k]);
     }
-    int mmse = static_cast<int>(rng() % 2);
+    int mmse = kind == 1 ? 0 : static_cast<int>(rng() % 2);
     sit::QrdResult channel = sit::qrd_matrix(h, n_a, n_s, mmse, sigma2, sigma);
     int64_t ytilde[4][2];
     sit::rotate(channel, y, ytilde);
@@ -397,30 +512,229 @@ int search_check(int problems, unsigned seed, int* compared) {
     long leaves = 1;
     for (int k = 0; k < 4; ++k) {
       desc.modulation[k] = static_cast<int>(rng() % 4);
+      desc.clip_metric[k] = random_clip(rng64);
     }
     for (int k = 0; k < n_s; ++k) {
       int code = desc.modulation[channel.rrec.perm[k]];
       leaves <<= sit::pam_bits_i(code) + sit::pam_bits_q(code);
     }
-    if (leaves > (1L << 16)) continue;
+    if (leaves > (1L << 14)) continue;
     sit::Tag tag;
     sit::CtxLoad load = sit::prepare(desc, channel.rrec, ytilde, tag);
-    bool centers_ok = true;
-    for (int l = 0; l < load.n_levels; ++l) {
-      if (load.center[l] == (1 << 19) - 1 || load.center[l] == -(1 << 19)) {
-        centers_ok = false;
+    compare_search(load, random_labels(rng), counts);
+  }
+}
+
+// Loads with random fields: centers unrelated to the residuals, zero and
+// tiny scales, and values on a coarse grid that make many PEDs tie
+void search_synthetic(int problems, unsigned seed, SearchCounts* counts) {
+  std::mt19937 rng(seed);
+  std::mt19937_64 rng64(seed);
+  auto signed_field = [&](int width, int grid) -> int64_t {
+    int64_t half = int64_t{1} << (width - 1);
+    if (grid > 0) {
+      int64_t steps = static_cast<int64_t>(rng() % 17) - 8;
+      return std::max(-half, std::min(half - 1, steps * grid));
+    }
+    int64_t span = int64_t{1} << (1 + rng64() % (width - 1));
+    return static_cast<int64_t>(rng64() % static_cast<uint64_t>(span)) - span / 2;
+  };
+  for (int n = 0; n < problems; ++n) {
+    sit::CtxLoad load;
+    int n_s = 1 + static_cast<int>(rng() % 4);
+    load.n_levels = 2 * n_s;
+    long leaves = 1;
+    for (int k = 0; k < n_s; ++k) {
+      int code = static_cast<int>(rng() % 5);
+      load.pam_bits[2 * k + 1] = sit::pam_bits_i(code);
+      load.pam_bits[2 * k] = sit::pam_bits_q(code);
+      leaves <<= load.pam_bits[2 * k + 1] + load.pam_bits[2 * k];
+    }
+    if (leaves > (1L << 12)) continue;
+    int style = static_cast<int>(rng() % 3);
+    int grid = style == 2 ? (1 << (8 + rng() % 10)) : 0;
+    for (int k = 0; k < n_s; ++k) {
+      switch (rng() % 6) {
+        case 0: load.g[k] = 0; break;
+        case 1: load.g[k] = 1 + rng() % 64; break;
+        default:
+          load.g[k] = grid > 0 ? static_cast<uint32_t>(grid * (rng() % 9))
+                               : static_cast<uint32_t>(rng() % (1u << 22));
+          break;
+      }
+      load.clip_metric[k] = random_clip(rng64);
+    }
+    for (int p = 0; p < 6; ++p) {
+      for (int c = 0; c < 2; ++c) {
+        load.a[p][c] = signed_field(24, grid);
+        load.a_norm[p][c] = signed_field(24, grid > 0 ? 1 << (rng() % 12) : 0);
       }
     }
-    if (!centers_ok) continue;
+    for (int l = 0; l < load.n_levels; ++l) {
+      load.resid[l] = signed_field(28, grid);
+      switch (style) {
+        case 0: {
+          // Center near resid / g, 10 fraction bits, with an error
+          int k = l / 2;
+          int64_t guess = load.g[k] == 0 ? 0 : (load.resid[l] << 10) / load.g[k];
+          guess += static_cast<int64_t>(rng() % 4097) - 2048;
+          load.center[l] = sit::sat_signed(guess, 20);
+          break;
+        }
+        case 1:
+          load.center[l] = (rng() % 2) ? (1 << 19) - 1 : -(1 << 19);
+          break;
+        default:
+          load.center[l] = signed_field(20, 0);
+          break;
+      }
+    }
+    compare_search(load, random_labels(rng), counts);
+  }
+}
+
+void print_counts(const char* name, const SearchCounts& c) {
+  std::printf("%-28s %d problems, hard differ %d, soft ML differ %d, cbar differ %d "
+              "(%d bits, %d at the clamp), saturated centers %d, saturated ML PEDs %d, "
+              "passes hard %ld soft %ld\n",
+              name, c.problems, c.hard_differ, c.soft_ml_differ, c.cbar_differ,
+              c.cbar_bits, c.clamped_bits, c.saturated_centers, c.saturated_peds,
+              c.hard_passes, c.soft_passes);
+}
+
+// ============================================================================
+// Soft LLRs against a direct evaluation
+// ============================================================================
+
+// Magnitude by 64-bit pieces: delta = hi 2^32 + lo
+uint32_t direct_magnitude(uint64_t cbar, uint64_t lambda, uint32_t mult,
+                          uint32_t clip) {
+  uint64_t delta = cbar > lambda ? cbar - lambda : 0;
+  uint64_t hi = delta >> 32;
+  uint64_t lo = delta & 0xffffffffull;
+  uint64_t low_product = lo * mult;
+  uint64_t quotient = hi * mult + (low_product >> 32);
+  if ((low_product & 0xffffffffull) >= (1ull << 31)) ++quotient;
+  if (quotient == 0) quotient = 1;
+  return quotient > clip ? clip : static_cast<uint32_t>(quotient);
+}
+
+int llr_check(int results, unsigned seed, int* bytes_checked) {
+  std::mt19937 rng(seed);
+  std::mt19937_64 rng64(seed);
+  int differ = 0;
+  *bytes_checked = 0;
+
+  // Magnitudes alone, with deltas near rounding points and the clip
+  for (int n = 0; n < 200000; ++n) {
+    uint64_t lambda = rng64() % (1ull << (rng() % 41));
+    uint64_t cbar = std::min<uint64_t>(sit::PED_MAX, lambda + rng64() % (1ull << (rng() % 41)));
+    if (rng() % 4 == 0) cbar = rng64() & sit::PED_MAX;
+    uint32_t mult = rng() % 3 == 0 ? 0xffffffffu : static_cast<uint32_t>(rng() >> (rng() % 32));
+    uint32_t clip = 1 + rng() % 127;
+    if (rng() % 4 == 0) {
+      // delta m / 2^32 exactly at a half
+      uint64_t target = (static_cast<uint64_t>(rng() % 256) << 32) | (1ull << 31);
+      mult = 1u << (rng() % 12);
+      cbar = std::min<uint64_t>(sit::PED_MAX, lambda + target / mult);
+    }
+    if (sit::soft_magnitude(cbar, lambda, mult, clip) !=
+        direct_magnitude(cbar, lambda, mult, clip)) {
+      ++differ;
+    }
+  }
+
+  // Whole beats
+  for (int n = 0; n < results; ++n) {
+    sit::LlrDesc desc;
+    desc.n_streams = 1 + static_cast<int>(rng() % 4);
+    desc.soft_en = static_cast<int>(rng() % 4 != 0);
+    desc.early_keep = static_cast<int>(rng() % 2);
+    desc.llr_clip = 1 + rng() % 127;
+    sit::Labels labels = random_labels(rng);
+    std::memcpy(desc.label_i, labels.label_i, sizeof(desc.label_i));
+    std::memcpy(desc.label_q, labels.label_q, sizeof(desc.label_q));
+    for (int k = 0; k < 4; ++k) {
+      desc.modulation[k] = static_cast<int>(rng() % 7);
+      desc.llr_mult[k] = static_cast<uint32_t>(rng() >> (rng() % 32));
+    }
     sit::ResultHead head;
-    sit::search_unlimited(load, &head);
-    int idx[8];
-    uint64_t lambda = 0;
-    sit::exhaustive_ml(load, 1L << 16, idx, &lambda);
-    ++*compared;
-    bool same = !head.no_leaf && head.lambda_ml == lambda;
-    for (int l = 0; l < load.n_levels; ++l) same = same && head.ml_idx[l] == idx[l];
-    if (!same) ++differ;
+    int order[4] = {0, 1, 2, 3};
+    std::shuffle(order, order + 4, rng);
+    for (int k = 0; k < 4; ++k) head.perm[k] = order[k];
+    if (rng() % 8 == 0) head.perm[rng() % 4] = static_cast<int>(rng() % 4);
+    head.lambda_ml = rng64() % (1ull << 36);
+    for (int m = 0; m < 8; ++m) {
+      head.ml_idx[m] = static_cast<int>(rng() % 64);
+      for (int j = 0; j < 6; ++j) {
+        uint64_t span = 1ull << (rng() % 40);
+        head.cbar[m][j] = std::min<uint64_t>(sit::PED_MAX, head.lambda_ml + rng64() % span);
+        if (rng() % 8 == 0) head.cbar[m][j] = rng64() % (head.lambda_ml + 1);
+      }
+    }
+    head.deadline_stop = rng() % 6 == 0;
+    head.budget_stop = !head.deadline_stop && rng() % 6 == 0;
+    head.no_leaf = rng() % 20 == 0;
+    head.erasure = head.no_leaf || rng() % 20 == 0;
+
+    uint8_t got[48];
+    sit::llr_beat(desc, head, got);
+
+    // Byte 12k + b from the output section's rules
+    for (int byte = 0; byte < 48; ++byte) {
+      int k = byte / 12;
+      int b = byte % 12;
+      int expected = 0;
+      int p = -1;
+      for (int q = desc.n_streams - 1; q >= 0; --q) {
+        if (head.perm[q] == k) p = q;
+      }
+      int bits_i = desc.modulation[k] == 0 ? 1 : (desc.modulation[k] < 2 ? 1 : desc.modulation[k]);
+      int bits_q = desc.modulation[k] == 0 ? 0 : bits_i;
+      bool stopped = head.deadline_stop || head.budget_stop;
+      if (!head.erasure && !head.no_leaf && k < desc.n_streams && p >= 0 &&
+          b < bits_i + bits_q) {
+        int axis_bits = b < bits_i ? bits_i : bits_q;
+        int index = b < bits_i ? head.ml_idx[2 * p + 1] : head.ml_idx[2 * p];
+        int bit_in_label = b < bits_i ? b : b - bits_i;
+        const uint32_t* table = b < bits_i ? desc.label_i : desc.label_q;
+        int pos = kLabelOffsets[axis_bits] + axis_bits * index + bit_in_label;
+        int label_bit = (table[pos / 32] >> (pos % 32)) & 1;
+        int magnitude = static_cast<int>(desc.llr_clip);
+        if (desc.soft_en && (!stopped || desc.early_keep)) {
+          int entry = b < bits_i ? b : 6 + b - bits_i;
+          uint64_t cbar = entry < 6 ? head.cbar[2 * p + 1][entry] : head.cbar[2 * p][entry - 6];
+          magnitude = static_cast<int>(
+              direct_magnitude(cbar, head.lambda_ml, desc.llr_mult[k], desc.llr_clip));
+        }
+        expected = label_bit ? -magnitude : magnitude;
+      }
+      ++*bytes_checked;
+      if (static_cast<int8_t>(got[byte]) != expected) ++differ;
+    }
+  }
+  return differ;
+}
+
+// Clip radius: the smallest metric difference whose LLR reaches the clip
+int derive_check(int values, unsigned seed) {
+  std::mt19937 rng(seed);
+  int differ = 0;
+  for (int n = 0; n < values; ++n) {
+    uint32_t clip = 1 + rng() % 127;
+    uint32_t scale = rng() % 65536;
+    uint32_t sigma2 = rng() % (1u << 20);
+    uint32_t mult = sit::derive_mult(scale, sigma2);
+    uint64_t radius = sit::derive_clip(clip, mult);
+    if (mult == 0) {
+      if (radius != sit::PED_MAX) ++differ;
+      continue;
+    }
+    unsigned __int128 need = static_cast<unsigned __int128>(clip) << 32;
+    bool ceiling = static_cast<unsigned __int128>(radius) * mult >= need &&
+                   static_cast<unsigned __int128>(radius - 1) * mult < need;
+    if (!ceiling || radius >= (1ull << 39)) ++differ;
+    if (sit::soft_magnitude(radius, 0, mult, clip) != clip) ++differ;
   }
   return differ;
 }
@@ -678,12 +992,31 @@ int main(int argc, char** argv) {
     return differ != 0;
   }
   {
-    int compared = 0;
-    int differ = search_check(20000, 7, &compared);
-    std::printf("%-28s %d problems compared, %d differ\n", "search vs exhaustive ML",
-                compared, differ);
-    expect(compared > 10000, "enough random search problems");
-    expect(differ == 0, "unlimited search equals exhaustive ML");
+    SearchCounts chain;
+    search_chain(20000, 7, &chain);
+    print_counts("search, QRD chain", chain);
+    expect(chain.problems > 10000, "enough random search problems");
+    expect(chain.saturated_centers > 100, "saturated centers among the problems");
+    expect(chain.hard_differ == 0, "unlimited hard search equals exhaustive ML");
+    expect(chain.soft_ml_differ == 0, "unlimited soft search equals exhaustive ML");
+    expect(chain.cbar_differ == 0, "soft metrics equal the clamped exhaustive ones");
+    SearchCounts synthetic;
+    search_synthetic(20000, 8, &synthetic);
+    print_counts("search, random loads", synthetic);
+    expect(synthetic.problems > 10000, "enough random loads");
+    expect(synthetic.hard_differ == 0, "random loads: hard search equals exhaustive ML");
+    expect(synthetic.soft_ml_differ == 0, "random loads: soft search equals exhaustive ML");
+    expect(synthetic.cbar_differ == 0, "random loads: soft metrics equal exhaustive ones");
+  }
+  {
+    int bytes = 0;
+    int differ = llr_check(20000, 10, &bytes);
+    std::printf("%-28s 200000 magnitudes and %d bytes compared, %d differ\n",
+                "soft LLRs, direct formula", bytes, differ);
+    expect(differ == 0, "LLRs equal the direct evaluation");
+    differ = derive_check(100000, 11);
+    std::printf("%-28s 100000 clip radii compared, %d differ\n", "clip radius", differ);
+    expect(differ == 0, "clip radius is the rounded-up bound of the clip");
   }
   {
     int differ = over_range_check(9);
@@ -766,6 +1099,53 @@ int main(int argc, char** argv) {
     Outcome got = run(sc);
     report("1x1 BPSK", got);
     expect(got.sign_errors == 0, "BPSK signs");
+  }
+  {
+    Scenario sc;
+    sc.soft = 1;
+    sc.snr_db = 12.0;
+    sc.llr_clip = 8;
+    sc.latency = 3000;
+    sc.engines = 4;
+    sc.seed = 6;
+    Outcome got = run(sc);
+    report("4x4 16-QAM MMSE 12 dB soft", got);
+    expect(got.ml_mismatch == 0, "soft search equals exhaustive ML and metrics");
+    expect(got.ml_checked == sc.symbols * sc.n_vec, "every soft vector checked");
+    expect(got.soft_values > 0, "soft LLRs below the clip");
+    expect(got.timing_errors == 0, "soft timing");
+  }
+  {
+    Scenario sc;
+    sc.soft = 1;
+    sc.streams = 2;
+    sc.antennas = 2;
+    sc.modulation = 4;
+    sc.mmse = 0;
+    sc.snr_db = 20.0;
+    sc.llr_clip = 8;
+    sc.latency = 3000;
+    sc.engines = 4;
+    sc.seed = 7;
+    Outcome got = run(sc);
+    report("2x2 256-QAM ZF 20 dB soft", got);
+    expect(got.ml_mismatch == 0, "256-QAM soft search equals exhaustive ML");
+    expect(got.soft_values > 0, "256-QAM soft LLRs below the clip");
+  }
+  {
+    Scenario sc;
+    sc.soft = 1;
+    sc.early_keep = 1;
+    sc.budget = 1;
+    sc.cap = 40;
+    sc.llr_clip = 8;
+    sc.snr_db = 10.0;
+    sc.seed = 8;
+    Outcome got = run(sc);
+    report("4x4 16-QAM soft cap 40 keep", got);
+    expect(got.early > 0, "cap stops some soft searches");
+    expect(got.soft_values > 0, "stopped soft searches keep their metrics");
+    expect(got.timing_errors == 0, "soft cap timing");
   }
   std::printf("%d passed, %d failed\n", checks - failures, failures);
   return failures != 0;
