@@ -1,5 +1,5 @@
 // ============================================================================
-// sit_llr.sv : Oldest-slot result arbiter and hard-output LLRs
+// sit_llr.sv : Oldest-slot result arbiter and LLR pipeline
 // ============================================================================
 
 module sit_llr
@@ -26,6 +26,16 @@ module sit_llr
   localparam int unsigned CREDIT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned OUT_W = $bits(out_t);
   localparam int unsigned LANE_W = BITS_PER_STR * LLR_W;
+
+  // Metric difference times multiplier, split into 16-bit slices
+  localparam int unsigned ROUND_POS = PED_FRAC + MULT_FRAC;
+  localparam int unsigned SUM_W = ROUND_POS + CLIP_W;
+  localparam int unsigned DELTA_W = SUM_W;
+  localparam int unsigned SLICE_W = 16;
+  localparam int unsigned PRODUCT_W = 2 * SLICE_W;
+  localparam int unsigned MID_W = SUM_W - SLICE_W;
+  localparam int unsigned HIGH_W = SUM_W - 2 * SLICE_W;
+  localparam logic [SUM_W-1:0] ROUND_HALF = SUM_W'(1) << (ROUND_POS - 1);
 
   typedef logic [1:0] stream_t;
 
@@ -131,19 +141,29 @@ module sit_llr
     sit_tag_t                        tag;
     logic [STREAMS-1:0][1:0]         perm;
     logic [LEVELS-1:0][PT_IDX_W-1:0] ml_idx;
+    logic [PED_W-1:0]                lambda_ml;
     logic                            erasure;
     logic                            no_leaf;
     logic                            deadline_stop;
     logic                            budget_stop;
   } head_t;
 
-  // cbar, lambda_ml and passes are left for soft output
+  // Sorted stream of a beat and the input stream whose lane it fills
+  typedef struct packed {
+    stream_t    sorted;
+    stream_t    target;
+    logic       write;
+    logic [2:0] bits_i;
+  } lane_ctrl_t;
+
+  // passes, chan_bad and late are not used here
   // verilator lint_off UNUSEDSIGNAL
-  res_t    taken_beat;
+  res_t                                  taken_beat;
   // verilator lint_on UNUSEDSIGNAL
-  head_t   head_q;
-  logic    valid0_q;
-  stream_t stream0_q;
+  head_t                                 head_q;
+  logic    [BITS_PER_STR-1:0][PED_W-1:0] cbar0_q;
+  logic                                  valid0_q;
+  stream_t                               stream0_q;
 
   always_comb begin
     taken_beat = '0;
@@ -168,6 +188,7 @@ module sit_llr
       head_q.tag           <= taken_beat.head.tag;
       head_q.perm          <= taken_beat.head.perm;
       head_q.ml_idx        <= taken_beat.head.ml_idx;
+      head_q.lambda_ml     <= taken_beat.head.lambda_ml;
       head_q.erasure       <= taken_beat.head.erasure;
       head_q.no_leaf       <= taken_beat.head.no_leaf;
       head_q.deadline_stop <= taken_beat.head.deadline_stop;
@@ -175,49 +196,72 @@ module sit_llr
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (taken) cbar0_q <= taken_beat.cbar;
+  end
+
   // ==========================================================================
-  // Stage 1: sorted position, point indices, bits per axis
+  // Stage 1: input stream, point indices, bits per axis, metric differences
   // ==========================================================================
 
-  logic     [         2:0] streams1;
-  logic     [  CLIP_W-1:0] clip1;
-  logic                    found1;
-  logic     [PT_IDX_W-1:0] index_i1;
-  logic     [PT_IDX_W-1:0] index_q1;
-  sit_mod_e                modulation1;
-  logic                    zero1;
-  logic     [   LLR_W-1:0] positive1;
+  sit_desc_full_t                                 desc1;
+  stream_t                                        target1;
+  logic                                           repeated1;
+  logic                                           write1;
+  sit_mod_e                                       modulation1;
+  logic           [      MULT_W-1:0]              mult1;
+  logic           [       PED_W-1:0]              radius1;
+  logic                                           keep1;
+  logic           [BITS_PER_STR-1:0][DELTA_W-1:0] delta1;
+  logic           [BITS_PER_STR-1:0]              clipped1;
 
-  logic                    valid1_q;
-  stream_t                 stream1_q;
-  logic                    desc_slot1_q;
-  logic     [PT_IDX_W-1:0] index_i1_q;
-  logic     [PT_IDX_W-1:0] index_q1_q;
-  logic     [         2:0] bits_i1_q;
-  logic     [         2:0] bits_q1_q;
-  logic                    zero1_q;
-  logic     [   LLR_W-1:0] positive1_q;
-  logic     [   LLR_W-1:0] negative1_q;
+  logic                                           valid1_q;
+  lane_ctrl_t                                     ctrl1_q;
+  logic                                           desc_slot1_q;
+  logic           [    PT_IDX_W-1:0]              index_i1_q;
+  logic           [    PT_IDX_W-1:0]              index_q1_q;
+  logic           [             2:0]              bits_q1_q;
+  logic           [      MULT_W-1:0]              mult1_q;
+  logic           [BITS_PER_STR-1:0][DELTA_W-1:0] delta1_q;
+  logic           [BITS_PER_STR-1:0]              clipped1_q;
+  logic                                           keep1_q;
+  logic           [      CLIP_W-1:0]              clip1_q;
 
-  assign streams1    = applied_desc_i[head_q.tag.desc_slot].desc.n_streams;
-  assign clip1       = applied_desc_i[head_q.tag.desc_slot].desc.llr_clip;
-  assign modulation1 = applied_desc_i[head_q.tag.desc_slot].desc.modulation[stream0_q];
-  assign positive1   = LLR_W'(clip1);
+  assign desc1 = applied_desc_i[head_q.tag.desc_slot];
+  assign target1 = head_q.perm[stream0_q];
+  assign modulation1 = desc1.desc.modulation[target1];
+  assign mult1 = desc1.derived.llr_mult[target1];
+  assign radius1 = desc1.derived.clip_metric[target1];
 
+  // A stopped search keeps its metrics only in the keep mode
+  assign keep1 = desc1.desc.soft_en &&
+                 (desc1.desc.early_keep || !(head_q.deadline_stop || head_q.budget_stop));
+
+  // The lowest sorted stream of an input stream fills its lane
   always_comb begin
-    found1   = 1'b0;
-    index_i1 = '0;
-    index_q1 = '0;
-    for (int p = STREAMS - 1; p >= 0; p--) begin
-      if ((3'(p) < streams1) && (head_q.perm[p] == stream0_q)) begin
-        found1   = 1'b1;
-        index_i1 = head_q.ml_idx[2*p+1];
-        index_q1 = head_q.ml_idx[2*p];
-      end
+    repeated1 = 1'b0;
+    for (int unsigned p = 0; p < STREAMS - 1; p++) begin
+      if ((2'(p) < stream0_q) && (head_q.perm[p] == target1)) repeated1 = 1'b1;
     end
   end
 
-  assign zero1 = head_q.erasure || head_q.no_leaf || !found1 || (3'(stream0_q) >= streams1);
+  assign write1 = !head_q.erasure && !head_q.no_leaf && !repeated1 &&
+                  (3'(stream0_q) < desc1.desc.n_streams) && (3'(target1) < desc1.desc.n_streams);
+
+  // A bit at or beyond the clip radius gets the clip, because the radius is
+  // rounded up. The others have a product below 2^(32 + CLIP_W), so delta
+  // and the product sum are kept to that width. A zero multiplier has an
+  // all-ones radius but must give a magnitude of one, so it never clips.
+  always_comb begin
+    for (int unsigned entry = 0; entry < BITS_PER_STR; entry++) begin
+      logic [  PED_W:0] difference;
+      logic [PED_W+1:0] excess;
+      difference      = {1'b0, cbar0_q[entry]} - {1'b0, head_q.lambda_ml};
+      excess          = {2'b00, cbar0_q[entry]} - {2'b00, head_q.lambda_ml} - {2'b00, radius1};
+      delta1[entry]   = difference[PED_W] ? '0 : DELTA_W'(difference);
+      clipped1[entry] = !excess[PED_W+1] && (mult1 != '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,19 +273,24 @@ module sit_llr
 
   always_ff @(posedge clk) begin
     if (valid0_q) begin
-      stream1_q    <= stream0_q;
-      desc_slot1_q <= head_q.tag.desc_slot;
-      index_i1_q   <= index_i1;
-      index_q1_q   <= index_q1;
-      bits_i1_q    <= pam_bits_i(modulation1);
-      bits_q1_q    <= pam_bits_q(modulation1);
-      zero1_q      <= zero1;
-      positive1_q  <= positive1;
-      negative1_q  <= -positive1;
+      ctrl1_q.sorted <= stream0_q;
+      ctrl1_q.target <= target1;
+      ctrl1_q.write  <= write1;
+      ctrl1_q.bits_i <= pam_bits_i(modulation1);
+      desc_slot1_q   <= head_q.tag.desc_slot;
+      index_i1_q     <= head_q.ml_idx[2*stream0_q+1];
+      index_q1_q     <= head_q.ml_idx[2*stream0_q];
+      bits_q1_q      <= pam_bits_q(modulation1);
+      mult1_q        <= mult1;
+      delta1_q       <= delta1;
+      clipped1_q     <= clipped1;
+      keep1_q        <= keep1;
+      clip1_q        <= desc1.desc.llr_clip;
     end
   end
 
-  // Beat flags, taken with the last stream before the next head arrives
+  // Beat flags, taken with the last stream and read at its push four cycles
+  // later. The next result's last stream is taken no earlier than that push.
   sit_tag_t tag_q;
   logic     erasure_q;
   logic     early_stop_q;
@@ -255,7 +304,7 @@ module sit_llr
   end
 
   // ==========================================================================
-  // Stage 2: label look-up
+  // Stage 2: label look-up, partial products
   // ==========================================================================
 
   function automatic logic [MAX_PAM_BITS-1:0] label_of(input logic [LABEL_BITS-1:0] labels,
@@ -276,31 +325,59 @@ module sit_llr
     return label;
   endfunction
 
-  logic    [  LABEL_BITS-1:0] table_i2;
-  logic    [  LABEL_BITS-1:0] table_q2;
-  logic    [MAX_PAM_BITS-1:0] label_i2;
-  logic    [MAX_PAM_BITS-1:0] label_q2;
-  logic    [BITS_PER_STR-1:0] label_bits2;
-  logic    [BITS_PER_STR-1:0] used2;
-  logic    [             3:0] bit_count2;
+  // Entries 0 to 5 are the I-axis bits and 6 to 11 the Q-axis bits
+  logic       [  LABEL_BITS-1:0]                table_i2;
+  logic       [  LABEL_BITS-1:0]                table_q2;
+  logic       [MAX_PAM_BITS-1:0]                label_i2;
+  logic       [MAX_PAM_BITS-1:0]                label_q2;
+  logic       [BITS_PER_STR-1:0]                used2;
+  logic       [BITS_PER_STR-1:0][PRODUCT_W-1:0] low2;
+  logic       [BITS_PER_STR-1:0][    MID_W-1:0] cross_a2;
+  logic       [BITS_PER_STR-1:0][    MID_W-1:0] cross_b2;
+  logic       [BITS_PER_STR-1:0][   HIGH_W-1:0] high2;
 
-  logic                       valid2_q;
-  stream_t                    stream2_q;
-  logic    [BITS_PER_STR-1:0] label_bits2_q;
-  logic    [BITS_PER_STR-1:0] used2_q;
-  logic    [       LLR_W-1:0] positive2_q;
-  logic    [       LLR_W-1:0] negative2_q;
+  logic                                         valid2_q;
+  lane_ctrl_t                                   ctrl2_q;
+  logic       [BITS_PER_STR-1:0]                label2_q;
+  logic       [BITS_PER_STR-1:0]                used2_q;
+  logic       [BITS_PER_STR-1:0][PRODUCT_W-1:0] low2_q;
+  logic       [BITS_PER_STR-1:0][    MID_W-1:0] cross_a2_q;
+  logic       [BITS_PER_STR-1:0][    MID_W-1:0] cross_b2_q;
+  logic       [BITS_PER_STR-1:0][   HIGH_W-1:0] high2_q;
+  logic       [BITS_PER_STR-1:0]                clipped2_q;
+  logic                                         keep2_q;
+  logic       [      CLIP_W-1:0]                clip2_q;
 
-  assign table_i2    = applied_desc_i[desc_slot1_q].desc.label_i;
-  assign table_q2    = applied_desc_i[desc_slot1_q].desc.label_q;
-  assign label_i2    = label_of(table_i2, bits_i1_q, index_i1_q);
-  assign label_q2    = label_of(table_q2, bits_q1_q, index_q1_q);
-  assign label_bits2 = BITS_PER_STR'(label_i2) | (BITS_PER_STR'(label_q2) << bits_i1_q);
-  assign bit_count2  = 4'(bits_i1_q) + 4'(bits_q1_q);
+  assign table_i2 = applied_desc_i[desc_slot1_q].desc.label_i;
+  assign table_q2 = applied_desc_i[desc_slot1_q].desc.label_q;
+  assign label_i2 = label_of(table_i2, ctrl1_q.bits_i, index_i1_q);
+  assign label_q2 = label_of(table_q2, bits_q1_q, index_q1_q);
 
   always_comb begin
-    for (int unsigned position = 0; position < BITS_PER_STR; position++) begin
-      used2[position] = !zero1_q && (4'(position) < bit_count2);
+    for (int unsigned entry = 0; entry < MAX_PAM_BITS; entry++) begin
+      used2[entry]              = ctrl1_q.write && (3'(entry) < ctrl1_q.bits_i);
+      used2[MAX_PAM_BITS+entry] = ctrl1_q.write && (3'(entry) < bits_q1_q);
+    end
+  end
+
+  // Slices of 16 bits, each product only to the bits the sum keeps
+  always_comb begin
+    for (int unsigned entry = 0; entry < BITS_PER_STR; entry++) begin
+      logic [SLICE_W-1:0] delta_low;
+      logic [SLICE_W-1:0] delta_mid;
+      logic [ HIGH_W-1:0] delta_top;
+      logic [SLICE_W-1:0] mult_low;
+      logic [SLICE_W-1:0] mult_high;
+      delta_low = delta1_q[entry][SLICE_W-1:0];
+      delta_mid = delta1_q[entry][2*SLICE_W-1:SLICE_W];
+      delta_top = delta1_q[entry][DELTA_W-1:2*SLICE_W];
+      mult_low = mult1_q[SLICE_W-1:0];
+      mult_high = mult1_q[2*SLICE_W-1:SLICE_W];
+      low2[entry] = PRODUCT_W'(delta_low) * PRODUCT_W'(mult_low);
+      cross_a2[entry] = MID_W'(PRODUCT_W'(delta_mid) * PRODUCT_W'(mult_low));
+      cross_b2[entry] = MID_W'(PRODUCT_W'(delta_low) * PRODUCT_W'(mult_high));
+      high2[entry]    = HIGH_W'(delta_mid[HIGH_W-1:0] * mult_high[HIGH_W-1:0]) +
+                        HIGH_W'(delta_top * mult_low[HIGH_W-1:0]);
     end
   end
 
@@ -314,51 +391,157 @@ module sit_llr
 
   always_ff @(posedge clk) begin
     if (valid1_q) begin
-      stream2_q     <= stream1_q;
-      label_bits2_q <= label_bits2;
-      used2_q       <= used2;
-      positive2_q   <= positive1_q;
-      negative2_q   <= negative1_q;
+      ctrl2_q    <= ctrl1_q;
+      label2_q   <= {label_q2, label_i2};
+      used2_q    <= used2;
+      low2_q     <= low2;
+      cross_a2_q <= cross_a2;
+      cross_b2_q <= cross_b2;
+      high2_q    <= high2;
+      clipped2_q <= clipped1_q;
+      keep2_q    <= keep1_q;
+      clip2_q    <= clip1_q;
     end
   end
 
   // ==========================================================================
-  // Stage 3: LLR bytes and beat assembly
+  // Stage 3: products summed with the rounding half
   // ==========================================================================
 
-  logic [BITS_PER_STR-1:0][ LLR_W-1:0] lane3;
-  logic [             2:0][LANE_W-1:0] lanes_q;
-  out_t                                beat3;
+  logic       [BITS_PER_STR-1:0][ SUM_W-1:0] sum3;
+  logic       [BITS_PER_STR-1:0][CLIP_W-1:0] rounded3;
+
+  logic                                      valid3_q;
+  lane_ctrl_t                                ctrl3_q;
+  logic       [BITS_PER_STR-1:0]             label3_q;
+  logic       [BITS_PER_STR-1:0]             used3_q;
+  logic       [BITS_PER_STR-1:0][CLIP_W-1:0] rounded3_q;
+  logic       [BITS_PER_STR-1:0]             clipped3_q;
+  logic                                      keep3_q;
+  logic       [      CLIP_W-1:0]             clip3_q;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < BITS_PER_STR; entry++) begin
+      sum3[entry] = SUM_W'(low2_q[entry]) +
+                    (SUM_W'(cross_a2_q[entry]) << SLICE_W) +
+                    (SUM_W'(cross_b2_q[entry]) << SLICE_W) +
+                    (SUM_W'(high2_q[entry]) << (2 * SLICE_W)) +
+                    ROUND_HALF;
+      rounded3[entry] = CLIP_W'(sum3[entry] >> ROUND_POS);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid3_q <= 1'b0;
+    end else begin
+      valid3_q <= valid2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid2_q) begin
+      ctrl3_q    <= ctrl2_q;
+      label3_q   <= label2_q;
+      used3_q    <= used2_q;
+      rounded3_q <= rounded3;
+      clipped3_q <= clipped2_q;
+      keep3_q    <= keep2_q;
+      clip3_q    <= clip2_q;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 4: raise to one, clip
+  // ==========================================================================
+
+  logic       [BITS_PER_STR-1:0][CLIP_W-1:0] magnitude4;
+
+  logic                                      valid4_q;
+  lane_ctrl_t                                ctrl4_q;
+  logic       [BITS_PER_STR-1:0]             label4_q;
+  logic       [BITS_PER_STR-1:0]             used4_q;
+  logic       [BITS_PER_STR-1:0][CLIP_W-1:0] magnitude4_q;
+
+  // Below the radius the rounded value never exceeds the clip
+  always_comb begin
+    for (int unsigned entry = 0; entry < BITS_PER_STR; entry++) begin
+      if (!keep3_q || clipped3_q[entry]) begin
+        magnitude4[entry] = clip3_q;
+      end else if (rounded3_q[entry] == '0) begin
+        magnitude4[entry] = CLIP_W'(1);
+      end else begin
+        magnitude4[entry] = rounded3_q[entry];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid4_q <= 1'b0;
+    end else begin
+      valid4_q <= valid3_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid3_q) begin
+      ctrl4_q      <= ctrl3_q;
+      label4_q     <= label3_q;
+      used4_q      <= used3_q;
+      magnitude4_q <= magnitude4;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 5: LLR bytes and beat assembly
+  // ==========================================================================
+
+  logic [BITS_PER_STR-1:0][ LLR_W-1:0] value5;
+  logic [      LANE_W-1:0]             lane5;
+  logic [     STREAMS-1:0][LANE_W-1:0] lanes5;
+  logic [     STREAMS-1:0][LANE_W-1:0] lanes_q;
+  out_t                                beat5;
   logic                                push;
   logic                                push_ready;
   logic [    CREDIT_W-1:0]             queue_count;
   logic [       OUT_W-1:0]             queue_data;
 
   always_comb begin
-    for (int unsigned position = 0; position < BITS_PER_STR; position++) begin
-      if (!used2_q[position]) begin
-        lane3[position] = '0;
-      end else if (label_bits2_q[position]) begin
-        lane3[position] = negative2_q;
+    for (int unsigned entry = 0; entry < BITS_PER_STR; entry++) begin
+      if (!used4_q[entry]) begin
+        value5[entry] = '0;
+      end else if (label4_q[entry]) begin
+        value5[entry] = -LLR_W'(magnitude4_q[entry]);
       end else begin
-        lane3[position] = positive2_q;
+        value5[entry] = LLR_W'(magnitude4_q[entry]);
       end
     end
   end
 
+  // Q-axis bytes follow the I-axis bytes of the stream
+  assign lane5 = LANE_W'(value5[MAX_PAM_BITS-1:0]) |
+                 (LANE_W'(value5[BITS_PER_STR-1:MAX_PAM_BITS]) << (LLR_W * ctrl4_q.bits_i));
+
+  // Sorted stream 0 starts a new beat with every lane zero
+  always_comb begin
+    lanes5 = (ctrl4_q.sorted == 2'd0) ? '0 : lanes_q;
+    if (ctrl4_q.write) lanes5[ctrl4_q.target] = lane5;
+  end
+
   always_ff @(posedge clk) begin
-    if (valid2_q && (stream2_q != 2'd3)) lanes_q[stream2_q] <= lane3;
+    if (valid4_q) lanes_q <= lanes5;
   end
 
   always_comb begin
-    beat3            = '0;
-    beat3.tag        = tag_q;
-    beat3.erasure    = erasure_q;
-    beat3.early_stop = early_stop_q;
-    beat3.llr        = {lane3, lanes_q[2], lanes_q[1], lanes_q[0]};
+    beat5            = '0;
+    beat5.tag        = tag_q;
+    beat5.erasure    = erasure_q;
+    beat5.early_stop = early_stop_q;
+    beat5.llr        = lanes5;
   end
 
-  assign push = valid2_q && (stream2_q == 2'd3);
+  assign push = valid4_q && (ctrl4_q.sorted == 2'd3);
 
   sit_fifo #(
       .WIDTH(OUT_W),
@@ -368,7 +551,7 @@ module sit_llr
       .rst_n    (rst_n),
       .in_valid (push),
       .in_ready (push_ready),
-      .in_data  (beat3),
+      .in_data  (beat5),
       .out_valid(out_valid_o),
       .out_ready(out_ready_i),
       .out_data (queue_data),
@@ -411,6 +594,32 @@ module sit_llr
 
   a_granted_offers :
   assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> taken);
+
+  a_streams_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid0_q && (stream0_q != 2'd3) |=>
+                   valid0_q && (stream0_q == $past(
+      stream0_q
+  ) + 2'd1));
+
+  a_flags_held :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> $past(
+      valid0_q && (stream0_q == 2'd3), 4
+  ));
+
+  a_push_four_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) push |=> !push [* 3]);
+
+  for (genvar entry = 0; entry < BITS_PER_STR; entry++) begin : g_entry_checks
+    a_rounded_within_clip :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     valid3_q && used3_q[entry] && keep3_q && !clipped3_q[entry] |->
+                     rounded3_q[entry] <= clip3_q);
+
+    a_magnitude_nonzero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     valid4_q && used4_q[entry] |-> magnitude4_q[entry] != '0);
+  end
 
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> push_ready);

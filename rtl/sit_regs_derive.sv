@@ -23,8 +23,8 @@ module sit_regs_derive
   // Operand formats
   // ==========================================================================
 
-  // scale * 2^20 and clip * 2^24 both fit a 36-bit dividend
-  localparam int unsigned DIVIDEND_W = 36;
+  // scale * 2^20 and clip * 2^32 both fit a 40-bit dividend
+  localparam int unsigned DIVIDEND_W = 40;
   localparam int unsigned DIVISOR_W = MULT_W;
   localparam int unsigned RADICAND_W = 36;
   localparam int unsigned ROOT_W = RADICAND_W / 2;
@@ -218,6 +218,16 @@ module sit_regs_derive
   assert property (@(posedge clk) disable iff (!rst_n) step < STEP_W'(STEPS));
   a_done_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) done_o |=> !done_o);
+
+  a_fixed_length :
+  assert property (@(posedge clk) disable iff (!rst_n) start_i |-> ##(2*STEPS+2) done_o);
+
+  // The radius times the multiplier reaches the clip, one less falls short
+  a_clip_rounded_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   done_o && used && (clip != '0) && (divisor != '0) |->
+                   (80'(clip_next) * 80'(divisor) >= (80'(clip) << CLIP_SHIFT)) &&
+                   (80'(clip_next - 1'b1) * 80'(divisor) < (80'(clip) << CLIP_SHIFT)));
 `endif
 
 endmodule

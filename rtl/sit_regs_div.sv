@@ -45,4 +45,19 @@ module sit_regs_div #(
   assign quotient_o  = shift;
   assign remainder_o = remainder;
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_load_or_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_i && step_i));
+
+  a_remainder_below_divisor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   step_i && (divisor_i != '0) |=> remainder < $past(
+      divisor_i
+  ));
+`endif
+
 endmodule

@@ -49,4 +49,16 @@ module sit_regs_sqrt #(
   assign root_o      = root;
   assign remainder_o = remainder;
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_load_or_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_i && step_i));
+
+  a_remainder_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) remainder <= {root, 1'b0});
+`endif
+
 endmodule
