@@ -98,7 +98,7 @@ def main():
         work = BUILD / f"m{number:02d}"
         shutil.rmtree(work, ignore_errors=True)
         work.mkdir(parents=True)
-        for source in ("sit_pkg.sv", "sit_tse_expand.sv", "sit_tse.sv"):
+        for source in ("sit_pkg.sv", "sit_tse_expand.sv", "sit_tse_thresh.sv", "sit_tse.sv"):
             shutil.copy(ROOT / "rtl" / source, work / source)
         text = (work / name).read_text()
         if text.count(original) != 1:
@@ -109,7 +109,8 @@ def main():
             ["verilator", "--binary", "--timing", "--assert", "-j", "0", "-Wno-fatal",
              "-Wno-lint", "-Wno-style", "--top-module", "tb_tse", "--Mdir",
              str(work / "obj"), "-o", "tb_tse", "-CFLAGS", "-O2 -std=c++17",
-             str(work / "sit_pkg.sv"), str(work / "sit_tse_expand.sv"), str(work / "sit_tse.sv"),
+             str(work / "sit_pkg.sv"), str(work / "sit_tse_expand.sv"),
+             str(work / "sit_tse_thresh.sv"), str(work / "sit_tse.sv"),
              str(ROOT / "dv" / "tse" / "tb_tse.sv"), str(ROOT / "dv" / "tse" / "tse_ref.cc")],
             capture_output=True, text=True)
         if build.returncode != 0:

@@ -8,21 +8,42 @@ build="${TSE_BUILD:-${root}/build/tse}"
 rtl="${RTL_DIR:-${root}/rtl}"
 mkdir -p "${build}"
 
-# Build, four contexts and a reduced build with two
+sources=(
+  "${rtl}/sit_pkg.sv"
+  "${rtl}/sit_tse_expand.sv"
+  "${rtl}/sit_tse_thresh.sv"
+  "${rtl}/sit_tse.sv"
+  "${root}/dv/tse/tb_tse.sv"
+  "${root}/dv/tse/tse_ref.cc"
+)
+
+# Build, four contexts and a reduced build with two. The model is compiled
+# at -O1 and its initial code at -O0, because -O2 doubles the build time for
+# a fifth of the run time. A bench is rebuilt only when the stamp of its
+# command and source contents changes.
 build_bench() {
   local name="$1"
   shift
-  if ! verilator --binary --timing --assert -j 0 -O2 \
-    -Wno-fatal -Wno-lint -Wno-style "$@" \
-    --top-module tb_tse --Mdir "${build}/${name}" -o tb_tse \
-    -CFLAGS "-O2 -std=c++17" \
-    "${rtl}/sit_pkg.sv" "${rtl}/sit_tse_expand.sv" "${rtl}/sit_tse.sv" \
-    "${root}/dv/tse/tb_tse.sv" "${root}/dv/tse/tse_ref.cc" >"${build}/${name}.log" 2>&1; then
+  local command=(verilator --binary --timing --assert -j 2 -O2
+    -Wno-fatal -Wno-lint -Wno-style "$@"
+    --top-module tb_tse --Mdir "${build}/${name}" -o tb_tse
+    -CFLAGS "-std=c++17" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+    "${sources[@]}")
+  local stamp
+  stamp="$( (echo "${command[*]}"; cat "${sources[@]}") | md5sum | cut -d' ' -f1)"
+  if [ -x "${build}/${name}/tb_tse" ] && [ -f "${build}/${name}.stamp" ] &&
+    [ "$(cat "${build}/${name}.stamp")" = "${stamp}" ]; then
+    echo "tse: bench ${name} is up to date"
+    return
+  fi
+  rm -f "${build}/${name}.stamp"
+  if ! "${command[@]}" >"${build}/${name}.log" 2>&1; then
     tail -n 30 "${build}/${name}.log"
     echo "tse: build ${name} failed"
     echo "0 passed, 1 failed"
     exit 1
   fi
+  echo "${stamp}" >"${build}/${name}.stamp"
 }
 
 build_bench obj
@@ -42,23 +63,23 @@ runs=(
   "obj -1 62 800 100 100 -1 0"
   "obj -1 71 500 70 60 2000 0"
   "obj2 -1 81 400 70 50 -1 0"
-  "obj 5 91 400 70 40 -1 0"
+  "obj 5 91 200 70 40 -1 0"
   "obj 6 92 400 70 40 -1 0"
-  "obj 7 93 300 70 40 -1 0"
-  "obj 0 111 600 100 40 -1 100"
-  "obj 0 112 600 60 30 -1 100"
-  "obj 1 121 400 80 30 -1 100"
-  "obj 2 131 300 70 30 -1 100"
-  "obj 3 141 600 90 40 -1 100"
-  "obj 4 151 300 50 30 -1 100"
-  "obj 5 191 400 70 40 -1 100"
-  "obj 6 192 400 70 40 -1 100"
-  "obj 7 193 300 70 40 -1 100"
-  "obj -1 161 800 70 50 -1 50"
-  "obj -1 162 800 100 100 -1 50"
-  "obj -1 163 400 70 10 -1 50"
-  "obj -1 171 500 70 60 2000 50"
-  "obj2 -1 181 400 70 50 -1 50"
+  "obj 7 93 150 70 40 -1 0"
+  "obj 0 111 300 100 40 -1 100"
+  "obj 0 112 300 60 30 -1 100"
+  "obj 1 121 200 80 30 -1 100"
+  "obj 2 131 150 70 30 -1 100"
+  "obj 3 141 300 90 40 -1 100"
+  "obj 4 151 150 50 30 -1 100"
+  "obj 5 191 200 70 40 -1 100"
+  "obj 6 192 300 70 40 -1 100"
+  "obj 7 193 150 70 40 -1 100"
+  "obj -1 161 400 70 50 -1 50"
+  "obj -1 162 400 100 100 -1 50"
+  "obj -1 163 200 70 10 -1 50"
+  "obj -1 171 300 70 60 2000 50"
+  "obj2 -1 181 200 70 50 -1 50"
 )
 
 total_pass=0

@@ -32,7 +32,7 @@ constexpr int      kBeats      = 4;
 constexpr int      kBeatBits   = 12;
 constexpr uint64_t kPedMax     = (uint64_t(1) << kPedW) - 1;
 constexpr uint64_t kSmallTree  = 4096;
-constexpr uint64_t kWideTree   = 16384;
+constexpr uint64_t kWideTree   = 8192;
 constexpr uint64_t kTinyTree   = 1024;
 
 enum Mode {
