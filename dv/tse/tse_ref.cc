@@ -386,6 +386,7 @@ struct Outcome {
   uint64_t round_prunes;
   uint64_t clamps;
   uint64_t unordered;
+  uint64_t leaf_events;
 };
 
 // Threshold round, computed after its pass and applied with the next one
@@ -526,6 +527,7 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
       leaf_ped  = l == 0 ? ch.best_ped : x.ped;
       leaf_path = l == 0 ? with_index(x.path, 0, ch.best) : x.path;
       accept    = !had_leaf || leaf_ped < radius || (leaf_ped == radius && leaf_path < out.best);
+      out.leaf_events++;
       if (soft) soft_leaf(p, out, accept, radius, leaf_ped, leaf_path, had_leaf);
     }
     uint64_t new_radius = accept ? leaf_ped : radius;
@@ -657,6 +659,8 @@ uint64_t g_rounds             = 0;
 uint64_t g_round_prunes       = 0;
 uint64_t g_clamps             = 0;
 uint64_t g_unordered          = 0;
+uint64_t g_soft_stop_no_leaf  = 0;
+uint64_t g_soft_stop_one_leaf = 0;
 int      g_exhaustive_soft    = 0;
 int      g_exhaustive_failed  = 0;
 int      g_reported           = 0;
@@ -956,7 +960,7 @@ Problem generate(int mode, bool soft) {
   p.tag.desc_slot = g_rng() & 1;
   p.tag.bank      = g_rng() & 1;
   p.tag.pool_sel  = g_rng() & 1;
-  p.tag.chan_bad  = 0;
+  p.tag.chan_bad  = g_rng() & 1;
   p.tag.t_slot    = g_rng() & 0xFFFFFFFF;
   return p;
 }
@@ -1047,6 +1051,10 @@ void tse_expect(const svBitVecVal* load, int mode, int ctx, int t_load, int t_de
   g_round_prunes += out.round_prunes;
   g_clamps += out.clamps;
   g_unordered += out.unordered;
+  if (p.soft_en && (out.deadline_stop || out.budget_stop)) {
+    if (!out.leaf) g_soft_stop_no_leaf++;
+    else if (out.leaf_events == 1) g_soft_stop_one_leaf++;
+  }
   *t_end        = static_cast<int>(out.t_end);
   *t_first_leaf = static_cast<int>(out.t_first_leaf);
 
@@ -1083,9 +1091,13 @@ void tse_exhaustive_stats(int* checked, int* soft_checked, int* failed) {
   *checked      = g_exhaustive_checked;
   *soft_checked = g_exhaustive_soft;
   *failed       = g_exhaustive_failed;
-  fprintf(stdout, "tse_ref: %llu threshold rounds, %llu entries pruned by rounds, %llu clamps, %llu unordered children\n",
+  fprintf(stdout,
+          "tse_ref: %llu threshold rounds, %llu entries pruned by rounds, %llu clamps, "
+          "%llu unordered children, soft stops %llu without a leaf and %llu after one leaf\n",
           static_cast<unsigned long long>(g_rounds), static_cast<unsigned long long>(g_round_prunes),
-          static_cast<unsigned long long>(g_clamps), static_cast<unsigned long long>(g_unordered));
+          static_cast<unsigned long long>(g_clamps), static_cast<unsigned long long>(g_unordered),
+          static_cast<unsigned long long>(g_soft_stop_no_leaf),
+          static_cast<unsigned long long>(g_soft_stop_one_leaf));
 }
 
 }  // extern "C"
