@@ -51,44 +51,45 @@ build_bench obj2 +define+TSE_CONTEXTS=2
 
 # Runs: bench, mode (-1 mixes every mode), seed, loads, ready percent, load
 # rate, cycle of a reset with searches in flight (-1 for none), percent of
-# soft loads
+# soft loads, stray stop pulses per thousand cycles of each context
 runs=(
-  "obj 0 11 600 100 40 -1 0"
-  "obj 0 12 600 60 30 -1 0"
-  "obj 1 21 400 80 30 -1 0"
-  "obj 2 31 300 70 30 -1 0"
-  "obj 3 41 600 90 40 -1 0"
-  "obj 4 51 300 50 30 -1 0"
-  "obj -1 61 800 70 50 -1 0"
-  "obj -1 62 800 100 100 -1 0"
-  "obj -1 71 500 70 60 2000 0"
-  "obj2 -1 81 400 70 50 -1 0"
-  "obj 5 91 200 70 40 -1 0"
-  "obj 6 92 400 70 40 -1 0"
-  "obj 7 93 150 70 40 -1 0"
-  "obj 0 111 300 100 40 -1 100"
-  "obj 0 112 300 60 30 -1 100"
-  "obj 1 121 200 80 30 -1 100"
-  "obj 2 131 150 70 30 -1 100"
-  "obj 3 141 300 90 40 -1 100"
-  "obj 4 151 150 50 30 -1 100"
-  "obj 5 191 200 70 40 -1 100"
-  "obj 6 192 300 70 40 -1 100"
-  "obj 7 193 150 70 40 -1 100"
-  "obj -1 161 400 70 50 -1 50"
-  "obj -1 162 400 100 100 -1 50"
-  "obj -1 163 200 70 10 -1 50"
-  "obj -1 171 300 70 60 2000 50"
-  "obj2 -1 181 200 70 50 -1 50"
+  "obj 0 11 600 100 40 -1 0 0"
+  "obj 0 12 600 60 30 -1 0 0"
+  "obj 1 21 400 80 30 -1 0 0"
+  "obj 2 31 300 70 30 -1 0 0"
+  "obj 3 41 600 90 40 -1 0 0"
+  "obj 4 51 300 50 30 -1 0 0"
+  "obj -1 61 800 70 50 -1 0 0"
+  "obj -1 62 800 100 100 -1 0 0"
+  "obj -1 71 500 70 60 2000 0 0"
+  "obj2 -1 81 400 70 50 -1 0 0"
+  "obj 5 91 200 70 40 -1 0 20"
+  "obj 6 92 400 70 40 -1 0 20"
+  "obj 7 93 150 70 40 -1 0 20"
+  "obj 0 111 300 100 40 -1 100 20"
+  "obj 0 112 300 60 30 -1 100 20"
+  "obj 1 121 200 80 30 -1 100 20"
+  "obj 2 131 150 70 30 -1 100 20"
+  "obj 3 141 300 90 40 -1 100 20"
+  "obj 4 151 150 50 30 -1 100 20"
+  "obj 5 191 200 70 40 -1 100 20"
+  "obj 6 192 300 70 40 -1 100 20"
+  "obj 7 193 150 70 40 -1 100 20"
+  "obj -1 161 400 70 50 -1 50 20"
+  "obj -1 162 400 100 100 -1 50 20"
+  "obj -1 163 200 70 10 -1 50 20"
+  "obj -1 171 300 70 60 2000 50 20"
+  "obj2 -1 181 200 70 50 -1 50 20"
 )
 
 total_pass=0
 total_fail=0
 for run in "${runs[@]}"; do
-  read -r bench mode seed loads ready rate reset soft <<<"${run}"
+  read -r bench mode seed loads ready rate reset soft stray <<<"${run}"
   log="${build}/run_${bench}_m${mode}_s${seed}.log"
   "${build}/${bench}/tb_tse" +mode="${mode}" +seed="${seed}" +loads="${loads}" \
-    +ready="${ready}" +rate="${rate}" +reset_at="${reset}" +soft="${soft}" >"${log}" 2>&1
+    +ready="${ready}" +rate="${rate}" +reset_at="${reset}" +soft="${soft}" +stray="${stray}" \
+    >"${log}" 2>&1
   status=$?
   line=$(grep -E '^tse: [0-9]+ passed, [0-9]+ failed' "${log}" | tail -n 1)
   if [ -z "${line}" ]; then

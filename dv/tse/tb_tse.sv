@@ -119,6 +119,8 @@ module tb_tse;
   int                   soft_percent;
   int                   label_percent;
   int                   label_changes;
+  int                   stray_rate;
+  int                   stray_pulses;
   int                   count_soft;
   int                   loads_total;
   int                   ready_percent;
@@ -323,10 +325,16 @@ module tb_tse;
       end
     end
 
-    // Stop pulses
+    // Stop pulses. Stray pulses go to contexts that are idle, in their load
+    // cycle or past the end of their search, where none may take effect.
     for (int c = 0; c < CONTEXTS; c++) begin
-      stop[c].deadline = busy[c] && (t_deadline[c] == now);
-      stop[c].budget   = busy[c] && (t_budget[c] == now);
+      bit stray_time;
+      stray_time = !busy[c] || (now >= t_end[c]);
+      stop[c].deadline = (busy[c] && (t_deadline[c] == now)) ||
+          (stray_time && ($urandom_range(999) < stray_rate));
+      stop[c].budget = (busy[c] && (t_budget[c] == now)) ||
+          (stray_time && ($urandom_range(999) < stray_rate));
+      stray_pulses += int'(stray_time && (stop[c] != '0));
     end
 
     // New label tables for a slot that no busy context reads
@@ -392,6 +400,8 @@ module tb_tse;
     if (!$value$plusargs("rate=%d", load_percent)) load_percent = 30;
     if (!$value$plusargs("soft=%d", soft_percent)) soft_percent = 0;
     if (!$value$plusargs("relabel=%d", label_percent)) label_percent = 5;
+    if (!$value$plusargs("stray=%d", stray_rate)) stray_rate = 0;
+    stray_pulses = 0;
     void'($urandom(seed));
     tse_init(seed, LOAD_W, HEAD_W, LABELS_W);
     for (int slot = 0; slot < 2; slot++) begin
@@ -477,9 +487,9 @@ module tb_tse;
     passed += checked - exhaustive_failed;
     failed += exhaustive_failed;
     $display(
-        "tse: seed %0d mode %0d soft %0d%%: %0d results (%0d soft), %0d abandoned at reset, %0d exhaustive checks (%0d soft), %0d label changes, %0d cycles",
+        "tse: seed %0d mode %0d soft %0d%%: %0d results (%0d soft), %0d abandoned at reset, %0d exhaustive checks (%0d soft), %0d label changes, %0d stray stops, %0d cycles",
         seed, mode, soft_percent, results_done, count_soft, abandoned, checked, soft_checked,
-        label_changes, total_cycles);
+        label_changes, stray_pulses, total_cycles);
     $display("tse: passes mean %0d max %0d, deadline stops %0d, budget stops %0d, no leaf %0d",
              results_done > 0 ? pass_sum / results_done : 0, pass_max, count_deadline,
              count_budget, count_no_leaf);
