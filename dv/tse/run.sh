@@ -18,9 +18,9 @@ sources=(
 )
 
 # Build, four contexts and a reduced build with two. The model is compiled
-# at -O1 and its initial code at -O0, because -O2 doubles the build time for
-# a fifth of the run time. A bench is rebuilt only when the stamp of its
-# command and source contents changes.
+# at -O1 and its initial code at -O0, because at -O2 throughout the build
+# took 1.7 times as long for a run only 15 percent faster. A bench is rebuilt
+# only when the stamp of its command and source contents changes.
 build_bench() {
   local name="$1"
   shift
@@ -51,7 +51,9 @@ build_bench obj2 +define+TSE_CONTEXTS=2
 
 # Runs: bench, mode (-1 mixes every mode), seed, loads, ready percent, load
 # rate, cycle of a reset with searches in flight (-1 for none), percent of
-# soft loads, stray stop pulses per thousand cycles of each context
+# soft loads, stray stop pulses per thousand cycles of each context. Modes:
+# 0 small, 1 mixed sizes, 2 tiny g, 3 exact ties, 4 extreme values,
+# 5 near-singular, 6 saturated and distant centers, 7 BPSK beside 4096-QAM.
 runs=(
   "obj 0 11 600 100 40 -1 0 0"
   "obj 0 12 600 60 30 -1 0 0"
