@@ -90,7 +90,6 @@ struct BitWriter {
 
 // Label of point i of a p-bit axis, per slot, axis (0 for I, 1 for Q) and p
 uint32_t g_labels[2][2][kLabelBits + 1][64];
-int      g_label_style[2][2][kLabelBits + 1];
 
 int label_offset(int bits) {
   static const int offset[kLabelBits + 1] = {0, 0, 2, 10, 34, 98, 258};
@@ -787,7 +786,6 @@ void make_labels(int slot) {
         }
         g_labels[slot][axis][bits][i] = value;
       }
-      g_label_style[slot][axis][bits] = style;
     }
   }
 }
