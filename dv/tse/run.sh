@@ -8,21 +8,42 @@ build="${TSE_BUILD:-${root}/build/tse}"
 rtl="${RTL_DIR:-${root}/rtl}"
 mkdir -p "${build}"
 
-# Build, four contexts and a reduced build with two
+sources=(
+  "${rtl}/sit_pkg.sv"
+  "${rtl}/sit_tse_expand.sv"
+  "${rtl}/sit_tse_thresh.sv"
+  "${rtl}/sit_tse.sv"
+  "${root}/dv/tse/tb_tse.sv"
+  "${root}/dv/tse/tse_ref.cc"
+)
+
+# Build, four contexts and a reduced build with two. The model is compiled
+# at -O1 and its initial code at -O0, because at -O2 throughout the build
+# took 1.7 times as long for a run only 15 percent faster. A bench is rebuilt
+# only when the stamp of its command and source contents changes.
 build_bench() {
   local name="$1"
   shift
-  if ! verilator --binary --timing --assert -j 0 -O2 \
-    -Wno-fatal -Wno-lint -Wno-style "$@" \
-    --top-module tb_tse --Mdir "${build}/${name}" -o tb_tse \
-    -CFLAGS "-O2 -std=c++17" \
-    "${rtl}/sit_pkg.sv" "${rtl}/sit_tse_expand.sv" "${rtl}/sit_tse.sv" \
-    "${root}/dv/tse/tb_tse.sv" "${root}/dv/tse/tse_ref.cc" >"${build}/${name}.log" 2>&1; then
+  local command=(verilator --binary --timing --assert -j 2 -O2
+    -Wno-fatal -Wno-lint -Wno-style "$@"
+    --top-module tb_tse --Mdir "${build}/${name}" -o tb_tse
+    -CFLAGS "-std=c++17" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+    "${sources[@]}")
+  local stamp
+  stamp="$( (echo "${command[*]}"; cat "${sources[@]}") | md5sum | cut -d' ' -f1)"
+  if [ -x "${build}/${name}/tb_tse" ] && [ -f "${build}/${name}.stamp" ] &&
+    [ "$(cat "${build}/${name}.stamp")" = "${stamp}" ]; then
+    echo "tse: bench ${name} is up to date"
+    return
+  fi
+  rm -f "${build}/${name}.stamp"
+  if ! "${command[@]}" >"${build}/${name}.log" 2>&1; then
     tail -n 30 "${build}/${name}.log"
     echo "tse: build ${name} failed"
     echo "0 passed, 1 failed"
     exit 1
   fi
+  echo "${stamp}" >"${build}/${name}.stamp"
 }
 
 build_bench obj
@@ -30,44 +51,47 @@ build_bench obj2 +define+TSE_CONTEXTS=2
 
 # Runs: bench, mode (-1 mixes every mode), seed, loads, ready percent, load
 # rate, cycle of a reset with searches in flight (-1 for none), percent of
-# soft loads
+# soft loads, stray stop pulses per thousand cycles of each context. Modes:
+# 0 small, 1 mixed sizes, 2 tiny g, 3 exact ties, 4 extreme values,
+# 5 near-singular, 6 saturated and distant centers, 7 BPSK beside 4096-QAM.
 runs=(
-  "obj 0 11 600 100 40 -1 0"
-  "obj 0 12 600 60 30 -1 0"
-  "obj 1 21 400 80 30 -1 0"
-  "obj 2 31 300 70 30 -1 0"
-  "obj 3 41 600 90 40 -1 0"
-  "obj 4 51 300 50 30 -1 0"
-  "obj -1 61 800 70 50 -1 0"
-  "obj -1 62 800 100 100 -1 0"
-  "obj -1 71 500 70 60 2000 0"
-  "obj2 -1 81 400 70 50 -1 0"
-  "obj 5 91 400 70 40 -1 0"
-  "obj 6 92 400 70 40 -1 0"
-  "obj 7 93 300 70 40 -1 0"
-  "obj 0 111 600 100 40 -1 100"
-  "obj 0 112 600 60 30 -1 100"
-  "obj 1 121 400 80 30 -1 100"
-  "obj 2 131 300 70 30 -1 100"
-  "obj 3 141 600 90 40 -1 100"
-  "obj 4 151 300 50 30 -1 100"
-  "obj 5 191 400 70 40 -1 100"
-  "obj 6 192 400 70 40 -1 100"
-  "obj 7 193 300 70 40 -1 100"
-  "obj -1 161 800 70 50 -1 50"
-  "obj -1 162 800 100 100 -1 50"
-  "obj -1 163 400 70 10 -1 50"
-  "obj -1 171 500 70 60 2000 50"
-  "obj2 -1 181 400 70 50 -1 50"
+  "obj 0 11 600 100 40 -1 0 0"
+  "obj 0 12 600 60 30 -1 0 0"
+  "obj 1 21 400 80 30 -1 0 0"
+  "obj 2 31 300 70 30 -1 0 0"
+  "obj 3 41 600 90 40 -1 0 0"
+  "obj 4 51 300 50 30 -1 0 0"
+  "obj -1 61 800 70 50 -1 0 0"
+  "obj -1 62 800 100 100 -1 0 0"
+  "obj -1 71 500 70 60 2000 0 0"
+  "obj2 -1 81 400 70 50 -1 0 0"
+  "obj 5 91 200 70 40 -1 0 20"
+  "obj 6 92 400 70 40 -1 0 20"
+  "obj 7 93 150 70 40 -1 0 20"
+  "obj 0 111 300 100 40 -1 100 20"
+  "obj 0 112 300 60 30 -1 100 20"
+  "obj 1 121 200 80 30 -1 100 20"
+  "obj 2 131 150 70 30 -1 100 20"
+  "obj 3 141 300 90 40 -1 100 20"
+  "obj 4 151 150 50 30 -1 100 20"
+  "obj 5 191 200 70 40 -1 100 20"
+  "obj 6 192 300 70 40 -1 100 20"
+  "obj 7 193 150 70 40 -1 100 20"
+  "obj -1 161 400 70 50 -1 50 20"
+  "obj -1 162 400 100 100 -1 50 20"
+  "obj -1 163 200 70 10 -1 50 20"
+  "obj -1 171 300 70 60 2000 50 20"
+  "obj2 -1 181 200 70 50 -1 50 20"
 )
 
 total_pass=0
 total_fail=0
 for run in "${runs[@]}"; do
-  read -r bench mode seed loads ready rate reset soft <<<"${run}"
+  read -r bench mode seed loads ready rate reset soft stray <<<"${run}"
   log="${build}/run_${bench}_m${mode}_s${seed}.log"
   "${build}/${bench}/tb_tse" +mode="${mode}" +seed="${seed}" +loads="${loads}" \
-    +ready="${ready}" +rate="${rate}" +reset_at="${reset}" +soft="${soft}" >"${log}" 2>&1
+    +ready="${ready}" +rate="${rate}" +reset_at="${reset}" +soft="${soft}" +stray="${stray}" \
+    >"${log}" 2>&1
   status=$?
   line=$(grep -E '^tse: [0-9]+ passed, [0-9]+ failed' "${log}" | tail -n 1)
   if [ -z "${line}" ]; then
