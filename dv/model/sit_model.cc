@@ -97,6 +97,26 @@ int sit_model_counter(int index) {
 
 void sit_model_trace(int level) { g_model.trace_ = level; }
 
+void sit_model_budget_pulses(int* total, int* most_in_one_cycle) {
+  *total             = static_cast<int>(g_model.budget_pulses_);
+  *most_in_one_cycle = g_model.most_pulses_;
+}
+
+int sit_model_stale_writes(void) { return g_model.stale_writes_; }
+
+void sit_model_keep_reference(int enable) { g_model.keep_reference_ = enable != 0; }
+
+int sit_model_reference_bits(int sym_idx, int vec_idx, svBitVecVal* bits) {
+  uint32_t words[2] = {0, 0};
+  if (!g_model.reference_bits(static_cast<uint16_t>(sym_idx),
+                              static_cast<uint16_t>(vec_idx), words)) {
+    return 0;
+  }
+  bits[0] = words[0];
+  bits[1] = words[1] & 0xffffu;
+  return 1;
+}
+
 void sit_model_qrd_one(const svBitVecVal* h, int n_streams, int n_antennas,
                        int mmse_en, const svBitVecVal* sigma2,
                        const svBitVecVal* sigma, svBitVecVal* qh,

@@ -37,9 +37,8 @@
 // not predicted; the room rule takes V as 8, the DATA_FIFO_VECTORS of both
 // configurations, because init does not pass it; a channel matrix with a
 // subcarrier index at or above NUM_SUBCARRIERS is kept at that index; an
-// end token waits for wr_ready like a matrix result. The pooled budget behaves as the cap policy and
-// every descriptor gets hard LLRs, as the dispatch and output sections
-// state for now. The environment variable SIT_MODEL_TRACE (1 or 2) prints
+// end token waits for wr_ready like a matrix result. Every descriptor gets
+// hard LLRs, as the output section states for now. The environment variable SIT_MODEL_TRACE (1 or 2) prints
 // the model's symbol, channel and search events.
 
 #ifndef SIT_MODEL_H
@@ -123,6 +122,22 @@ const char* sit_model_note(void);
 
 // Event counter value as the model counts it (index as in sit_counter_e)
 int sit_model_counter(int index);
+
+// Budget pulses issued to busy contexts, in total and most in one cycle
+void sit_model_budget_pulses(int* total, int* most_in_one_cycle);
+
+// Channel results written into a bank after a later upload started there,
+// which the input section rules out
+int sit_model_stale_writes(void);
+
+// With enable set, every prepared vector is also searched without any stop,
+// and the hard bits of that leaf are kept for sit_model_reference_bits
+void sit_model_keep_reference(int enable);
+
+// Unlimited-search hard bits of a vector (48 bits, one per LLR byte, 1 for
+// a negative LLR); returns 0 if the vector was never prepared. Each vector
+// is returned once.
+int sit_model_reference_bits(int sym_idx, int vec_idx, svBitVecVal* bits);
 
 // Trace level: 0 silent, 1 symbols and errors, 2 every vector
 void sit_model_trace(int level);

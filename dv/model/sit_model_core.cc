@@ -31,7 +31,8 @@ enum Counter {
   kMissing = 11,
   kDrop = 12,
   kVectorsOut = 13,
-  kMinMargin = 14
+  kMinMargin = 14,
+  kPoolExhausted = 15
 };
 
 constexpr uint32_t kRegId = 0x000;
@@ -58,6 +59,11 @@ constexpr uint32_t kRegLabelQ = 0x100;
 constexpr uint32_t kRegCounter = 0x200;
 
 constexpr int kActiveState = 3;
+
+// Register reset values of the budget fields
+constexpr uint32_t kCfgReset  = 0x00002000u;
+constexpr uint32_t kCapReset  = 0x0000FFFFu;
+constexpr uint32_t kPoolReset = 0x00019000u;
 
 constexpr uint32_t kIrqMask = 0x00031FC7u;
 constexpr uint32_t kIrqApplied = 16;
@@ -109,14 +115,22 @@ void Model::init(const Config& config) {
 void Model::reset() {
   Config config = config_;
   int trace = trace_;
+  bool keep_reference = keep_reference_;
   *this = Model();
   config_ = config;
   trace_ = trace;
+  keep_reference_ = keep_reference;
   valid_.assign(2, std::vector<bool>(1024, false));
   data_.assign(2, std::vector<QrdResult>(1024));
   contexts_.assign(config_.num_engines * config_.num_contexts, Context());
   ports_.assign(config_.num_engines + 1, Port());
   rob_.assign(config_.rob_depth, RobEntry());
+  pool_contexts_.assign(contexts_.size(), PoolContext());
+  budget_pulse_at_.assign(contexts_.size(), 0);
+  budget_pulse_due_.assign(contexts_.size(), false);
+  shadow_[kRegCfg] = kCfgReset;
+  shadow_[kRegCap] = kCapReset;
+  shadow_[kRegPool] = kPoolReset;
   counters_[kMinMargin] = 0xFFFFFFFFu;
   now_ = 0;
   pending_hist_[0] = pending_hist_[1] = pending_hist_[2] = false;
@@ -131,7 +145,7 @@ void Model::assume(const std::string& what) {
 void Model::event(uint32_t cycle, int index) { events_[cycle].push_back(index); }
 
 uint32_t Model::counter(int index) const {
-  if (index < 0 || index >= 15) return 0;
+  if (index < 0 || index >= 16) return 0;
   return counters_[index];
 }
 
@@ -151,8 +165,6 @@ std::string Model::limits() const {
       "qrd: an end token is taken to wait for wr_ready like a matrix result\n"
       "regs: a commit whose setup cycle is the cycle of an apply is "
       "predicted before that beat is known (counted as assumed)\n"
-      "budget: the pooled policy behaves as the cap policy, as the dispatch "
-      "section states for now\n"
       "llr: hard LLRs for every descriptor, as the output section states for "
       "now\n";
 }
@@ -192,6 +204,7 @@ void Model::end_cycle() {
   step_engines(t);
   step_rot(t);
   step_sched(t);
+  step_pools(t);
   step_reorder(t);
   step_qrd(t);
   step_chmem(t);
@@ -281,7 +294,7 @@ void Model::end_cycle() {
   }
   if (clearing) {
     clear_armed_ = false;
-    for (int i = 0; i < 14; ++i) counters_[i] = 0;
+    for (int i = 0; i < 16; ++i) counters_[i] = 0;
     counters_[kMinMargin] = 0xFFFFFFFFu;
   }
 }
@@ -451,7 +464,7 @@ int Model::apb_read(uint32_t cycle, uint32_t addr, uint32_t* data) {
     *data = it == shadow_.end() ? 0u : it->second;
     return 0;
   }
-  if (addr >= kRegCounter && addr < kRegCounter + 60) {
+  if (addr >= kRegCounter && addr < kRegCounter + 64) {
     *data = counters_[(addr - kRegCounter) / 4];
     return 0;
   }
@@ -581,6 +594,13 @@ void Model::data_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser) {
                   t, cur_sym_, applies ? 1 : 0, (applies && desc.new_channel) ? 1 : 0,
                   desc.latency_d, desc.cadence_c, desc.n_vec);
     }
+    PoolLoad load;
+    load.at = t + 1;
+    load.pool_sel = info.pool_sel;
+    load.desc_slot = info.desc_slot;
+    load.sym_idx = info.sym_idx;
+    load.n_vec = desc.n_vec;
+    pool_loads_.push_back(load);
     next_base_ = static_cast<uint16_t>(next_base_ + desc.n_vec);
     pool_next_ ^= 1;
     win_[1] = win_[0];

@@ -90,6 +90,7 @@ struct ChanItem {
   int32_t   h[8][4][2] = {};
   QrdParams params;
   uint32_t  ready     = 0;   // first cycle offered to the QRD
+  uint32_t  upload    = 0;   // upload number of its bank, for the stale check
   int       beats_out = 0;   // column beats accepted by the QRD
   uint32_t  first_beat = 0;  // cycle of the first accepted beat
   uint32_t  col3      = 0;   // cycle the last beat was accepted
@@ -135,6 +136,7 @@ struct Context {
   uint32_t   t_end      = 0;
   uint32_t   free_from  = 0;
   bool       deadline   = false;
+  bool       budget     = false;
   bool       armed      = false;
   uint32_t   t_stop     = 0;
   int        n_streams  = 1;
@@ -194,6 +196,37 @@ struct EgressBeat {
   bool     discarded = false;
 };
 
+// Budget pool registers of the dispatch unit
+struct Pool {
+  bool     active    = false;
+  int      streams   = 0;
+  uint16_t symbol    = 0;
+  int64_t  remainder = 0;
+  int64_t  reserve   = 0;
+  bool     exhausted = false;
+};
+
+struct PoolContext {
+  int  pool   = 0;
+  bool member = false;
+  bool noleaf = false;
+  bool sent   = false;
+};
+
+struct PoolUpdate {
+  uint32_t at       = 0;   // cycle of the charges and releases
+  int      charges  = 0;
+  int      releases = 0;
+};
+
+struct PoolLoad {
+  uint32_t at        = 0;  // cycle of sym_valid
+  int      pool_sel  = 0;
+  int      desc_slot = 0;
+  uint16_t sym_idx   = 0;
+  uint32_t n_vec     = 0;
+};
+
 // ============================================================================
 // Model
 // ============================================================================
@@ -210,6 +243,7 @@ class Model {
   void out_cycle(uint32_t cycle, int tvalid, int tready);
   bool out_pop(OutBeat* beat);
   int  pending() const;
+  bool reference_bits(uint16_t sym_idx, uint16_t vec_idx, uint32_t bits[2]);
 
   uint32_t counter(int index) const;
   std::string limits() const;
@@ -220,6 +254,10 @@ class Model {
   long passes_total_ = 0;
   int  assumed_      = 0;
   int  trace_        = 0;
+  bool keep_reference_ = false;
+  int  stale_writes_   = 0;
+  long budget_pulses_  = 0;
+  int  most_pulses_    = 0;
   std::string note_;
 
  private:
@@ -245,6 +283,7 @@ class Model {
   void step_rot(uint32_t t);
   void step_sched(uint32_t t);
   void step_engines(uint32_t t);
+  void step_pools(uint32_t t);
   void step_llr(uint32_t t);
   void step_reorder(uint32_t t);
   void show_decision(uint32_t t);
@@ -269,7 +308,7 @@ class Model {
   uint32_t irq_status_ = 0;
   uint32_t irq_enable_ = 0;
   QrdParams qrd_params_;
-  uint32_t counters_[15] = {};
+  uint32_t counters_[16] = {};
   bool     clear_armed_ = false;
   uint32_t clear_cycle_ = 0;
   std::map<uint32_t, std::vector<int>> events_;
@@ -330,6 +369,7 @@ class Model {
   bool      complete_[2] = {false, false};
   int       active_ = 1;
   int       count_[2] = {0, 0};
+  uint32_t  uploads_[2] = {0, 0};
   std::vector<std::vector<bool>> valid_;
   std::vector<std::vector<QrdResult>> data_;
   struct Write {
@@ -338,6 +378,7 @@ class Model {
     int sc;
     bool last;
     bool token;
+    uint32_t upload;
     QrdResult result;
   };
   std::deque<Write> writes_;
@@ -366,6 +407,18 @@ class Model {
   // Engines
   std::vector<Context> contexts_;
   std::vector<Port>    ports_;
+
+  // Budget pools
+  Pool     pools_[2];
+  std::vector<PoolContext> pool_contexts_;
+  std::deque<PoolUpdate> pool_updates_[2];
+  std::deque<PoolLoad> pool_loads_;
+  std::vector<int> passes_now_;
+  std::map<uint32_t, std::vector<int>> first_leaves_;
+  std::map<uint32_t, std::vector<std::pair<int, uint16_t>>> erasure_releases_;
+  std::vector<uint32_t> budget_pulse_at_;
+  std::vector<bool> budget_pulse_due_;
+  std::map<uint32_t, std::vector<uint32_t>> reference_;
 
   // LLR
   bool     llr_any_grant_ = false;

@@ -32,9 +32,11 @@ constexpr int kLlr = 0x058;
 constexpr int kLatency = 0x05C;
 constexpr int kCadence = 0x060;
 constexpr int kCap = 0x064;
+constexpr int kPool = 0x068;
 constexpr int kLabelI = 0x080;
 constexpr int kLabelQ = 0x100;
 constexpr int kCommit = 0x024;
+constexpr int kCommitStatus = 0x028;
 constexpr int kStatus = 0x010;
 constexpr int kCounter = 0x200;
 
@@ -64,6 +66,7 @@ struct Scenario {
   int cadence = 8;
   int budget = 0;
   int cap = 0;
+  int pool = -1;   // negative keeps the reset value
   double snr_db = 40.0;
   int engines = 2;
   unsigned seed = 1;
@@ -81,6 +84,9 @@ struct Outcome {
   int ml_checked = 0;
   int ml_mismatch = 0;
   int passes = 0;
+  int budget_stops = 0;
+  int exhausted = 0;
+  int deadline_stops = 0;
 };
 
 int pam_bits(int code) { return code <= 1 ? 1 : code; }
@@ -153,6 +159,7 @@ Outcome run(const Scenario& sc) {
   apb(kLatency, static_cast<uint32_t>(sc.latency));
   apb(kCadence, static_cast<uint32_t>(sc.cadence) | (static_cast<uint32_t>(sc.n_vec) << 16));
   apb(kCap, static_cast<uint32_t>(sc.cap));
+  if (sc.pool >= 0) apb(kPool, static_cast<uint32_t>(sc.pool));
   static const int offsets[7] = {0, 0, 2, 10, 34, 98, 258};
   uint32_t table[21] = {};
   for (int p = 1; p <= 6; ++p) {
@@ -248,6 +255,9 @@ Outcome run(const Scenario& sc) {
   tick(sc.latency + 200);
   sit_model_stats(&out.vectors, &out.ml_checked, &out.passes);
   out.ml_mismatch = sit_model_ml_mismatches();
+  out.deadline_stops = sit_model_counter(7);
+  out.budget_stops = sit_model_counter(8);
+  out.exhausted = sit_model_counter(15);
   return out;
 }
 
@@ -669,6 +679,46 @@ int drain_discard_check(int* bank_errors, int* framing_errors) {
   return read_bank();
 }
 
+// ============================================================================
+// Budget registers
+// ============================================================================
+
+// Reset values of the budget fields, and the pool check of a commit against
+// the first-leaf reserve 2 N_s N_vec of a full symbol
+void budget_register_check() {
+  sit_model_init(2, 64, 64, 64, 16);
+  int cycle = 0;
+  auto read = [&](int addr) {
+    int value = 0;
+    sit_model_apb_read(cycle, addr, &value);
+    cycle += 2;
+    return value;
+  };
+  auto write = [&](int addr, uint32_t data) {
+    int err = sit_model_apb_write(cycle, addr, static_cast<int>(data), 0xF);
+    cycle += addr == kCommit ? 78 : 2;
+    return err;
+  };
+  expect(read(kCfg) == 0x2000, "CFG resets to the pooled policy");
+  expect(read(kCap) == 0xFFFF, "CAP resets to 65,535");
+  expect(read(kPool) == 0x19000, "POOL resets to 102,400");
+
+  write(kCfg, 4u | (4u << 4) | (2u << 12));
+  write(kMod, 0x3333u);
+  write(kLlr, 256u | (100u << 16));
+  write(kLatency, 400u);
+  write(kCadence, 8u | (64u << 16));
+  write(kPool, 2 * 4 * 64 - 1);
+  expect(write(kCommit, 0) == 1, "pool below the reserve refused");
+  expect(read(kCommitStatus) == 8, "pool below the reserve gives code 8");
+  write(kCfg, 4u | (4u << 4) | (1u << 12));
+  expect(write(kCommit, 0) == 0, "small pool accepted under the cap policy");
+  write(kCfg, 4u | (4u << 4) | (2u << 12));
+  write(kPool, 2 * 4 * 64);
+  write(kCommit, 0);
+  expect(read(kCommitStatus) == 2, "second commit finds one pending");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -766,6 +816,39 @@ int main(int argc, char** argv) {
     Outcome got = run(sc);
     report("1x1 BPSK", got);
     expect(got.sign_errors == 0, "BPSK signs");
+  }
+  budget_register_check();
+  {
+    Scenario sc;
+    sc.modulation = 3;
+    sc.snr_db = 14.0;
+    sc.latency = 600;
+    sc.budget = 2;
+    sc.cap = 65535;
+    sc.pool = 2 * 4 * sc.n_vec;
+    sc.seed = 6;
+    Outcome got = run(sc);
+    report("4x4 64-QAM pool at reserve", got);
+    std::printf("%-28s budget stops %d, pools exhausted %d\n", "", got.budget_stops,
+                got.exhausted);
+    expect(got.exhausted == sc.symbols, "a pool at its reserve is exhausted at once");
+    expect(got.budget_stops + got.deadline_stops == got.early, "every early stop counted");
+    expect(got.budget_stops > sc.symbols * sc.n_vec / 2, "most searches stopped by the pool");
+    expect(got.timing_errors == 0, "pool stops keep the timing");
+    expect(got.beats == sc.symbols * sc.n_vec, "pool stop beats");
+  }
+  {
+    Scenario sc;
+    sc.modulation = 3;
+    sc.snr_db = 14.0;
+    sc.latency = 600;
+    sc.budget = 2;
+    sc.cap = 65535;
+    sc.seed = 6;
+    Outcome got = run(sc);
+    report("4x4 64-QAM default pool", got);
+    expect(got.exhausted == 0, "the default pool is not exhausted");
+    expect(got.early == 0, "default pool searches run to the end");
   }
   std::printf("%d passed, %d failed\n", checks - failures, failures);
   return failures != 0;

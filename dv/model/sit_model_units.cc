@@ -27,7 +27,8 @@ enum Counter {
   kLateResult = 10,
   kMissing = 11,
   kDrop = 12,
-  kVectorsOut = 13
+  kVectorsOut = 13,
+  kPoolExhausted = 15
 };
 
 enum BankState { kFree = 0, kLoading = 1, kLoaded = 2, kActive = 3, kDraining = 4 };
@@ -42,6 +43,12 @@ constexpr int32_t  kRobMargin      = 6;
 
 bool slot_lower(uint16_t a, uint16_t b) {
   return static_cast<uint16_t>(a - b) >= 0x8000u;
+}
+
+// R of a pool is a 26-bit two's complement register
+int64_t wrap_remainder(int64_t value) {
+  int64_t low = value & ((int64_t{1} << 26) - 1);
+  return low >= (int64_t{1} << 25) ? low - (int64_t{1} << 26) : low;
 }
 
 uint32_t l_leaf(int n_streams) { return 16 + 8 * static_cast<uint32_t>(n_streams); }
@@ -59,6 +66,7 @@ void Model::end_upload(uint32_t t) {
     token.bank  = upload_bank_;
     token.last  = true;
     token.ready = t + 1;
+    token.upload = uploads_[upload_bank_];
     chan_fifo_.push_back(token);
     chan_added_now_ = true;
   }
@@ -93,6 +101,7 @@ void Model::chan_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser) {
         upload_params_     = qrd_params_;
         upload_start_now_  = true;
         upload_start_bank_ = target;
+        ++uploads_[target];
       } else {
         upload_started_ = false;
         event(t, kBank);
@@ -126,6 +135,7 @@ void Model::chan_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser) {
         item.last   = asm_last_;
         item.params = upload_params_;
         item.ready  = t + 1;
+        item.upload = uploads_[upload_bank_];
         std::memcpy(item.h, asm_h_, sizeof(item.h));
         chan_fifo_.push_back(item);
         chan_added_now_ = true;
@@ -192,6 +202,7 @@ void Model::step_qrd(uint32_t t) {
       write.sc     = head.sc;
       write.last   = head.last;
       write.token  = head.token;
+      write.upload = head.upload;
       write.result = head.result;
       write.at     = head.token ? t : t + 4;
       writes_.push_back(write);
@@ -289,6 +300,16 @@ void Model::step_chmem(uint32_t t) {
     Write write = writes_.front();
     writes_.pop_front();
     int bank = write.bank;
+
+    // The input section rules out a result of an earlier upload of the bank
+    if (write.upload != uploads_[bank]) {
+      ++stale_writes_;
+      char text[120];
+      std::snprintf(text, sizeof(text),
+                    "cycle %u: %s of an earlier upload written into bank %d",
+                    t, write.token ? "end token" : "matrix", bank);
+      note_ = text;
+    }
     if (!write.token && write.sc < static_cast<int>(valid_[bank].size())) {
       data_[bank][write.sc]  = write.result;
       valid_[bank][write.sc] = true;
@@ -438,6 +459,24 @@ void Model::step_sched(uint32_t t) {
     pd.budget_policy = desc.budget_policy;
     pd.budget_cap    = desc.budget_cap;
     item.load = prepare(pd, data_[bank][sc].rrec, item.ytilde, item.tag);
+    if (keep_reference_) {
+      ResultHead head;
+      search_unlimited(item.load, &head);
+      LlrDesc ld;
+      ld.n_streams = desc.n_streams;
+      for (int k = 0; k < 4; ++k) ld.modulation[k] = desc.modulation[k];
+      ld.llr_clip = 1;
+      std::memcpy(ld.label_i, desc.label_i, sizeof(ld.label_i));
+      std::memcpy(ld.label_q, desc.label_q, sizeof(ld.label_q));
+      uint8_t llr[48];
+      hard_llr(ld, head, llr);
+      std::vector<uint32_t> bits(2, 0);
+      for (int b = 0; b < 48; ++b) {
+        if (llr[b] & 0x80u) bits[b / 32] |= 1u << (b % 32);
+      }
+      reference_[(static_cast<uint32_t>(item.tag.sym_idx) << 16) |
+                 item.tag.vec_idx] = bits;
+    }
   }
 
   // Head decision
@@ -460,6 +499,7 @@ void Model::step_sched(uint32_t t) {
     ers_queue_.push_back(res);
     ers_ready_ = t + 1;
     event(t + 1, head.chan_erase ? kChanNotReady : kLateDispatch);
+    erasure_releases_[t + 1].push_back({head.tag.pool_sel, head.tag.sym_idx});
     count_delta_[head.tag.bank][t + 1] -= 1;
     prep_.pop_front();
     return;
@@ -652,14 +692,17 @@ void Model::step_engines(uint32_t t) {
     if (!ctx.busy || ctx.ended || ctx.t_load == t) continue;
     if (static_cast<int>(t % 4) != index % per) continue;
     const Search& search = ctx.search;
-    bool stop = ctx.deadline;
+    bool stop = ctx.deadline || (search.has_leaf() && ctx.budget);
     if (search.has_leaf() && search.problem().cap_en &&
         search.passes() >= search.problem().cap) {
       stop = true;
     }
     if (search.has_node() && !stop) {
+      bool had_leaf = search.has_leaf();
       ctx.search.pass();
       ++passes_total_;
+      passes_now_.push_back(index);
+      if (!had_leaf && search.has_leaf()) first_leaves_[t + 4].push_back(index);
     } else {
       finish_context(index, t, search.has_node());
     }
@@ -674,7 +717,156 @@ void Model::step_engines(uint32_t t) {
     if (ctx.busy && !ctx.ended) ctx.deadline = true;
   }
 
+  // Budget pulses decided in t - 1, none to a free context
+  int pulses = 0;
+  for (int index = 0; index < static_cast<int>(contexts_.size()); ++index) {
+    if (!budget_pulse_due_[index] || budget_pulse_at_[index] != t) continue;
+    budget_pulse_due_[index] = false;
+    if (ctx_free(index, t)) continue;
+    ++pulses;
+    Context& ctx = contexts_[index];
+    if (ctx.busy && !ctx.ended) ctx.budget = true;
+  }
+  budget_pulses_ += pulses;
+  if (pulses > most_pulses_) most_pulses_ = pulses;
+
   load_decided_prev_ = load_decided_now_;
+}
+
+// ============================================================================
+// Budget pools
+// ============================================================================
+
+void Model::step_pools(uint32_t t) {
+  int count = static_cast<int>(contexts_.size());
+
+  // Pool load of the symbol whose sym_valid is in t
+  bool     pool_load[2] = {false, false};
+  PoolLoad load;
+  while (!pool_loads_.empty() && before(pool_loads_.front().at, t)) {
+    pool_loads_.pop_front();
+  }
+  if (!pool_loads_.empty() && pool_loads_.front().at == t) {
+    load = pool_loads_.front();
+    pool_loads_.pop_front();
+    pool_load[load.pool_sel] = true;
+  }
+
+  // Context loads and free contexts of t
+  std::vector<bool> loaded(count, false);
+  std::vector<bool> freed(count, false);
+  for (int x = 0; x < count; ++x) {
+    loaded[x] = contexts_[x].busy && contexts_[x].t_load == t;
+    freed[x]  = ctx_free(x, t);
+  }
+
+  // Charges and releases of t, from the flags of t
+  int charges[2]  = {0, 0};
+  int releases[2] = {0, 0};
+  for (int x : passes_now_) {
+    if (pool_contexts_[x].member) ++charges[pool_contexts_[x].pool];
+  }
+  passes_now_.clear();
+  std::vector<bool> leaf(count, false);
+  auto leaves = first_leaves_.find(t);
+  if (leaves != first_leaves_.end()) {
+    for (int x : leaves->second) leaf[x] = true;
+    first_leaves_.erase(leaves);
+  }
+  std::vector<bool> released(count, false);
+  for (int x = 0; x < count; ++x) {
+    const PoolContext& pc = pool_contexts_[x];
+    if (pc.noleaf && (leaf[x] || freed[x])) {
+      released[x] = true;
+      ++releases[pc.pool];
+    }
+  }
+  auto erasures = erasure_releases_.find(t);
+  if (erasures != erasure_releases_.end()) {
+    for (const auto& erasure : erasures->second) {
+      if (erasure.second == pools_[erasure.first].symbol) ++releases[erasure.first];
+    }
+    erasure_releases_.erase(erasures);
+  }
+
+  // Exhaustion and budget stops, from the registers of t
+  bool exhausted[2] = {false, false};
+  for (int p = 0; p < 2; ++p) {
+    const Pool& pool = pools_[p];
+    exhausted[p] = pool.active && !pool.exhausted &&
+                   pool.remainder <= pool.reserve && !pool_load[p];
+  }
+  if (exhausted[0] || exhausted[1]) {
+    event(t + 1, kPoolExhausted);
+    if (trace_ >= 1) {
+      for (int p = 0; p < 2; ++p) {
+        if (!exhausted[p]) continue;
+        std::printf("model: cycle %u pool %d of symbol %u exhausted, R %lld V %lld\n",
+                    t, p, pools_[p].symbol,
+                    static_cast<long long>(pools_[p].remainder),
+                    static_cast<long long>(pools_[p].reserve));
+      }
+    }
+  }
+  std::vector<bool> hit(count, false);
+  for (int x = 0; x < count; ++x) {
+    const PoolContext& pc = pool_contexts_[x];
+    hit[x] = pc.member && pools_[pc.pool].exhausted && !pc.sent;
+  }
+
+  // Charges and releases reach R and V at the edge that ends t + 3
+  for (int p = 0; p < 2; ++p) {
+    PoolUpdate update;
+    update.at       = t;
+    update.charges  = charges[p];
+    update.releases = releases[p];
+    pool_updates_[p].push_back(update);
+    Pool& pool = pools_[p];
+    while (!pool_updates_[p].empty() && pool_updates_[p].front().at + 3 == t) {
+      const PoolUpdate& due = pool_updates_[p].front();
+      pool.remainder = wrap_remainder(pool.remainder - due.charges);
+      pool.reserve  -= 2 * static_cast<int64_t>(pool.streams) * due.releases;
+      pool_updates_[p].pop_front();
+    }
+    if (exhausted[p]) pool.exhausted = true;
+  }
+
+  // Pool load, discarding every charge and release not yet applied
+  if (pool_load[0] || pool_load[1]) {
+    int p = load.pool_sel;
+    const Desc& desc = applied_[load.desc_slot];
+    Pool& pool = pools_[p];
+    pool.active    = desc.budget_policy == 2;
+    pool.streams   = desc.n_streams;
+    pool.symbol    = load.sym_idx;
+    pool.remainder = wrap_remainder(desc.pool_size);
+    pool.reserve   = 2 * static_cast<int64_t>(desc.n_streams) * load.n_vec;
+    pool.exhausted = false;
+    pool_updates_[p].clear();
+  }
+
+  // Context flags
+  for (int x = 0; x < count; ++x) {
+    PoolContext& pc = pool_contexts_[x];
+    if (hit[x]) {
+      pc.sent = true;
+      budget_pulse_at_[x]  = t + 1;
+      budget_pulse_due_[x] = true;
+    }
+    if (loaded[x]) {
+      pc.pool   = contexts_[x].search.problem().tag.pool_sel;
+      pc.member = true;
+      pc.noleaf = true;
+      pc.sent   = false;
+      continue;
+    }
+    if (released[x] || freed[x]) pc.noleaf = false;
+    if (freed[x]) pc.member = false;
+    if (pool_load[pc.pool]) {
+      pc.member = false;
+      pc.noleaf = false;
+    }
+  }
 }
 
 // ============================================================================
@@ -837,6 +1029,16 @@ int Model::pending() const {
     if (!info.dropped) count += static_cast<int>(info.n_vec - info.next_close);
   }
   return count;
+}
+
+bool Model::reference_bits(uint16_t sym_idx, uint16_t vec_idx,
+                           uint32_t bits[2]) {
+  auto found = reference_.find((static_cast<uint32_t>(sym_idx) << 16) | vec_idx);
+  if (found == reference_.end()) return false;
+  bits[0] = found->second[0];
+  bits[1] = found->second[1];
+  reference_.erase(found);
+  return true;
 }
 
 bool Model::out_pop(OutBeat* beat) {
