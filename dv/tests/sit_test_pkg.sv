@@ -119,6 +119,7 @@ package sit_test_pkg;
   `include "sit_tests_mutants.svh"
   `include "sit_tests_targets.svh"
   `include "sit_tests_coverage.svh"
+  `include "sit_tests_budget.svh"
 
   // ==========================================================================
   // Test list
@@ -328,6 +329,9 @@ package sit_test_pkg;
       end
       "cov_counter_clear", "cov_noisy", "cov_degenerate", "cov_upload_drained":
       return sit_make_coverage_test(name, env);
+      "pool_consecutive", "rev9_pool_skip", "rev2_pool_stop_all", "pool_first_leaf_soft",
+          "pool_with_cap", "pool_commit_check", "rev19_discarded_matrix", "graceful_qam64_4x4":
+      return sit_make_budget_test(name, env);
       default: return sit_make_mutant_test(name, env);
     endcase
   endfunction

@@ -1,0 +1,603 @@
+// ============================================================================
+// sit_tests_budget.svh : Pooled budget, channel path and graceful limits
+// ============================================================================
+
+localparam int POOL_EXHAUSTED_COUNTER = 15;
+
+import "DPI-C" function void sit_model_budget_pulses(
+  output int total,
+  output int most_in_one_cycle
+);
+import "DPI-C" function int sit_model_stale_writes();
+import "DPI-C" function void sit_model_keep_reference(input int enable);
+import "DPI-C" function int sit_model_reference_bits(
+  input  int          sym_idx,
+  input  int          vec_idx,
+  output bit   [47:0] bits
+);
+
+// ============================================================================
+// Common steps
+// ============================================================================
+
+virtual class sit_budget_test extends sit_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  function sit_desc pooled(sit_desc base, int pool, int cap = 65535);
+    sit_desc desc = base.copy();
+    desc.budget_policy = 2;
+    desc.pool = pool;
+    desc.cap = cap;
+    return desc;
+  endfunction
+
+  function int reserve(sit_desc desc);
+    return 2 * int'(desc.n_streams) * int'(desc.n_vec);
+  endfunction
+
+  task report_pulses();
+    int total;
+    int most;
+    sit_model_budget_pulses(total, most);
+    $display("budget pulses: %0d issued, at most %0d in one cycle", total, most);
+  endtask
+endclass
+
+// ============================================================================
+// Consecutive symbols, two in flight, pools of several sizes
+// ============================================================================
+
+// Symbols follow back to back, so each pool is loaded while the other
+// symbol still searches. The pools go from a moderate size to the reserve
+// itself, then to an inactive pool under the cap policy and a large one.
+class test_pool_consecutive extends sit_budget_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    sit_desc   base = plain(4, 4, MOD_QAM64, 700, 8, 32);
+    sit_desc   moderate = pooled(base, reserve(base) + 300);
+    sit_desc   tight = pooled(base, reserve(base));
+    sit_desc   capped = base.copy();
+    sit_desc   roomy = pooled(base, 20000);
+    sit_symbol sym;
+    capped.budget_policy = 1;
+    capped.cap = 40;
+    capped.pool = 1;
+
+    switch_channel(moderate, 2, 0);
+    for (int s = 0; s < 2; s++) sym = env.symbol(moderate, 0.25, 0, 1'b0);
+    env.commit_ok(tight, 2, 1'b0);
+    for (int s = 0; s < 2; s++) sym = env.symbol(tight, 0.25, 0, 1'b0);
+    env.wait_started(sym);
+    env.commit_ok(capped, 4, 1'b0);
+    sym = env.symbol(capped, 0.25, 0, 1'b0);
+    env.wait_started(sym);
+    env.commit_ok(roomy, 5, 1'b0);
+    for (int s = 0; s < 2; s++) sym = env.symbol(roomy, 0.25, 0, 1'b0);
+    env.drain();
+
+    report_pulses();
+    expect_counter(POOL_EXHAUSTED_COUNTER, 2, 1'b0);
+    expect_counter(CNT_BUDGET_IDX, 1, 1'b0);
+    expect_counter(CNT_MISSING_IDX, 0);
+    expect_counter(CNT_LATE_RES_IDX, 0);
+  endtask
+endclass
+
+// ============================================================================
+// Pools after a skipped symbol
+// ============================================================================
+
+// Design review row 9. A symbol whose only beat is discarded is still
+// admitted, so its pool is loaded with the reserve of vectors that never
+// come. The symbols around it must keep their own pools, chosen by the bit
+// that toggles at every admission. A start before any descriptor is
+// discarded and toggles nothing.
+class test_rev9_pool_skip extends sit_budget_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    sit_desc   base = plain(4, 4, MOD_QAM64, 600, 8, 24);
+    sit_desc   desc = pooled(base, reserve(base) + 150);
+    sit_symbol sym;
+    sit_symbol skipped;
+
+    env.data_beat(0, 1'b1);
+    switch_channel(desc, 2, 0);
+    sym = env.symbol(desc, 0.25, 0, 1'b0);
+
+    // Admitted, then its beat is out of range: every vector missing
+    skipped = env.build_symbol(desc, 0.0, 1'b0);
+    env.push_vector(skipped, 0, 0, 1'b1, int'(desc.n_vec));
+
+    sym = env.symbol(desc, 0.25, 0, 1'b0);
+    sym = env.symbol(desc, 0.25, 0, 1'b0, 0, 5, 12);
+    sym = env.symbol(desc, 0.25, 0, 1'b0);
+    env.drain();
+
+    report_pulses();
+    expect_counter(CNT_FRAMING_IDX, 2);
+    expect_counter(CNT_MISSING_IDX, int'(desc.n_vec) + 8);
+    expect_counter(POOL_EXHAUSTED_COUNTER, 1, 1'b0);
+    expect_counter(CNT_BUDGET_IDX, 1, 1'b0);
+  endtask
+endclass
+
+// ============================================================================
+// One pool stop for all 64 contexts at C = 4
+// ============================================================================
+
+// Design review row 2. Long 4096-QAM searches fill every context before the
+// pool runs out, so the exhaustion pulses all 64 contexts in one cycle. Every
+// stopped result must still reach its slot.
+class test_rev2_pool_stop_all extends sit_budget_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    int        contexts = int'(env.cfg.NUM_ENGINES * env.cfg.NUM_CONTEXTS);
+    int        vectors = (env.cfg.NUM_SUBCARRIERS >= 256) ? 256 : int'(env.cfg.NUM_SUBCARRIERS);
+    sit_desc   base = plain(4, 4, MOD_QAM4096, 1000, 4, vectors);
+    sit_desc   desc = pooled(base, reserve(base) + 4000);
+    sit_symbol sym;
+    int        total;
+    int        most;
+
+    switch_channel(desc, 2, 0);
+    for (int s = 0; s < 2; s++) begin
+      sym = env.symbol(desc, 0.5, 0, 1'b0);
+      sym.expect_valid = 1'b1;
+    end
+    env.drain();
+
+    sit_model_budget_pulses(total, most);
+    $display("budget pulses: %0d issued, at most %0d in one cycle, %0d contexts", total, most,
+             contexts);
+    if (most != contexts)
+      env.sb.fail($sformatf(
+                  "at most %0d contexts stopped by the pool in one cycle, not all %0d",
+                  most,
+                  contexts
+                  ));
+    expect_counter(POOL_EXHAUSTED_COUNTER, 2);
+    expect_counter(CNT_LATE_IDX, 0);
+    expect_counter(CNT_LATE_RES_IDX, 0);
+    expect_counter(CNT_MISSING_IDX, 0);
+  endtask
+endclass
+
+// ============================================================================
+// Pool exhausted before any counter-hypothesis (soft output)
+// ============================================================================
+
+// A pool of exactly the reserve is exhausted as it is loaded, so every
+// context is stopped right after its first leaf, before a single
+// counter-hypothesis is found. Both early-stop modes are run.
+class test_pool_first_leaf_soft extends sit_budget_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    sit_desc   base = plain(4, 4, MOD_QAM16, 600, 8, 32);
+    sit_desc   clipped;
+    sit_desc   kept;
+    sit_symbol sym;
+    base.soft_en = 1'b1;
+    clipped = pooled(base, reserve(base));
+    kept = clipped.copy();
+    kept.early_keep = 1'b1;
+
+    switch_channel(clipped, 2, 0);
+    for (int s = 0; s < 2; s++) sym = env.symbol(clipped, 0.2, 0, 1'b0);
+    env.wait_started(sym);
+    env.commit_ok(kept, 2, 1'b0);
+    for (int s = 0; s < 2; s++) sym = env.symbol(kept, 0.2, 0, 1'b0);
+    env.drain();
+
+    report_pulses();
+    expect_counter(POOL_EXHAUSTED_COUNTER, 4);
+    expect_counter(CNT_BUDGET_IDX, 1, 1'b0);
+    expect_counter(CNT_NO_LEAF_IDX, 0);
+    expect_counter(CNT_MISSING_IDX, 0);
+  endtask
+endclass
+
+// ============================================================================
+// Per-vector cap and pool together
+// ============================================================================
+
+// The cap stops single searches while the pool of the symbol drains, then
+// the pool stops the rest. A cap-policy symbol with a tiny pool follows,
+// whose pool is inactive and must never stop anything.
+class test_pool_with_cap extends sit_budget_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    sit_desc   base = plain(4, 4, MOD_QAM64, 800, 8, 32);
+    sit_desc   both = pooled(base, reserve(base) + 500, 14);
+    sit_desc   capped = base.copy();
+    sit_symbol sym;
+    int        exhausted;
+    int        after;
+    capped.budget_policy = 1;
+    capped.cap = 14;
+    capped.pool = 0;
+
+    switch_channel(both, 2, 0);
+    for (int s = 0; s < 3; s++) sym = env.symbol(both, 0.3, 0, 1'b0);
+    env.wait_started(sym);
+    env.commit_ok(capped, 3, 1'b0);
+    env.drain();
+    env.read(REG_COUNTER_0 + 4 * POOL_EXHAUSTED_COUNTER, exhausted);
+    for (int s = 0; s < 2; s++) sym = env.symbol(capped, 0.3, 0, 1'b0);
+    env.drain();
+
+    report_pulses();
+    env.read(REG_COUNTER_0 + 4 * POOL_EXHAUSTED_COUNTER, after);
+    if (exhausted < 1) env.sb.fail("no pool exhausted under the pooled policy");
+    if (after != exhausted)
+      env.sb.fail($sformatf("%0d pools exhausted under the cap policy", after - exhausted));
+    expect_counter(CNT_BUDGET_IDX, 1, 1'b0);
+    expect_counter(CNT_MISSING_IDX, 0);
+  endtask
+endclass
+
+// ============================================================================
+// Reset values and the pool check of a commit
+// ============================================================================
+
+// The budget fields reset to the pooled policy with the default pool and
+// cap. A commit under the pooled policy needs a pool of at least the
+// first-leaf reserve of the whole symbol, 2 N_s N_vec, here for a full
+// symbol. The cap policy takes any pool.
+class test_pool_commit_check extends sit_budget_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task try_commit(sit_desc desc, int expected_code);
+    bit slverr;
+    int code;
+    env.program_shadow(desc);
+    env.apb.write(REG_COMMIT, 0, slverr);
+    env.read(REG_COMMIT_STATUS, code);
+    if (slverr != (expected_code != COMMIT_OK) || code != expected_code)
+      env.sb.fail($sformatf(
+                  "commit gave pslverr %0d code %0d, expected code %0d: %s",
+                  slverr,
+                  code,
+                  expected_code,
+                  desc.describe()
+                  ));
+  endtask
+
+  task expect_reset(int addr, int expected);
+    int value;
+    env.read(addr, value);
+    if (value != expected)
+      env.sb.fail($sformatf("register 0x%03h reads 0x%08h after reset, expected 0x%08h", addr,
+                            value, expected));
+  endtask
+
+  task body();
+    int        full = int'(env.cfg.NUM_SUBCARRIERS);
+    sit_desc   base = plain(4, 4, MOD_QAM16, 400, 4, full);
+    sit_desc   desc;
+    sit_symbol sym;
+
+    expect_reset(REG_CFG, 'h00002000);
+    expect_reset(REG_CAP, 'h0000FFFF);
+    expect_reset(REG_POOL, 'h00019000);
+
+    try_commit(pooled(base, reserve(base) - 1), COMMIT_BUDGET);
+    try_commit(pooled(base, 0), COMMIT_BUDGET);
+    try_commit(pooled(base, reserve(base), 7), COMMIT_BUDGET);
+    desc = base.copy();
+    desc.budget_policy = 1;
+    desc.cap = 8;
+    desc.pool = 0;
+    try_commit(desc, COMMIT_OK);
+    env.reset();
+    env.program_labels();
+
+    // Smallest pool accepted, then detection with it
+    desc = pooled(plain(4, 4, MOD_QAM16, 400, 8, 16), 0);
+    desc.pool = reserve(desc);
+    switch_channel(desc, 2, 0);
+    sym = env.symbol(desc, 0.1, 0, 1'b0);
+    env.drain();
+    expect_counter(POOL_EXHAUSTED_COUNTER, 1);
+  endtask
+endclass
+
+// ============================================================================
+// Matrices of a discarded upload against a bank that drained
+// ============================================================================
+
+// Design review row 19. Upload U2 opens on bank 1 and is left open while a
+// flip makes bank 1 active. More of its matrices are sent, so the QR unit is
+// full of them when the next flip makes bank 1 draining and U2 discarded.
+// Bank 1 then drains at once and upload U3 starts there. A U2 matrix that
+// left the QR unit after U3 started would mark a subcarrier of U3 valid or
+// overwrite it. U3 covers subcarriers 0 to 11 only, so vectors 12 to 15
+// must be erased as channel-not-ready and the others detected on U3.
+class test_rev19_discarded_matrix extends sit_budget_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    sit_desc   desc = plain(2, 2, MOD_QPSK, 400, 8, 16);
+    sit_matrix second[$];
+    sit_matrix third[$];
+    sit_symbol sym;
+    int        stale;
+
+    // U1 on bank 0, symbol 0 detected on it
+    switch_channel(desc, 1, 0);
+    sym = env.symbol(desc, 0.0, 0, 1'b1);
+    sym.expect_valid = 1'b1;
+    env.wait_started(sym);
+
+    // U2 opens on bank 1, and symbol 1 flips to it while it is open
+    env.commit_ok(desc, 1, 1'b1);
+    env.new_channel(16, 2, second);
+    for (int m = 0; m < 6; m++) begin
+      for (int j = 0; j < 4; j++) env.src.push(env.column_beat(second[m], j, m == 0, 1'b0, 0));
+    end
+    sym = env.symbol(desc, 0.0, 0, 1'b0);
+    env.wait_started(sym);
+    env.commit_ok(desc, 2, 1'b1);
+
+    // More of U2 into the QR unit, a partial matrix, then the flip symbol
+    for (int m = 6; m < 13; m++) begin
+      for (int j = 0; j < 4; j++) env.src.push(env.column_beat(second[m], j, 1'b0, 1'b0, 0));
+    end
+    for (int j = 0; j < 3; j++) env.src.push(env.column_beat(second[13], j, 1'b0, 1'b0, 0));
+    sym = env.symbol(desc, 0.0, 0, 1'b0);
+
+    // Rest of U2 after the flip, dropped
+    env.src.push(env.column_beat(second[13], 3, 1'b0, 1'b0, 0));
+    for (int m = 14; m < 16; m++) begin
+      for (int j = 0; j < 4; j++) env.src.push(env.column_beat(second[m], j, 1'b0, m == 15, 0));
+    end
+    env.wait_started(sym);
+
+    // U3 on bank 1 once it is free, then symbol 3 on it
+    env.new_channel(12, 1, third);
+    env.upload(third);
+    env.commit_ok(desc, 3, 1'b1);
+    env.use_channel(third);
+    sym = env.symbol(desc, 0.0, 0, 1'b1);
+    env.drain();
+
+    stale = sit_model_stale_writes();
+    if (stale != 0) env.sb.fail($sformatf("model wrote %0d stale channel results", stale));
+    expect_counter(CNT_CNR_IDX, 16 + 16 + 4);
+    expect_counter(CNT_FRAMING_IDX, 0);
+    expect_counter(CNT_BANK_IDX, 0);
+    expect_counter(CNT_HOLD_IDX, 1, 1'b0);
+  endtask
+endclass
+
+// ============================================================================
+// Graceful limits: BER under the default budget
+// ============================================================================
+
+// 4x4 64-QAM in soft mode with the budget fields at their reset values (the
+// pooled policy, the default pool and cap). Symbols of 1,024 vectors are
+// offered back to back on a Rayleigh channel (entries CN(0, 0.25), so four
+// unit-energy streams give unit power per antenna) at each SNR point. The
+// bit error rate of the LLR signs against the sent bits is compared with
+// that of the model's search without any stop on the same vectors. The sent
+// bits come from the bench's own vector builder. An erased beat counts all
+// its bits as errors.
+class test_graceful extends sit_budget_test;
+  string target_name;
+  real   snr_points[$];
+  int    symbols_per_point;
+  real   ratio_limit;
+
+  int    point_of[int];
+  sit_symbol sent[int];
+  int    bits[$];
+  int    errors[$];
+  int    reference_errors[$];
+  int    erased[$];
+  int    unreferenced;
+
+  function new(sit_env test_env, string name);
+    super.new(test_env);
+    target_name = name;
+    snr_points = '{22.0, 26.0};
+    symbols_per_point = 2;
+    ratio_limit = 1.2;
+  endfunction
+
+  function void take_beat(bit [31:0] tuser, bit [383:0] tdata);
+    int          sym = int'(tuser[15:0]);
+    int          vec = int'(tuser[25:16]);
+    int          point;
+    bit   [47:0] unlimited_bits;
+    sit_symbol   symbol;
+    sit_vector   vector;
+    if (!point_of.exists(sym)) return;
+    point = point_of[sym];
+    symbol = sent[sym];
+    vector = symbol.vectors[vec];
+    if (sit_model_reference_bits(sym, vec, unlimited_bits) == 0) begin
+      unreferenced++;
+      return;
+    end
+    if (tuser[26]) erased[point]++;
+    for (int b = 0; b < 48; b++) begin
+      byte value;
+      if (vector.tx_bit[b] < 0) continue;
+      value = byte'(tdata[8*b+:8]);
+      bits[point]++;
+      if (tuser[26] || value == 0 || int'(value < 0) != vector.tx_bit[b]) errors[point]++;
+      if (int'(unlimited_bits[b]) != vector.tx_bit[b]) reference_errors[point]++;
+    end
+  endfunction
+
+  task watch();
+    forever begin
+      @(posedge env.ctl.clk);
+      if (env.ctl.live() && env.out_vif.tvalid && env.out_vif.tready)
+        take_beat(env.out_vif.tuser, env.out_vif.tdata);
+    end
+  endtask
+
+  // The budget fields keep their reset values, BUDGET taken from CFG
+  task program_descriptor(sit_desc desc, int cfg_reset, int apply_idx, bit new_channel);
+    int mod_word = 0;
+    bit slverr;
+    for (int k = 0; k < 4; k++) mod_word |= (desc.modulation[k] & 7) << (4 * k);
+    env.write(REG_CFG, (desc.n_streams & 7) | ((desc.n_antennas & 'hF) << 4)
+              | (int'(desc.soft_en) << 9) | (cfg_reset & 'h3000));
+    env.write(REG_MOD, mod_word);
+    for (int k = 0; k < 4; k++) env.write(REG_SIGMA2_0 + 4 * k, desc.sigma2[k] & 'hFFFFF);
+    env.write(REG_LLR, (desc.llr_scale & 'hFFFF) | ((desc.llr_clip & 'h7F) << 16));
+    env.write(REG_LATENCY, desc.latency_d & 'hFFFF);
+    env.write(REG_CADENCE, (desc.cadence_c & 'hFF) | ((desc.n_vec & 'h7FF) << 16));
+    env.apb.write(REG_COMMIT, (apply_idx & 'hFFFF) | (int'(new_channel) << 16), slverr);
+    if (slverr) env.sb.fail($sformatf("commit with the default budget refused: %s", desc.describe()));
+  endtask
+
+  task body();
+    int        vectors = int'(env.cfg.NUM_SUBCARRIERS);
+    sit_desc   base = plain(4, 4, MOD_QAM64, 1000, 6, vectors);
+    sit_matrix matrices[$];
+    int        cfg_reset;
+    int        cap;
+    int        pool;
+    real       ber;
+    real       reference_ber;
+    real       ratio;
+    int unsigned started_at;
+
+    // Runs to the end so that the figures are printed even when beats
+    // differ from the model; every difference still counts as an error.
+    env.sb.max_errors = 1 << 30;
+    sit_model_keep_reference(1);
+    base.soft_en = 1'b1;
+    env.read(REG_CFG, cfg_reset);
+    env.read(REG_CAP, cap);
+    base.budget_policy = (cfg_reset >> 12) & 3;
+    env.read(REG_POOL, pool);
+    base.cap = cap;
+    base.pool = pool;
+    started_at = env.ctl.cycle;
+    fork
+      watch();
+    join_none
+
+    foreach (snr_points[p]) begin
+      sit_desc   desc = base.copy();
+      real       noise_power = 1.0 / $pow(10.0, snr_points[p] / 10.0);
+      real       noise = $sqrt(noise_power / 2.0);
+      sit_symbol sym;
+      foreach (desc.sigma2[k]) desc.sigma2[k] = int'(noise_power * 65536.0 + 0.5);
+      bits.push_back(0);
+      errors.push_back(0);
+      reference_errors.push_back(0);
+      erased.push_back(0);
+      program_descriptor(desc, cfg_reset, env.next_sym, p == 0);
+      if (p == 0) begin
+        env.new_channel(vectors, 2, matrices);
+        env.upload(matrices);
+        env.use_channel(matrices);
+      end
+      $display("graceful: SNR %0.1f dB, %s", snr_points[p], desc.describe());
+      for (int s = 0; s < symbols_per_point; s++) begin
+        sym = env.symbol(desc, noise, 0, 1'b0);
+        point_of[sym.sym_idx] = p;
+        sent[sym.sym_idx] = sym;
+      end
+      env.wait_started(sym);
+    end
+    env.drain();
+
+    foreach (snr_points[p]) begin
+      ber = (bits[p] == 0) ? 0.0 : real'(errors[p]) / real'(bits[p]);
+      reference_ber = (bits[p] == 0) ? 0.0 : real'(reference_errors[p]) / real'(bits[p]);
+      ratio = (reference_errors[p] == 0) ? 0.0 : real'(errors[p]) / real'(reference_errors[p]);
+      $display(
+          "graceful (make test, %s): SNR %0.1f dB, %0d bits, default budget BER %0.5f (%0d errors, %0d erased beats), unlimited model BER %0.5f (%0d errors), ratio %0.3f, limit %0.1f",
+          target_name, snr_points[p], bits[p], ber, errors[p], erased[p], reference_ber,
+          reference_errors[p], ratio, ratio_limit);
+      if (reference_ber < 1e-3 || reference_ber > 1e-1)
+        env.sb.fail($sformatf(
+                    "SNR %0.1f dB: unlimited BER %0.5f outside 1e-3 to 1e-1",
+                    snr_points[p],
+                    reference_ber
+                    ));
+      if (reference_errors[p] < 100 || errors[p] < 100)
+        env.sb.fail($sformatf(
+                    "SNR %0.1f dB: %0d and %0d errors, fewer than 100",
+                    snr_points[p],
+                    errors[p],
+                    reference_errors[p]
+                    ));
+      if (reference_errors[p] == 0 || ratio > ratio_limit)
+        env.sb.fail($sformatf(
+                    "SNR %0.1f dB: BER ratio %0.3f above %0.1f", snr_points[p], ratio, ratio_limit));
+    end
+    $display("graceful (make test, %s): %0d simulated cycles", target_name,
+             env.ctl.cycle - started_at);
+    if (unreferenced != 0)
+      env.sb.fail($sformatf("%0d beats without an unlimited-search reference", unreferenced));
+  endtask
+endclass
+
+// ============================================================================
+// Test names
+// ============================================================================
+
+function automatic sit_test sit_make_budget_test(string name, sit_env env);
+  case (name)
+    "pool_consecutive": begin
+      test_pool_consecutive t = new(env);
+      return t;
+    end
+    "rev9_pool_skip": begin
+      test_rev9_pool_skip t = new(env);
+      return t;
+    end
+    "rev2_pool_stop_all": begin
+      test_rev2_pool_stop_all t = new(env);
+      return t;
+    end
+    "pool_first_leaf_soft": begin
+      test_pool_first_leaf_soft t = new(env);
+      return t;
+    end
+    "pool_with_cap": begin
+      test_pool_with_cap t = new(env);
+      return t;
+    end
+    "pool_commit_check": begin
+      test_pool_commit_check t = new(env);
+      return t;
+    end
+    "rev19_discarded_matrix": begin
+      test_rev19_discarded_matrix t = new(env);
+      return t;
+    end
+    "graceful_qam64_4x4": begin
+      test_graceful t = new(env, name);
+      return t;
+    end
+    default: return null;
+  endcase
+endfunction
