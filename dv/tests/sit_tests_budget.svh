@@ -21,8 +21,11 @@ import "DPI-C" function int sit_model_reference_bits(
 // ============================================================================
 
 virtual class sit_budget_test extends sit_test;
+  // +MAX_ERRORS raises the scoreboard's error limit, so that a run against a
+  // design that differs from the model still reaches the checks at its end
   function new(sit_env test_env);
     super.new(test_env);
+    void'($value$plusargs("MAX_ERRORS=%d", env.sb.max_errors));
   endfunction
 
   function sit_desc pooled(sit_desc base, int pool, int cap = 65535);
@@ -41,7 +44,11 @@ virtual class sit_budget_test extends sit_test;
     int total;
     int most;
     sit_model_budget_pulses(total, most);
-    $display("budget pulses: %0d issued, at most %0d in one cycle", total, most);
+    $display(
+        "model: %0d budget pulses, at most %0d in one cycle, counters budget=%0d pool_exhausted=%0d deadline=%0d late_dispatch=%0d missing=%0d",
+        total, most, sit_model_counter(CNT_BUDGET_IDX), sit_model_counter(POOL_EXHAUSTED_COUNTER),
+        sit_model_counter(CNT_DEADLINE_IDX), sit_model_counter(CNT_LATE_IDX),
+        sit_model_counter(CNT_MISSING_IDX));
   endtask
 endclass
 
@@ -70,6 +77,7 @@ class test_pool_consecutive extends sit_budget_test;
 
     switch_channel(moderate, 2, 0);
     for (int s = 0; s < 2; s++) sym = env.symbol(moderate, 0.25, 0, 1'b0);
+    env.wait_started(sym);
     env.commit_ok(tight, 2, 1'b0);
     for (int s = 0; s < 2; s++) sym = env.symbol(tight, 0.25, 0, 1'b0);
     env.wait_started(sym);
@@ -157,9 +165,8 @@ class test_rev2_pool_stop_all extends sit_budget_test;
     end
     env.drain();
 
+    report_pulses();
     sit_model_budget_pulses(total, most);
-    $display("budget pulses: %0d issued, at most %0d in one cycle, %0d contexts", total, most,
-             contexts);
     if (most != contexts)
       env.sb.fail($sformatf(
                   "at most %0d contexts stopped by the pool in one cycle, not all %0d",
@@ -224,13 +231,13 @@ class test_pool_with_cap extends sit_budget_test;
 
   task body();
     sit_desc   base = plain(4, 4, MOD_QAM64, 800, 8, 32);
-    sit_desc   both = pooled(base, reserve(base) + 500, 14);
+    sit_desc   both = pooled(base, reserve(base) + 100, 16);
     sit_desc   capped = base.copy();
     sit_symbol sym;
     int        exhausted;
     int        after;
     capped.budget_policy = 1;
-    capped.cap = 14;
+    capped.cap = 16;
     capped.pool = 0;
 
     switch_channel(both, 2, 0);
@@ -387,6 +394,7 @@ class test_rev19_discarded_matrix extends sit_budget_test;
     expect_counter(CNT_FRAMING_IDX, 0);
     expect_counter(CNT_BANK_IDX, 0);
     expect_counter(CNT_HOLD_IDX, 1, 1'b0);
+    report_pulses();
   endtask
 endclass
 
