@@ -403,11 +403,14 @@ endclass
 // ============================================================================
 
 // 4x4 64-QAM in soft mode with the budget fields at their reset values (the
-// pooled policy, the default pool and cap). Symbols of 1,024 vectors are
-// offered back to back on a Rayleigh channel (entries CN(0, 0.25), so four
+// pooled policy, the default pool and cap). Symbols of 1,024 vectors at
+// C = 6 (the throughput target's rate) are offered back to back on a
+// Rayleigh channel (entries CN(0, 0.25), so four
 // unit-energy streams give unit power per antenna) at each SNR point. The
 // bit error rate of the LLR signs against the sent bits is compared with
-// that of the model's search without any stop on the same vectors. The sent
+// that of the model's search without any stop on the same vectors. D is
+// long enough that the slot gate of the reorder buffer, not D, bounds how
+// early a vector can be dispatched. The sent
 // bits come from the bench's own vector builder. An erased beat counts all
 // its bits as errors.
 class test_graceful extends sit_budget_test;
@@ -427,7 +430,7 @@ class test_graceful extends sit_budget_test;
   function new(sit_env test_env, string name);
     super.new(test_env);
     target_name = name;
-    snr_points = '{22.0, 26.0};
+    snr_points = '{22.0, 24.0, 26.0};
     symbols_per_point = 2;
     ratio_limit = 1.2;
   endfunction
@@ -484,7 +487,7 @@ class test_graceful extends sit_budget_test;
 
   task body();
     int        vectors = int'(env.cfg.NUM_SUBCARRIERS);
-    sit_desc   base = plain(4, 4, MOD_QAM64, 1000, 6, vectors);
+    sit_desc   base = plain(4, 4, MOD_QAM64, 2000, 6, vectors);
     sit_matrix matrices[$];
     int        cfg_reset;
     int        cap;
