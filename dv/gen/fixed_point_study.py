@@ -41,7 +41,7 @@ import gen_vectors as gv  # noqa: E402
 # Formats
 # ============================================================================
 
-PED_MAX = (1 << 32) - 1
+PED_FRAC = 20
 K_MOD = {0: 65536, 1: 46341, 2: 20724, 3: 10112, 4: 5026, 5: 2510, 6: 1254}
 INV_K_MOD = {0: 1024, 1: 1448, 2: 3238, 3: 6636, 4: 13351, 5: 26742, 6: 53503}
 PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
@@ -258,14 +258,15 @@ def coefficient(load, level_j, level_m):
     return -a[p, 1] if level_m & 1 else a[p, 0]
 
 
-def fixed_ml(load, ped_frac=12):
+def fixed_ml(load, ped_frac=PED_FRAC):
     """Breadth-first enumeration of every leaf. Returns (indices, metric).
 
-    ped_frac other than the specified 12 is for the study only: the
-    increment keeps that many fraction bits and the PED is not saturated.
+    The PED keeps ped_frac fraction bits and 20 integer bits and saturates
+    there, so the specified 20 gives the 40-bit PED and 12 the earlier
+    32-bit one.
     """
     shift = 32 - ped_frac
-    ped_max = PED_MAX if ped_frac == 12 else (1 << 62)
+    ped_max = (1 << (ped_frac + 20)) - 1
     levels = load["levels"]
     paths = np.zeros((1, 8), dtype=np.int64)
     resid = np.array([load["resid"]], dtype=np.int64)
@@ -302,7 +303,7 @@ def fixed_ml(load, ped_frac=12):
 
 
 def run_point(rng, snr_db, vectors, n_str, n_ant, code, mmse, batch=100,
-              ped_frac=12):
+              ped_frac=PED_FRAC):
     table = gv.label_table(gv.default_labels())
     const = gv.Constellation(code, table, table)
     sigma2_f = n_str / 10 ** (snr_db / 10)
@@ -399,9 +400,9 @@ def main(argv=None):
     parser.add_argument("--mod", type=int, default=2)
     parser.add_argument("--mmse", type=int, nargs="+", default=[0, 1])
     parser.add_argument("--seed", type=int, default=2026)
-    parser.add_argument("--ped-frac", type=int, default=12,
-                        help="PED fraction bits; the specification has 12, "
-                             "other values show the effect of a wider PED")
+    parser.add_argument("--ped-frac", type=int, default=PED_FRAC,
+                        help="PED fraction bits; the specification has 20, "
+                             "12 gives the earlier 32-bit PED")
     parser.add_argument("--check-qrd", type=int, default=0, metavar="N",
                         help="compare N random matrices with the QRD model "
                              "of the QRD section and exit")

@@ -39,6 +39,16 @@ File formats (every line starting with '#' is a comment)
                 order, (d1 - d0) / sigma^2, where d0 and d1 are the smallest
                 metrics with the bit at 0 and 1. The metric is
                 |y - H x|^2, plus sum_j sigma_j^2 |x_j|^2 when MMSE is on.
+  llr.txt       one line per data vector, in input order:
+                  sym vec | clip | L[0] .. L[12*N_s-1]
+                clip is the descriptor's LLR clip and L[12k+b] the float
+                max-log LLR of bit b of stream k in LLR units,
+                s (d1 - d0) / sigma^2 with s = llr_scale / 256, from the
+                programmed sigma^2 and the quantized samples, unclipped.
+  tx.txt        one line per data vector, in input order:
+                  sym vec | idx[0] .. idx[2*N_s-1]
+                the I and Q point indices of the transmitted point of every
+                input stream, in the order of expected.txt.
   program.txt   the APB writes that program and commit the descriptor, one
                 per line: "W ADDR DATA" (hex, byte address, all strobes),
                 the last one the commit (COMMIT, apply index 0 with the
@@ -234,43 +244,88 @@ def candidate_grid(constellations):
     return np.stack([g.ravel() for g in grids], axis=1)
 
 
-def exhaustive_ml(channel, received, sigma2, mmse, constellations,
-                  chunk=1 << 16):
+def exhaustive_batch(channels, received, sigma2, mmse, constellations,
+                     chunk_elements=1 << 22):
+    """Exhaustive ML and max-log LLRs of a batch of received vectors.
+
+    channels [V, N_r, N_s] and received [V, N_r] share the constellations.
+    The streams are split in two groups, so the residual of every candidate
+    is the difference of one row of each group's table. Returns the point
+    indices [V, 2 N_s], the LLRs (d1 - d0) / sigma^2 [V, 12 N_s] and the
+    best metric [V].
+    """
+    n_vec, n_ant, n_str = channels.shape
+    split = n_str // 2
+    first = candidate_grid(constellations[:split]) if split else np.zeros((1, 0), int)
+    second = candidate_grid(constellations[split:])
+    first_points = np.stack([constellations[k].points[first[:, k]]
+                             for k in range(split)], axis=1) if split else \
+        np.zeros((1, 0), complex)
+    second_points = np.stack([constellations[split + k].points[second[:, k]]
+                              for k in range(n_str - split)], axis=1)
+    first_penalty = np.zeros(len(first))
+    second_penalty = np.zeros(len(second))
+    if mmse:
+        first_penalty = np.sum(sigma2[None, :split] * np.abs(first_points) ** 2, axis=1)
+        second_penalty = np.sum(sigma2[None, split:n_str] * np.abs(second_points) ** 2,
+                                axis=1)
+    shape = [c.size for c in constellations]
+    step = max(1, chunk_elements // (len(first) * len(second)))
+
+    indices = np.zeros((n_vec, 2 * n_str), dtype=np.int64)
+    llr = np.zeros((n_vec, 12 * n_str))
+    best_metric = np.zeros(n_vec)
+    for start in range(0, n_vec, step):
+        h = channels[start:start + step]
+        y = received[start:start + step]
+        near = y[:, None, :] - np.einsum("vak,ck->vca", h[:, :, :split], first_points)
+        far = np.einsum("vak,ck->vca", h[:, :, split:], second_points)
+        # |near - far|^2 expanded, so that the cross term is one product
+        near_power = np.sum(near.real ** 2 + near.imag ** 2, axis=2) + first_penalty
+        far_power = np.sum(far.real ** 2 + far.imag ** 2, axis=2) + second_penalty
+        cross = np.matmul(near, np.conj(far).transpose(0, 2, 1)).real
+        metric = near_power[:, :, None] + far_power[:, None, :] - 2.0 * cross
+        metric = metric.reshape([len(h)] + shape)
+        flat = metric.reshape(len(h), -1)
+        best = np.argmin(flat, axis=1)
+        best_metric[start:start + len(h)] = flat[np.arange(len(h)), best]
+        point = np.stack(np.unravel_index(best, shape), axis=1)
+        for k, const in enumerate(constellations):
+            others = tuple(1 + j for j in range(n_str) if j != k)
+            per_point = metric.min(axis=others) if others else metric
+            indices[start:start + len(h), 2 * k] = const.index_i[point[:, k]]
+            indices[start:start + len(h), 2 * k + 1] = const.index_q[point[:, k]]
+            for bit in range(const.n_bits):
+                mask = const.bit_matrix[:, bit] == 1
+                d1 = per_point[:, mask].min(axis=1) if mask.any() else np.inf
+                d0 = per_point[:, ~mask].min(axis=1) if (~mask).any() else np.inf
+                llr[start:start + len(h), 12 * k + bit] = (d1 - d0) / sigma2[k]
+    return indices, llr, best_metric
+
+
+def exhaustive_ml(channel, received, sigma2, mmse, constellations):
     """Exhaustive ML and max-log LLRs for one received vector."""
-    n_str = len(constellations)
-    grid = candidate_grid(constellations)
-    points = np.stack([constellations[k].points[grid[:, k]]
-                       for k in range(n_str)], axis=1)
-    metric = np.empty(len(grid))
-    for start in range(0, len(grid), chunk):
-        block = points[start:start + chunk]
-        error = received[None, :] - block @ channel.T
-        value = np.sum(np.abs(error) ** 2, axis=1)
-        if mmse:
-            value += np.sum(sigma2[None, :n_str] * np.abs(block) ** 2, axis=1)
-        metric[start:start + chunk] = value
-    best = int(np.argmin(metric))
-    llr = np.zeros(12 * n_str)
-    for k, const in enumerate(constellations):
-        bits = const.bit_matrix[grid[:, k]]
-        for bit in range(const.n_bits):
-            mask = bits[:, bit] == 1
-            d1 = np.min(metric[mask]) if mask.any() else np.inf
-            d0 = np.min(metric[~mask]) if (~mask).any() else np.inf
-            llr[12 * k + bit] = (d1 - d0) / sigma2[k]
-    indices = []
-    for k, const in enumerate(constellations):
-        point = grid[best, k]
-        indices += [int(const.index_i[point]), int(const.index_q[point])]
-    return indices, llr, metric[best]
+    indices, llr, metric = exhaustive_batch(channel[None], received[None], sigma2,
+                                            mmse, constellations)
+    return [int(i) for i in indices[0]], llr[0], metric[0]
 
 
-def solve_all(problems, jobs):
-    """Exhaustive ML of every problem, in order, on up to jobs processes."""
+def solve_batch(batch):
+    return exhaustive_batch(*batch)
+
+
+def solve_all(channels, received, sigma2, mmse, constellations, jobs, block=256):
+    """Exhaustive ML of every vector, in order, on up to jobs processes."""
+    batches = [(channels[start:start + block], received[start:start + block], sigma2,
+                mmse, constellations) for start in range(0, len(channels), block)]
     if jobs <= 1:
-        return [exhaustive_ml(*problem) for problem in problems]
-    with multiprocessing.Pool(jobs) as pool:
-        return pool.starmap(exhaustive_ml, problems, chunksize=16)
+        results = [solve_batch(batch) for batch in batches]
+    else:
+        with multiprocessing.Pool(jobs) as pool:
+            results = pool.map(solve_batch, batches)
+    return (np.concatenate([r[0] for r in results]),
+            np.concatenate([r[1] for r in results]),
+            np.concatenate([r[2] for r in results]))
 
 
 # ============================================================================
@@ -319,12 +374,14 @@ def draw_case(rng, args):
                           pack_samples(q_real, q_imag)))
 
     expected = []
-    problems = []
+    sent_indices = []
+    vector_channels = []
+    vector_received = []
     positions = []
     for symbol in range(args.symbols):
         for vec in range(n_sc):
-            sent = np.array([constellations[k].points[
-                rng.integers(constellations[k].size)] for k in range(n_str)])
+            drawn = [int(rng.integers(constellations[k].size)) for k in range(n_str)]
+            sent = np.array([constellations[k].points[drawn[k]] for k in range(n_str)])
             noise = (rng.standard_normal(n_ant)
                      + 1j * rng.standard_normal(n_ant)) * np.sqrt(
                          sigma2_float / 2)
@@ -338,14 +395,18 @@ def draw_case(rng, args):
             saturated += sat_r + sat_i
             beats.append((tuser_data(vec, vec == 0),
                           pack_samples(q_real, q_imag)))
-            quant_received = (q_real[:n_ant] + 1j * q_imag[:n_ant]) / (
-                1 << IN_FRAC)
-            problems.append((quant_channels[vec], quant_received,
-                             sigma2_used, args.mmse, constellations))
+            vector_channels.append(quant_channels[vec])
+            vector_received.append((q_real[:n_ant] + 1j * q_imag[:n_ant]) / (1 << IN_FRAC))
+            sent_indices.append([int(v) for k in range(n_str) for v in (
+                constellations[k].index_i[drawn[k]], constellations[k].index_q[drawn[k]])])
             positions.append((symbol, vec))
-    for (symbol, vec), (indices, llr, _) in zip(
-            positions, solve_all(problems, args.jobs)):
-        expected.append((symbol, vec, indices, llr))
+    all_indices, all_llr, _ = solve_all(np.array(vector_channels),
+                                        np.array(vector_received), sigma2_used,
+                                        args.mmse, constellations, args.jobs)
+    llr_unit = args.llr_scale / 256.0
+    for n, (symbol, vec) in enumerate(positions):
+        expected.append((symbol, vec, [int(i) for i in all_indices[n]], all_llr[n],
+                         llr_unit * all_llr[n], sent_indices[n]))
 
     descriptor = {
         "n_streams": n_str,
@@ -416,10 +477,20 @@ def write_case(folder, args, beats, descriptor, expected, channel_info,
             out.write("W %03x %08x\n" % (addr, data))
     with open(os.path.join(folder, "expected.txt"), "w") as out:
         out.write(header)
-        for symbol, vec, indices, llr in expected:
+        for symbol, vec, indices, llr, _, _ in expected:
             out.write("%d %d | %s | %s\n" % (
                 symbol, vec, " ".join(str(i) for i in indices),
                 " ".join("%.6g" % v for v in llr)))
+    with open(os.path.join(folder, "llr.txt"), "w") as out:
+        out.write(header)
+        for symbol, vec, _, _, scaled, _ in expected:
+            out.write("%d %d | %d | %s\n" % (
+                symbol, vec, descriptor["llr_clip"],
+                " ".join("%.4f" % v for v in scaled)))
+    with open(os.path.join(folder, "tx.txt"), "w") as out:
+        out.write(header)
+        for symbol, vec, _, _, _, sent in expected:
+            out.write("%d %d | %s\n" % (symbol, vec, " ".join(str(i) for i in sent)))
     with open(os.path.join(folder, "channel.txt"), "w") as out:
         out.write(header)
         for sc, perm, diag in channel_info:
