@@ -456,6 +456,19 @@ module sit_tse_expand
     return !value[DIFF_W-1] && (value != '0);
   endfunction
 
+  // Update of a candidate two or four points from the start, one add of a
+  // shifted coefficient
+  function automatic prod_t complete(input prod_t part, input prod_t coefficient,
+                                     input int candidate);
+    case (candidate)
+      0:       return part + (coefficient <<< 2);
+      1:       return part + (coefficient <<< 1);
+      3:       return part - (coefficient <<< 1);
+      4:       return part - (coefficient <<< 2);
+      default: return part;
+    endcase
+  endfunction
+
   // Candidate of an index step from the start, with the coupling sign, one-hot
   function automatic logic [CHOICES-1:0] pick_of(input logic signed [2:0] offset,
                                                  input logic negated);
@@ -546,12 +559,10 @@ module sit_tse_expand
     // Lower-level updates of every candidate, completed by a shifted coefficient
     for (int m = 0; m < UPDATED; m++) begin
       for (int choice = 0; choice < CHOICES; choice++) begin
-        logic signed [3:0] step;
-        step = 4'(2 * (choice - 2));
         s3_choice_z[m][choice] =
-            saturate_z($signed(s3.child_part_z[m]) - PROD_W'($signed(s3.child_coef_z[m]) * step));
+            saturate_z(complete(s3.child_part_z[m], PROD_W'($signed(s3.child_coef_z[m])), choice));
         s3_choice_c[m][choice] =
-            saturate_c($signed(s3.child_part_c[m]) - PROD_W'($signed(s3.child_coef_c[m]) * step));
+            saturate_c(complete(s3.child_part_c[m], PROD_W'($signed(s3.child_coef_c[m])), choice));
       end
     end
 
