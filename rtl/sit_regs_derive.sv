@@ -222,12 +222,14 @@ module sit_regs_derive
   a_fixed_length :
   assert property (@(posedge clk) disable iff (!rst_n) start_i |-> ##(2*STEPS+2) done_o);
 
+  localparam int unsigned CHECK_W = PED_W + DIVISOR_W;
+
   // The radius times the multiplier reaches the clip, one less falls short
   a_clip_rounded_up :
   assert property (@(posedge clk) disable iff (!rst_n)
                    done_o && used && (clip != '0) && (divisor != '0) |->
-                   (80'(clip_next) * 80'(divisor) >= (80'(clip) << CLIP_SHIFT)) &&
-                   (80'(clip_next - 1'b1) * 80'(divisor) < (80'(clip) << CLIP_SHIFT)));
+                   (CHECK_W'(clip_next) * CHECK_W'(divisor) >= (CHECK_W'(clip) << CLIP_SHIFT)) &&
+                   (CHECK_W'(clip_next - 1'b1) * CHECK_W'(divisor) < (CHECK_W'(clip) << CLIP_SHIFT)));
 `endif
 
 endmodule
