@@ -409,8 +409,8 @@ endclass
 // unit-energy streams give unit power per antenna) at each SNR point. The
 // bit error rate of the LLR signs against the sent bits is compared with
 // that of the model's search without any stop on the same vectors. D is
-// long enough that the slot gate of the reorder buffer, not D, bounds how
-// early a vector can be dispatched. The sent
+// long enough that, past the first vectors, the slot gate of the reorder
+// buffer rather than D bounds how early a vector can be dispatched. The sent
 // bits come from the bench's own vector builder. An erased beat counts all
 // its bits as errors.
 class test_graceful extends sit_budget_test;
