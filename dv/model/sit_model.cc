@@ -5,6 +5,7 @@
 #include "sit_model.h"
 
 #include <cstdio>
+#include <map>
 #include <string>
 
 #include "sit_model_arith.h"
@@ -14,6 +15,29 @@ namespace {
 
 sit::Model g_model;
 std::string g_limits;
+
+// Second model fed the same calls, with the budget policy forced to
+// unlimited, whose output beats are kept by symbol and vector
+sit::Model g_shadow;
+bool g_shadow_on = false;
+struct ShadowBeat {
+  uint32_t bits[2] = {0, 0};
+  bool     erased  = false;
+};
+std::map<uint32_t, ShadowBeat> g_shadow_beats;
+
+void shadow_collect() {
+  sit::OutBeat beat;
+  while (g_shadow.out_pop(&beat)) {
+    ShadowBeat kept;
+    kept.erased = ((beat.tuser >> 26) & 1u) != 0;
+    for (int b = 0; b < 48; ++b) {
+      uint32_t byte = (beat.llr_words[b / 4] >> (8 * (b % 4))) & 0xffu;
+      if (byte & 0x80u) kept.bits[b / 32] |= 1u << (b % 32);
+    }
+    g_shadow_beats[beat.tuser & 0x03ffffffu] = kept;
+  }
+}
 
 }  // namespace
 
@@ -28,11 +52,23 @@ void sit_model_init(int num_engines, int num_subcarriers, int queue_depth,
   config.rob_depth       = rob_depth;
   config.rob_slack       = rob_slack;
   g_model.init(config);
+  g_shadow.init(config);
+  g_shadow_beats.clear();
 }
 
-void sit_model_reset(void) { g_model.reset(); }
+void sit_model_reset(void) {
+  g_model.reset();
+  g_shadow.reset();
+  g_shadow_beats.clear();
+}
 
 int sit_model_apb_write(int cycle, int addr, int data, int strb) {
+  if (g_shadow_on) {
+    uint32_t value = static_cast<uint32_t>(data);
+    if ((static_cast<uint32_t>(addr) & 0xffcu) == 0x040u) value &= ~0x3000u;
+    g_shadow.apb_write(static_cast<uint32_t>(cycle), static_cast<uint32_t>(addr),
+                       value, static_cast<uint32_t>(strb));
+  }
   return g_model.apb_write(static_cast<uint32_t>(cycle),
                            static_cast<uint32_t>(addr),
                            static_cast<uint32_t>(data),
@@ -48,6 +84,10 @@ int sit_model_apb_read(int cycle, int addr, int* data) {
 }
 
 void sit_model_in_beat(int cycle, const svBitVecVal* tdata, int tuser) {
+  if (g_shadow_on) {
+    g_shadow.in_beat(static_cast<uint32_t>(cycle), tdata,
+                     static_cast<uint32_t>(tuser) & 0xffffu);
+  }
   g_model.in_beat(static_cast<uint32_t>(cycle), tdata,
                   static_cast<uint32_t>(tuser) & 0xffffu);
 }
@@ -58,6 +98,10 @@ int sit_model_admit_cycle_ok(int cycle, int tuser) {
 }
 
 void sit_model_out_cycle(int cycle, int tvalid, int tready) {
+  if (g_shadow_on) {
+    g_shadow.out_cycle(static_cast<uint32_t>(cycle), tvalid != 0, tready != 0);
+    shadow_collect();
+  }
   g_model.out_cycle(static_cast<uint32_t>(cycle), tvalid != 0, tready != 0);
 }
 
@@ -105,6 +149,24 @@ void sit_model_budget_pulses(int* total, int* most_in_one_cycle) {
 int sit_model_stale_writes(void) { return g_model.stale_writes_; }
 
 void sit_model_keep_reference(int enable) { g_model.keep_reference_ = enable != 0; }
+
+void sit_model_shadow_unlimited(int enable) {
+  g_shadow_on = enable != 0;
+  g_shadow_beats.clear();
+}
+
+int sit_model_shadow_bits(int sym_idx, int vec_idx, svBitVecVal* bits,
+                          int* erased) {
+  uint32_t key = (static_cast<uint32_t>(vec_idx & 0x3ff) << 16) |
+                 (static_cast<uint32_t>(sym_idx) & 0xffffu);
+  auto found = g_shadow_beats.find(key);
+  if (found == g_shadow_beats.end()) return 0;
+  bits[0] = found->second.bits[0];
+  bits[1] = found->second.bits[1] & 0xffffu;
+  *erased = found->second.erased ? 1 : 0;
+  g_shadow_beats.erase(found);
+  return 1;
+}
 
 int sit_model_reference_bits(int sym_idx, int vec_idx, svBitVecVal* bits) {
   uint32_t words[2] = {0, 0};

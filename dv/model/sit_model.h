@@ -139,6 +139,17 @@ void sit_model_keep_reference(int enable);
 // is returned once.
 int sit_model_reference_bits(int sym_idx, int vec_idx, svBitVecVal* bits);
 
+// With enable set, a second model takes every later call with the budget
+// policy of CFG forced to unlimited. It must be set right after a reset,
+// before any APB access or beat, so that both models see the same history.
+void sit_model_shadow_unlimited(int enable);
+
+// Output beat of that second model for a vector, shown at the same slot:
+// bits as for sit_model_reference_bits and its erasure flag; returns 0 if
+// the beat was not shown yet. Each beat is returned once.
+int sit_model_shadow_bits(int sym_idx, int vec_idx, svBitVecVal* bits,
+                          int* erased);
+
 // Trace level: 0 silent, 1 symbols and errors, 2 every vector
 void sit_model_trace(int level);
 

@@ -15,6 +15,13 @@ import "DPI-C" function int sit_model_reference_bits(
   input  int          vec_idx,
   output bit   [47:0] bits
 );
+import "DPI-C" function void sit_model_shadow_unlimited(input int enable);
+import "DPI-C" function int sit_model_shadow_bits(
+  input  int          sym_idx,
+  input  int          vec_idx,
+  output bit   [47:0] bits,
+  output int          erased
+);
 
 // ============================================================================
 // Common steps
@@ -405,27 +412,32 @@ endclass
 // 4x4 64-QAM in soft mode with the budget fields at their reset values (the
 // pooled policy, the default pool and cap). Symbols of 1,024 vectors at
 // C = 6 (the throughput target's rate) are offered back to back on a
-// Rayleigh channel (entries CN(0, 0.25), so four
-// unit-energy streams give unit power per antenna) at each SNR point. The
-// bit error rate of the LLR signs against the sent bits is compared with
-// that of the model's search without any stop on the same vectors. D is
-// long enough that, past the first vectors, the slot gate of the reorder
-// buffer rather than D bounds how early a vector can be dispatched. The sent
-// bits come from the bench's own vector builder. An erased beat counts all
-// its bits as errors.
+// Rayleigh channel (entries CN(0, 0.25), so four unit-energy streams give
+// unit power per antenna) at each SNR point. The bit error rate of the LLR
+// signs against the sent bits is compared with that of a second model that
+// takes the same calls with the unlimited budget policy, and so has the same
+// deadlines. The BER of the model's search without any stop is printed
+// beside it. D is long enough that, past the first vectors, the slot gate
+// of the reorder buffer rather than D bounds how early a vector can be
+// dispatched. The sent bits come from the bench's own vector builder, and
+// an erased beat counts all its bits as errors.
 class test_graceful extends sit_budget_test;
-  string target_name;
-  real   snr_points[$];
-  int    symbols_per_point;
-  real   ratio_limit;
+  string       target_name;
+  real         snr_points       [$];
+  int          symbols_per_point;
+  real         ratio_limit;
 
-  int    point_of[int];
-  sit_symbol sent[int];
-  int    bits[$];
-  int    errors[$];
-  int    reference_errors[$];
-  int    erased[$];
-  int    unreferenced;
+  int          point_of         [int];
+  sit_symbol   sent             [int];
+  bit   [31:0] seen_user        [$];
+  bit  [383:0] seen_data        [$];
+  int          bits             [$];
+  int          errors           [$];
+  int          unlimited_errors [$];
+  int          unstopped_errors [$];
+  int          erased           [$];
+  int          unlimited_erased [$];
+  int          unreferenced;
 
   function new(sit_env test_env, string name);
     super.new(test_env);
@@ -435,39 +447,47 @@ class test_graceful extends sit_budget_test;
     ratio_limit = 1.2;
   endfunction
 
-  function void take_beat(bit [31:0] tuser, bit [383:0] tdata);
+  // Beats are kept and scored after the drain, when the second model has
+  // shown the same slots
+  task watch();
+    forever begin
+      @(posedge env.ctl.clk);
+      if (env.ctl.live() && env.out_vif.tvalid && env.out_vif.tready) begin
+        seen_user.push_back(env.out_vif.tuser);
+        seen_data.push_back(env.out_vif.tdata);
+      end
+    end
+  endtask
+
+  function void score(bit [31:0] tuser, bit [383:0] tdata);
     int          sym = int'(tuser[15:0]);
     int          vec = int'(tuser[25:16]);
     int          point;
+    int          shadow_erased;
     bit   [47:0] unlimited_bits;
-    sit_symbol   symbol;
+    bit   [47:0] unstopped_bits;
     sit_vector   vector;
     if (!point_of.exists(sym)) return;
     point = point_of[sym];
-    symbol = sent[sym];
-    vector = symbol.vectors[vec];
-    if (sit_model_reference_bits(sym, vec, unlimited_bits) == 0) begin
+    vector = sent[sym].vectors[vec];
+    if (sit_model_shadow_bits(sym, vec, unlimited_bits, shadow_erased) == 0 ||
+        sit_model_reference_bits(sym, vec, unstopped_bits) == 0) begin
       unreferenced++;
       return;
     end
     if (tuser[26]) erased[point]++;
+    if (shadow_erased != 0) unlimited_erased[point]++;
     for (int b = 0; b < 48; b++) begin
       byte value;
       if (vector.tx_bit[b] < 0) continue;
       value = byte'(tdata[8*b+:8]);
       bits[point]++;
       if (tuser[26] || value == 0 || int'(value < 0) != vector.tx_bit[b]) errors[point]++;
-      if (int'(unlimited_bits[b]) != vector.tx_bit[b]) reference_errors[point]++;
+      if (shadow_erased != 0 || int'(unlimited_bits[b]) != vector.tx_bit[b])
+        unlimited_errors[point]++;
+      if (int'(unstopped_bits[b]) != vector.tx_bit[b]) unstopped_errors[point]++;
     end
   endfunction
-
-  task watch();
-    forever begin
-      @(posedge env.ctl.clk);
-      if (env.ctl.live() && env.out_vif.tvalid && env.out_vif.tready)
-        take_beat(env.out_vif.tuser, env.out_vif.tdata);
-    end
-  endtask
 
   // The budget fields keep their reset values, BUDGET taken from CFG
   task program_descriptor(sit_desc desc, int cfg_reset, int apply_idx, bit new_channel);
@@ -486,26 +506,33 @@ class test_graceful extends sit_budget_test;
   endtask
 
   task body();
-    int        vectors = int'(env.cfg.NUM_SUBCARRIERS);
-    sit_desc   base = plain(4, 4, MOD_QAM64, 2000, 6, vectors);
-    sit_matrix matrices[$];
-    int        cfg_reset;
-    int        cap;
-    int        pool;
-    real       ber;
-    real       reference_ber;
-    real       ratio;
+    int          vectors = int'(env.cfg.NUM_SUBCARRIERS);
+    sit_desc     base = plain(4, 4, MOD_QAM64, 2000, 6, vectors);
+    sit_matrix   matrices[$];
+    int          cfg_reset;
+    int          cap;
+    int          pool;
+    real         ber;
+    real         unlimited_ber;
+    real         unstopped_ber;
+    real         ratio;
     int unsigned started_at;
 
     // Runs to the end so that the figures are printed even when beats
     // differ from the model; every difference still counts as an error.
     env.sb.max_errors = 1 << 30;
+
+    // The second model must see the history from a reset on
     sit_model_keep_reference(1);
+    sit_model_shadow_unlimited(1);
+    env.reset();
+    env.program_labels();
+
     base.soft_en = 1'b1;
     env.read(REG_CFG, cfg_reset);
     env.read(REG_CAP, cap);
-    base.budget_policy = (cfg_reset >> 12) & 3;
     env.read(REG_POOL, pool);
+    base.budget_policy = (cfg_reset >> 12) & 3;
     base.cap = cap;
     base.pool = pool;
     started_at = env.ctl.cycle;
@@ -521,8 +548,10 @@ class test_graceful extends sit_budget_test;
       foreach (desc.sigma2[k]) desc.sigma2[k] = int'(noise_power * 65536.0 + 0.5);
       bits.push_back(0);
       errors.push_back(0);
-      reference_errors.push_back(0);
+      unlimited_errors.push_back(0);
+      unstopped_errors.push_back(0);
       erased.push_back(0);
+      unlimited_erased.push_back(0);
       program_descriptor(desc, cfg_reset, env.next_sym, p == 0);
       if (p == 0) begin
         env.new_channel(vectors, 2, matrices);
@@ -538,36 +567,41 @@ class test_graceful extends sit_budget_test;
       env.wait_started(sym);
     end
     env.drain();
+    foreach (seen_user[i]) score(seen_user[i], seen_data[i]);
 
     foreach (snr_points[p]) begin
       ber = (bits[p] == 0) ? 0.0 : real'(errors[p]) / real'(bits[p]);
-      reference_ber = (bits[p] == 0) ? 0.0 : real'(reference_errors[p]) / real'(bits[p]);
-      ratio = (reference_errors[p] == 0) ? 0.0 : real'(errors[p]) / real'(reference_errors[p]);
+      unlimited_ber = (bits[p] == 0) ? 0.0 : real'(unlimited_errors[p]) / real'(bits[p]);
+      unstopped_ber = (bits[p] == 0) ? 0.0 : real'(unstopped_errors[p]) / real'(bits[p]);
+      ratio = (unlimited_errors[p] == 0) ? 0.0 : real'(errors[p]) / real'(unlimited_errors[p]);
       $display(
-          "graceful (make test, %s): SNR %0.1f dB, %0d bits, default budget BER %0.5f (%0d errors, %0d erased beats), unlimited model BER %0.5f (%0d errors), ratio %0.3f, limit %0.1f",
-          target_name, snr_points[p], bits[p], ber, errors[p], erased[p], reference_ber,
-          reference_errors[p], ratio, ratio_limit);
-      if (reference_ber < 1e-3 || reference_ber > 1e-1)
+          "graceful (make test, %s): SNR %0.1f dB, %0d bits, default budget BER %0.5f (%0d errors, %0d erased beats), unlimited-budget model BER %0.5f (%0d errors, %0d erased beats), ratio %0.3f, limit %0.1f",
+          target_name, snr_points[p], bits[p], ber, errors[p], erased[p], unlimited_ber,
+          unlimited_errors[p], unlimited_erased[p], ratio, ratio_limit);
+      $display(
+          "graceful (make test, %s): SNR %0.1f dB, model search without any stop BER %0.5f (%0d errors)",
+          target_name, snr_points[p], unstopped_ber, unstopped_errors[p]);
+      if (unlimited_ber < 1e-3 || unlimited_ber > 1e-1)
         env.sb.fail($sformatf(
-                    "SNR %0.1f dB: unlimited BER %0.5f outside 1e-3 to 1e-1",
+                    "SNR %0.1f dB: unlimited-budget BER %0.5f outside 1e-3 to 1e-1",
                     snr_points[p],
-                    reference_ber
+                    unlimited_ber
                     ));
-      if (reference_errors[p] < 100 || errors[p] < 100)
+      if (unlimited_errors[p] < 100 || errors[p] < 100)
         env.sb.fail($sformatf(
                     "SNR %0.1f dB: %0d and %0d errors, fewer than 100",
                     snr_points[p],
                     errors[p],
-                    reference_errors[p]
+                    unlimited_errors[p]
                     ));
-      if (reference_errors[p] == 0 || ratio > ratio_limit)
+      if (unlimited_errors[p] == 0 || ratio > ratio_limit)
         env.sb.fail($sformatf(
                     "SNR %0.1f dB: BER ratio %0.3f above %0.1f", snr_points[p], ratio, ratio_limit));
     end
     $display("graceful (make test, %s): %0d simulated cycles", target_name,
              env.ctl.cycle - started_at);
     if (unreferenced != 0)
-      env.sb.fail($sformatf("%0d beats without an unlimited-search reference", unreferenced));
+      env.sb.fail($sformatf("%0d beats without a model reference", unreferenced));
   endtask
 endclass
 
