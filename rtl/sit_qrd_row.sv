@@ -138,10 +138,11 @@ module sit_qrd_row
   logic        [    T3_W-1:0] d9_t3;
   logic        [  ROOT_W-1:0] d_root      [       10:11];
 
-  // Coefficients and root product
-  cs_t                        d11_c;
-  cs_t                        d11_sr;
-  cs_t                        d11_si;
+  // Coefficients, one copy per lane for the fanout into the products, and
+  // root product
+  cs_t                        d11_c       [     LANES];
+  cs_t                        d11_sr      [     LANES];
+  cs_t                        d11_si      [     LANES];
   logic        [ROOT_P_W-1:0] d11_root_p;
   logic        [  DIAG_W-1:0] d12_rho;
   logic        [   INV_W-1:0] d12_inv;
@@ -375,9 +376,11 @@ module sit_qrd_row
       d_exp[11]  <= d_exp[10];
       d_root[11] <= d_root[10];
       d11_root_p <= ROOT_P_W'(d_mant[10]) * ROOT_P_W'(d_root[10]);
-      d11_c      <= coef_c;
-      d11_sr     <= coef_sr;
-      d11_si     <= coef_si;
+      for (int l = 0; l < LANES; l++) begin
+        d11_c[l]  <= coef_c;
+        d11_sr[l] <= coef_sr;
+        d11_si[l] <= coef_si;
+      end
     end
 
     // Root and reciprocal
@@ -483,18 +486,18 @@ module sit_qrd_row
       l1_phase <= x_phase[X_DELAY-1];
       l1_tag   <= x_tag[X_DELAY-1];
       for (int l = 0; l < LANES; l++) begin
-        l1_prod[l][0]  <= d11_c * read_state[l][0];
-        l1_prod[l][1]  <= d11_sr * x_data[X_DELAY-1][l][0];
-        l1_prod[l][2]  <= d11_si * x_data[X_DELAY-1][l][1];
-        l1_prod[l][3]  <= d11_c * read_state[l][1];
-        l1_prod[l][4]  <= d11_sr * x_data[X_DELAY-1][l][1];
-        l1_prod[l][5]  <= d11_si * x_data[X_DELAY-1][l][0];
-        l1_prod[l][6]  <= d11_c * x_data[X_DELAY-1][l][0];
-        l1_prod[l][7]  <= d11_sr * read_state[l][0];
-        l1_prod[l][8]  <= d11_si * read_state[l][1];
-        l1_prod[l][9]  <= d11_c * x_data[X_DELAY-1][l][1];
-        l1_prod[l][10] <= d11_sr * read_state[l][1];
-        l1_prod[l][11] <= d11_si * read_state[l][0];
+        l1_prod[l][0]  <= d11_c[l] * read_state[l][0];
+        l1_prod[l][1]  <= d11_sr[l] * x_data[X_DELAY-1][l][0];
+        l1_prod[l][2]  <= d11_si[l] * x_data[X_DELAY-1][l][1];
+        l1_prod[l][3]  <= d11_c[l] * read_state[l][1];
+        l1_prod[l][4]  <= d11_sr[l] * x_data[X_DELAY-1][l][1];
+        l1_prod[l][5]  <= d11_si[l] * x_data[X_DELAY-1][l][0];
+        l1_prod[l][6]  <= d11_c[l] * x_data[X_DELAY-1][l][0];
+        l1_prod[l][7]  <= d11_sr[l] * read_state[l][0];
+        l1_prod[l][8]  <= d11_si[l] * read_state[l][1];
+        l1_prod[l][9]  <= d11_c[l] * x_data[X_DELAY-1][l][1];
+        l1_prod[l][10] <= d11_sr[l] * read_state[l][1];
+        l1_prod[l][11] <= d11_si[l] * read_state[l][0];
       end
     end
 
