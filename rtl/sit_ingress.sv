@@ -320,20 +320,20 @@ module sit_ingress
   // Symbol context
   // ==========================================================================
 
-  logic [ SYM_W-1:0] ctx_sym;
-  logic [SLOT_W-1:0] ctx_base;
-  logic [SLOT_W-1:0] next_base;
-  logic [NVEC_W-1:0] ctx_n;
-  logic [   C_W-1:0] ctx_c;
+  logic [  SYM_W-1:0] ctx_sym;
+  logic [ SLOT_W-1:0] ctx_base;
+  logic [ SLOT_W-1:0] next_base;
+  logic [ NVEC_W-1:0] ctx_n;
+  logic [    C_W-1:0] ctx_c;
   logic [CYCLE_W-1:0] ctx_first;
-  logic              ctx_desc_slot;
-  logic              ctx_pool;
-  logic              pool_next;
-  logic              ctx_bank;
-  logic              ctx_bad;
-  logic              sym_new;
-  logic              sym_bank;
-  logic              sym_bad;
+  logic               ctx_desc_slot;
+  logic               ctx_pool;
+  logic               pool_next;
+  logic               ctx_bank;
+  logic               ctx_bad;
+  logic               sym_new;
+  logic               sym_bank;
+  logic               sym_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -140,9 +140,9 @@ module sit_qrd_row
 
   // Coefficients, one copy per lane for the fanout into the products, and
   // root product
-  cs_t                        d11_c       [     LANES];
-  cs_t                        d11_sr      [     LANES];
-  cs_t                        d11_si      [     LANES];
+  cs_t                        d11_c       [       LANES];
+  cs_t                        d11_sr      [       LANES];
+  cs_t                        d11_si      [       LANES];
   logic        [ROOT_P_W-1:0] d11_root_p;
   logic        [  DIAG_W-1:0] d12_rho;
   logic        [   INV_W-1:0] d12_inv;

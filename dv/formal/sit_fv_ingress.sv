@@ -72,22 +72,22 @@ module sit_fv_ingress
 
   // Outputs that no property reads are left open
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                         s_ready;
-  logic          [TIME_W-1:0]   cycle;
-  logic          [ SYM_W-1:0]   cur_sym;
-  logic                         apply;
-  logic                         apply_slot;
-  logic                         upload_start;
-  logic                         flip;
-  logic                         vec_inc_valid;
-  logic                         vec_inc_bank;
-  logic                         chan_valid;
-  sit_chan_req_t                chan;
-  logic                         vec_valid;
-  sit_vec_req_t                 vec;
-  logic                         sym_valid;
-  sit_sym_info_t                sym;
-  sit_events_t                  events;
+  logic                       s_ready;
+  logic          [TIME_W-1:0] cycle;
+  logic          [ SYM_W-1:0] cur_sym;
+  logic                       apply;
+  logic                       apply_slot;
+  logic                       upload_start;
+  logic                       flip;
+  logic                       vec_inc_valid;
+  logic                       vec_inc_bank;
+  logic                       chan_valid;
+  sit_chan_req_t              chan;
+  logic                       vec_valid;
+  sit_vec_req_t               vec;
+  logic                       sym_valid;
+  sit_sym_info_t              sym;
+  sit_events_t                events;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sit_ingress #(
@@ -353,28 +353,33 @@ module sit_fv_ingress
       l_cycle : assert (u_ingress.cycle == ref_cycle);
       l_sym : assert (u_ingress.cur_sym == sym_q);
       l_applied : assert (u_ingress.none_applied == !applied_q);
-      l_cur : assert ((u_ingress.cur_d == d_q) && (u_ingress.cur_c == c_q) && (u_ingress.cur_n == n_q));
+      l_cur :
+      assert ((u_ingress.cur_d == d_q) && (u_ingress.cur_c == c_q) && (u_ingress.cur_n == n_q));
       l_stored : assert (!applied_q || ((n_q != '0) && (span_stored <= WIDE_W'(SPAN_LIMIT))));
       l_pending : assert (u_ingress.pending_q == pend_q1);
       l_recent : assert ((u_ingress.recent == admit_q1) && (u_ingress.window_load == admit_q1));
       l_hold : assert (u_ingress.hold_count == held_q);
       l_room : assert (u_ingress.hold_room == (held_q < HOLD_W'(HOLD_DEPTH)));
-      l_cand : assert ((u_ingress.cand_due == c_due) && (u_ingress.cand_any == c_any)
+      l_cand :
+      assert ((u_ingress.cand_due == c_due) && (u_ingress.cand_any == c_any)
                        && (u_ingress.cand_flip == c_flip) && (u_ingress.cand_d == c_d)
                        && (u_ingress.cand_c == c_c) && (u_ingress.cand_n == c_n));
       l_admit : assert (u_ingress.admit == c_rules);
       l_first : assert (u_ingress.ctx_first == first_q);
-      l_idle_path : assert (!path_idle_q
+      l_idle_path :
+      assert (!path_idle_q
                             || ((u_ingress.u_chan.stored == '0) && (u_ingress.u_chan.token_count == '0)));
 
       // Windows: a counter holds its last slot minus cycle minus one while
       // the slot lies ahead, and is negative once the flag has cleared
       if (admit_q1) begin
-        l_load : assert ((u_ingress.last1 == '1) && (u_ingress.end1 == '1)
+        l_load :
+        assert ((u_ingress.last1 == '1) && (u_ingress.end1 == '1)
                          && (u_ingress.span_product == (NVEC_W + C_W)'(WIDE_W'(n_q - 1'b1) * WIDE_W'(c_q)))
                          && (u_ingress.last_base == WIN_W'(d_q) - WIN_W'(3))
                          && (u_ingress.end_base == WIN_W'(d_q) + WIN_W'(c_q) - WIN_W'(3)));
-        l_load_ref : assert ((last1_q == loaded_last) && (cad1_q == c_q)
+        l_load_ref :
+        assert ((last1_q == loaded_last) && (cad1_q == c_q)
                              && (live1_q == (loaded_last != ref_cycle - 1'b1)));
       end else begin
         l_last1_sign : assert (!u_ingress.last1[WIN_W-1] == (live1_q && (last1_q != ref_cycle)));
@@ -387,21 +392,24 @@ module sit_fv_ingress
       l_last2_sign : assert (!u_ingress.last2[WIN_W-1] == (live2_q && (last2_q != ref_cycle)));
       if (!u_ingress.last2[WIN_W-1]) l_last2 : assert (u_ingress.last2 == WIN_W'(to_last2 - 1'b1));
       if (live2_q) l_live2 : assert (to_last2 <= CYCLE_W'(SPAN_LIMIT));
-      if (live1_q && !admit_q1) l_cad1 : assert ((WIDE_W'(to_last1) + WIDE_W'(cad1_q)) <= WIDE_W'(SPAN_LIMIT));
+      if (live1_q && !admit_q1)
+        l_cad1 : assert ((WIDE_W'(to_last1) + WIDE_W'(cad1_q)) <= WIDE_W'(SPAN_LIMIT));
 
       if (!CHANNEL) begin
-        l_no_upload : assert ((u_ingress.u_chan.stored == '0) && (u_ingress.u_chan.token_count == '0)
+        l_no_upload :
+        assert ((u_ingress.u_chan.stored == '0) && (u_ingress.u_chan.token_count == '0)
                               && !u_ingress.u_chan.matrix_active && !u_ingress.u_chan.upload_open);
         l_idle : assert (path_idle_q == idle_q);
       end else begin
-        l_stored_range : assert ((u_ingress.u_chan.stored <= MATRICES)
-                                 && (u_ingress.u_chan.token_count <= 2'd2));
+        l_stored_range :
+        assert ((u_ingress.u_chan.stored <= MATRICES) && (u_ingress.u_chan.token_count <= 2'd2));
         if (u_ingress.u_chan.matrix_active) l_matrix_open : assert (u_ingress.u_chan.upload_open);
         if (u_ingress.u_chan.matrix_active && !u_ingress.u_chan.upload_discard) begin
           l_reserve : assert (u_ingress.u_chan.stored < MATRICES);
         end
         if (u_ingress.u_chan.ready_o) begin
-          l_chan_ready : assert (((u_ingress.u_chan.stored < MATRICES)
+          l_chan_ready :
+          assert (((u_ingress.u_chan.stored < MATRICES)
                                   || (u_ingress.u_chan.matrix_active && !u_ingress.u_chan.upload_discard))
                                  && (u_ingress.u_chan.token_count < 2'd2));
         end
@@ -438,7 +446,8 @@ module sit_fv_ingress
     always_ff @(posedge clk) begin
       if (rst_n) begin
         // A start held by a window whose last slot lies beyond the wrap
-        c_wrap_hold : cover (offered_start && s_valid && !s_ready && live1_q && gap[CYCLE_W-1]
+        c_wrap_hold :
+        cover (offered_start && s_valid && !s_ready && live1_q && gap[CYCLE_W-1]
                              && (last1_q < ref_cycle) && rule_spacing && rule_stable && rule_room);
         // A start admitted so long after the last slot of the symbol before
         // that a plain compare would put that slot in the future
@@ -449,7 +458,8 @@ module sit_fv_ingress
     always_ff @(posedge clk) begin
       if (rst_n) begin
         // A flip that discards the upload open on the bank that starts draining
-        c_flip_discard : cover (flip && u_ingress.u_chan.upload_open
+        c_flip_discard :
+        cover (flip && u_ingress.u_chan.upload_open
                                 && !u_ingress.u_chan.upload_discard
                                 && (u_ingress.u_chan.upload_bank == active_q));
         // A matrix of a new upload sent on a bank that drained after such a flip
