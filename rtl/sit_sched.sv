@@ -349,27 +349,27 @@ module sit_sched
   // Budget pools: context state
   // ==========================================================================
 
-  logic                           event_late;
-  logic                           event_chan;
+  logic                              event_late;
+  logic                              event_chan;
 
   // A pool load reads only the budget fields, the stream count and the symbol index
   // verilator lint_off UNUSEDSIGNAL
-  sit_sym_info_t                  symbol;
-  sit_desc_t                      sym_desc;
+  sit_sym_info_t                     symbol;
+  sit_desc_t                         sym_desc;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic [        POOLS-1:0]       pool_load;
-  logic [        POOLS-1:0]       pool_exhausted;
-  logic [CONTEXT_TOTAL-1:0]       ctx_pool;
-  logic [CONTEXT_TOTAL-1:0]       member;
-  logic [CONTEXT_TOTAL-1:0]       noleaf;
-  logic [CONTEXT_TOTAL-1:0]       sent;
-  logic [CONTEXT_TOTAL-1:0]       load_hot;
-  logic [CONTEXT_TOTAL-1:0]       ctx_released;
-  logic [CONTEXT_TOTAL-1:0]       ctx_unload;
-  logic [CONTEXT_TOTAL-1:0]       budget_hit;
-  logic [CONTEXT_TOTAL-1:0]       budget_q;
-  logic [CONTEXT_TOTAL-1:0]       budget_fire;
+  logic          [        POOLS-1:0] pool_load;
+  logic          [        POOLS-1:0] pool_exhausted;
+  logic          [CONTEXT_TOTAL-1:0] ctx_pool;
+  logic          [CONTEXT_TOTAL-1:0] member;
+  logic          [CONTEXT_TOTAL-1:0] noleaf;
+  logic          [CONTEXT_TOTAL-1:0] sent;
+  logic          [CONTEXT_TOTAL-1:0] load_hot;
+  logic          [CONTEXT_TOTAL-1:0] ctx_released;
+  logic          [CONTEXT_TOTAL-1:0] ctx_unload;
+  logic          [CONTEXT_TOTAL-1:0] budget_hit;
+  logic          [CONTEXT_TOTAL-1:0] budget_q;
+  logic          [CONTEXT_TOTAL-1:0] budget_fire;
 
   assign symbol   = sym_i;
   assign sym_desc = applied_desc_i[symbol.desc_slot].desc;
@@ -379,12 +379,12 @@ module sit_sched
   end
 
   for (genvar index = 0; index < CONTEXT_TOTAL; index++) begin : g_budget
-    assign load_hot[index]     = load_valid_o && (load_index == CONTEXT_INDEX_W'(index));
+    assign load_hot[index] = load_valid_o && (load_index == CONTEXT_INDEX_W'(index));
     assign ctx_released[index] = noleaf[index] && (first_leaf_i[index/CONTEXTS][index%CONTEXTS]
                                                    || ctx_free[index]);
-    assign ctx_unload[index]   = ctx_free[index] || pool_load[ctx_pool[index]];
-    assign budget_hit[index]   = member[index] && pool_exhausted[ctx_pool[index]] && !sent[index];
-    assign budget_fire[index]  = budget_q[index] && !ctx_free[index];
+    assign ctx_unload[index] = ctx_free[index] || pool_load[ctx_pool[index]];
+    assign budget_hit[index] = member[index] && pool_exhausted[ctx_pool[index]] && !sent[index];
+    assign budget_fire[index] = budget_q[index] && !ctx_free[index];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -418,23 +418,23 @@ module sit_sched
   // Stage A holds the events of one cycle, stage B the sums over four engines,
   // stage C the totals. A pool load clears every stage of its pool so that no
   // event of the old symbol reaches the new load.
-  logic                  [  POOLS-1:0][      ENGINES-1:0]                  charge_now;
-  logic                  [  POOLS-1:0][CONTEXT_TOTAL-1:0]                  release_now;
-  logic                  [  POOLS-1:0]                                     erase_release;
-  logic                  [  POOLS-1:0][      ENGINES-1:0]                  charge_a;
-  logic                  [  POOLS-1:0][CONTEXT_TOTAL-1:0]                  release_a;
-  logic                  [  POOLS-1:0]                                     erase_a;
-  logic                  [  POOLS-1:0][       GROUPS-1:0][GROUP_SUM_W-1:0] charge_b;
-  logic                  [  POOLS-1:0][      ENGINES-1:0][   WEIGHT_W-1:0] release_b;
-  logic                  [  POOLS-1:0][   WEIGHT_W-1:0]                    erase_b;
-  logic                  [  POOLS-1:0][   CHARGE_W-1:0]                    charge_c;
-  logic                  [  POOLS-1:0][  RELEASE_W-1:0]                    release_c;
+  logic [POOLS-1:0][      ENGINES-1:0]                  charge_now;
+  logic [POOLS-1:0][CONTEXT_TOTAL-1:0]                  release_now;
+  logic [POOLS-1:0]                                     erase_release;
+  logic [POOLS-1:0][      ENGINES-1:0]                  charge_a;
+  logic [POOLS-1:0][CONTEXT_TOTAL-1:0]                  release_a;
+  logic [POOLS-1:0]                                     erase_a;
+  logic [POOLS-1:0][       GROUPS-1:0][GROUP_SUM_W-1:0] charge_b;
+  logic [POOLS-1:0][      ENGINES-1:0][   WEIGHT_W-1:0] release_b;
+  logic [POOLS-1:0][     WEIGHT_W-1:0]                  erase_b;
+  logic [POOLS-1:0][     CHARGE_W-1:0]                  charge_c;
+  logic [POOLS-1:0][    RELEASE_W-1:0]                  release_c;
 
-  logic                  [  POOLS-1:0]                                     pool_active;
-  logic                  [  POOLS-1:0][          2:0]                      pool_streams;
-  logic                  [  POOLS-1:0][    SYM_W-1:0]                      pool_symbol;
-  logic                  [  POOLS-1:0][REMAINDER_W-1:0]                    remainder;
-  logic                  [  POOLS-1:0][  RESERVE_W-1:0]                    reserve;
+  logic [POOLS-1:0]                                     pool_active;
+  logic [POOLS-1:0][              2:0]                  pool_streams;
+  logic [POOLS-1:0][        SYM_W-1:0]                  pool_symbol;
+  logic [POOLS-1:0][  REMAINDER_W-1:0]                  remainder;
+  logic [POOLS-1:0][    RESERVE_W-1:0]                  reserve;
 
   // Charges follow the context named by each engine's pass
   always_comb begin
@@ -463,11 +463,11 @@ module sit_sched
                                  && (ers_head.tag.sym_idx == pool_symbol[pool]);
   end
 
-  logic [POOLS-1:0][ GROUPS-1:0][GROUP_SUM_W-1:0] charge_group;
-  logic [POOLS-1:0][ENGINES-1:0][   WEIGHT_W-1:0] release_weight;
-  logic [POOLS-1:0][   WEIGHT_W-1:0]              erase_weight;
-  logic [POOLS-1:0][   CHARGE_W-1:0]              charge_total;
-  logic [POOLS-1:0][  RELEASE_W-1:0]              release_total;
+  logic [POOLS-1:0][   GROUPS-1:0][GROUP_SUM_W-1:0] charge_group;
+  logic [POOLS-1:0][  ENGINES-1:0][   WEIGHT_W-1:0] release_weight;
+  logic [POOLS-1:0][ WEIGHT_W-1:0]                  erase_weight;
+  logic [POOLS-1:0][ CHARGE_W-1:0]                  charge_total;
+  logic [POOLS-1:0][RELEASE_W-1:0]                  release_total;
 
   // Stage B: counts over four engines, and releases weighted by the streams
   always_comb begin
@@ -545,15 +545,19 @@ module sit_sched
   // Budget pools: remainder, reserve and exhaustion
   // ==========================================================================
 
-  logic      [RESERVE_W-1:0]                         load_reserve;
-  logic      [    POOLS-1:0]                         exhaust_now;
-  logic                                              event_pool;
+  logic [RESERVE_W-1:0] load_reserve;
+  logic [    POOLS-1:0] exhaust_now;
+  logic                 event_pool;
 
   assign load_reserve = (RESERVE_W'(symbol.n_vec) * RESERVE_W'(sym_desc.n_streams)) << 1;
 
   for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
     assign exhaust_now[pool] = pool_active[pool] && !pool_exhausted[pool] && !pool_load[pool]
-        && ($signed(remainder[pool]) <= $signed(REMAINDER_W'(reserve[pool])));
+        && ($signed(
+        remainder[pool]
+    ) <= $signed(
+        REMAINDER_W'(reserve[pool])
+    ));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -613,7 +617,7 @@ module sit_sched
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [TIME_W-1:0] disp_q;
+  logic [ TIME_W-1:0] disp_q;
   logic [ENGINES-1:0] pass_context_ok;
 
   // A pass names an existing context of its engine
@@ -705,8 +709,7 @@ module sit_sched
   end
 
   a_pass_context :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (pass_valid_i & ~pass_context_ok) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (pass_valid_i & ~pass_context_ok) == '0);
 `endif
 
 endmodule

@@ -70,18 +70,18 @@ module sit_sched_prepare
 
   // Fields that ride along unchanged once the R record has been read
   typedef struct packed {
-    logic                             chan_bad;
-    logic [STREAMS-1:0][1:0]          perm;
-    logic [LEVELS-1:0][2:0]           pam_bits;
-    logic [3:0]                       levels;
-    logic [LEVELS-1:0][Z_W-1:0]       resid;
-    sit_tag_t                         tag;
-    logic                             soft_en;
-    logic                             cap_en;
-    logic [CAP_W-1:0]                 cap;
-    logic [STREAMS-1:0][PED_W-1:0]    clip;
-    logic [TIME_W-1:0]                t_disp;
-    logic [TIME_W-1:0]                t_stop_early;
+    logic                          chan_bad;
+    logic [STREAMS-1:0][1:0]       perm;
+    logic [LEVELS-1:0][2:0]        pam_bits;
+    logic [3:0]                    levels;
+    logic [LEVELS-1:0][Z_W-1:0]    resid;
+    sit_tag_t                      tag;
+    logic                          soft_en;
+    logic                          cap_en;
+    logic [CAP_W-1:0]              cap;
+    logic [STREAMS-1:0][PED_W-1:0] clip;
+    logic [TIME_W-1:0]             t_disp;
+    logic [TIME_W-1:0]             t_stop_early;
   } side_t;
 
   // ==========================================================================
@@ -149,16 +149,16 @@ module sit_sched_prepare
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      s2.read         <= rrec_rd_en_o;
-      s2.vec          <= s1_vec;
-      s2.streams      <= desc.desc.n_streams;
-      s2.modulation   <= desc.desc.modulation;
-      s2.soft_en      <= desc.desc.soft_en;
+      s2.read <= rrec_rd_en_o;
+      s2.vec <= s1_vec;
+      s2.streams <= desc.desc.n_streams;
+      s2.modulation <= desc.desc.modulation;
+      s2.soft_en <= desc.desc.soft_en;
       s2.cap_en       <= (desc.desc.budget_policy == BUDGET_CAP) ||
                          (desc.desc.budget_policy == BUDGET_POOLED);
-      s2.cap          <= desc.desc.budget_cap;
-      s2.clip         <= clip_used;
-      s2.t_base       <= s1_vec.tag.t_slot - TIME_W'(DISP_OFFSET);
+      s2.cap <= desc.desc.budget_cap;
+      s2.clip <= clip_used;
+      s2.t_base <= s1_vec.tag.t_slot - TIME_W'(DISP_OFFSET);
       s2.t_stop_early <= s1_vec.tag.t_slot - TIME_W'(STOP_EARLY_OFFSET);
     end
   end
@@ -203,13 +203,13 @@ module sit_sched_prepare
     if (s2_valid) begin
       s3_side.chan_bad <= !rrec_good;
       for (int stream = 0; stream < STREAMS; stream++) begin
-        s3_k[stream]                    <= stream_used[stream] ? k_mod(sorted_mod[stream]) : '0;
-        s3_inv_k[stream]                <= stream_used[stream] ? inv_k_mod(sorted_mod[stream]) : '0;
-        s3_side.pam_bits[2*stream+1]    <= stream_used[stream] ? pam_bits_i(sorted_mod[stream]) : '0;
-        s3_side.pam_bits[2*stream]      <= stream_used[stream] ? pam_bits_q(sorted_mod[stream]) : '0;
-        s3_side.resid[2*stream+1]       <= stream_used[stream] ? s2.vec.ytilde[stream][0] : '0;
-        s3_side.resid[2*stream]         <= stream_used[stream] ? s2.vec.ytilde[stream][1] : '0;
-        s3_side.clip[stream]            <= stream_used[stream] ? s2.clip[rrec.perm[stream]] : '0;
+        s3_k[stream]                 <= stream_used[stream] ? k_mod(sorted_mod[stream]) : '0;
+        s3_inv_k[stream]             <= stream_used[stream] ? inv_k_mod(sorted_mod[stream]) : '0;
+        s3_side.pam_bits[2*stream+1] <= stream_used[stream] ? pam_bits_i(sorted_mod[stream]) : '0;
+        s3_side.pam_bits[2*stream]   <= stream_used[stream] ? pam_bits_q(sorted_mod[stream]) : '0;
+        s3_side.resid[2*stream+1]    <= stream_used[stream] ? s2.vec.ytilde[stream][0] : '0;
+        s3_side.resid[2*stream]      <= stream_used[stream] ? s2.vec.ytilde[stream][1] : '0;
+        s3_side.clip[stream]         <= stream_used[stream] ? s2.clip[rrec.perm[stream]] : '0;
       end
       s3_r_diag            <= rrec.r_diag;
       s3_inv_r             <= rrec.inv_r;
@@ -229,11 +229,11 @@ module sit_sched_prepare
   // Stage 4: scale products
   // ==========================================================================
 
-  logic                                               s4_valid;
-  side_t                                              s4_side;
-  logic     [STREAMS-1:0][G_PROD_W-1:0]               s4_g_prod;
-  logic     [  PAIRS-1:0][         1:0][A_PROD_W-1:0] s4_a_prod;
-  logic     [STREAMS-1:0][     S_W-1:0]               s4_scale;
+  logic                                            s4_valid;
+  side_t                                           s4_side;
+  logic  [STREAMS-1:0][G_PROD_W-1:0]               s4_g_prod;
+  logic  [  PAIRS-1:0][         1:0][A_PROD_W-1:0] s4_a_prod;
+  logic  [STREAMS-1:0][     S_W-1:0]               s4_scale;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,11 +263,11 @@ module sit_sched_prepare
   // Stage 5: g and a rounded
   // ==========================================================================
 
-  logic                                     s5_valid;
-  side_t                                    s5_side;
-  logic     [STREAMS-1:0][G_W-1:0]          s5_g;
-  logic     [  PAIRS-1:0][    1:0][A_W-1:0] s5_a;
-  logic     [STREAMS-1:0][S_W-1:0]          s5_scale;
+  logic                                  s5_valid;
+  side_t                                 s5_side;
+  logic  [STREAMS-1:0][G_W-1:0]          s5_g;
+  logic  [  PAIRS-1:0][    1:0][A_W-1:0] s5_a;
+  logic  [STREAMS-1:0][S_W-1:0]          s5_scale;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,12 +297,12 @@ module sit_sched_prepare
   // Stage 6: normalized coefficient and center products
   // ==========================================================================
 
-  logic                                                  s6_valid;
-  side_t                                                 s6_side;
-  logic     [  PAIRS-1:0][           1:0][AN_PROD_W-1:0] s6_an_prod;
-  logic     [ LEVELS-1:0][CTR_PROD_W-1:0]                s6_center_prod;
-  logic     [STREAMS-1:0][       G_W-1:0]                s6_g;
-  logic     [  PAIRS-1:0][           1:0][      A_W-1:0] s6_a;
+  logic                                               s6_valid;
+  side_t                                              s6_side;
+  logic  [  PAIRS-1:0][           1:0][AN_PROD_W-1:0] s6_an_prod;
+  logic  [ LEVELS-1:0][CTR_PROD_W-1:0]                s6_center_prod;
+  logic  [STREAMS-1:0][       G_W-1:0]                s6_g;
+  logic  [  PAIRS-1:0][           1:0][      A_W-1:0] s6_a;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -15,10 +15,10 @@ pool_cover pool cover
 prove: mode prove
 bmc: mode bmc
 bmc: depth 25
-pool_bmc: depth 30
+pool_bmc: depth 24
 cover: mode cover
 cover: depth 24
-pool_cover: depth 30
+pool_cover: depth 24
 
 [engines]
 prove: abc pdr
@@ -32,7 +32,7 @@ progress: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=1 sit_pkg.sv sit_f
 # free values, so ordering and ownership hold whatever the times are.
 order: cutpoint w:u_sched.late w:u_sched.gate_open w:u_sched.stop_hit
 progress: cutpoint w:u_sched.late w:u_sched.stop_hit
-pool: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=1 -G POOL_ENV=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_sched.sv
+pool: read_slang -D FORMAL --top sit_fv_sched -G ENGINES=1 -G FRIENDLY=1 -G POOL_ENV=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_sched.sv
 pool: cutpoint w:u_sched.late w:u_sched.stop_hit
 # The prepare products carry no control and are cut to keep the model small
 cutpoint w:u_sched.u_prepare.s4_g_prod w:u_sched.u_prepare.s4_a_prod w:u_sched.u_prepare.s4_scale

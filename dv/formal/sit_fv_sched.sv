@@ -12,18 +12,18 @@ module sit_fv_sched
     parameter bit          POOL_ENV    = 1'b0,
     parameter int unsigned FLOOR       = 7 * ENGINES - 1 + ENGINES * CONTEXTS * LEVELS
 ) (
-    input logic                                  clk,
-    input logic                                  vec_valid,
-    input sit_rvec_t                             vec_any,
-    input sit_desc_full_t [                 1:0] applied_desc,
-    input sit_rrec_t                             rrec_data,
-    input logic                                  rrec_sc_valid,
-    input logic           [          SLOT_W-1:0] slot_ptr_any,
-    input logic                                  ers_ready_any,
-    input logic           [ENGINES*CONTEXTS-1:0] finish_any,
-    input logic                                  sym_valid_any,
-    input sit_sym_info_t                         sym_any,
-    input logic           [         ENGINES-1:0] pass_any,
+    input logic                                       clk,
+    input logic                                       vec_valid,
+    input sit_rvec_t                                  vec_any,
+    input sit_desc_full_t [                 1:0]      applied_desc,
+    input sit_rrec_t                                  rrec_data,
+    input logic                                       rrec_sc_valid,
+    input logic           [          SLOT_W-1:0]      slot_ptr_any,
+    input logic                                       ers_ready_any,
+    input logic           [ENGINES*CONTEXTS-1:0]      finish_any,
+    input logic                                       sym_valid_any,
+    input sit_sym_info_t                              sym_any,
+    input logic           [         ENGINES-1:0]      pass_any,
     input logic           [         ENGINES-1:0][1:0] pass_ctx_any
 );
 
@@ -386,7 +386,7 @@ module sit_fv_sched
   // reserve by more than FLOOR passes: the overshoot of the exhausting cycle
   // (ENGINES - 1), six cycles of passes between the compare and the obeyed
   // pulse, and L passes of every context still on its way to a first leaf.
-  logic signed [31:0] headroom [2];
+  logic signed [31:0] headroom[2];
 
   for (genvar pool = 0; pool < 2; pool++) begin : g_floor
     assign headroom[pool] = 32'($signed(u_sched.remainder[pool])) - 32'(u_sched.reserve[pool]);

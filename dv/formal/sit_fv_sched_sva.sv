@@ -28,7 +28,7 @@ module sit_fv_sched_sva
     input logic                                            head_valid,
     input logic                                            gate_open,
     input logic      [                  1:0]               pool_active,
-    input logic      [                  1:0][POOL_W+1:0]   remainder,
+    input logic      [                  1:0][  POOL_W+1:0] remainder,
     input logic      [                  1:0][        13:0] reserve
 );
 
@@ -111,10 +111,11 @@ module sit_fv_sched_sva
 
   for (genvar pool = 0; pool < 2; pool++) begin : g_pool
     a_sched_pool_floor :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     pool_active[pool] |->
-                     ($signed({{6{remainder[pool][POOL_W+1]}}, remainder[pool]})
-                      - $signed({18'd0, reserve[pool]})) >= -FLOOR);
+    assert property (@(posedge clk) disable iff (!rst_n) pool_active[pool] |-> ($signed(
+        {{6{remainder[pool][POOL_W+1]}}, remainder[pool]}
+    ) - $signed(
+        {18'd0, reserve[pool]}
+    )) >= -FLOOR);
   end
 
 endmodule
