@@ -32,6 +32,9 @@ progress: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=1 sit_pkg.sv sit_f
 # free values, so ordering and ownership hold whatever the times are.
 order: cutpoint w:u_sched.late w:u_sched.gate_open w:u_sched.stop_hit
 progress: cutpoint w:u_sched.late w:u_sched.stop_hit
+# The pool proof runs one engine of two contexts with the engine contract
+# of the wrapper, because with two engines a run to depth 30 did not finish
+# within 25 minutes.
 pool: read_slang -D FORMAL --top sit_fv_sched -G ENGINES=1 -G FRIENDLY=1 -G POOL_ENV=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_sched.sv
 pool: cutpoint w:u_sched.late w:u_sched.stop_hit
 # The prepare products carry no control and are cut to keep the model small
