@@ -39,6 +39,11 @@ class sit_scoreboard;
   int unsigned            dropped_marks;
   int unsigned            tx_checked;
   int unsigned            llr_checked;
+  int unsigned            soft_beats;
+  int unsigned            llr_bits;
+  int unsigned            soft_llr_bits;
+  int unsigned            sign_checked;
+  int unsigned            llr_ones;
   int unsigned            unknown_symbol;
   int unsigned            in_beats;
   int unsigned            holds;
@@ -239,6 +244,7 @@ class sit_scoreboard;
     bit                early_flag;
     bit                dropped_flag;
     sit_symbol         symbol;
+    bit                predicted;
 
     beats++;
     sym = int'(snk.tuser[15:0]);
@@ -263,7 +269,8 @@ class sit_scoreboard;
       );
 
     // Model prediction
-    if (sit_model_out_pop(exp_data, exp_user, exp_last, exp_show) == 0) begin
+    predicted = sit_model_out_pop(exp_data, exp_user, exp_last, exp_show) != 0;
+    if (!predicted) begin
       fail($sformatf("beat sym %0d vec %0d shown, model predicts none", sym, vec));
     end else begin
       if (exp_show != int'(cycle))
@@ -332,13 +339,18 @@ class sit_scoreboard;
            vec,
            missing_flag
            ));
-    if (!erasure_flag) check_llrs(symbol, vec, early_flag);
+    if (!erasure_flag) check_llrs(symbol, vec, early_flag, predicted, exp_data);
     check_timing(symbol, vec, cycle);
   endfunction
 
-  function void check_llrs(sit_symbol symbol, int vec, bit early_flag);
+  // Every used bit: nonzero, within the clip, exactly the clip where the
+  // magnitude is not soft, and signed as the model's ML label bit
+  function void check_llrs(sit_symbol symbol, int vec, bit early_flag, bit predicted,
+                           bit [383:0] model_data);
     sit_desc desc = symbol.desc;
+    bit      full_clip = !desc.soft_en || (early_flag && !desc.early_keep);
     llr_checked++;
+    if (desc.soft_en) soft_beats++;
     for (int k = 0; k < 4; k++) begin
       int used = (k < int'(desc.n_streams)) ? bits_i(
           desc.modulation[k]
@@ -347,6 +359,7 @@ class sit_scoreboard;
       ) : 0;
       for (int b = 0; b < 12; b++) begin
         byte value = byte'(snk.tdata[8*(12*k+b)+:8]);
+        byte model_value = byte'(model_data[8*(12*k+b)+:8]);
         int  magnitude = (value < 0) ? -int'(value) : int'(value);
         if (b >= used) begin
           if (value != 0)
@@ -354,24 +367,43 @@ class sit_scoreboard;
                 $sformatf(
                 "sym %0d vec %0d unused LLR byte %0d is %0d", symbol.sym_idx, vec, 12 * k + b, value
                 ));
-        end else begin
-          if (value == 0 || magnitude > int'(desc.llr_clip))
+          continue;
+        end
+        llr_bits++;
+        if (desc.soft_en) soft_llr_bits++;
+        if (magnitude == 1) llr_ones++;
+        if (value == 0 || magnitude > int'(desc.llr_clip))
+          fail($sformatf(
+               "sym %0d vec %0d LLR byte %0d is %0d, clip %0d",
+               symbol.sym_idx,
+               vec,
+               12 * k + b,
+               value,
+               desc.llr_clip
+               ));
+        else if (full_clip && magnitude != int'(desc.llr_clip))
+          fail($sformatf(
+               "sym %0d vec %0d %s LLR byte %0d is %0d, not +-%0d",
+               symbol.sym_idx,
+               vec,
+               desc.soft_en ? "early-stop" : "hard",
+               12 * k + b,
+               value,
+               desc.llr_clip
+               ));
+        if (predicted) begin
+          sign_checked++;
+          if (model_value == 0)
             fail($sformatf(
-                 "sym %0d vec %0d LLR byte %0d is %0d, clip %0d",
+                 "sym %0d vec %0d model LLR byte %0d is zero", symbol.sym_idx, vec, 12 * k + b));
+          else if ((value < 0) != (model_value < 0))
+            fail($sformatf(
+                 "sym %0d vec %0d LLR byte %0d is %0d, the ML label bit is %0d",
                  symbol.sym_idx,
                  vec,
                  12 * k + b,
                  value,
-                 desc.llr_clip
-                 ));
-          else if (magnitude != int'(desc.llr_clip))
-            fail($sformatf(
-                 "sym %0d vec %0d hard LLR byte %0d is %0d, not +-%0d",
-                 symbol.sym_idx,
-                 vec,
-                 12 * k + b,
-                 value,
-                 desc.llr_clip
+                 model_value < 0
                  ));
         end
       end
@@ -472,6 +504,9 @@ class sit_scoreboard;
     $display(
         "scoreboard: %0d beats range-checked, %0d sign-checked against sent bits, %0d of unknown symbols",
         llr_checked, tx_checked, unknown_symbol);
+    $display(
+        "scoreboard: %0d LLRs of used bits range-checked (%0d in %0d soft beats), %0d sign-checked against the model's ML label bits, %0d of magnitude 1",
+        llr_bits, soft_llr_bits, soft_beats, sign_checked, llr_ones);
     $display("model: %0d vectors searched, %0d compared to exhaustive ML (%0d differ), %0d passes",
              vectors, ml_checked, sit_model_ml_mismatches(), passes);
     if (sit_model_assumed() != 0)
