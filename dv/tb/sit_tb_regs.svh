@@ -69,4 +69,4 @@ localparam int CNT_MARGIN_IDX = 14;
 // Access completion, in cycles after the setup cycle
 localparam int APB_DONE_NORMAL = 1;
 localparam int APB_DONE_FAIL = 2;
-localparam int APB_DONE_COMMIT = 77;
+localparam int APB_DONE_COMMIT = 85;
