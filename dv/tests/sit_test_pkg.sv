@@ -119,6 +119,7 @@ package sit_test_pkg;
   `include "sit_tests_mutants.svh"
   `include "sit_tests_targets.svh"
   `include "sit_tests_coverage.svh"
+  `include "sit_tests_soft.svh"
 
   // ==========================================================================
   // Test list
@@ -328,6 +329,17 @@ package sit_test_pkg;
       end
       "cov_counter_clear", "cov_noisy", "cov_degenerate", "cov_upload_drained":
       return sit_make_coverage_test(name, env);
+      "soft_random", "soft_mixed", "soft_ties", "soft_near_singular", "soft_early_drop",
+          "soft_early_keep", "soft_first_leaf", "soft_round_zero":
+      return sit_make_soft_test(name, env);
+      "accuracy_qam16_4x4_soft": begin
+        test_accuracy t = new(env, name, 99.9, 99.0);
+        return t;
+      end
+      "throughput_qam4096_4x4_soft": begin
+        test_throughput t = new(env, name, 4, MOD_QAM4096, 600, 6, 6400, 0, 40.0, 1'b1);
+        return t;
+      end
       default: return sit_make_mutant_test(name, env);
     endcase
   endfunction

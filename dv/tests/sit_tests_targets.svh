@@ -9,10 +9,18 @@
 // Drives a generator case (+GEN_DIR) with every beat checked by the model,
 // and counts the vectors whose hard decision, read back from the LLR signs
 // through the label tables, equals the generator's float exhaustive ML.
-// Erased and unmatched beats count as disagreements.
+// Erased and unmatched beats count as disagreements. In soft mode every LLR
+// is also compared with the float max-log LLR of llr.txt.
 class test_accuracy extends test_gen_file;
   string       target_name;
   real         target_percent;
+  real         target_llr_percent;
+
+  real         llr_ref[int][48];
+  int unsigned unclipped;
+  int unsigned within;
+  int unsigned clipped;
+  int unsigned clipped_wrong;
 
   int          case_of[int];
   int          expected_vectors;
@@ -24,10 +32,68 @@ class test_accuracy extends test_gen_file;
   int unsigned unmatched;
   int unsigned early_differ;
 
-  function new(sit_env test_env, string name, real percent);
+  function new(sit_env test_env, string name, real percent, real llr_percent = 0.0);
     super.new(test_env);
     target_name = name;
     target_percent = percent;
+    target_llr_percent = llr_percent;
+  endfunction
+
+  function void split(string line, ref string tokens[$]);
+    string word = "";
+    tokens.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      byte c = line[i];
+      if (c == " " || c == "\t" || c == "\n" || c == "\r") begin
+        if (word.len() != 0) tokens.push_back(word);
+        word = "";
+      end else word = {word, string'(c)};
+    end
+    if (word.len() != 0) tokens.push_back(word);
+  endfunction
+
+  // Float max-log LLRs in LLR units, "sym vec | clip | L ..."
+  function void read_llrs();
+    int    fd = open_file("llr.txt");
+    string line;
+    string tokens[$];
+    int    count = 12 * int'(desc.n_streams);
+    if (fd == 0) return;
+    while ($fgets(
+        line, fd
+    )) begin
+      real values[48];
+      if (line.len() == 0 || line[0] == "#") continue;
+      split(line, tokens);
+      if (tokens.size() != 5 + count || tokens[2] != "|" || tokens[4] != "|") begin
+        env.sb.fail($sformatf("unparsed line of llr.txt: %s", line));
+        continue;
+      end
+      if (tokens[3].atoi() != int'(desc.llr_clip))
+        env.sb.fail($sformatf("llr.txt clip %s, descriptor %0d", tokens[3], desc.llr_clip));
+      foreach (values[b]) values[b] = (b < count) ? tokens[5+b].atoreal() : 0.0;
+      llr_ref[(tokens[0].atoi()<<11)|tokens[1].atoi()] = values;
+    end
+    $fclose(fd);
+  endfunction
+
+  function void compare_llrs(int key, bit [383:0] tdata);
+    real limit = real'(desc.llr_clip) - 1.0;
+    if (!llr_ref.exists(key)) return;
+    for (int k = 0; k < int'(desc.n_streams); k++) begin
+      int used = bits_i(desc.modulation[k]) + bits_q(desc.modulation[k]);
+      for (int b = 0; b < used; b++) begin
+        real reference = llr_ref[key][12*k+b];
+        real seen = real'(byte'(tdata[8*(12*k+b)+:8]));
+        if (reference > -limit && reference < limit) begin
+          unclipped++;
+          if (seen - reference <= 1.0 && reference - seen <= 1.0) within++;
+        end else begin
+          clipped++;
+          if ((seen < 0.0) != (reference < 0.0)) clipped_wrong++;
+        end
+      end
+    end
   endfunction
 
   function int gray_inverse(int label);
@@ -62,6 +128,7 @@ class test_accuracy extends test_gen_file;
       return;
     end
     compared++;
+    if (desc.soft_en) compare_llrs(key, tdata);
     for (int k = 0; k < int'(desc.n_streams); k++) begin
       int p_i = bits_i(desc.modulation[k]);
       int p_q = bits_q(desc.modulation[k]);
@@ -124,6 +191,8 @@ class test_accuracy extends test_gen_file;
 
   task body();
     real percent;
+    real llr_percent;
+    int  deadline_stops;
     if (!$value$plusargs("GEN_DIR=%s", folder)) begin
       env.sb.fail("no +GEN_DIR given");
       return;
@@ -133,6 +202,7 @@ class test_accuracy extends test_gen_file;
     env.sb.max_errors = 1 << 30;
     read_descriptor();
     read_expected();
+    if (desc.soft_en) read_llrs();
     expected_vectors = ml_index.num();
     program_registers();
     fork
@@ -158,6 +228,32 @@ class test_accuracy extends test_gen_file;
     if (percent < target_percent)
       env.sb.fail($sformatf(
                   "hard decisions agree on %0.3f %%, below %0.1f %%", percent, target_percent));
+    if (!desc.soft_en) return;
+
+    // Soft figures, valid only when no search was cut short
+    env.read(REG_COUNTER_0 + 4 * CNT_DEADLINE_IDX, deadline_stops);
+    llr_percent = (unclipped == 0) ? 0.0 : 100.0 * real'(within) / real'(unclipped);
+    $display(
+        "accuracy (make test, %s): %0d searches stopped at their deadline (counter), %0d early-stop beats",
+        target_name, deadline_stops, early_beats);
+    $display(
+        "accuracy (make test, %s): %0d of %0d unclipped LLRs within 1 LSB of float max-log, %0.3f %%, target at least %0.1f %%",
+        target_name, within, unclipped, llr_percent, target_llr_percent);
+    $display(
+        "accuracy (make test, %s): %0d clipped LLRs, %0d with the sign of the float max-log LLR",
+        target_name, clipped, clipped - clipped_wrong);
+    if (llr_ref.num() != expected_vectors)
+      env.sb.fail($sformatf("%0d LLR lines for %0d vectors", llr_ref.num(), expected_vectors));
+    if (deadline_stops != 0 || early_beats != 0)
+      env.sb.fail("searches were stopped early, the LLR figure does not hold for an unlimited search");
+    if (llr_percent < target_llr_percent)
+      env.sb.fail($sformatf(
+                  "LLRs within 1 LSB on %0.3f %% of unclipped bits, below %0.1f %%",
+                  llr_percent,
+                  target_llr_percent
+                  ));
+    if (clipped_wrong != 0)
+      env.sb.fail($sformatf("%0d clipped LLRs with the wrong sign", clipped_wrong));
   endtask
 endclass
 
@@ -167,9 +263,11 @@ endclass
 
 // Symbols of N vectors start every PERIOD cycles on a random Rayleigh channel
 // (entries CN(0, 0.25), so four unit-energy streams give unit power per
-// antenna). Every vector must leave with a detection result in its slot.
+// antenna). Every vector must leave with a detection result in its slot,
+// and every beat exactly at T0 + D + nC.
 class test_throughput extends sit_test;
   string       target_name;
+  bit          soft;
   int          symbol_count;
   int          modulation;
   int          cadence;
@@ -190,8 +288,9 @@ class test_throughput extends sit_test;
   int          counters      [COUNTERS];
 
   function new(sit_env test_env, string name, int symbols, int modulation_code, int d, int c,
-               int offer_period, int budget_policy, real snr);
+               int offer_period, int budget_policy, real snr, bit soft_mode = 1'b0);
     super.new(test_env);
+    soft = soft_mode;
     target_name = name;
     symbol_count = symbols;
     modulation = modulation_code;
@@ -247,6 +346,7 @@ class test_throughput extends sit_test;
     desc.latency_d = latency;
     foreach (desc.modulation[k]) desc.modulation[k] = modulation;
     desc.budget_policy = budget;
+    desc.soft_en = soft;
     void'($value$plusargs("TP_CAP=%d", desc.cap));
     void'($value$plusargs("TP_SNR=%f", snr_db));
     noise_power = 1.0 / $pow(10.0, snr_db / 10.0);
@@ -310,12 +410,14 @@ class test_throughput extends sit_test;
     end
 
     $display(
-        "throughput (make test, hard mode, %s): %0d vectors per %0d-cycle symbol period, %0d symbols, %0d vectors: %0d finished, %0d early stop at the deadline, %0d erased (%0d missing)",
-        target_name, vectors, worst_period, symbol_count, total_beats, total_finished, total_early,
+        "throughput (make test, %s mode, %s): %0d vectors per %0d-cycle symbol period, %0d symbols, %0d vectors: %0d finished, %0d early stop at the deadline, %0d erased (%0d missing)",
+        soft ? "soft" : "hard", target_name, vectors, worst_period, symbol_count, total_beats,
+        total_finished, total_early,
         total_erased, total_missing);
     $display(
-        "throughput (make test, hard mode, %s): counters late_dispatch=%0d deadline=%0d budget=%0d no_leaf=%0d late_result=%0d missing=%0d min_margin=%0d",
-        target_name, counters[CNT_LATE_IDX], counters[CNT_DEADLINE_IDX], counters[CNT_BUDGET_IDX],
+        "throughput (make test, %s mode, %s): counters late_dispatch=%0d deadline=%0d budget=%0d no_leaf=%0d late_result=%0d missing=%0d min_margin=%0d",
+        soft ? "soft" : "hard", target_name, counters[CNT_LATE_IDX], counters[CNT_DEADLINE_IDX],
+        counters[CNT_BUDGET_IDX],
         counters[CNT_NO_LEAF_IDX], counters[CNT_LATE_RES_IDX], counters[CNT_MISSING_IDX],
         counters[CNT_MARGIN_IDX]);
 
@@ -324,5 +426,16 @@ class test_throughput extends sit_test;
     if (counters[CNT_LATE_IDX] != 0 || counters[CNT_NO_LEAF_IDX] != 0 ||
         counters[CNT_LATE_RES_IDX] != 0 || counters[CNT_MISSING_IDX] != 0)
       env.sb.fail("a vector was late, missing or stopped with no leaf");
+
+    // Timing of every beat, measured by the scoreboard with the sink ready
+    $display(
+        "throughput (make test, %s mode, %s): %0d of %0d beats timed, D deviation %0d to %0d, C deviation %0d to %0d cycles",
+        soft ? "soft" : "hard", target_name, env.sb.timing_beats, total_beats, env.sb.d_dev_min,
+        env.sb.d_dev_max, env.sb.c_dev_min, env.sb.c_dev_max);
+    if (env.sb.timing_beats != total_beats)
+      env.sb.fail($sformatf("%0d of %0d beats timed", env.sb.timing_beats, total_beats));
+    if (env.sb.d_dev_min != 0 || env.sb.d_dev_max != 0 || env.sb.c_dev_min != 0 ||
+        env.sb.c_dev_max != 0)
+      env.sb.fail("D or C varied");
   endtask
 endclass
