@@ -508,7 +508,7 @@ endclass
 class test_soft_round_zero extends test_soft;
   int unsigned raised;
   int unsigned unclipped;
-  int unsigned within;
+  int unsigned in_lsb;
 
   function new(sit_env test_env);
     super.new(test_env);
@@ -537,7 +537,7 @@ class test_soft_round_zero extends test_soft;
                         ));
         end else if (size > 0.55 && size < real'(symbol.desc.llr_clip) - 1.0) begin
           unclipped++;
-          if (seen - reference <= 1.0 && reference - seen <= 1.0) within++;
+          if (seen - reference <= 1.0 && reference - seen <= 1.0) in_lsb++;
           else
             env.sb.fail($sformatf(
                         "sym %0d vec %0d LLR byte %0d is %0d, float LLR %0.3f",
@@ -573,7 +573,7 @@ class test_soft_round_zero extends test_soft;
     env.drain();
     $display(
         "round to zero: %0d bits with a float LLR below 0.45 raised to +-1, %0d of %0d other unclipped bits within one LSB",
-        raised, within, unclipped);
+        raised, in_lsb, unclipped);
     if (raised == 0) env.sb.fail("no LLR rounded to zero");
   endtask
 endclass

@@ -18,7 +18,7 @@ class test_accuracy extends test_gen_file;
 
   real         llr_ref[int][48];
   int unsigned unclipped;
-  int unsigned within;
+  int unsigned in_lsb;
   int unsigned clipped;
   int unsigned clipped_wrong;
 
@@ -87,7 +87,7 @@ class test_accuracy extends test_gen_file;
         real seen = real'(byte'(tdata[8*(12*k+b)+:8]));
         if (reference > -limit && reference < limit) begin
           unclipped++;
-          if (seen - reference <= 1.0 && reference - seen <= 1.0) within++;
+          if (seen - reference <= 1.0 && reference - seen <= 1.0) in_lsb++;
         end else begin
           clipped++;
           if ((seen < 0.0) != (reference < 0.0)) clipped_wrong++;
@@ -232,13 +232,13 @@ class test_accuracy extends test_gen_file;
 
     // Soft figures, valid only when no search was cut short
     env.read(REG_COUNTER_0 + 4 * CNT_DEADLINE_IDX, deadline_stops);
-    llr_percent = (unclipped == 0) ? 0.0 : 100.0 * real'(within) / real'(unclipped);
+    llr_percent = (unclipped == 0) ? 0.0 : 100.0 * real'(in_lsb) / real'(unclipped);
     $display(
         "accuracy (make test, %s): %0d searches stopped at their deadline (counter), %0d early-stop beats",
         target_name, deadline_stops, early_beats);
     $display(
         "accuracy (make test, %s): %0d of %0d unclipped LLRs within 1 LSB of float max-log, %0.3f %%, target at least %0.1f %%",
-        target_name, within, unclipped, llr_percent, target_llr_percent);
+        target_name, in_lsb, unclipped, llr_percent, target_llr_percent);
     $display(
         "accuracy (make test, %s): %0d clipped LLRs, %0d with the sign of the float max-log LLR",
         target_name, clipped, clipped - clipped_wrong);
@@ -267,7 +267,7 @@ endclass
 // and every beat exactly at T0 + D + nC.
 class test_throughput extends sit_test;
   string       target_name;
-  bit          soft;
+  bit          soft_output;
   int          symbol_count;
   int          modulation;
   int          cadence;
@@ -290,7 +290,7 @@ class test_throughput extends sit_test;
   function new(sit_env test_env, string name, int symbols, int modulation_code, int d, int c,
                int offer_period, int budget_policy, real snr, bit soft_mode = 1'b0);
     super.new(test_env);
-    soft = soft_mode;
+    soft_output = soft_mode;
     target_name = name;
     symbol_count = symbols;
     modulation = modulation_code;
@@ -346,7 +346,7 @@ class test_throughput extends sit_test;
     desc.latency_d = latency;
     foreach (desc.modulation[k]) desc.modulation[k] = modulation;
     desc.budget_policy = budget;
-    desc.soft_en = soft;
+    desc.soft_en = soft_output;
     void'($value$plusargs("TP_CAP=%d", desc.cap));
     void'($value$plusargs("TP_SNR=%f", snr_db));
     noise_power = 1.0 / $pow(10.0, snr_db / 10.0);
@@ -411,12 +411,12 @@ class test_throughput extends sit_test;
 
     $display(
         "throughput (make test, %s mode, %s): %0d vectors per %0d-cycle symbol period, %0d symbols, %0d vectors: %0d finished, %0d early stop at the deadline, %0d erased (%0d missing)",
-        soft ? "soft" : "hard", target_name, vectors, worst_period, symbol_count, total_beats,
+        soft_output ? "soft" : "hard", target_name, vectors, worst_period, symbol_count, total_beats,
         total_finished, total_early,
         total_erased, total_missing);
     $display(
         "throughput (make test, %s mode, %s): counters late_dispatch=%0d deadline=%0d budget=%0d no_leaf=%0d late_result=%0d missing=%0d min_margin=%0d",
-        soft ? "soft" : "hard", target_name, counters[CNT_LATE_IDX], counters[CNT_DEADLINE_IDX],
+        soft_output ? "soft" : "hard", target_name, counters[CNT_LATE_IDX], counters[CNT_DEADLINE_IDX],
         counters[CNT_BUDGET_IDX],
         counters[CNT_NO_LEAF_IDX], counters[CNT_LATE_RES_IDX], counters[CNT_MISSING_IDX],
         counters[CNT_MARGIN_IDX]);
@@ -430,7 +430,7 @@ class test_throughput extends sit_test;
     // Timing of every beat, measured by the scoreboard with the sink ready
     $display(
         "throughput (make test, %s mode, %s): %0d of %0d beats timed, D deviation %0d to %0d, C deviation %0d to %0d cycles",
-        soft ? "soft" : "hard", target_name, env.sb.timing_beats, total_beats, env.sb.d_dev_min,
+        soft_output ? "soft" : "hard", target_name, env.sb.timing_beats, total_beats, env.sb.d_dev_min,
         env.sb.d_dev_max, env.sb.c_dev_min, env.sb.c_dev_max);
     if (env.sb.timing_beats != total_beats)
       env.sb.fail($sformatf("%0d of %0d beats timed", env.sb.timing_beats, total_beats));
