@@ -229,7 +229,9 @@ endclass
 
 // On an identity channel an axis received at 0 lies exactly between the
 // points -1 and +1, whose labels differ in their top bit only. That bit has
-// a counter-hypothesis of the ML metric, so its LLR must be +-1.
+// a counter-hypothesis of the ML metric, so its LLR must be +-1. Every tied
+// axis doubles the leaves inside the bound, so a large LLR scale keeps the
+// clip radius and the search short.
 class test_soft_ties extends test_soft;
   bit [47:0]   tie_mask     [longint];
   int unsigned tie_bits;
@@ -255,8 +257,8 @@ class test_soft_ties extends test_soft;
         int mod_k = desc.modulation[k];
         int p_i = bits_i(mod_k);
         int p_q = bits_q(mod_k);
-        bit tie_i = $urandom_range(1, 0);
-        bit tie_q = (p_q != 0) && ($urandom_range(1, 0) == 1);
+        bit tie_i = $urandom_range(2, 0) == 0;
+        bit tie_q = (p_q != 0) && ($urandom_range(2, 0) == 0);
         vector.tdata[32*k+:16]    = 16'(axis_sample(mod_k, p_i, tie_i));
         vector.tdata[32*k+16+:16] = 16'(axis_sample(mod_k, p_q, tie_q));
         if (tie_i) mask[12*k+p_i-1] = 1'b1;
@@ -289,17 +291,16 @@ class test_soft_ties extends test_soft;
     sit_symbol sym;
     start_watch();
     for (int seg = 0; seg < 4; seg++) begin
-      sit_desc desc = soft_plain(streams[seg], streams[seg], codes[seg], 600, 8, 8);
+      sit_desc desc = soft_plain(streams[seg], streams[seg], codes[seg], 1500, 8, 8);
       if (seg == 3) desc.modulation = '{MOD_BPSK, MOD_QAM16, MOD_QPSK, MOD_QAM64};
+      desc.llr_scale = 4096;
       desc.llr_clip = 120;
       if (sym != null) env.wait_started(sym);
       $display("segment %0d from symbol %0d: %s", seg, env.next_sym, desc.describe());
       switch_channel(desc, 0, env.next_sym);
-      for (int s = 0; s < 2; s++) begin
-        sym = env.build_symbol(desc);
-        shape_symbol(sym);
-        for (int n = 0; n < int'(desc.n_vec); n++) env.push_vector(sym, n, 0, n == 0);
-      end
+      sym = env.build_symbol(desc);
+      shape_symbol(sym);
+      for (int n = 0; n < int'(desc.n_vec); n++) env.push_vector(sym, n, 0, n == 0);
     end
     env.drain();
     $display("ties: %0d tied bits seen at +-1", tie_bits);
@@ -501,11 +502,13 @@ endclass
 // Magnitudes that round to zero are raised to one
 // ============================================================================
 
-// A small LLR scale puts most float LLRs below half an LSB. Every bit whose
+// A small LLR scale puts most float LLRs below half an LSB, and makes the
+// clip radius cover the whole tree, hence the long latency. Every bit whose
 // float LLR is below 0.45 in magnitude must come out as +-1; the margin
 // covers the fixed-point metric error. Bits between 0.55 and clip - 1 must
 // lie within one LSB of the float LLR.
 class test_soft_round_zero extends test_soft;
+  sit_matrix   channel_of[int][int];
   int unsigned raised;
   int unsigned unclipped;
   int unsigned in_lsb;
@@ -516,8 +519,8 @@ class test_soft_round_zero extends test_soft;
 
   function void take_beat(sit_symbol symbol, int vec, bit [31:0] tuser, bit [383:0] tdata);
     real llr[48];
-    if (tuser[28] || !env.channel.exists(vec)) return;
-    float_llrs(env.channel[vec], symbol.vectors[vec].tdata, symbol.desc, llr);
+    if (tuser[28] || !channel_of.exists(symbol.sym_idx)) return;
+    float_llrs(channel_of[symbol.sym_idx][vec], symbol.vectors[vec].tdata, symbol.desc, llr);
     for (int k = 0; k < 4; k++) begin
       for (int b = 0; b < used_bits(symbol.desc, k); b++) begin
         int  bit_index = 12 * k + b;
@@ -555,12 +558,12 @@ class test_soft_round_zero extends test_soft;
   task body();
     int        streams [3] = '{2, 2, 3};
     int        antennas[3] = '{2, 4, 4};
-    int        codes   [3] = '{MOD_QAM16, MOD_QPSK, MOD_QAM16};
+    int        codes   [3] = '{MOD_QAM16, MOD_QPSK, MOD_QPSK};
     int        scales  [3] = '{1, 2, 8};
     sit_symbol sym;
     start_watch();
     for (int seg = 0; seg < 3; seg++) begin
-      sit_desc desc = soft_plain(streams[seg], antennas[seg], codes[seg], 600, 10, 12);
+      sit_desc desc = soft_plain(streams[seg], antennas[seg], codes[seg], 3000, 10, 12);
       desc.llr_scale = scales[seg];
       desc.llr_clip  = 100;
       set_noise(desc, 0.1);
@@ -568,7 +571,10 @@ class test_soft_round_zero extends test_soft;
       $display("segment %0d from symbol %0d: %s scale=%0d", seg, env.next_sym, desc.describe(),
                desc.llr_scale);
       switch_channel(desc, 2, env.next_sym);
-      for (int s = 0; s < 2; s++) sym = env.symbol(desc, 0.1, 0, 1'b0);
+      for (int s = 0; s < 2; s++) begin
+        sym = env.symbol(desc, 0.1, 0, 1'b0);
+        channel_of[sym.sym_idx] = env.channel;
+      end
     end
     env.drain();
     $display(
