@@ -55,6 +55,9 @@ model of the QR section (``python3 dv/gen/fixed_point_study.py --check-qrd
 Results
 =======
 
+Every run below uses the specified 40-bit PED with 20 fraction bits, which
+is the default of the study (``--ped-frac 20``).
+
 4x4 16-QAM
 ----------
 
@@ -65,18 +68,18 @@ following table (``python3 dv/gen/fixed_point_study.py --vectors 500 --snr
 =====  ======  ======  =======  =======  ========  ========  =======  ======
 MMSE   SNR     agree   ser_fx   ser_fl   dmet_rms  dmet_max  ctr_sat  in_sat
 =====  ======  ======  =======  =======  ========  ========  =======  ======
-off    10      100.0   0.4765   0.4765   0.0025    0.0043    0        0
-off    15      100.0   0.1700   0.1700   0.0078    0.0129    0        0
-off    20      100.0   0.0180   0.0180   0.0240    0.0433    0        0
-off    25      100.0   0        0        0.0729    0.1260    0        0
-off    30      100.0   0        0        0.2228    0.3754    0        0
-off    35      100.0   0        0        0.6399    1.0744    0        0
-on     10      99.8    0.5215   0.5225   0.0026    0.0043    0        0
-on     15      100.0   0.2095   0.2095   0.0078    0.0142    0        0
-on     20      100.0   0.0105   0.0105   0.0243    0.0421    0        0
-on     25      100.0   0        0        0.0737    0.1279    0        0
-on     30      100.0   0        0        0.2197    0.3507    0        0
-on     35      100.0   0        0        0.6342    1.1339    0        0
+off    10      100.0   0.4765   0.4765   0.0005    0.0029    0        0
+off    15      100.0   0.1700   0.1700   0.0009    0.0044    0        0
+off    20      100.0   0.0180   0.0180   0.0017    0.0068    0        0
+off    25      100.0   0        0        0.0033    0.0179    0        0
+off    30      100.0   0        0        0.0059    0.0219    0        0
+off    35      100.0   0        0        0.0092    0.0364    0        0
+on     10      100.0   0.5225   0.5225   0.0004    0.0015    0        0
+on     15      100.0   0.2095   0.2095   0.0010    0.0042    0        0
+on     20      100.0   0.0105   0.0105   0.0018    0.0080    0        0
+on     25      100.0   0        0        0.0033    0.0144    0        0
+on     30      100.0   0        0        0.0058    0.0329    0        0
+on     35      100.0   0        0        0.0109    0.0404    0        0
 =====  ======  ======  =======  =======  ========  ========  =======  ======
 
 Larger constellations
@@ -90,56 +93,49 @@ dv/gen/fixed_point_study.py --vectors 300 --streams S --antennas S --mod M
 ==========  =====  ======  ======  =======  =======  ========  ========
 Modulation  Size   SNR     agree   ser_fx   ser_fl   dmet_rms  dmet_max
 ==========  =====  ======  ======  =======  =======  ========  ========
-64-QAM      2x2    20      100.0   0.3050   0.3050   0.0240    0.0417
-64-QAM      2x2    25      99.67   0.0783   0.0783   0.0736    0.1318
-64-QAM      2x2    30      100.0   0.0117   0.0117   0.2161    0.3896
-64-QAM      2x2    35      100.0   0        0        0.6008    1.2783
-256-QAM     2x2    25      97.67   0.3917   0.3917   0.0726    0.1285
-256-QAM     2x2    30      98.00   0.1317   0.1350   0.2215    0.4396
-256-QAM     2x2    35      99.00   0.0200   0.0233   0.5937    1.2069
-256-QAM     2x2    40      100.0   0        0        1.3768    3.5084
-1024-QAM    1x1    30      92.33   0.3367   0.3400   0.2104    0.4645
-1024-QAM    1x1    35      92.00   0.1667   0.1733   0.5739    1.5151
-1024-QAM    1x1    40      93.67   0.0567   0.0433   1.1105    3.1940
-1024-QAM    1x1    45      94.00   0.0567   0.0200   2.2255    12.2419
-4096-QAM    1x1    35      74.33   0.3833   0.3833   0.5863    1.3376
-4096-QAM    1x1    40      73.00   0.2933   0.2133   1.5411    4.0356
-4096-QAM    1x1    45      80.67   0.1933   0.0533   3.7130    15.1527
-4096-QAM    1x1    50      79.67   0.2033   0.0233   8.5039    29.1879
+64-QAM      2x2    20      100.0   0.3050   0.3050   0.0011    0.0046
+64-QAM      2x2    25      100.0   0.0783   0.0783   0.0021    0.0123
+64-QAM      2x2    30      100.0   0.0117   0.0117   0.0049    0.0326
+64-QAM      2x2    35      100.0   0        0        0.0078    0.0306
+256-QAM     2x2    25      99.67   0.3900   0.3917   0.0024    0.0102
+256-QAM     2x2    30      100.0   0.1350   0.1350   0.0064    0.0316
+256-QAM     2x2    35      100.0   0.0233   0.0233   0.0126    0.0511
+256-QAM     2x2    40      100.0   0        0        0.0219    0.0885
+1024-QAM    1x1    30      100.0   0.3400   0.3400   0.0078    0.0329
+1024-QAM    1x1    35      99.67   0.1700   0.1733   0.0173    0.0892
+1024-QAM    1x1    40      100.0   0.0433   0.0433   0.0309    0.1464
+1024-QAM    1x1    45      100.0   0.0200   0.0200   0.0775    0.4658
+4096-QAM    1x1    35      98.33   0.3833   0.3833   0.0193    0.1003
+4096-QAM    1x1    40      99.33   0.2133   0.2133   0.0373    0.2132
+4096-QAM    1x1    45      100.0   0.0533   0.0533   0.0884    0.3764
+4096-QAM    1x1    50      99.67   0.0233   0.0233   0.1092    0.8065
 ==========  =====  ======  ======  =======  =======  ========  ========
 
 No center and no input sample saturated in any run. With MMSE on, 2x2
-64-QAM gives the same picture (agree 99.67 % to 100 %).
+64-QAM agrees with floating point in every vector at 20, 25, 30 and 35 dB
+(``--streams 2 --antennas 2 --mod 3 --snr 20 25 30 35 --mmse 1``).
 
 Findings
 ========
 
-The formats support hard detection up to 256-QAM. For 16-QAM and 64-QAM the
-fixed-point decision equals the float decision in at least 99.67 % of the
-vectors at every SNR, and the symbol error rates differ by at most 0.002. For 256-QAM the
-rare differences are between leaves whose float metrics are within the
-metric error, and the error rates stay equal within the statistics.
+The formats support hard detection up to 4096-QAM. For 16-QAM, 64-QAM and
+MMSE on or off, the fixed-point decision equals the float decision in every
+vector at every SNR. For 256-QAM to 4096-QAM the rare differences are
+between leaves whose float metrics lie within the metric error, and the
+symbol error rates are equal within 0.004 at every point.
 
-The PED format is too narrow for 1024-QAM and 4096-QAM. The increment
-:math:`\lfloor d^2 / 2^{20} \rfloor` keeps 12 fraction bits of a metric in
-which neighbouring points of a unit-energy constellation lie
-:math:`4K^2` apart, that is :math:`1.5 \cdot 10^{-3}` for 4096-QAM (6 PED
-LSB) and :math:`5.9 \cdot 10^{-3}` for 1024-QAM (24 PED LSB). Leaves near a
-decision boundary then get equal or swapped metrics, and equal metrics go to
-the lower index. At 50 dB the
-4096-QAM symbol error rate is 0.20 against 0.023 in floating point, and at
-45 dB the 1024-QAM rate is 0.057 against 0.020. With 20 fraction bits in the
-PED, and nothing else changed, 4096-QAM agrees with floating point in 98.3 %
-to 100 % of the vectors and the symbol error rates are equal at every point
-(``python3 dv/gen/fixed_point_study.py --vectors 300 --streams 1 --antennas
-1 --mod 6 --snr 35 40 45 50 --mmse 0 --ped-frac 20``: 0.3833, 0.2133,
-0.0533 and 0.0233 for both).
+The earlier 32-bit PED with 12 fraction bits kept too little of a metric in
+which neighbouring points of 4096-QAM lie :math:`4K^2 = 1.5 \cdot 10^{-3}`
+apart. With it, 4096-QAM 1x1 at 50 dB has a symbol error rate of 0.203
+against 0.023 in floating point, and agrees with floating point in 79.67 %
+of the vectors (the 4096-QAM command above with ``--ped-frac 12``). The 20
+fraction bits remove that loss.
 
-The metric error grows relative to σ² as the SNR rises, because its absolute
-size is fixed by the PED LSB and the Q^H and R formats. At 35 dB it reaches
-0.6 σ² RMS for 16-QAM and 64-QAM. Hard decisions are not affected, but a
-soft output that divides metric differences by σ² will see LLR errors of
-that size at high SNR.
+The metric error still grows relative to σ² as the SNR rises, because its
+absolute size is fixed by the Q^H and R formats. For 16-QAM it is 0.009 σ²
+RMS at 35 dB, against 0.64 σ² with 12 fraction bits, so an LLR formed from
+a metric difference divided by σ² carries an error of about 0.01 LLR per
+unit of LLR scale.
 
 Test vectors
 ============
@@ -163,6 +159,14 @@ expected.txt  one line per data vector, ``sym vec | idx ... | llr ...``:
               the I and Q point indices of every input stream of the float
               exhaustive ML decision, then the 12 float max-log LLRs of
               every stream, :math:`(d_1 - d_0)/\sigma^2`
+llr.txt       one line per data vector, ``sym vec | clip | L ...``: the
+              LLR clip of the descriptor, then the float max-log LLR of
+              every bit of every stream in LLR units,
+              :math:`s\,(d_1 - d_0)/\sigma^2_k` with s = ``llr_scale`` /
+              256, the programmed σ² and the quantized samples, unclipped
+tx.txt        one line per data vector, ``sym vec | idx ...``: the I and Q
+              point indices of the transmitted point of every input stream,
+              in the order of expected.txt
 channel.txt   float sorted QR per subcarrier (permutation and
               :math:`|r_{kk}|`), for reference
 meta.txt      seed, SNR, σ², channel scale and saturated sample count
