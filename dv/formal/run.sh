@@ -22,6 +22,8 @@ proofs=(
   "sched_order     sit_fv_sched.sby    order_bmc     bounded"
   "sched_progress  sit_fv_sched.sby    progress_bmc  bounded"
   "sched_cover     sit_fv_sched.sby    order_cover   cover"
+  "sched_pool      sit_fv_sched.sby    pool_bmc      bounded"
+  "sched_pool_cov  sit_fv_sched.sby    pool_cover    cover"
   "tse             sit_fv_tse.sby      prove         full"
   "tse_cover       sit_fv_tse.sby      cover         cover"
   "reorder         sit_fv_reorder.sby  bmc           bounded"
