@@ -30,7 +30,7 @@ localparam int REG_LABEL_Q_0 = 'h100;
 localparam int REG_COUNTER_0 = 'h200;
 
 localparam int LABEL_WORDS = 21;
-localparam int COUNTERS = 15;
+localparam int COUNTERS = 16;
 
 // ============================================================================
 // Codes

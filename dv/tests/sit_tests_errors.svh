@@ -499,7 +499,7 @@ class test_err_apb extends sit_test;
         'h0FC,
         'h154,
         'h1FC,
-        'h23C,
+        'h240,
         'h400,
         'hFFC
     };
