@@ -10,7 +10,8 @@ Method
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it, and each
 fault below comes with its failing case. A second reading of the plan and the
-requirements added the cases of the second table. Every fix is in the
+requirements added the cases of the second table, and a reading of the
+channel path added row 19. Every fix is in the
 specification, and every row names the test or run that covers it. Test
 names are those of ``dv/tests/tests.list`` (``make test``) unless another
 target is named.
@@ -23,16 +24,17 @@ The faults of the first review are listed in the following table.
 ====  ==================================================  ========  ==================================================  ==========================================
 No.   Failing case                                        Severity  Fix                                                 Covered by
 ====  ==================================================  ========  ==================================================  ==========================================
-1     The engine's node loop put a subtract before a      serious   The PED is formed as (z − g·s)² from a scaled       ``make synth`` of sit_tse at 1,876 ps;
-      multiply and a multiply before a subtract in one              residual kept beside every center, with g·s         the engine bench (``dv/tse/run.sh``)
-      stage, and the soft threshold recompute sat                   merged into the subtract. In hard mode the leaf     against exhaustive ML under the same
-      between stage 4 and the next stage 1.                         and prune compares of stage 4 run in parallel.      metric
-                                                                    The soft threshold unit with its fixed lag is
-                                                                    part of the soft search, not yet built.
+1     The engine's node loop put a subtract before a      serious   The PED is formed as (z − g·s)² from a scaled       ``make synth`` of sit_tse and of sit_top
+      multiply and a multiply before a subtract in one              residual kept beside every center, with g·s         at 1,876 ps; the engine bench
+      stage, and the soft threshold recompute sat                   merged into the subtract. The leaf and prune        (``dv/tse/run.sh``) against exhaustive
+      between stage 4 and the next stage 1.                         compares of stage 4 run in parallel. The soft       ML and max-log under the same metric,
+                                                                    threshold unit follows stage 4 and prunes stored    both modes
+                                                                    nodes four cycles after a leaf, and passes before
+                                                                    that use the previous bound, which never rises.
 2     A pool stop ends all 64 contexts at once with       serious   Results are granted oldest slot first across all    ``rev2_cap_stop`` (cap stops at C = 4
-      C = 6, and round-robin arbitration delivers an                engines and the erasure port, one transfer per      with every context busy). A simultaneous
-      engine's fourth result far past L_tail, so a                  four cycles, and an engine's port belongs to its    stop of all contexts needs the pooled
-      searched vector goes out as missing.                          oldest busy context. L_tail covers one transfer     budget, which is not yet built.
+      C = 6, and round-robin arbitration delivers an                engines and the erasure port, one transfer per      with every context busy),
+      engine's fourth result far past L_tail, so a                  four cycles, and an engine's port belongs to its    ``rev2_pool_stop_all`` (one pool stop of
+      searched vector goes out as missing.                          oldest busy context. L_tail covers one transfer     all 64 contexts at C = 4)
                                                                     in progress plus its own.
 3     A vector that arrives after its slot gets an        serious   ROB valid bits and slot tags are reset flops. A     ``rev3_late_input``,
       erasure result that is written into a reused ROB              write is accepted only before its slot closes, a    ``rev3_reset_skip``,
@@ -58,11 +60,10 @@ No.   Failing case                                        Severity  Fix         
 8     The egress raised tvalid only with tready, and a    minor     tvalid rises at the slot whatever tready does,      ``rev8_wait_valid``,
       drop discarded the beat already shown.                        and a shown beat stays until it is taken.           ``rev8_drop_shown``, handshake
                                                                                                                         assertions of the testbench
-9     Pools chosen by symbol parity are shared by two     minor     The pool is chosen by a bit that toggles at every   not yet covered, the pooled budget is
-      symbols in flight once a symbol is skipped.                   admitted symbol (``pool_sel`` of the tag).          not yet built
-10    An LLR that rounds to zero has no sign.             minor     A nonzero-bit magnitude of 0 is raised to 1.        scoreboard sign check on every
-                                                                                                                        non-erased LLR; the soft LLRs where the
-                                                                                                                        rounding applies are not yet built
+9     Pools chosen by symbol parity are shared by two     minor     The pool is chosen by a bit that toggles at every   ``rev9_pool_skip``
+      symbols in flight once a symbol is skipped.                   admitted symbol (``pool_sel`` of the tag).
+10    An LLR that rounds to zero has no sign.             minor     A nonzero-bit magnitude of 0 is raised to 1.        ``soft_round_zero``; scoreboard sign
+                                                                                                                        check on every non-erased LLR
 11    A 16-beat slack FIFO of wide beats would need a     minor     The slack lives in the ROB, and dispatch is gated   ``backpressure``
       one-port macro that cannot push and pop in one                by slot time, so backpressure never moves a
       cycle.                                                        dispatch.
@@ -84,16 +85,27 @@ No.   Failing case                                        Severity  Fix         
 14    The metric rebuilt from R normalized by a tiny      serious   The R record holds the unnormalized R. Residuals    engine bench near-singular cases, QRD
       r_kk loses the interference of the upper streams.             are updated with R·K, and normalized centers only   bench singular cases (``dv/qrd/run.sh``)
                                                                     propose candidates.
-15    After more than 2^31 idle cycles an old window      serious   Each symbol's window is tracked by a flag that is   ``long_idle`` (an idle gap far shorter
-      end appears to lie in the future and the next                 cleared when its last slot passes, and the time     than 2^31 cycles; the counter wrap
-      symbol is held for seconds.                                   comparison applies only while it is set.            itself is not simulated)
+15    After more than 2^31 idle cycles an old window      serious   Each symbol's window is tracked by a flag that is   ``long_idle`` (a short idle gap);
+      end appears to lie in the future and the next                 cleared when its last slot passes, and the time     ``make formal`` ``ingress_admit``, the
+      symbol is held for seconds.                                   comparison applies only while it is set.            admission rule proved across the wrap
+                                                                                                                        of an 8-bit cycle counter
 16    Nothing defines where an upload ends, so one bad    serious   Uploads carry first and last markers. An upload     ``upload_bad_last``, ``err_chan_outside``
       matrix can leave an upload open and misalign the              ends with its last matrix, written or discarded,
       banks.                                                        and a new first marker ends an open upload.
-17    Siblings ordered by a rounded center but pruned by  serious   The sliced point is corrected once with z − g·s     engine bench against exhaustive ML
-      a separately rounded residual can abandon a                   and the zigzag direction is taken from it, so the   under the same metric. A center error
-      closer sibling.                                               order follows the pruning metric.                   of a spacing or more remains open.
+17    Siblings ordered by a rounded center but pruned by  serious   The sliced point is corrected once with z − g·s     engine bench near-singular and
+      a separately rounded residual can abandon a                   and the zigzag direction is taken from it. A        off-center runs (``dv/tse/run.sh``,
+      closer sibling.                                               pass checks with the same distance that the         modes 5 and 6) against exhaustive ML
+                                                                    corrected point lies within one unit of z/g. If     and max-log, both modes
+                                                                    it does not, the siblings are unordered and are
+                                                                    judged by their parent's PED, so any center
+                                                                    error is safe.
 18    Waiting beats that span two symbols leave the       minor     The symbol of the oldest waiting beat is dropped    ``drop_two_symbols``
       dropped symbol undefined.                                     and later symbols are kept. The beat on the port
                                                                     does not count towards the 16.
+19    A matrix of an upload discarded at a channel flip,  serious   None needed in the RTL. The flip symbol is held     ``rev19_discarded_matrix``;
+      already inside the QR unit, is written into its               until the channel FIFO, the QR unit and the         ``make formal`` ``ingress_flip``
+      bank after that bank has drained and a new upload             channel memory's write sequencer are empty, and
+      started there.                                                later beats of the discarded upload are dropped,
+                                                                    so no such matrix exists. The input section
+                                                                    states the rule.
 ====  ==================================================  ========  ==================================================  ==========================================
