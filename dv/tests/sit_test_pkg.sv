@@ -56,7 +56,8 @@ package sit_test_pkg;
           "missing",
           "drop",
           "vectors_out",
-          "min_margin"
+          "min_margin",
+          "pool_exhausted"
       };
       string line = "counters:";
       int value;
