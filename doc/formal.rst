@@ -7,7 +7,8 @@ Situla-SD Formal Proofs
 Method
 ======
 
-The dispatch unit, the tree search engine and the reorder buffer are proved
+The dispatch unit with its node pools, the tree search engine, the reorder
+buffer and the admission rule of the input are proved
 with SymbiYosys on reduced configurations. Each unit is instantiated in a
 small wrapper under ``dv/formal`` that drives its inputs from free values,
 restricts them to the behaviour that the interface specification allows of
@@ -84,7 +85,9 @@ a_load_engine,         a load names an existing engine and context       depth 2
 a_load_ctx
 a_load_free            no load goes to a busy context                    depth 25    pass
 a_stop_busy            a deadline stop reaches only a busy context       depth 25    pass
-a_no_budget_stop       ``stop_o.budget`` is never raised                 depth 25    pass
+a_no_budget_stop       without the pool environment, ``stop_o.budget``  depth 25    pass
+                       is never raised
+a_budget_busy          a budget stop reaches only a busy context         depth 25    pass
 a_progress             while A waits, some vector leaves at least        depth 25    pass
                        every 12 cycles, so A leaves
 =====================  ================================================  ==========  ======
@@ -93,13 +96,42 @@ Together, these properties mean that every accepted vector leaves the queue
 exactly once, in order, as a load or an erasure. The cover task reaches an
 erasure of A, a load of B after A has left, and a full queue while A waits.
 
+Node pools
+----------
+
+The pool task (``POOL_ENV``) runs the same wrapper with one engine of two
+contexts and a pooled descriptor in both applied slots, at least as large as
+the first-leaf reserve of its symbol, as the commit check ensures. Symbols
+of 8 to 64 vectors are admitted freely. The engine contexts follow the
+search's own contract: a context passes only in its slot cycles, records
+its first leaf with its L-th pass and reports it four cycles later, obeys a
+budget pulse once it holds a leaf, and may end at any time, as a deadline
+stop allows.
+
+=====================  ================================================  ==========  ======
+Property               Statement                                         Kind        Result
+=====================  ================================================  ==========  ======
+a_pool_floor           an active pool never falls below its reserve by   depth 24    pass
+                       more than the stated bound (the overshoot of the
+                       exhausting cycle, the passes between the compare
+                       and the obeyed pulse, and L passes of every
+                       context still without a leaf)
+=====================  ================================================  ==========  ======
+
+The cover task reaches an exhausted pool, a budget pulse, a pass after the
+pulse of a context without a leaf, and a first leaf after exhaustion. With
+the allowed overshoot set to zero the proof finds a counterexample at step
+17. With two engines a run to depth 30 did not finish within 25 minutes,
+so the proof is bounded at one engine.
+
 Search engine
 =============
 
 The wrapper loads contexts that are free, with ``n_levels`` of 2, 4, 6 or 8,
 and drives the stop pulses and ``res_ready_i`` freely. Every data output of
-the pass pipeline (PEDs, orders, indices, residuals and centers) is a cut
-point. The valid bit, context, level and source of each pass stay exact.
+the pass pipeline (PEDs, orders, indices, labels, residuals and centers)
+and every output of the threshold unit (bound, thresholds and prune flags)
+is a cut point. The valid bit, context, level and source of each pass stay exact.
 The bounds below therefore hold for every outcome of the metric compares.
 
 The properties are listed in the following table.
@@ -124,6 +156,8 @@ a_stop_own_result        with no other context busy, five cycles after   full   
                          result or the context is free
 a_result_owner,          a result is offered only for a busy context     full        pass
 a_result_busy
+a_valid_by_write         a buffer entry becomes valid only by the write  full        pass
+                         of a pass, so a threshold round only clears
 =======================  ==============================================  ==========  ======
 
 The cover task reaches a valid buffer entry at level 7 of an eight-level
@@ -262,10 +296,16 @@ Proof             Kind                Depth  Time (s)     Result
 sched_order       bounded             25     296          pass
 sched_progress    bounded             25     255          pass
 sched_cover       covers (3)          24     173          pass
+sched_pool        bounded             24     73           pass
+sched_pool_cov    covers (4)          24     ---          pass
 tse               full proof          ---    401          pass
 tse_cover         covers (4)          24     372          pass
 reorder           bounded             22     368          pass
 reorder_cover     covers (5)          32     405          pass
+ingress_admit     full proof          ---    104          pass
+ingress_flip      full proof          ---    100          pass
+ingress_cover     covers (2)          48     49           pass
+flip_cover        covers (2)          48     18           pass
 ================  ==================  =====  ===========  ======
 
 Bench assertions
@@ -275,7 +315,8 @@ The checkers in the following table hold the same properties as
 concurrent assertions, on the full configuration and the real neighbours of
 each unit. They check every vector and every slot, not only A, B and W. The
 file ``dv/formal/sit_fv_bind.sv`` binds them into the units, and
-``dv/formal/sva.f`` lists the four files for the bench.
+``dv/formal/sva.f`` lists the files for the bench. The ingress checker binds
+itself.
 
 =========================  =================  ===============================================
 File                       Bound into         Properties
@@ -288,6 +329,8 @@ sit_fv_tse_sva.sv          ``sit_tse``        stack bounds, no pass after a stop
                                               within five cycles
 sit_fv_reorder_sva.sv      ``sit_reorder``    hold, order, content of every slot, missing
                                               beats, ``tlast``, timing with the port ready
+sit_fv_ingress_sva.sv      ``sit_ingress``    admission rules, idle channel path at a flip,
+                                              no stale matrix after a flip
 =========================  =================  ===============================================
 
 Limitations
