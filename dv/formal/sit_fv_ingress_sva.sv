@@ -143,9 +143,11 @@ module sit_fv_ingress_sva
     end
   end
 
+  // The release edge samples the last reset cycle, which disable iff does
+  // not cover: tready is low there whatever the rules
   a_ingress_admit :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   offered_start |-> (s_axis_tready == rules_hold));
+                   offered_start |-> (s_axis_tready == (rst_n && rules_hold)));
   a_ingress_t_first :
   assert property (@(posedge clk) disable iff (!rst_n)
                    sym_valid_o |-> (sym_t_first == TIME_W'(first_q)));
