@@ -11,6 +11,10 @@ set -u
 cd "$(dirname "$0")/../.."
 
 build="${FORMAL_BUILD:-build/formal}"
+case "$build" in
+  /*) ;;
+  *) build="$PWD/$build" ;;
+esac
 limit="${LIMIT:-570}"
 mkdir -p "$build"
 
@@ -58,7 +62,7 @@ fi
 
 run_proof() {
   local name="$1" file="$2" task="$3"
-  local dir="$PWD/$build/$name"
+  local dir="$build/$name"
   local start end
   start=$(date +%s)
   (cd dv/formal && timeout "$limit" sby -f -d "$dir" "$file" "$task") >"$build/$name.log" 2>&1
