@@ -213,7 +213,8 @@ module sit_llr
   logic           [       PED_W-1:0]              radius1;
   logic                                           keep1;
   logic           [BITS_PER_STR-1:0][DELTA_W-1:0] delta1;
-  logic           [BITS_PER_STR-1:0]              clipped1;
+  logic           [BITS_PER_STR-1:0]              beyond1;
+  logic           [BITS_PER_STR-1:0]              below1;
 
   logic                                           valid1_q;
   lane_ctrl_t                                     ctrl1_q;
@@ -223,7 +224,9 @@ module sit_llr
   logic           [             2:0]              bits_q1_q;
   logic           [      MULT_W-1:0]              mult1_q;
   logic           [BITS_PER_STR-1:0][DELTA_W-1:0] delta1_q;
-  logic           [BITS_PER_STR-1:0]              clipped1_q;
+  logic           [BITS_PER_STR-1:0]              beyond1_q;
+  logic           [BITS_PER_STR-1:0]              below1_q;
+  logic           [       PED_W-1:0]              radius1_q;
   logic                                           keep1_q;
   logic           [      CLIP_W-1:0]              clip1_q;
 
@@ -250,16 +253,15 @@ module sit_llr
 
   // A bit at or beyond the clip radius gets the clip, because the radius is
   // rounded up. The others have a product below 2^(32 + CLIP_W), so delta
-  // and the product sum are kept to that width. A zero multiplier has an
-  // all-ones radius but must give a magnitude of one, so it never clips.
+  // and the product sum are kept to that width. A difference that does not
+  // fit that width lies beyond every radius of a nonzero multiplier.
   always_comb begin
     for (int unsigned entry = 0; entry < BITS_PER_STR; entry++) begin
-      logic [  PED_W:0] difference;
-      logic [PED_W+1:0] excess;
-      difference      = {1'b0, cbar0_q[entry]} - {1'b0, head_q.lambda_ml};
-      excess          = {2'b00, cbar0_q[entry]} - {2'b00, head_q.lambda_ml} - {2'b00, radius1};
-      delta1[entry]   = difference[PED_W] ? '0 : DELTA_W'(difference);
-      clipped1[entry] = !excess[PED_W+1] && (mult1 != '0);
+      logic [PED_W:0] difference;
+      difference     = {1'b0, cbar0_q[entry]} - {1'b0, head_q.lambda_ml};
+      delta1[entry]  = difference[PED_W] ? '0 : DELTA_W'(difference);
+      beyond1[entry] = !difference[PED_W] && (difference[PED_W-1:DELTA_W] != '0);
+      below1[entry]  = difference[PED_W];
     end
   end
 
@@ -283,7 +285,9 @@ module sit_llr
       bits_q1_q      <= pam_bits_q(modulation1);
       mult1_q        <= mult1;
       delta1_q       <= delta1;
-      clipped1_q     <= clipped1;
+      beyond1_q      <= beyond1;
+      below1_q       <= below1;
+      radius1_q      <= radius1;
       keep1_q        <= keep1;
       clip1_q        <= desc1.desc.llr_clip;
     end
@@ -344,6 +348,7 @@ module sit_llr
   logic       [BITS_PER_STR-1:0][    MID_W-1:0] cross_a2_q;
   logic       [BITS_PER_STR-1:0][    MID_W-1:0] cross_b2_q;
   logic       [BITS_PER_STR-1:0][   HIGH_W-1:0] high2_q;
+  logic       [BITS_PER_STR-1:0]                clipped2;
   logic       [BITS_PER_STR-1:0]                clipped2_q;
   logic                                         keep2_q;
   logic       [      CLIP_W-1:0]                clip2_q;
@@ -357,6 +362,16 @@ module sit_llr
     for (int unsigned entry = 0; entry < MAX_PAM_BITS; entry++) begin
       used2[entry]              = ctrl1_q.write && (3'(entry) < ctrl1_q.bits_i);
       used2[MAX_PAM_BITS+entry] = ctrl1_q.write && (3'(entry) < bits_q1_q);
+    end
+  end
+
+  // Clip decision beside the products, so that the radius select and the
+  // difference of stage 1 never meet the compare in one cycle. A zero
+  // multiplier has an all-ones radius but must give a magnitude of one.
+  always_comb begin
+    for (int unsigned entry = 0; entry < BITS_PER_STR; entry++) begin
+      clipped2[entry] = !below1_q[entry] && (mult1_q != '0) &&
+                        (beyond1_q[entry] || (PED_W'(delta1_q[entry]) >= radius1_q));
     end
   end
 
@@ -398,7 +413,7 @@ module sit_llr
       cross_a2_q <= cross_a2;
       cross_b2_q <= cross_b2;
       high2_q    <= high2;
-      clipped2_q <= clipped1_q;
+      clipped2_q <= clipped2;
       keep2_q    <= keep1_q;
       clip2_q    <= clip1_q;
     end
