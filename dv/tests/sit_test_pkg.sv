@@ -119,6 +119,7 @@ package sit_test_pkg;
   `include "sit_tests_mutants.svh"
   `include "sit_tests_targets.svh"
   `include "sit_tests_coverage.svh"
+  `include "sit_tests_budget.svh"
   `include "sit_tests_soft.svh"
 
   // ==========================================================================
@@ -329,6 +330,9 @@ package sit_test_pkg;
       end
       "cov_counter_clear", "cov_noisy", "cov_degenerate", "cov_upload_drained":
       return sit_make_coverage_test(name, env);
+      "pool_consecutive", "rev9_pool_skip", "rev2_pool_stop_all", "pool_first_leaf_soft",
+          "pool_with_cap", "pool_commit_check", "rev19_discarded_matrix", "graceful_qam64_4x4":
+      return sit_make_budget_test(name, env);
       "soft_random", "soft_mixed", "soft_ties", "soft_near_singular", "soft_early_drop",
           "soft_early_keep", "soft_first_leaf", "soft_round_zero":
       return sit_make_soft_test(name, env);
