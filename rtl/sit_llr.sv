@@ -31,6 +31,7 @@ module sit_llr
   localparam int unsigned ROUND_POS = PED_FRAC + MULT_FRAC;
   localparam int unsigned SUM_W = ROUND_POS + CLIP_W;
   localparam int unsigned DELTA_W = SUM_W;
+  localparam int unsigned HALF_W = PED_W / 2;
   localparam int unsigned SLICE_W = 16;
   localparam int unsigned PRODUCT_W = 2 * SLICE_W;
   localparam int unsigned MID_W = SUM_W - SLICE_W;
@@ -204,31 +205,31 @@ module sit_llr
   // Stage 1: input stream, point indices, bits per axis, metric differences
   // ==========================================================================
 
-  sit_desc_full_t                                 desc1;
-  stream_t                                        target1;
-  logic                                           repeated1;
-  logic                                           write1;
-  sit_mod_e                                       modulation1;
-  logic           [      MULT_W-1:0]              mult1;
-  logic           [       PED_W-1:0]              radius1;
-  logic                                           keep1;
-  logic           [BITS_PER_STR-1:0][DELTA_W-1:0] delta1;
-  logic           [BITS_PER_STR-1:0]              beyond1;
-  logic           [BITS_PER_STR-1:0]              below1;
+  sit_desc_full_t                              desc1;
+  stream_t                                     target1;
+  logic                                        repeated1;
+  logic                                        write1;
+  sit_mod_e                                    modulation1;
+  logic           [      MULT_W-1:0]           mult1;
+  logic           [       PED_W-1:0]           radius1;
+  logic                                        keep1;
+  logic           [BITS_PER_STR-1:0][HALF_W:0] low1;
+  logic           [BITS_PER_STR-1:0][HALF_W:0] high1;
+  logic           [BITS_PER_STR-1:0][HALF_W:0] high_borrow1;
 
-  logic                                           valid1_q;
-  lane_ctrl_t                                     ctrl1_q;
-  logic                                           desc_slot1_q;
-  logic           [    PT_IDX_W-1:0]              index_i1_q;
-  logic           [    PT_IDX_W-1:0]              index_q1_q;
-  logic           [             2:0]              bits_q1_q;
-  logic           [      MULT_W-1:0]              mult1_q;
-  logic           [BITS_PER_STR-1:0][DELTA_W-1:0] delta1_q;
-  logic           [BITS_PER_STR-1:0]              beyond1_q;
-  logic           [BITS_PER_STR-1:0]              below1_q;
-  logic           [       PED_W-1:0]              radius1_q;
-  logic                                           keep1_q;
-  logic           [      CLIP_W-1:0]              clip1_q;
+  logic                                        valid1_q;
+  lane_ctrl_t                                  ctrl1_q;
+  logic                                        desc_slot1_q;
+  logic           [    PT_IDX_W-1:0]           index_i1_q;
+  logic           [    PT_IDX_W-1:0]           index_q1_q;
+  logic           [             2:0]           bits_q1_q;
+  logic           [      MULT_W-1:0]           mult1_q;
+  logic           [BITS_PER_STR-1:0][HALF_W:0] low1_q;
+  logic           [BITS_PER_STR-1:0][HALF_W:0] high1_q;
+  logic           [BITS_PER_STR-1:0][HALF_W:0] high_borrow1_q;
+  logic           [       PED_W-1:0]           radius1_q;
+  logic                                        keep1_q;
+  logic           [      CLIP_W-1:0]           clip1_q;
 
   assign desc1 = applied_desc_i[head_q.tag.desc_slot];
   assign target1 = head_q.perm[stream0_q];
@@ -251,17 +252,20 @@ module sit_llr
   assign write1 = !head_q.erasure && !head_q.no_leaf && !repeated1 &&
                   (3'(stream0_q) < desc1.desc.n_streams) && (3'(target1) < desc1.desc.n_streams);
 
-  // A bit at or beyond the clip radius gets the clip, because the radius is
-  // rounded up. The others have a product below 2^(32 + CLIP_W), so delta
-  // and the product sum are kept to that width. A difference that does not
-  // fit that width lies beyond every radius of a nonzero multiplier.
+  // The metric difference is split into two halves, each formed with and
+  // without the borrow of the lower half, so that no 40-bit carry chain sits
+  // behind the wide fan-out of lambda. Stage 2 selects the upper half.
   always_comb begin
     for (int unsigned entry = 0; entry < BITS_PER_STR; entry++) begin
-      logic [PED_W:0] difference;
-      difference     = {1'b0, cbar0_q[entry]} - {1'b0, head_q.lambda_ml};
-      delta1[entry]  = difference[PED_W] ? '0 : DELTA_W'(difference);
-      beyond1[entry] = !difference[PED_W] && (difference[PED_W-1:DELTA_W] != '0);
-      below1[entry]  = difference[PED_W];
+      logic [HALF_W-1:0] cbar_low;
+      logic [HALF_W-1:0] cbar_high;
+      logic [HALF_W-1:0] lambda_low;
+      logic [HALF_W-1:0] lambda_high;
+      {cbar_high, cbar_low}     = cbar0_q[entry];
+      {lambda_high, lambda_low} = head_q.lambda_ml;
+      low1[entry]               = {1'b0, cbar_low} - {1'b0, lambda_low};
+      high1[entry]              = {1'b0, cbar_high} - {1'b0, lambda_high};
+      high_borrow1[entry]       = {1'b0, cbar_high} + {1'b1, ~lambda_high};
     end
   end
 
@@ -284,9 +288,9 @@ module sit_llr
       index_q1_q     <= head_q.ml_idx[2*stream0_q];
       bits_q1_q      <= pam_bits_q(modulation1);
       mult1_q        <= mult1;
-      delta1_q       <= delta1;
-      beyond1_q      <= beyond1;
-      below1_q       <= below1;
+      low1_q         <= low1;
+      high1_q        <= high1;
+      high_borrow1_q <= high_borrow1;
       radius1_q      <= radius1;
       keep1_q        <= keep1;
       clip1_q        <= desc1.desc.llr_clip;
@@ -349,6 +353,9 @@ module sit_llr
   logic       [BITS_PER_STR-1:0][    MID_W-1:0] cross_b2_q;
   logic       [BITS_PER_STR-1:0][   HIGH_W-1:0] high2_q;
   logic       [BITS_PER_STR-1:0]                clipped2;
+  logic       [BITS_PER_STR-1:0][  DELTA_W-1:0] delta2;
+  logic       [BITS_PER_STR-1:0]                beyond2;
+  logic       [BITS_PER_STR-1:0]                below2;
   logic       [BITS_PER_STR-1:0]                clipped2_q;
   logic                                         keep2_q;
   logic       [      CLIP_W-1:0]                clip2_q;
@@ -365,13 +372,23 @@ module sit_llr
     end
   end
 
-  // Clip decision beside the products, so that the radius select and the
-  // difference of stage 1 never meet the compare in one cycle. A zero
-  // multiplier has an all-ones radius but must give a magnitude of one.
+  // Metric difference and clip decision beside the products. A bit at or
+  // beyond the clip radius gets the clip, because the radius is rounded up.
+  // The others have a product below 2^(32 + CLIP_W), so delta and the
+  // product sum are kept to that width, and a difference that does not fit
+  // it lies beyond every radius of a nonzero multiplier. A zero multiplier
+  // has an all-ones radius but must give a magnitude of one.
   always_comb begin
     for (int unsigned entry = 0; entry < BITS_PER_STR; entry++) begin
-      clipped2[entry] = !below1_q[entry] && (mult1_q != '0) &&
-                        (beyond1_q[entry] || (PED_W'(delta1_q[entry]) >= radius1_q));
+      logic [ HALF_W:0] high;
+      logic [PED_W-1:0] difference;
+      high = low1_q[entry][HALF_W] ? high_borrow1_q[entry] : high1_q[entry];
+      difference = {high[HALF_W-1:0], low1_q[entry][HALF_W-1:0]};
+      below2[entry] = high[HALF_W];
+      beyond2[entry] = !below2[entry] && (difference[PED_W-1:DELTA_W] != '0);
+      delta2[entry] = below2[entry] ? '0 : DELTA_W'(difference);
+      clipped2[entry] = !below2[entry] && (mult1_q != '0) &&
+                        (beyond2[entry] || (PED_W'(delta2[entry]) >= radius1_q));
     end
   end
 
@@ -383,9 +400,9 @@ module sit_llr
       logic [ HIGH_W-1:0] delta_top;
       logic [SLICE_W-1:0] mult_low;
       logic [SLICE_W-1:0] mult_high;
-      delta_low = delta1_q[entry][SLICE_W-1:0];
-      delta_mid = delta1_q[entry][2*SLICE_W-1:SLICE_W];
-      delta_top = delta1_q[entry][DELTA_W-1:2*SLICE_W];
+      delta_low = delta2[entry][SLICE_W-1:0];
+      delta_mid = delta2[entry][2*SLICE_W-1:SLICE_W];
+      delta_top = delta2[entry][DELTA_W-1:2*SLICE_W];
       mult_low = mult1_q[SLICE_W-1:0];
       mult_high = mult1_q[2*SLICE_W-1:SLICE_W];
       low2[entry] = PRODUCT_W'(delta_low) * PRODUCT_W'(mult_low);
