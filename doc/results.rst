@@ -16,100 +16,85 @@ The customer's targets are measured on the RTL with the top-level
 testbench, the reference model and the vector generator. Every test named
 below is a line of the top-level test list and runs under ``make test``. It
 can be run alone with ``bash dv/run_tests.sh SIMULATOR NAME``, where the
-simulator is the one the make include names. The block is built
-for hard output only, so the soft-output part of each target cannot be
-measured yet. Each figure comes from one run of its test on the tree of
-commit 02f22f5, and a change of the RTL needs a new run.
+simulator is the one the make include names. Each figure comes from one run
+of its test on the tree that carries this document, and a change of the RTL
+needs a new run.
 
 The targets and the figures measured are listed in the following table.
 
 ==========================  ====================================  =====================================  ========================================
 Target                      Customer's figure                     Measured                                Test (``make test``)
 ==========================  ====================================  =====================================  ========================================
-Throughput, soft mode       1,024 vectors per 6,400 cycles        not measured, no soft output            none
-                            sustained, 4x4 4096-QAM soft
+Throughput, soft mode       1,024 vectors per 6,400 cycles        1,024 vectors per 6,400 cycles, none    ``throughput_qam4096_4x4_soft``
+                            sustained, 4x4 4096-QAM soft          erased, missing or without a leaf;
+                                                                  every search ends at its deadline
 Throughput, hard mode       same rate, hard output                1,024 vectors per 6,400 cycles, none    ``throughput_qam4096_4x4``
-                                                                  erased or missing, test passes
-Timing                      zero cycles of variation in D and     0 cycles in D and in C over 1,370       ``random_*``, ``timing``
-                            in the cadence                        beats (section 4)
-Accuracy, hard decisions    at least 99.9 % equal to float        99.932 % (20,466 of 20,480), test       ``accuracy_qam16_4x4``
-                            exhaustive ML, 20,000 vectors         passes
-Accuracy, LLRs              within 1 LSB of float max-log on      not measured, no soft output            none
-                            99 % of unclipped bits
-Graceful limits             BER under the default budget within   not measured, no pooled budget and no   none
-                            1.2x of the unlimited budget,         soft output
+                                                                  erased or missing
+Timing                      zero cycles of variation in D and     0 cycles in D and in C over every       ``random_*``, ``timing`` and the target
+                            in the cadence                        beat (section 5)                        tests
+Accuracy, hard decisions    at least 99.9 % equal to float        100.000 % (20,480 of 20,480) in soft    ``accuracy_qam16_4x4_soft``,
+                            exhaustive ML, 20,000 vectors         mode, 99.946 % in hard mode             ``accuracy_qam16_4x4``
+Accuracy, LLRs              within 1 LSB of float max-log on      100.000 % (192,365 of 192,365           ``accuracy_qam16_4x4_soft``
+                            99 % of unclipped bits                unclipped LLRs)
+Graceful limits             BER under the default budget within   ratio 1.000 at 22, 24 and 26 dB         ``graceful_qam64_4x4``
+                            1.2x of the unlimited budget,         (section 4)
                             4x4 64-QAM
 ==========================  ====================================  =====================================  ========================================
 
 Accuracy
 ========
 
-The test ``accuracy_qam16_4x4`` drives 20 symbols of 1,024 vectors (20,480
-vectors) written by the vector generator in the full configuration. The
-conditions are listed in the following table.
+The test ``accuracy_qam16_4x4_soft`` drives 20 symbols of 1,024 vectors
+(20,480 vectors) written by the vector generator in the full configuration.
+The conditions are listed in the following table.
 
 ==================  ==========================================================
 Condition           Value
 ==================  ==========================================================
 Shape               4 streams, 4 antennas, 16-QAM on every stream
-Channel             i.i.d. CN(0,1) Rayleigh, one draw per subcarrier, so
-                    1,024 channel draws each carry 20 vectors
-SNR                 17 dB, σ² = 4 / 10^1.7
-Detection           MMSE off, unlimited budget, hard output
-Timing              D = 4,000, C = 16
-Generator seed      81
+Channel             i.i.d. CN(0,1) Rayleigh, one draw per subcarrier
+SNR                 20 dB
+Detection           MMSE off, unlimited budget, soft output
+LLR format          scale 1.0 (``llr_scale`` 256), clip 32
+Timing              D = 16,000, C = 64
+Generator seed      82
 ==================  ==========================================================
 
-The SNR of 17 dB lies between the 15 dB and 20 dB points of the fixed-point
-study, where the symbol error rate of the float exhaustive ML decision is
-0.17 and 0.018 (Situla-SD Fixed-Point Study, section 4x4 16-QAM). Decisions
-are therefore far from error-free, and the RTL must reproduce the ML
-decision also where ML itself is wrong. The cadence of 16 cycles was chosen
-to give every vector a long search window, so that the deadline rarely
-stops a search. Most of the run time of the test is the generator's
-exhaustive ML over 65,536 candidates for each of the 20,480 vectors.
-
-The hard decision of every output beat is read back from the signs of its
-LLRs through the label tables (a negative LLR is a bit of 1), and the point
-indices are compared with those of the generator's floating-point
-exhaustive ML on the same quantized inputs. An erased beat or a beat that
-matches no generated vector counts as a disagreement. Every beat is also
-compared with the reference model, and the model compares its own
-unlimited searches with its fixed-point exhaustive ML.
+The cadence of 64 cycles gives every search a window of about a thousand
+passes, so that no search is stopped by its deadline, and the test counts
+the deadline stops to show it. The hard decision of every beat is read back
+from the signs of its LLRs through the label tables and compared with the
+generator's floating-point exhaustive ML on the same quantized inputs. The
+LLRs are compared with the floating-point max-log LLRs defined in the
+output section of the specification (Accuracy reference). Every beat is
+also compared with the reference model.
 
 The result is listed in the following table.
 
-====================================  ========================================
-Quantity                              Value
-====================================  ========================================
-Vectors driven and shown              20,480
-Hard decisions equal to float ML      20,466 (99.932 %)
-Target                                at least 99.9 %
-Decisions that differ from float ML   14
-Of these, stopped at the deadline     8
-Erased beats                          0
-Beats that differ from the model      0
-====================================  ========================================
+=========================================  ====================================
+Quantity                                   Value
+=========================================  ====================================
+Vectors driven and shown                   20,480
+Searches stopped at the deadline           0
+Hard decisions equal to float ML           20,480 (100.000 %), target 99.9 %
+Unclipped LLRs within 1 LSB of float       192,365 of 192,365 (100.000 %),
+                                           target 99 %
+Clipped LLRs with the sign of float        135,315 of 135,315
+Beats that differ from the model           0
+=========================================  ====================================
 
-Every beat equals the reference model. Of the 14 decisions that differ
-from float ML, 8 come from searches stopped at their deadline even with
-C = 16. The other 6 come from searches that finished, and the model's
-unlimited searches all equal its fixed-point exhaustive ML in this run, so
-these are differences between the fixed-point and the floating-point
-metric. The 20,472 searches that finished agree with float ML on 20,466
-vectors (99.971 %).
-
-The LLR part of the target (1 LSB of the float max-log LLR on 99 % of the
-unclipped bits) is not measured, because the block gives hard output only.
-The generator already writes the float max-log LLRs of every vector
-(``expected.txt``), so the measurement needs only the soft output.
+The hard-mode test ``accuracy_qam16_4x4`` keeps the earlier conditions
+(17 dB, D = 4,000, C = 16, generator seed 81). It gives 20,469 of 20,480
+decisions equal to float ML (99.946 %). Of the 11 that differ, 8 come from
+searches stopped at their deadline at C = 16.
 
 Throughput
 ==========
 
-The test ``throughput_qam4096_4x4`` offers symbols of 1,024 vectors exactly
-6,400 cycles apart, start to start, in the full configuration. The
-conditions are listed in the following table.
+The tests ``throughput_qam4096_4x4_soft`` and ``throughput_qam4096_4x4``
+offer symbols of 1,024 vectors exactly 6,400 cycles apart, start to start,
+in the full configuration, in soft and in hard mode. The conditions are
+listed in the following table.
 
 ==================  ==========================================================
 Condition           Value
@@ -119,43 +104,61 @@ Channel             i.i.d. Rayleigh with entries CN(0, 0.25), one draw per
                     subcarrier, so the received signal power per antenna is 1
 SNR                 40 dB
 Detection           MMSE off, unlimited budget (the search ends at its
-                    deadline), hard output
+                    deadline)
 Timing              D = 600, C = 6, so 1,024 vectors take 6,144 cycles
 Symbols             4, back to back, after one channel upload
 ==================  ==========================================================
 
-Every output beat is counted as finished (no flag), stopped early at its
-deadline (early_stop) or erased (erasure, with or without missing). The test
-fails when a symbol does not start exactly 6,400 cycles after the previous
-one, when a symbol has fewer than 1,024 beats, when any beat is erased or
-missing, or when the late-dispatch, no-leaf, late-result or missing counter
-is not zero.
+A test fails when a symbol does not start exactly 6,400 cycles after the
+previous one, when a symbol has fewer than 1,024 beats, when any beat is
+erased or missing, or when the late-dispatch, no-leaf, late-result or
+missing counter is not zero. The results are listed in the following table.
 
-The result is listed in the following table.
+====================================  ===================  ===================
+Quantity                              Soft mode            Hard mode
+====================================  ===================  ===================
+Symbol start to start                 6,400 cycles         6,400 cycles
+Vectors shown                         4,096                4,096
+Finished                              0                    4,053
+Stopped at the deadline               4,096                43
+Erased or missing                     0                    0
+Late dispatch, no leaf, late result   0, 0 and 0           0, 0 and 0
+Smallest margin (counter)             24 cycles            19 cycles
+Beats that differ from the model      0                    0
+====================================  ===================  ===================
 
-====================================  ========================================
-Quantity                              Value
-====================================  ========================================
-Symbol start to start                 6,400 cycles, every symbol
-Beats per symbol                      1,024, first to last 6,138 cycles
-Vectors shown                         4,096
-Finished                              3,655
-Stopped at the deadline               441
-Erased or missing                     0
-Late dispatch, no leaf, late result   0, 0 and 0
-Smallest margin (counter)             20 cycles
-Beats that differ from the model      0
-====================================  ========================================
+The block sustains 1,024 vectors per 6,400 cycles in both modes. A soft
+search of a 4096-QAM tree takes far more than the hundred passes that each
+vector has at this rate, so every soft search is stopped at its deadline and
+gives the best leaf and the metrics found by then, as the timing model
+intends.
 
-Every symbol was admitted exactly 6,400 cycles after the previous one, and
-every vector was shown in its slot with a detection result, so the block
-sustains 1,024 vectors per 6,400 cycles in hard mode at 4x4 4096-QAM. The
-search of about one vector in nine was stopped at its deadline and returned
-the best leaf found by then, as the unlimited budget at C = 6 allows.
+Graceful limits
+===============
 
-This is a hard-mode figure. The customer's throughput target is stated for
-soft mode, whose search keeps counter-hypothesis metrics and is not built,
-so the soft-mode target remains unmeasured.
+The test ``graceful_qam64_4x4`` runs two symbols of 1,024 vectors at each of
+22, 24 and 26 dB, 4x4 64-QAM, soft mode, with the budget registers at their
+reset values (pooled, 102,400 passes per symbol), D = 2,000 and C = 6. A
+second reference model runs the same stimulus with the budget policy set to
+unlimited, so its searches see the same deadlines. The bit error rate is
+that of the LLR signs against the transmitted bits. The results are listed
+in the following table.
+
+======  ======================  ======================  =====  ==========================
+SNR     BER, default budget     BER, unlimited budget   Ratio  BER, search without a stop
+======  ======================  ======================  =====  ==========================
+22 dB   0.08675 (4,264 errors)  0.08679 (4,266 errors)  1.000  0.05223
+24 dB   0.05479 (2,693 errors)  0.05479 (2,693 errors)  1.000  0.02441
+26 dB   0.03617 (1,778 errors)  0.03617 (1,778 errors)  1.000  0.00706
+======  ======================  ======================  =====  ==========================
+
+The default pool costs no accuracy, because at this rate the deadlines
+stop nearly every soft search before the pool runs out (5,900 deadline
+stops and 249 budget stops over 6,144 vectors). The last column shows what
+the deadlines cost. A soft search of a 64-QAM tree with a clip of 100 in
+LLR units needs more passes than the hundred per vector that 16 engines
+give at one symbol per 6,400 cycles, and its bit error rate is 1.7 to 5.1
+times that of a search without any stop.
 
 Timing
 ======
@@ -163,17 +166,20 @@ Timing
 ``make test`` prints the deviation of every output beat from
 :math:`T_0 + D + nC` and of every step between consecutive beats from C,
 over the random tests with the sink always ready. Over 1,370 beats of six
-random tests both deviations were 0 cycles, and all seven random tests
-passed. The two tests of this document showed 24,576 further beats, also
-with no deviation.
+random tests both deviations were 0 cycles. The target tests above showed
+no deviation over their 37,888 further beats.
 
-Not measured
-============
+Clock
+=====
 
-The following targets are not measured, for the reasons given.
+``make synth SYNTH_UNITS=sit_top`` synthesizes the whole design against the
+ASAP7 slow corner at 1,876 ps. The figures are listed in the following
+table, each with the latest path that the estimate reports.
 
-* Accuracy of the LLRs, because the block has no soft output.
-* Soft-mode throughput, because the block has no soft output.
-* Graceful limits, because the pooled budget is not built (the pooled
-  policy behaves as the per-vector cap) and the bit error rate at the
-  output of a soft detector cannot be taken from hard output alone.
+========================  ==========  ===========================================
+Run                       Slack (ps)  Cells, latest path
+========================  ==========  ===========================================
+sit_tse alone             +19         222,589, a stage-2 product
+sit_llr alone             +4          47,680, a stage-2 product
+sit_top                   see below   see below
+========================  ==========  ===========================================
