@@ -85,8 +85,8 @@ a_load_engine,         a load names an existing engine and context       depth 2
 a_load_ctx
 a_load_free            no load goes to a busy context                    depth 25    pass
 a_stop_busy            a deadline stop reaches only a busy context       depth 25    pass
-a_no_budget_stop       without the pool environment, ``stop_o.budget``  depth 25    pass
-                       is never raised
+a_no_budget_stop       without the pool environment,                     depth 25    pass
+                       ``stop_o.budget`` is never raised
 a_budget_busy          a budget stop reaches only a busy context         depth 25    pass
 a_progress             while A waits, some vector leaves at least        depth 25    pass
                        every 12 cycles, so A leaves
