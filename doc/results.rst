@@ -172,14 +172,33 @@ no deviation over their 37,888 further beats.
 Clock
 =====
 
-``make synth SYNTH_UNITS=sit_top`` synthesizes the whole design against the
-ASAP7 slow corner at 1,876 ps. The figures are listed in the following
-table, each with the latest path that the estimate reports.
+``make synth`` synthesizes against the ASAP7 slow corner at 1,876 ps, with
+the delays at the ports of ``syn/sit.sdc``. The tool's estimate includes
+wires, the clock tree and buffers at the ports. The units were run alone,
+one ``make synth SYNTH_UNITS=unit`` each, and the whole design with
+``SYNTH_UNITS=sit_top``. The figures are listed in the following table.
+The register, monitor, rotation and reorder units were not synthesized
+again after the changes of this release.
 
-========================  ==========  ===========================================
-Run                       Slack (ps)  Cells, latest path
-========================  ==========  ===========================================
-sit_tse alone             +19         222,589, a stage-2 product
-sit_llr alone             +4          47,680, a stage-2 product
-sit_top                   see below   see below
-========================  ==========  ===========================================
+=============  ==========  ===========  ==============================================
+Run            Slack (ps)  Cells        Latest path
+=============  ==========  ===========  ==============================================
+sit_tse        +19         222,589      a stage-2 product of the engine
+sit_llr        +4          47,680       a stage-2 product of the LLR unit
+sit_sched      +17         not kept     a product of the prepare pipeline
+sit_qrd        +4          not kept     a product of the QR row unit
+sit_ingress    +17         not kept     not kept
+sit_chmem      +72         not kept     not kept
+sit_regs       +4          not kept     the divider of the derivation
+sit_top        −141        4,191,758    a product of the QR row unit
+=============  ==========  ===========  ==============================================
+
+Every unit meets the clock alone, and the whole design misses it by
+141 ps, because the estimate of a design of four million cells adds wire
+and buffer delay that the unit runs do not see. The whole-design run took
+about three and a half minutes with six threads and 9.4 GB of memory. Three changes
+were made for it: the clip compare of the LLR unit moved to stage 2 (miss
+280 ps to 238 ps), the metric difference of the LLR unit was split into
+two halves with a borrow select (238 ps to 141 ps), and the products of the
+QR row unit were split into halves of their lane operand (176 ps, so that
+change was reverted).
