@@ -196,7 +196,8 @@ sit_top        −141        4,191,758    a product of the QR row unit
 Every unit meets the clock alone, and the whole design misses it by
 141 ps, because the estimate of a design of four million cells adds wire
 and buffer delay that the unit runs do not see. The whole-design run took
-about three and a half minutes with six threads and 9.4 GB of memory. Three changes
+about three and a half minutes with six threads and 9.4 GB of memory, and a
+second run on the same tree gave the same slack, cells and path. Three changes
 were made for it: the clip compare of the LLR unit moved to stage 2 (miss
 280 ps to 238 ps), the metric difference of the LLR unit was split into
 two halves with a borrow select (238 ps to 141 ps), and the products of the
