@@ -256,7 +256,9 @@ pass of the context and before its result is offered.
 A pass with a leaf candidate in soft mode also starts a threshold round. Let
 pass n be issued in cycle :math:`t_n`. Round n is computed from the state
 after pass n, that is the radius λ, the ML labels, every
-:math:`\bar\lambda` and the buffer as pass n left them, and takes effect at
+:math:`\bar\lambda` and the buffer as pass n left them (an entry
+invalidated by round n − 1 at the edge of pass n's writes is not valid after
+pass n), and takes effect at
 the edge that ends cycle :math:`t_n + 7`, the edge at which the pass issued
 in cycle :math:`t_n + 4` (if any) writes its results. At that edge
 Λ takes the value
@@ -287,7 +289,8 @@ does. A pass therefore always compares against a bound at least as large as
 the exact one of its node, which costs passes but never changes a result.
 With an unlimited budget the search ends with the leaf of an exhaustive
 search, and every existing :math:`\bar\lambda[m][j]` equals
-:math:`\min(\bar\lambda^*[m][j],\ \lambda + \mathit{clip}_k)`, where
+:math:`\min(\bar\lambda^*[m][j],\ \lambda + \mathit{clip}_k,\
+\mathrm{PED_{MAX}})`, where
 :math:`\bar\lambda^*[m][j]` is the smallest PED of a leaf whose bit
 (m, j) differs from the ML leaf's (PED_MAX if no leaf does) and λ is the ML
 PED. The first leaf accepted sets every existing :math:`\bar\lambda` of
