@@ -254,8 +254,9 @@ windows in order           :math:`T_0(k) + D(k) \ge t_{last}(k-1) + C(k-1)`,
                            passed
 two symbols in flight      the last slot of symbol :math:`k-2` has passed
 descriptor ready           a descriptor due at symbol k is pending and derived
-channel written            every matrix accepted before the beat, for the bank
-                           that becomes active at k, has been written
+channel written            when a new channel applies at k, every matrix and
+                           end token accepted before the beat has been written,
+                           whatever its bank
 =========================  =====================================================
 
 Whether a slot "has passed" is kept as a flag per symbol that is cleared in
