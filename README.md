@@ -72,7 +72,7 @@ make lint test elab formal mutants
 ```
 
 This is the command that continuous integration runs. It took 21 minutes on
-8 cores from a clean clone, of which the top-level tests took about 12. `make lint` runs Verilator with `-Wall` and
+8 cores from a clean clone. `make lint` runs Verilator with `-Wall` and
 slang on the RTL. `make test` runs the unit benches of the search engine and
 the QR decomposition and the top-level tests (`dv/tests/tests.list`), which
 check every output beat, its cycle and every APB response against the
