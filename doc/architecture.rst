@@ -147,6 +147,14 @@ rises, so a late threshold costs passes and never changes a result. The
 timing of this round is fixed, so the reference model reproduces every pass
 count.
 
+A soft search runs in two phases. The first is the hard-mode search, pruned
+by the radius alone, and it ends with the ML leaf. The context then restarts
+at the root with the soft bound and visits the nodes that can still lower a
+counter-hypothesis metric. A search stopped at its deadline or by the budget
+therefore keeps the ML decision whenever the hard-mode search fits in its
+passes, and only the magnitudes of its LLRs suffer. The restart costs the
+passes of the hard-mode search a second time.
+
 The LLR unit forms the difference of each counter-hypothesis metric and the
 ML metric, scales it by the stream's multiplier, rounds it, raises a zero to
 one and clips it, twelve bits per cycle.

@@ -9,7 +9,10 @@ engine returns the leaf of smallest metric. In soft mode (``soft_en`` of the
 load) it also returns, for every bit of the tree, the smallest metric of a
 leaf whose label differs from the best leaf in that bit, clamped at the
 stream's clip radius. These counter-hypothesis metrics also prune the
-search.
+search. A soft search first runs the hard-mode search to its end and then
+searches the tree again for the counter-hypotheses, so a soft search that
+is stopped early has found the ML leaf whenever its hard-mode search would
+have finished in the same passes.
 
 Every rule in this section is exact. A model that follows it reproduces every
 pass count, every result field and every cycle of the engine.
@@ -167,8 +170,8 @@ Context state
 A context holds the state in the following table. A load sets the radius,
 every counter-hypothesis metric and the bound Λ to
 :math:`\mathrm{PED_{MAX}}`, clears the leaf, the ML labels, the pass count,
-the stop flags and every buffer entry, and makes the root the forwarded
-node.
+the stop flags and every buffer entry, sets phase 1, keeps the root's
+vector and makes the root the forwarded node.
 
 ==================  ===========================================================
 State               Contents
@@ -185,6 +188,10 @@ buffer[l]           one stored node of level l: valid, ordered flag,
 stop flags          deadline and budget pulses received since the load
 λ̄[m][j]             soft mode: counter-hypothesis metric of bit (m, j)
 bound Λ             soft mode: pruning bound, set by threshold rounds
+phase               soft mode: 1 from the load, 2 from the pass that restarts
+                    at the root
+root vector         soft mode: ``resid`` and ``center`` of the load, for the
+                    pass that starts phase 2
 ==================  ===========================================================
 
 Path indices are the point indices of the node and of its ancestors. Index
@@ -202,12 +209,13 @@ Pass
 ~~~~
 
 A pass expands one node X at level :math:`l+1`. X is the forwarded node if
-there is one, or else the valid buffer entry of the lowest level. The root
-(level L) is the node of the first pass. A pass does the following. In hard
-mode the bound β of steps 1 to 6 is the radius, β = λ before the pass and
-β' = λ' after it. In soft mode both are the context's bound Λ as it stands
-in the stage-4 cycle of the pass (β = β' = Λ), which only threshold rounds
-change.
+there is one, or else the valid buffer entry of the lowest level, or else,
+in phase 1 of a soft search, the root, and that pass starts phase 2 (see
+Search phases). The root (level L) is the node of the first pass. A pass
+does the following. In hard mode and in phase 1 of a soft search the bound
+β of steps 1 to 6 is the radius, β = λ before the pass and β' = λ' after
+it. In phase 2 both are the context's bound Λ as it stands in the stage-4
+cycle of the pass (β = β' = Λ), which only threshold rounds change.
 
 1. If X came from ``buffer[l+1]``, its next sibling Y is formed from X's
    enumerator state, with :math:`T_Y` from the parent's PED and residual
@@ -229,14 +237,15 @@ change.
    \beta`. ``buffer[l]`` takes S if S exists and its key is at most β, and
    for ordered children also :math:`T_B \le \beta`, and is invalid
    otherwise.
-6. Hard mode only: every valid buffer entry not written in steps 1, 4 and 5
-   whose key exceeds λ' is invalidated.
+6. Hard mode and phase 1 only: every valid buffer entry not written in
+   steps 1, 4 and 5 whose key exceeds λ' is invalidated.
 
 The key of S is :math:`T_S` for ordered children and :math:`T_X` for
 unordered ones. When a pass expands a node of level :math:`l+1`, every
 buffer entry below level :math:`l+1` is invalid, so steps 1 to 5 never
-overwrite a valid entry of another path. The search is complete when there
-is neither a forwarded node nor a valid entry.
+overwrite a valid entry of another path. A hard search, or phase 2 of a
+soft search, is complete when there is neither a forwarded node nor a valid
+entry.
 
 Soft mode
 ~~~~~~~~~
@@ -299,6 +308,33 @@ stream k to :math:`T_F + \mathit{clip}_k`.
 In hard mode no counter-hypothesis metric changes, no round runs and Λ stays
 PED_MAX.
 
+Search phases
+~~~~~~~~~~~~~
+
+A soft search runs in two phases. Phase 1 starts at the load. Its passes
+follow the hard-mode rules for the bound (β = λ, β' = λ', and step 6
+applies), while every leaf candidate still updates the counter-hypothesis
+metrics and starts a threshold round as described above. Phase 1 is
+therefore exactly the hard-mode search of the same load, pass for pass, and
+it ends holding the leaf of an exhaustive search. A round of phase 1 sets Λ
+and invalidates nothing, because every valid entry's key is then at most the
+radius, and the radius is at most every threshold.
+
+In the first slot cycle in which a context in phase 1 has neither a
+forwarded node nor a valid entry and may issue a pass (no stop condition
+holds), it enters phase 2 and issues a pass of the root, formed from the
+root vector exactly as the first pass after the load. The radius, the best
+leaf, the ML labels, every :math:`\bar\lambda`, Λ and the pass count are
+kept, and the pass is counted like any other. From that pass on the soft
+bound applies (β = β' = Λ, no step 6), and the search is complete when it
+has neither a forwarded node nor a valid entry.
+
+Phase 2 cannot change the best leaf, because phase 1 has already accepted
+the leaf that the leaf rule selects among all leaves. It visits every node
+that the soft bound keeps, so with an unlimited budget the result is the one
+given above for a soft search. A soft search that is stopped in phase 2
+returns the ML leaf of an exhaustive search.
+
 Pass timing
 ~~~~~~~~~~~
 
@@ -325,8 +361,10 @@ ends :math:`t_n + 7`, so the slot cycle :math:`t_n + 4` does not see it and
 the slot cycle :math:`t_n + 8` does.
 
 The first slot cycle :math:`t_F` in which a busy context issues no pass ends
-its search. A search ends naturally if the context has no node then, or by a
-stop otherwise. Stop pulses are taken only while the context is busy and its
+its search. A search ends naturally if the context has no node then (in hard
+mode or phase 2), or by a stop otherwise. A context in phase 1 without a
+node always issues the root pass of phase 2 in that slot cycle unless a stop
+condition holds. Stop pulses are taken only while the context is busy and its
 search has not ended, and a pulse in cycle :math:`t_F` itself has no effect.
 
 Result
@@ -386,7 +424,8 @@ path.
 =====  ========================================================================
 Stage  Work
 =====  ========================================================================
-1      context slot, node select (lowest valid level), start index
+1      context slot, node select (lowest valid level, or the root to start
+       phase 2), start index
        :math:`i_0`, next sibling index
 2      :math:`z_l - g\,s` for :math:`s = s_0 + o`, :math:`o \in \{0, \pm 1,
        \pm 2, \pm 3, \pm 4\}`, sibling increment, unsaturated updates
