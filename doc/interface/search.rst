@@ -9,8 +9,9 @@ engine returns the leaf of smallest metric. In soft mode (``soft_en`` of the
 load) it also returns, for every bit of the tree, the smallest metric of a
 leaf whose label differs from the best leaf in that bit, clamped at the
 stream's clip radius. These counter-hypothesis metrics also prune the
-search. A soft search first runs the hard-mode search to its end and then
-searches the tree again for the counter-hypotheses, so a soft search that
+second phase of the search. A soft search first runs the hard-mode search
+to its end and then searches the tree again for the counter-hypotheses, so
+a soft search that
 is stopped early has found the ML leaf whenever its hard-mode search would
 have finished in the same passes.
 
@@ -292,10 +293,12 @@ above ℓ. :math:`\theta_\ell` is the largest metric that the entry's parent
 or any node below it could still lower, so a pruned entry can change no
 output, even after the ML changes later.
 
-Before the first round takes effect Λ is PED_MAX and nothing is pruned.
-The bound never rises, because no :math:`\bar\lambda` and no radius ever
-does. A pass therefore always compares against a bound at least as large as
-the exact one of its node, which costs passes but never changes a result.
+Before the first round takes effect Λ is PED_MAX, and a pass of phase 2
+then prunes nothing. The bound never rises, because no :math:`\bar\lambda`
+and no radius ever does. A pass of phase 2 therefore always compares against
+a bound at least as large as the exact one of its node, which costs passes
+but never changes a result. Phase 1 prunes against the radius, and phase 2
+visits again whatever that pruned.
 With an unlimited budget the search ends with the leaf of an exhaustive
 search, and every existing :math:`\bar\lambda[m][j]` equals
 :math:`\min(\bar\lambda^*[m][j],\ \lambda + \mathit{clip}_k,\
@@ -342,8 +345,9 @@ Context c can issue a pass only in the cycles with ``cycle_i`` mod 4 = c,
 its slot cycles. A context loaded in cycle :math:`t_L` (``load_valid_i``
 high) is busy from :math:`t_L + 1`, and ``ctx_free_o[c]`` is low from that
 cycle. In each slot cycle t from the first one at or after :math:`t_L + 1`
-the context issues a pass if it has a node and none of the following stop
-conditions holds, evaluated with the state after every earlier pass:
+the context issues a pass if it has a node or is in phase 1 of a soft
+search, and none of the following stop conditions holds, evaluated with the
+state after every earlier pass:
 
 - a deadline pulse arrived in a cycle before t,
 - a leaf exists and a budget pulse arrived in a cycle before t,
