@@ -11,9 +11,8 @@ leaf whose label differs from the best leaf in that bit, clamped at the
 stream's clip radius. These counter-hypothesis metrics also prune the
 second phase of the search. A soft search first runs the hard-mode search
 to its end and then searches the tree again for the counter-hypotheses, so
-a soft search that
-is stopped early has found the ML leaf whenever its hard-mode search would
-have finished in the same passes.
+a soft search that is stopped early has found the ML leaf whenever its
+hard-mode search would have finished in the same passes.
 
 Every rule in this section is exact. A model that follows it reproduces every
 pass count, every result field and every cycle of the engine.
