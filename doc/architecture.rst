@@ -155,6 +155,13 @@ therefore keeps the ML decision whenever the hard-mode search fits in its
 passes, and only the magnitudes of its LLRs suffer. The restart costs the
 passes of the hard-mode search a second time.
 
+Under the pooled budget a search in its second phase also gives way to a
+waiting vector. When the queue head could be loaded but every context is
+busy, the dispatcher stops the oldest search in phase 2 of one engine, and
+the head takes its context. Vectors whose hard-mode search is long then get
+the passes of the whole dispatch window, taken from the refinement of
+vectors that already hold their decision.
+
 The LLR unit forms the difference of each counter-hypothesis metric and the
 ML metric, scales it by the stream's multiplier, rounds it, raises a zero to
 one and clips it, twelve bits per cycle.

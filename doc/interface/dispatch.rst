@@ -54,6 +54,8 @@ stop_o                    out        stop pulse per context (deadline, budget)
 ctx_free_i                in         context idle
 pass_valid_i, pass_ctx_i  in         pass issue per engine, charged to a pool
 first_leaf_i              in         first leaf per context, lowers a reserve
+yield_valid_i             in         per engine, its oldest busy context can yield
+yield_ctx_i               in         per engine, that context
 ers_valid_o               out        erasure result valid
 ers_ready_i               in         erasure result ready
 ers_o                     out        erasure result beat
@@ -406,6 +408,40 @@ every context still on its way to its first leaf.
 
 Under the cap and unlimited policies the pool of the symbol is inactive, it
 is never exhausted and no budget pulse is issued for its vectors.
+
+Yield stops
+~~~~~~~~~~~
+
+A soft search in phase 2 already holds the ML leaf, and its further passes
+only refine the counter-hypothesis metrics. Under the pooled policy such a
+search gives way to a waiting vector. When the head could be loaded but for
+the lack of a free context, the unit stops one search in phase 2 with a
+budget pulse, and the head takes the context that this frees. A vector
+whose hard-mode search is long therefore gets the passes of the window that
+D and the reorder buffer allow, instead of an equal share of the contexts.
+
+The unit keeps one flag Y, zero after reset. In cycle u the unit yields
+when all of the following hold:
+
+* the head is in the dispatch case, its gate is open and cycle(u) <
+  t_disp, so it would leave in u if a context were free,
+* every bit of ``ctx_free_i`` is low in u,
+* Y is clear in u,
+* some engine e has ``yield_valid_i[e]`` high in u, and context x = e ×
+  ``NUM_CONTEXTS`` + ``yield_ctx_i[e]`` has ``member[x]`` set, E of pool
+  ``pool[x]`` clear, pool ``pool[x]`` active and ``sent[x]`` clear.
+
+The lowest such engine e is taken. ``stop_o[e][c].budget`` of its context
+is high for one cycle in u + 1, ``sent[x]`` is set at the end of u, and Y
+is set at the end of u. Y is cleared at the end of every cycle in which a
+head leaves, so at most one yield waits for its context at a time, and a
+yield is never issued for a head that has already been decided. A yield and
+a budget stop of the same cycle to the same context give one pulse.
+
+The engine ends the search at the first slot cycle after the pulse, with
+``budget_stop`` set, so the LLR unit treats it as any other early stop and
+the vector keeps the ML decision. A yield changes neither R nor V, because
+the context already holds its first leaf.
 
 Events
 ~~~~~~

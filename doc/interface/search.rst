@@ -39,6 +39,8 @@ ctx_free_o        C        out        context idle
 pass_valid_o      1        out        a pass issues in this cycle
 pass_ctx_o        2        out        context of that pass
 first_leaf_o      C        out        first leaf recorded, one cycle
+yield_valid_o     1        out        the oldest busy context can yield
+yield_ctx_o       2        out        that context
 res_valid_o       1        out        result beat valid
 res_ready_i       1        in         result beat ready
 res_o             res_t    out        result beat
@@ -385,6 +387,14 @@ offered in cycle :math:`t_F + 1` at the earliest. Once offered, the choice
 holds until beat 3 transfers, and the four beats follow on consecutive cycles
 while ``res_ready_i`` is high. ``ctx_free_o[c]`` rises in the cycle after
 beat 3 transfers, and the context can be loaded in that cycle.
+
+``yield_valid_o`` is high in cycle t when the busy context with the lowest
+slot id, compared as for the result port, is in phase 2 of a soft search,
+its search has not ended, and no deadline or budget pulse has arrived for it
+in a cycle before t. ``yield_ctx_o`` then names that context. Both are
+formed from the state registered at the start of cycle t. A stop of that
+context frees it without waiting for an older search of the engine, which
+is why only the oldest busy context is offered.
 
 A result that ends early is held back while an older search of the same
 engine is still running. Once offered, a result cannot be replaced, and a
