@@ -348,6 +348,7 @@ vector not dispatched by its latest dispatch time   erasure result, late counter
 subcarrier not valid in the vector's bank           erasure result, channel-not-ready error
 budget cap or pool exhausted                        context stops after its first leaf, budget
                                                     counter
+phase-2 search while a vector waits for a context   oldest such search yields, budget counter
 deadline reached                                    context stopped, early-stop LLRs, deadline
                                                     counter
 deadline reached before any leaf                    erasure, no-leaf error

@@ -434,14 +434,18 @@ when all of the following hold:
 The lowest such engine e is taken. ``stop_o[e][c].budget`` of its context
 is high for one cycle in u + 1, ``sent[x]`` is set at the end of u, and Y
 is set at the end of u. Y is cleared at the end of every cycle in which a
-head leaves, so at most one yield waits for its context at a time, and a
-yield is never issued for a head that has already been decided. A yield and
-a budget stop of the same cycle to the same context give one pulse.
+head leaves, so every head gives rise to at most one yield, and no yield is
+issued for a head that has already been decided. A context freed by a yield
+goes to the head that waits when it frees, which need not be the head that
+caused the yield.
 
-The engine ends the search at the first slot cycle after the pulse, with
-``budget_stop`` set, so the LLR unit treats it as any other early stop and
-the vector keeps the ML decision. A yield changes neither R nor V, because
-the context already holds its first leaf.
+A search that has not ended by the cycle of the pulse ends at the first
+slot cycle after it, with ``budget_stop`` set, so the LLR unit treats it as
+any other early stop and the vector keeps the ML decision. A search that
+ends naturally in the cycle of the yield or of the pulse keeps
+``budget_stop`` clear. A yield changes neither R nor V, because the context
+already holds its first leaf. Its result is counted as a budget stop, so
+POOL_EXHAUSTED, not BUDGET, tells that a pool was too small.
 
 Events
 ~~~~~~

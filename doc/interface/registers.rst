@@ -278,7 +278,7 @@ Bit   Name            Set by
 2     CHAN_NOT_READY  vector erased because its channel is not ready
 6     LATE_DISPATCH   vector not dispatched by its latest dispatch time
 7     DEADLINE        search stopped at its deadline
-8     BUDGET          search stopped by the budget
+8     BUDGET          search stopped by the budget or a yield
 9     NO_LEAF         search stopped before any leaf
 10    LATE_RESULT     result arrived after its slot
 11    MISSING         missing output beat
@@ -307,7 +307,7 @@ Index  Name            Event
 5      VECTORS_IN      data vector accepted
 6      LATE_DISPATCH   vector not dispatched by its latest dispatch time
 7      DEADLINE        stop issued at a deadline
-8      BUDGET          result stopped by the budget
+8      BUDGET          result stopped by the budget or a yield
 9      NO_LEAF         result without any leaf
 10     LATE_RESULT     result arrived after its slot
 11     MISSING         missing output beat
