@@ -49,11 +49,14 @@ build_bench() {
 build_bench obj
 build_bench obj2 +define+TSE_CONTEXTS=2
 
-# Runs: bench, mode (-1 mixes every mode), seed, loads, ready percent, load
-# rate, cycle of a reset with searches in flight (-1 for none), percent of
-# soft loads, stray stop pulses per thousand cycles of each context. Modes:
-# 0 small, 1 mixed sizes, 2 tiny g, 3 exact ties, 4 extreme values,
-# 5 near-singular, 6 saturated and distant centers, 7 BPSK beside 4096-QAM.
+# Runs: bench, mode (-1 mixes modes 0 to 7), seed, loads, ready percent,
+# load rate, cycle of a reset with searches in flight (-1 for none), percent
+# of soft loads, stray stop pulses per thousand cycles of each context, and
+# percent of soft loads whose stop is placed against the phase switch
+# (deadline, budget or cap, before, at or after it). Modes: 0 small, 1 mixed
+# sizes, 2 tiny g, 3 exact ties, 4 extreme values, 5 near-singular,
+# 6 saturated and distant centers, 7 BPSK beside 4096-QAM, 8 small trees at
+# high SNR, where phase 1 often ends at its first leaf.
 runs=(
   "obj 0 11 600 100 40 -1 0 0"
   "obj 0 12 600 60 30 -1 0 0"
@@ -82,16 +85,26 @@ runs=(
   "obj -1 163 200 70 10 -1 50 20"
   "obj -1 171 300 70 60 2000 50 20"
   "obj2 -1 181 200 70 50 -1 50 20"
+  "obj 8 201 300 70 40 -1 100 0 0"
+  "obj 8 202 300 70 40 -1 100 20 60"
+  "obj 0 211 300 70 40 -1 100 0 60"
+  "obj 1 212 200 70 40 -1 100 0 60"
+  "obj 3 213 300 90 40 -1 100 0 60"
+  "obj 5 214 300 70 40 -1 100 0 60"
+  "obj 6 215 300 70 40 -1 100 0 60"
+  "obj 7 216 100 70 40 -1 100 0 60"
+  "obj -1 217 400 70 50 -1 100 20 50"
+  "obj2 -1 218 200 70 50 -1 100 0 50"
 )
 
 total_pass=0
 total_fail=0
 for run in "${runs[@]}"; do
-  read -r bench mode seed loads ready rate reset soft stray <<<"${run}"
+  read -r bench mode seed loads ready rate reset soft stray target <<<"${run}"
   log="${build}/run_${bench}_m${mode}_s${seed}.log"
   "${build}/${bench}/tb_tse" +mode="${mode}" +seed="${seed}" +loads="${loads}" \
     +ready="${ready}" +rate="${rate}" +reset_at="${reset}" +soft="${soft}" +stray="${stray}" \
-    >"${log}" 2>&1
+    +target="${target:-0}" >"${log}" 2>&1
   status=$?
   line=$(grep -E '^tse: [0-9]+ passed, [0-9]+ failed' "${log}" | tail -n 1)
   if [ -z "${line}" ]; then
@@ -105,7 +118,7 @@ for run in "${runs[@]}"; do
   if [ "${status}" -ne 0 ] && [ "${fail}" -eq 0 ]; then
     fail=1
   fi
-  grep -E '^tse: seed|^tse_ref: [0-9]+ threshold' "${log}"
+  grep -E '^tse: seed|^tse: results of|^tse_ref: [0-9]+ threshold|^tse_ref: phases' "${log}"
   if [ "${fail}" -ne 0 ]; then
     grep -E 'tse:|tse_ref|Assertion|%Error|  (got|expected|load|entry)' "${log}" | head -n 30
   fi

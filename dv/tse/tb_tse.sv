@@ -42,18 +42,21 @@ module tb_tse;
   import "DPI-C" function void tse_gen_load(
     input int mode,
     input int soft_percent,
+    input int target_percent,
     output int actual_mode,
     output bit [LOAD_W-1:0] load,
     output int deadline_offset,
-    output int budget_offset
+    output int budget_offset,
+    output int target
   );
   import "DPI-C" function void tse_expect(
     input bit [LOAD_W-1:0] load,
     input int mode,
+    input int target,
     input int ctx,
     input int t_load,
-    input int t_deadline,
-    input int t_budget,
+    inout int t_deadline,
+    inout int t_budget,
     output bit [HEAD_W-1:0] head,
     output bit [CBAR_W-1:0] cbar,
     output int t_end,
@@ -117,6 +120,7 @@ module tb_tse;
   int                   seed;
   int                   mode;
   int                   soft_percent;
+  int                   target_percent;
   int                   label_percent;
   int                   label_changes;
   int                   stray_rate;
@@ -138,6 +142,10 @@ module tb_tse;
   int                   count_budget;
   longint               pass_sum;
   int                   pass_max;
+  int                   hard_right;
+  int                   hard_wrong;
+  int                   soft_right;
+  int                   soft_wrong;
 
   bit                   busy           [CONTEXTS];
   int                   t_load         [CONTEXTS];
@@ -150,6 +158,7 @@ module tb_tse;
   int                   leaf_pulses    [CONTEXTS];
   bit                   offered        [CONTEXTS];
   bit                   soft_load      [CONTEXTS];
+  bit                   load_failed    [CONTEXTS];
   sit_res_head_t        expected_head  [CONTEXTS];
   logic [RESULT_BEATS-1:0][BITS_PER_STR-1:0][PED_W-1:0] expected_cbar[CONTEXTS];
 
@@ -162,6 +171,11 @@ module tb_tse;
     failed++;
     if (errors_shown < 20) $display("tse: cycle %0d: %s", cycle, message);
     errors_shown++;
+  endfunction
+
+  // Marks the load of a context as failed, for the tally by search mode
+  function automatic void blame(input int c);
+    if (c >= 0 && c < CONTEXTS) load_failed[c] = 1'b1;
   endfunction
 
   function automatic bit slot_before(input logic [15:0] a, input logic [15:0] b);
@@ -207,6 +221,9 @@ module tb_tse;
     bit [CBAR_W-1:0] cbar_bits;
     int              candidate;
     int              load_mode;
+    int              target;
+    int              deadline_at;
+    int              budget_at;
 
     // Result handshake
     res_ready = ($urandom_range(99) < ready_percent);
@@ -216,6 +233,7 @@ module tb_tse;
     if (out_ctx < 0) begin
       choice = expected_choice();
       if (res_valid != ((choice >= 0) && (t_end[choice] < now))) begin
+        blame(choice);
         fail($sformatf(
              "result valid %0d, oldest context %0d ended at %0d",
              res_valid,
@@ -234,6 +252,8 @@ module tb_tse;
         fail("result offered for no waiting context");
         out_ctx = 0;
       end else if (choice != out_ctx) begin
+        blame(out_ctx);
+        blame(choice);
         fail($sformatf("result of context %0d offered, expected context %0d", out_ctx, choice));
       end
       offered[out_ctx] = 1'b1;
@@ -242,9 +262,15 @@ module tb_tse;
     end
 
     // The four beats follow without a gap
-    if (!res_valid && (out_ctx >= 0)) fail($sformatf("result valid dropped before beat %0d", out_beat));
+    if (!res_valid && (out_ctx >= 0)) begin
+      blame(out_ctx);
+      fail($sformatf("result valid dropped before beat %0d", out_beat));
+    end
 
     if (res_valid) begin
+      if ((res.beat != 2'(out_beat)) || (res.head != out_head) ||
+          (res.cbar != expected_cbar[out_ctx][out_beat]))
+        blame(out_ctx);
       if (res.beat != 2'(out_beat)) fail($sformatf("beat %0d, expected %0d", res.beat, out_beat));
       if (res.head != out_head) fail("head changed between beats");
       if (res.cbar != expected_cbar[out_ctx][out_beat]) begin
@@ -267,7 +293,13 @@ module tb_tse;
             (pass_count[out_ctx] == int'(res.head.passes))) begin
           passed++;
         end else begin
-          fail($sformatf("context %0d slot %0d result mismatch", out_ctx, res.head.tag.slot));
+          blame(out_ctx);
+          fail($sformatf(
+               "context %0d slot %0d result mismatch (soft %0d)",
+               out_ctx,
+               res.head.tag.slot,
+               soft_load[out_ctx]
+               ));
           if (errors_shown <= 20) begin
             $display("  got      ml %h lambda %0d passes %0d (counted %0d) nl %0d ds %0d bs %0d",
                      res.head.ml_idx, res.head.lambda_ml, res.head.passes, pass_count[out_ctx],
@@ -287,7 +319,15 @@ module tb_tse;
         pass_sum += longint'(res.head.passes);
         if (int'(res.head.passes) > pass_max) pass_max = int'(res.head.passes);
         if (leaf_pulses[out_ctx] != (expected_head[out_ctx].no_leaf ? 0 : 1)) begin
+          blame(out_ctx);
           fail($sformatf("context %0d: %0d first-leaf pulses", out_ctx, leaf_pulses[out_ctx]));
+        end
+        if (soft_load[out_ctx]) begin
+          if (load_failed[out_ctx]) soft_wrong++;
+          else soft_right++;
+        end else begin
+          if (load_failed[out_ctx]) hard_wrong++;
+          else hard_right++;
         end
         busy[out_ctx]    = 1'b0;
         offered[out_ctx] = 1'b0;
@@ -303,6 +343,7 @@ module tb_tse;
     if (pass_valid) begin
       if (int'(pass_ctx) != (now & 3)) fail("pass outside its context slot");
       else if (!busy[pass_ctx] || now <= t_load[pass_ctx] || now >= t_end[pass_ctx]) begin
+        blame(int'(pass_ctx));
         fail($sformatf("unexpected pass of context %0d", pass_ctx));
       end else pass_count[pass_ctx]++;
     end
@@ -310,6 +351,7 @@ module tb_tse;
       if (first_leaf[c]) begin
         leaf_pulses[c]++;
         if (!busy[c] || t_first_leaf[c] != now) begin
+          blame(c);
           fail($sformatf("first-leaf pulse of context %0d, expected at %0d", c, t_first_leaf[c]));
         end
       end
@@ -321,6 +363,7 @@ module tb_tse;
       expect_free = !busy[c] || (now == t_load[c]);
       if (!busy[c] && now < t_free[c]) expect_free = 1'b0;
       if (ctx_free[c] != expect_free) begin
+        blame(c);
         fail($sformatf("ctx_free[%0d] is %0d, expected %0d", c, ctx_free[c], expect_free));
       end
     end
@@ -359,7 +402,8 @@ module tb_tse;
     if (loads_done < loads_total && $urandom_range(99) < load_percent) begin
       candidate = $urandom_range(CONTEXTS - 1);
       if (!busy[candidate] && ctx_free[candidate]) begin
-        tse_gen_load(mode, soft_percent, load_mode, load_bits, deadline_offset, budget_offset);
+        tse_gen_load(mode, soft_percent, target_percent, load_mode, load_bits, deadline_offset,
+                     budget_offset, target);
         load                   = sit_ctx_load_t'(load_bits);
         load.tag.slot          = next_slot;
         next_slot              = next_slot + 16'($urandom_range(1, 3));
@@ -369,12 +413,15 @@ module tb_tse;
         busy[candidate]        = 1'b1;
         offered[candidate]     = 1'b0;
         t_load[candidate]      = now;
-        t_deadline[candidate]  = deadline_offset < 0 ? -1 : now + deadline_offset;
-        t_budget[candidate]    = budget_offset < 0 ? -1 : now + budget_offset;
+        deadline_at            = deadline_offset < 0 ? -1 : now + deadline_offset;
+        budget_at              = budget_offset < 0 ? -1 : now + budget_offset;
         pass_count[candidate]  = 0;
         leaf_pulses[candidate] = 0;
-        tse_expect(load_bits, load_mode, candidate, now, t_deadline[candidate], t_budget[candidate],
-                   head_bits, cbar_bits, t_end[candidate], t_first_leaf[candidate]);
+        load_failed[candidate] = 1'b0;
+        tse_expect(load_bits, load_mode, target, candidate, now, deadline_at, budget_at, head_bits,
+                   cbar_bits, t_end[candidate], t_first_leaf[candidate]);
+        t_deadline[candidate]    = deadline_at;
+        t_budget[candidate]      = budget_at;
         expected_head[candidate] = sit_res_head_t'(head_bits);
         expected_cbar[candidate] = cbar_bits;
         soft_load[candidate]     = load.soft_en;
@@ -399,6 +446,7 @@ module tb_tse;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
     if (!$value$plusargs("rate=%d", load_percent)) load_percent = 30;
     if (!$value$plusargs("soft=%d", soft_percent)) soft_percent = 0;
+    if (!$value$plusargs("target=%d", target_percent)) target_percent = 0;
     if (!$value$plusargs("relabel=%d", label_percent)) label_percent = 5;
     if (!$value$plusargs("stray=%d", stray_rate)) stray_rate = 0;
     stray_pulses = 0;
@@ -423,12 +471,17 @@ module tb_tse;
     count_budget = 0;
     pass_sum = 0;
     pass_max = 0;
+    hard_right = 0;
+    hard_wrong = 0;
+    soft_right = 0;
+    soft_wrong = 0;
     out_ctx = -1;
     out_beat = 0;
     next_slot = 16'hFFC0;
     for (int c = 0; c < CONTEXTS; c++) begin
       busy[c]    = 1'b0;
       offered[c] = 1'b0;
+      load_failed[c] = 1'b0;
       t_free[c]  = 0;
       t_end[c]   = 0;
       t_load[c]  = -10;
@@ -493,6 +546,9 @@ module tb_tse;
     $display("tse: passes mean %0d max %0d, deadline stops %0d, budget stops %0d, no leaf %0d",
              results_done > 0 ? pass_sum / results_done : 0, pass_max, count_deadline,
              count_budget, count_no_leaf);
+    $display(
+        "tse: results of hard loads %0d right and %0d wrong, of soft loads %0d right and %0d wrong",
+        hard_right, hard_wrong, soft_right, soft_wrong);
     $display("tse: %0d passed, %0d failed", passed, failed);
     $finish;
   end

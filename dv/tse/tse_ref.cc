@@ -44,8 +44,29 @@ enum Mode {
   kModeSingular = 5,
   kModeCenters  = 6,
   kModeWide     = 7,
-  kModeCount    = 8
+  kModeClean    = 8,
+  kModeCount    = 9
 };
+
+// Mode -1 draws from the first eight modes only
+constexpr int kMixedModes = 8;
+
+// Stop placed against the phase switch of a soft search, chosen at generation
+enum Target {
+  kTargetNone          = 0,
+  kTargetDeadlineEarly = 1,
+  kTargetDeadlineLast  = 2,
+  kTargetDeadlineAt    = 3,
+  kTargetBudgetLast    = 4,
+  kTargetBudgetAt      = 5,
+  kTargetCapAt         = 6,
+  kTargetCapAfter      = 7,
+  kTargetDeadlineLate  = 8,
+  kTargetBudgetLate    = 9,
+  kTargetCount         = 10
+};
+
+enum StopKind { kStopNone = 0, kStopDeadline = 1, kStopBudget = 2, kStopCap = 3 };
 
 // ============================================================================
 // Packed bit access, most significant field first
@@ -386,11 +407,21 @@ struct Outcome {
   uint64_t clamps;
   uint64_t unordered;
   uint64_t leaf_events;
+  int      phase;
+  int64_t  t_switch;
+  uint64_t phase1_passes;
+  uint64_t phase1_radius;
+  Path     phase1_best;
+  bool     stop_at_switch;
+  int      stop_kind;
+  uint64_t unordered_phase[3];
+  uint64_t phase1_round_prunes;
 };
 
 // Threshold round, computed after its pass and applied with the next one
 struct Round {
   bool     active;
+  int      phase;
   uint64_t bound;
   bool     prune[kLevels];
 };
@@ -409,9 +440,10 @@ uint64_t threshold(const Problem& p, const Outcome& out, const Entry& e, int lev
   return value;
 }
 
-Round make_round(const Problem& p, const Outcome& out, const Entry* buffer) {
+Round make_round(const Problem& p, const Outcome& out, const Entry* buffer, int phase) {
   Round r{};
   r.active = true;
+  r.phase  = phase;
   r.bound  = out.radius;
   for (int m = 0; m < p.levels; m++)
     for (int j = 0; j < p.bits[m]; j++) r.bound = std::max(r.bound, out.cbar[m][j]);
@@ -441,11 +473,16 @@ void soft_leaf(const Problem& p, Outcome& out, bool accept, uint64_t radius, uin
   }
 }
 
-Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, int64_t t_budget) {
+// The single-phase soft search is kept to check that both give the same
+// result with an unlimited budget
+Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, int64_t t_budget,
+               bool two_phase = true) {
   Outcome out{};
   out.radius       = kPedMax;
   out.t_end        = -1;
   out.t_first_leaf = -1;
+  out.t_switch     = -1;
+  out.phase        = 1;
   for (int m = 0; m < kLevels; m++)
     for (int j = 0; j < kLabelBits; j++) out.cbar[m][j] = kPedMax;
 
@@ -455,11 +492,12 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
   Round    pending         = {};
   Entry    buffer[kLevels] = {};
   bool     forward_valid   = true;
-  Node     forward{p.levels, 0, 0, {}};
+  Node     root{p.levels, 0, 0, {}};
   for (int l = 0; l < kLevels; l++) {
-    forward.own.z[l] = p.resid[l];
-    forward.own.c[l] = p.center[l];
+    root.own.z[l] = p.resid[l];
+    root.own.c[l] = p.center[l];
   }
+  Node forward = root;
 
   int64_t t = t_load + 1;
   while ((t & 3) != ctx) t++;
@@ -473,12 +511,31 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
     bool budget   = t_budget >= 0 && t_budget < t;
     bool capped   = p.cap_en && out.passes >= static_cast<uint64_t>(p.cap);
     bool stop     = deadline || (out.leaf && (budget || capped));
+    bool phased   = soft && two_phase;
+
+    // A phase-1 context without a node ends only by a stop
+    if (!has_node && !stop && phased && out.phase == 1) {
+      out.phase         = 2;
+      out.t_switch      = t;
+      out.phase1_passes = out.passes;
+      out.phase1_radius = out.radius;
+      out.phase1_best   = out.best;
+      forward_valid     = true;
+      forward           = root;
+      has_node          = true;
+      if (trace) fprintf(stderr, "tse_ref: t %lld phase 2\n", static_cast<long long>(t));
+    }
     if (!has_node || stop) {
-      out.t_end         = t;
-      out.deadline_stop = has_node && deadline;
-      out.budget_stop   = has_node && !deadline;
+      bool stopped       = has_node || (phased && out.phase == 1);
+      out.t_end          = t;
+      out.deadline_stop  = stopped && deadline;
+      out.budget_stop    = stopped && !deadline;
+      out.stop_at_switch = stopped && !has_node;
+      out.stop_kind      = kStopNone;
+      if (stopped) out.stop_kind = deadline ? kStopDeadline : (budget ? kStopBudget : kStopCap);
       break;
     }
+    bool soft_bound = soft && (!two_phase || out.phase == 2);
     if (out.passes < (uint64_t(1) << kPassW) - 1) out.passes++;
 
     // Node of this pass
@@ -513,7 +570,10 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
     // Children
     Children ch{};
     if (l >= 0) ch = expand(p, x);
-    if (l >= 0 && !ch.ordered) out.unordered++;
+    if (l >= 0 && !ch.ordered) {
+      out.unordered++;
+      out.unordered_phase[out.phase]++;
+    }
 
     // Leaf rule and counter-hypotheses
     uint64_t radius    = out.radius;
@@ -536,8 +596,8 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
       out.radius = leaf_ped;
       out.best   = leaf_path;
     }
-    uint64_t bound     = soft ? bound_soft : radius;
-    uint64_t new_bound = soft ? bound_soft : new_radius;
+    uint64_t bound     = soft_bound ? bound_soft : radius;
+    uint64_t new_bound = soft_bound ? bound_soft : new_radius;
 
     if (trace) {
       fprintf(stderr,
@@ -592,8 +652,8 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
       }
     }
 
-    // Hard mode: pruning by the new radius
-    if (!soft) {
+    // Hard mode and phase 1: pruning by the new radius
+    if (!soft_bound) {
       for (int m = 0; m < kLevels; m++) {
         Entry& e = buffer[m];
         if (!written[m] && e.valid && e.key() > new_radius) e.valid = false;
@@ -608,12 +668,13 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
         if (!written[m] && buffer[m].valid && pending.prune[m]) {
           buffer[m].valid = false;
           out.round_prunes++;
+          if (pending.phase == 1) out.phase1_round_prunes++;
         }
       }
       pending.active = false;
     }
     if (soft && candidate) {
-      pending = make_round(p, out, buffer);
+      pending = make_round(p, out, buffer, out.phase);
       out.rounds++;
     }
     t += 4;
@@ -671,7 +732,8 @@ void report(const Problem& p, int mode, const char* what) {
             p.soft_en, static_cast<unsigned long long>(p.tag.slot), what);
 }
 
-void exhaustive_check(const Problem& p, int mode, const Outcome& out) {
+// A search stopped in phase 2 or at the switch has its leaf checked alone
+void exhaustive_check(const Problem& p, int mode, const Outcome& out, bool leaf_only = false) {
   Vec root;
   for (int l = 0; l < kLevels; l++) {
     root.z[l] = p.resid[l];
@@ -692,7 +754,7 @@ void exhaustive_check(const Problem& p, int mode, const Outcome& out) {
     report(p, mode, text);
     return;
   }
-  if (!p.soft_en) return;
+  if (!p.soft_en || leaf_only) return;
 
   // Counter-hypotheses by brute force over every leaf
   g_exhaustive_soft++;
@@ -720,6 +782,75 @@ void exhaustive_check(const Problem& p, int mode, const Outcome& out) {
       }
     }
   }
+}
+
+// ============================================================================
+// Phase checks
+// ============================================================================
+
+constexpr int64_t kProbeCycles = 4 * 20000;
+
+uint64_t g_switches               = 0;
+uint64_t g_first_leaf_phase       = 0;
+uint64_t g_stops[3][4]            = {};
+uint64_t g_unordered_by[3]        = {};
+uint64_t g_phase1_prunes          = 0;
+uint64_t g_targets[kTargetCount]  = {};
+uint64_t g_unlimited_passes[3]    = {};
+int      g_hard_checked           = 0;
+int      g_single_checked         = 0;
+int      g_stopped_checked        = 0;
+
+// Phase 1 of a soft search is the hard-mode search of the same load, pass
+// for pass, and ends in the slot cycle of the switch
+void check_phase1(const Problem& p, int mode, const Outcome& out, int ctx, int64_t t_load) {
+  if (out.t_switch < 0) return;
+  Problem hard = p;
+  hard.soft_en = 0;
+  hard.cap_en  = 0;
+  int64_t guard = t_load + 4 * static_cast<int64_t>(out.phase1_passes) + 16;
+  Outcome ref   = search(hard, ctx, t_load, guard, -1);
+  g_hard_checked++;
+  g_exhaustive_checked++;
+  if (ref.deadline_stop || ref.passes != out.phase1_passes || ref.t_end != out.t_switch ||
+      ref.radius != out.phase1_radius || ref.best != out.phase1_best ||
+      ref.t_first_leaf != out.t_first_leaf) {
+    char text[200];
+    snprintf(text, sizeof text,
+             "phase 1 %llu passes to %lld, hard search %llu passes to %lld (stopped %d)",
+             static_cast<unsigned long long>(out.phase1_passes),
+             static_cast<long long>(out.t_switch), static_cast<unsigned long long>(ref.passes),
+             static_cast<long long>(ref.t_end), ref.deadline_stop);
+    report(p, mode, text);
+  }
+}
+
+// With an unlimited budget the two-phase search ends with the result of the
+// single-phase soft search
+void check_single_phase(const Problem& p, int mode, const Outcome& out) {
+  Outcome single = search(p, 0, 0, -1, -1, false);
+  g_single_checked++;
+  g_unlimited_passes[0] += out.phase1_passes;
+  g_unlimited_passes[1] += out.passes;
+  g_unlimited_passes[2] += single.passes;
+  g_exhaustive_checked++;
+  bool same = single.leaf == out.leaf && single.radius == out.radius && single.best == out.best;
+  for (int m = 0; m < kLevels; m++)
+    for (int j = 0; j < kLabelBits; j++) same = same && single.cbar[m][j] == out.cbar[m][j];
+  if (!same) report(p, mode, "two-phase result differs from the single-phase search");
+}
+
+void count_phases(const Problem& p, const Outcome& out) {
+  if (!p.soft_en) return;
+  if (out.t_switch >= 0) g_switches++;
+  if (out.t_switch >= 0 && out.phase1_passes == static_cast<uint64_t>(p.levels))
+    g_first_leaf_phase++;
+  if (out.stop_kind != kStopNone) {
+    int where = out.phase == 2 ? 2 : (out.stop_at_switch ? 1 : 0);
+    g_stops[where][out.stop_kind]++;
+  }
+  for (int phase = 1; phase <= 2; phase++) g_unordered_by[phase] += out.unordered_phase[phase];
+  g_phase1_prunes += out.phase1_round_prunes;
 }
 
 // ============================================================================
@@ -881,6 +1012,7 @@ void channel_values(Problem& p, int mode) {
   // Transmitted points and noise
   int    index[kLevels];
   double noise_scale = (mode == kModeSmall) ? uniform(0.0, 1.5) : uniform(0.0, 0.6);
+  if (mode == kModeClean) noise_scale = uniform(0.0, 0.2);
   for (int l = 0; l < kLevels; l++) index[l] = uniform_int(0, (1 << p.bits[l]) - 1);
   for (int m = 0; m < kLevels; m++) {
     double value = g[m >> 1] * point_of(index[m], p.bits[m]);
@@ -921,7 +1053,8 @@ Problem generate(int mode, bool soft) {
   p.levels        = 2 * streams;
   int modulation[kStreams];
   for (int k = 0; k < kStreams; k++) {
-    if (mode == kModeSmall || mode == kModeTies || mode == kModeSingular || mode == kModeCenters)
+    if (mode == kModeSmall || mode == kModeTies || mode == kModeSingular || mode == kModeCenters ||
+        mode == kModeClean)
       modulation[k] = uniform_int(0, 2);
     else modulation[k] = uniform_int(0, 6);
     if (k >= streams) modulation[k] = uniform_int(0, 6);
@@ -1005,16 +1138,32 @@ void tse_gen_labels(int slot, svBitVecVal* table) {
   }
 }
 
-// Random load of the given mode, stop offsets after the load (-1 for none)
-void tse_gen_load(int mode, int soft_percent, int* actual_mode, svBitVecVal* load,
-                  int* deadline_offset, int* budget_offset) {
-  if (mode < 0 || mode >= kModeCount) mode = uniform_int(0, kModeCount - 1);
+// Random load of the given mode, stop offsets after the load (-1 for none).
+// A soft load may instead get a stop placed against its phase switch, which
+// the cap sets here and tse_expect times once it knows the context.
+void tse_gen_load(int mode, int soft_percent, int target_percent, int* actual_mode,
+                  svBitVecVal* load, int* deadline_offset, int* budget_offset, int* target) {
+  if (mode < 0 || mode >= kModeCount) mode = uniform_int(0, kMixedModes - 1);
   *actual_mode = mode;
   bool    soft = uniform_int(0, 99) < soft_percent;
   Problem p    = generate(mode, soft);
 
   *deadline_offset = -1;
   *budget_offset   = -1;
+  *target          = kTargetNone;
+  if (soft && target_percent > 0 && uniform_int(0, 99) < target_percent) {
+    Outcome probe = search(p, 0, 0, kProbeCycles, -1);
+    if (probe.t_switch >= 0 && probe.phase1_passes < 60000) {
+      *target = uniform_int(kTargetNone + 1, kTargetCount - 1);
+      if (*target == kTargetCapAt || *target == kTargetCapAfter) {
+        p.cap_en = 1;
+        p.cap    = static_cast<int>(probe.phase1_passes) + (*target == kTargetCapAfter ? 1 : 0);
+      }
+      pack(p, load);
+      return;
+    }
+  }
+
   bool small       = leaf_count(p) <= tree_limit(mode);
   int  choice      = uniform_int(0, 9);
   if (small && choice < 5) {
@@ -1039,12 +1188,40 @@ void tse_gen_load(int mode, int soft_percent, int* actual_mode, svBitVecVal* loa
 }
 
 // Expected result head and counter-hypotheses of every beat, end-of-search
-// cycle and first-leaf cycle
-void tse_expect(const svBitVecVal* load, int mode, int ctx, int t_load, int t_deadline,
-                int t_budget, svBitVecVal* head, svBitVecVal* cbar, int* t_end,
-                int* t_first_leaf) {
-  Problem p   = unpack(load);
-  Outcome out = search(p, ctx, t_load, t_deadline, t_budget);
+// cycle and first-leaf cycle. A timed target moves the stop cycles.
+void tse_expect(const svBitVecVal* load, int mode, int target, int ctx, int t_load,
+                int* t_deadline_io, int* t_budget_io, svBitVecVal* head, svBitVecVal* cbar,
+                int* t_end, int* t_first_leaf) {
+  Problem p = unpack(load);
+  if (target > kTargetNone && target < kTargetCount) g_targets[target]++;
+  bool timed = target != kTargetNone && target != kTargetCapAt && target != kTargetCapAfter;
+  if (timed) {
+    Outcome probe = search(p, ctx, t_load, t_load + kProbeCycles, -1);
+    if (probe.t_switch >= 0) {
+      int64_t at   = probe.t_switch;
+      int64_t span = std::max<int64_t>(1, static_cast<int64_t>(probe.passes - probe.phase1_passes));
+      int64_t late = at + uniform_int(1, static_cast<int>(std::min<int64_t>(4 * span, 4000)));
+      switch (target) {
+        case kTargetDeadlineEarly: *t_deadline_io = static_cast<int>(at - uniform_int(2, 9)); break;
+        case kTargetDeadlineLast: *t_deadline_io = static_cast<int>(at - 1); break;
+        case kTargetDeadlineAt: *t_deadline_io = static_cast<int>(at); break;
+        case kTargetBudgetLast: *t_budget_io = static_cast<int>(at - 1); break;
+        case kTargetBudgetAt: *t_budget_io = static_cast<int>(at); break;
+        case kTargetDeadlineLate: *t_deadline_io = static_cast<int>(late); break;
+        default: *t_budget_io = static_cast<int>(late); break;
+      }
+      if (*t_deadline_io >= 0) *t_deadline_io = std::max(*t_deadline_io, t_load + 1);
+      if (*t_budget_io >= 0) *t_budget_io = std::max(*t_budget_io, t_load + 1);
+    }
+  }
+  int     t_deadline = *t_deadline_io;
+  int     t_budget   = *t_budget_io;
+  Outcome out        = search(p, ctx, t_load, t_deadline, t_budget);
+  count_phases(p, out);
+  if (p.soft_en) {
+    g_exhaustive_checked++;
+    if (out.phase1_round_prunes != 0) report(p, mode, "a round of phase 1 invalidated an entry");
+  }
   g_rounds += out.rounds;
   g_round_prunes += out.round_prunes;
   g_clamps += out.clamps;
@@ -1082,7 +1259,14 @@ void tse_expect(const svBitVecVal* load, int mode, int ctx, int t_load, int t_de
     }
 
   bool unlimited = t_deadline < 0 && t_budget < 0 && !p.cap_en;
-  if (unlimited && leaf_count(p) <= tree_limit(mode)) exhaustive_check(p, mode, out);
+  bool small     = leaf_count(p) <= tree_limit(mode);
+  if (unlimited && small) exhaustive_check(p, mode, out);
+  if (p.soft_en) check_phase1(p, mode, out, ctx, t_load);
+  if (p.soft_en && unlimited && small) check_single_phase(p, mode, out);
+  if (p.soft_en && out.t_switch >= 0 && out.stop_kind != kStopNone && small) {
+    g_stopped_checked++;
+    exhaustive_check(p, mode, out, true);
+  }
 }
 
 void tse_exhaustive_stats(int* checked, int* soft_checked, int* failed) {
@@ -1096,6 +1280,34 @@ void tse_exhaustive_stats(int* checked, int* soft_checked, int* failed) {
           static_cast<unsigned long long>(g_clamps), static_cast<unsigned long long>(g_unordered),
           static_cast<unsigned long long>(g_soft_stop_no_leaf),
           static_cast<unsigned long long>(g_soft_stop_one_leaf));
+  const char* kind[4] = {"", "deadline", "budget", "cap"};
+  const char* where[3] = {"in phase 1", "at the switch", "in phase 2"};
+  fprintf(stdout,
+          "tse_ref: phases: %llu switches, %llu phase 1 ending at its first leaf, %llu phase-1 "
+          "round prunes, unordered children %llu in phase 1 and %llu in phase 2\n",
+          static_cast<unsigned long long>(g_switches),
+          static_cast<unsigned long long>(g_first_leaf_phase),
+          static_cast<unsigned long long>(g_phase1_prunes),
+          static_cast<unsigned long long>(g_unordered_by[1]),
+          static_cast<unsigned long long>(g_unordered_by[2]));
+  for (int w = 0; w < 3; w++)
+    fprintf(stdout, "tse_ref: phases: soft stops %s: %llu %s, %llu %s, %llu %s\n", where[w],
+            static_cast<unsigned long long>(g_stops[w][1]), kind[1],
+            static_cast<unsigned long long>(g_stops[w][2]), kind[2],
+            static_cast<unsigned long long>(g_stops[w][3]), kind[3]);
+  fprintf(stdout, "tse_ref: phases: targets");
+  for (int t = 1; t < kTargetCount; t++)
+    fprintf(stdout, " %llu", static_cast<unsigned long long>(g_targets[t]));
+  fprintf(stdout,
+          "; checks: %d phase 1 against the hard search, %d against the single-phase search, "
+          "%d stopped leaves against exhaustive ML\n",
+          g_hard_checked, g_single_checked, g_stopped_checked);
+  fprintf(stdout,
+          "tse_ref: phases: unlimited soft searches took %llu passes in phase 1 and %llu in all, "
+          "against %llu for the single-phase search\n",
+          static_cast<unsigned long long>(g_unlimited_passes[0]),
+          static_cast<unsigned long long>(g_unlimited_passes[1]),
+          static_cast<unsigned long long>(g_unlimited_passes[2]));
 }
 
 }  // extern "C"
