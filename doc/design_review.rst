@@ -11,8 +11,9 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it, and each
 fault below comes with its failing case. A second reading of the plan and the
 requirements added the cases of the second table, and a reading of the
-channel path added row 19. Every fix is in the
-specification, and every row names the test or run that covers it. Test
+channel path added row 19. The two-phase soft search was reviewed in the
+same way after it was specified, which added rows 20 and 21. Every fix is in
+the specification, and every row names the test or run that covers it. Test
 names are those of ``dv/tests/tests.list`` (``make test``) unless another
 target is named.
 
@@ -108,4 +109,111 @@ No.   Failing case                                        Severity  Fix         
       started there.                                                later beats of the discarded upload are dropped,
                                                                     so no such matrix exists. The input section
                                                                     states the rule.
+====  ==================================================  ========  ==================================================  ==========================================
+
+Two-phase soft search
+=====================
+
+The two-phase soft search was reviewed against the requirements, the
+architecture and the specification (Interface Specification, Tree search,
+sections Context state, Pass, Soft mode, Search phases and Pass timing, and
+Dispatch, section Budget pools). The cases of the following table were
+worked through the rules pass by pass, and cycle by cycle where the timing
+matters. None of them gives a wrong leaf, a wrong metric, a lost stop or a
+changed budget. In the table :math:`t_s` is the slot cycle in which a
+context in phase 1 first has no node, and pass n is issued in cycle
+:math:`t_n`. The engine bench (``dv/tse/run.sh``) places the stops of a
+share of its soft loads against :math:`t_s` in the runs with a target
+percentage, and its reference checks the outcome of every case on every load
+that reaches it.
+
+====  ==================================  ==========================================================  ========================================
+Case  Worked case                         Outcome under the rules                                     Covered by
+====  ==================================  ==========================================================  ========================================
+1     deadline pulse in cycle             A pulse counts from the next slot cycle, so the root pass   engine bench, deadline at :math:`t_s`,
+      :math:`t_s`                         issues at :math:`t_s` and the search ends at :math:`t_s +   leaf checked against exhaustive ML
+                                          4` by a deadline stop in phase 2. Phase 2 holds the ML
+                                          path then, so it cannot end naturally in that slot.
+2     deadline pulse 1 to 4 cycles        The stop holds at :math:`t_s`, no root pass issues, and     engine bench, deadline 1 to 9 cycles
+      before :math:`t_s`                  the search ends there by a stop with no node                before :math:`t_s`
+                                          (``deadline_stop`` set), holding the exhaustive ML leaf.
+3     budget pulse in phase 1 without a   The pulse waits for the first leaf and the context stops    engine bench, budget pulses 1 to 8
+      leaf                                in the next slot cycle, as in hard mode. If phase 1 ends    cycles after the load
+                                          at that leaf, the stop falls on :math:`t_s`.
+4     budget pulse in phase 1 with a      The context stops in the next slot cycle, at :math:`t_s`    engine bench, budget at :math:`t_s - 1`,
+      leaf, at :math:`t_s - 1` and at     without a root pass for a pulse before :math:`t_s`, and at  at :math:`t_s` and in phase 2
+      :math:`t_s`                         :math:`t_s + 4` after the root pass for a pulse in
+                                          :math:`t_s`.
+5     cap equal to the passes of phase    The stop holds at :math:`t_s`, so the search ends with      engine bench, cap at and one above the
+      1, and one above                    ``budget_stop``, while a hard search with the same cap      passes of phase 1
+                                          ends naturally. One pass more lets the root pass issue.
+6     round n in flight, root pass at     Round n lands with the root pass's writes. No entry was     engine bench, every switch. The
+      :math:`t_n + 4`                     valid after pass n and the root's entry is written at that  reference checks that phase 1 ends in
+                                          edge, so nothing is pruned. The root pass uses the Λ from   the slot cycle in which the hard search
+                                          before round n (PED_MAX after a single leaf), which costs   of the same load ends.
+                                          passes only.
+7     round n in flight, root pass at     Round n lands with the writes of the pass at :math:`t_n +   as case 6
+      :math:`t_n + 8`                     4`, whose keys are at most the radius after pass n, so
+                                          nothing is pruned.
+8     rounds of phase 1                   Every key that a phase-1 pass writes or keeps is at most    engine bench. The reference counts a
+                                          the radius after the pass (steps 1, 4, 5 and 6), and every  prune by a phase-1 round as a failure.
+                                          threshold is at least the radius, so no round of phase 1
+                                          prunes.
+9     leaf of equal metric and smaller    Cannot occur. Phase 1 prunes strictly and applies the tie   engine bench mode 3 (exact ties) with
+      index in phase 2                    rule, so it accepts the smallest index of the smallest      targets
+                                          metric. The ML leaf met again in phase 2 is not accepted
+                                          and differs from the ML in no bit.
+10    unordered children in both phases   Keys are parent PEDs in both phases and phase 1 is the      engine bench modes 5 and 6 with targets,
+                                          hard search, so no rule changes.                            unordered children counted per phase
+11    BPSK Q levels                       The single point is expanded in both phases and has no      engine bench modes 7 and 8
+                                          bit, so it adds nothing to Λ.
+12    phase 1 ending at its first leaf    One BPSK stream whose second point of level 1 is pruned at  engine bench mode 8, phase 1 ending at
+                                          pass 2 switches at pass 3 with Λ = PED_MAX. The second      its first leaf counted
+                                          point is written at the edge where round 2 lands, no later
+                                          round lands before the slot that expands it, and the
+                                          search takes five passes against three for the
+                                          single-phase search, with the same result.
+13    early-stop LLR modes with a stop    ``early_keep`` clear gives ±clip with the ML signs, and     ``soft_early_drop``, ``soft_early_keep``
+      in phase 2                          set gives the metrics found, each at least its exact
+                                          value.
+14    dispatcher reserve and first leaf   The first leaf still comes after L passes and raises        engine bench (one first-leaf pulse per
+                                          ``first_leaf_o`` once. The root pass records no first leaf  load), ``pool_first_leaf_soft``,
+                                          because the leaf is kept, so the release, the reserve of L  ``rev2_pool_stop_all``
+                                          passes and the bound of R − V (−623) are unchanged. A
+                                          context in phase 2 holds a leaf and obeys a budget pulse.
+15    unlimited budget                    Phase 1 leaves every λ̄ at or above its exact value, and     engine bench. The reference compares the
+                                          phase 2 keeps every node within a bound at least its exact  two searches on every unlimited soft
+                                          threshold, so the result equals that of the single-phase    load, and both with exhaustive ML and
+                                          search. Only the pass counts differ.                        max-log.
+16    deadlines, L_tail and L_leaf        The stop conditions hold in both phases, so a deadline      engine bench, ``rev7_deadline_all``
+                                          still ends a search in the first slot cycle after its
+                                          pulse, and the first leaf still takes L passes from the
+                                          load. L_tail = 40 and :math:`L_{leaf} = 16 + 4L` stay
+                                          valid.
+17    accuracy, throughput and graceful   At the product rate the passes of a vector are set by its   ``accuracy_qam16_4x4_soft`` (counts
+      limits                              deadline, so the throughput is unchanged. The accuracy      deadline stops),
+                                          test gives about 1,000 passes per vector, and phase 1 adds  ``throughput_qam4096_4x4_soft``,
+                                          the passes of the hard search to every soft search. The     ``graceful_target_qam64_4x4``
+                                          root vector adds 385 flops per context.
+====  ==================================  ==========================================================  ========================================
+
+The faults found are listed in the following table. Both are statements of
+the specification that the new rules made false, and both are fixed in its
+wording. Neither needs a change of the RTL beyond the two-phase rule itself.
+
+====  ==================================================  ========  ==================================================  ==========================================
+No.   Failing case                                        Severity  Fix                                                 Covered by
+====  ==================================================  ========  ==================================================  ==========================================
+20    A soft load whose phase 1 has no node at            minor     Pass timing lets a context issue a pass when it     engine bench, every switch (phase 1
+      :math:`t_s` and no stop. Pass timing says that a              has a node or is in phase 1 of a soft search, so    checked against the hard search, the root
+      context issues a pass only if it has a node, so               the root pass of Search phases is the only          pass against its slot cycle)
+      the search ends naturally at :math:`t_s`, while               reading.
+      Search phases issues the root pass there.
+21    A soft load whose first leaf pass leaves an entry   minor     Soft mode says that both statements hold for phase  engine bench, every soft load (phase 1
+      with a key above the new radius. Soft mode says               2. Phase 1 prunes against the radius, and phase 2   against the hard search, unlimited loads
+      that nothing is pruned before the first round                 visits again what it pruned.                        against exhaustive max-log)
+      takes effect and that a pass always compares
+      against a bound at least its node's exact one,
+      while step 6 of phase 1 prunes the entry at once
+      against the radius.
 ====  ==================================================  ========  ==================================================  ==========================================
