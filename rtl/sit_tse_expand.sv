@@ -54,6 +54,9 @@ module sit_tse_expand
   // Levels of streams 0 to 2, the only ones a lower point can update
   localparam int UPDATED = LEVELS - 2;
   localparam int unsigned HALF_W = CTR_W - CTR_FRAC - 1;
+  // Widest candidate value, and the candidates of one value side by side
+  localparam int unsigned PICK_W = PED_W;
+  localparam int unsigned PICK_BITS = CHOICES * PICK_W;
 
   typedef struct packed {
     logic       exists;
@@ -435,6 +438,8 @@ module sit_tse_expand
   logic                                               s3_above_clear;
   logic                                               s3_below_clear;
   logic                                               s3_take_up;
+  logic        [ CHOICES-1:0]                         s3_best_pick;
+  logic        [ CHOICES-1:0]                         s3_second_pick;
   logic        [PT_IDX_W-1:0]                         s3_best;
   logic        [ CHOICES-1:0][  PED_W-1:0]            s3_ped;
   logic        [ UPDATED-1:0][CHOICES-1:0][  Z_W-1:0] s3_choice_z;
@@ -479,36 +484,17 @@ module sit_tse_expand
     return pick;
   endfunction
 
-  function automatic logic [PED_W-1:0] pick_ped(input logic [CHOICES-1:0][PED_W-1:0] values,
-                                                input logic [CHOICES-1:0] pick);
-    logic [PED_W-1:0] result;
+  // One-hot select of a candidate value of any width up to PICK_W. The
+  // candidates come packed side by side, width bits each.
+  function automatic logic [PICK_W-1:0] pick(input logic [PICK_BITS-1:0] values,
+                                             input int unsigned width,
+                                             input logic [CHOICES-1:0] select);
+    logic [PICK_W-1:0] result;
     result = '0;
-    for (int choice = 0; choice < CHOICES; choice++) if (pick[choice]) result |= values[choice];
-    return result;
-  endfunction
-
-  function automatic logic [MAX_PAM_BITS-1:0] pick_label(
-      input logic [CHOICES-1:0][MAX_PAM_BITS-1:0] values, input logic [CHOICES-1:0] pick);
-    logic [MAX_PAM_BITS-1:0] result;
-    result = '0;
-    for (int choice = 0; choice < CHOICES; choice++) if (pick[choice]) result |= values[choice];
-    return result;
-  endfunction
-
-  function automatic logic [Z_W-1:0] pick_z(input logic [CHOICES-1:0][Z_W-1:0] values,
-                                            input logic [CHOICES-1:0] pick);
-    logic [Z_W-1:0] result;
-    result = '0;
-    for (int choice = 0; choice < CHOICES; choice++) if (pick[choice]) result |= values[choice];
-    return result;
-  endfunction
-
-  function automatic logic [CTR_W-1:0] pick_c(input logic [CHOICES-1:0][CTR_W-1:0] values,
-                                              input logic [CHOICES-1:0] pick);
-    logic [CTR_W-1:0] result;
-    result = '0;
-    for (int choice = 0; choice < CHOICES; choice++) if (pick[choice]) result |= values[choice];
-    return result;
+    for (int choice = 0; choice < CHOICES; choice++) begin
+      if (select[choice]) result |= values[choice*width+:PICK_W];
+    end
+    return result & ~(PICK_W'('1) << width);
   endfunction
 
   always_comb begin
@@ -550,6 +536,8 @@ module sit_tse_expand
     // Second child, preferring the side of the residual
     s3_take_up = s3_up_ok && (s3_up_first || !s3_down_ok);
     s3_second_offset = s3_take_up ? s3_best_offset + 3'sd1 : s3_best_offset - 3'sd1;
+    s3_best_pick = pick_of(s3_best_offset, 1'b0);
+    s3_second_pick = pick_of(s3_second_offset, 1'b0);
 
     // PEDs of every candidate child
     for (int choice = 0; choice < CHOICES; choice++) begin
@@ -580,15 +568,17 @@ module sit_tse_expand
     s3_out.pass.best.order.hi = s3_best;
     s3_out.pass.best.order.lo = s3_best;
     s3_out.pass.best.order.last_up = !s3_up_first;
-    s3_out.pass.best.ped = pick_ped(s3_ped, pick_of(s3_best_offset, 1'b0));
-    s3_out.pass.best.label = pick_label(s3.child_label, pick_of(s3_best_offset, 1'b0));
+    s3_out.pass.best.ped = PED_W'(pick(PICK_BITS'(s3_ped), PED_W, s3_best_pick));
+    s3_out.pass.best.label =
+        MAX_PAM_BITS'(pick(PICK_BITS'(s3.child_label), MAX_PAM_BITS, s3_best_pick));
 
     s3_out.pass.second.exists = s3_has_children && (s3_up_ok || s3_down_ok);
     s3_out.pass.second.order.hi = s3_take_up ? s3_best + 1'b1 : s3_best;
     s3_out.pass.second.order.lo = s3_take_up ? s3_best : s3_best - 1'b1;
     s3_out.pass.second.order.last_up = s3_take_up;
-    s3_out.pass.second.ped = pick_ped(s3_ped, pick_of(s3_second_offset, 1'b0));
-    s3_out.pass.second.label = pick_label(s3.child_label, pick_of(s3_second_offset, 1'b0));
+    s3_out.pass.second.ped = PED_W'(pick(PICK_BITS'(s3_ped), PED_W, s3_second_pick));
+    s3_out.pass.second.label =
+        MAX_PAM_BITS'(pick(PICK_BITS'(s3.child_label), MAX_PAM_BITS, s3_second_pick));
 
     s3_out.pass.sibling.exists = s3.sibling.exists;
     s3_out.pass.sibling.order = s3.sibling.order;
@@ -604,14 +594,14 @@ module sit_tse_expand
     s3_out.pass.sibling.c = s3.parent_c;
     for (int m = 0; m < UPDATED; m++) begin
       if (s3_has_children && (2'(m >> 1) < s3_child_stream)) begin
-        s3_out.pass.best.z[m] =
-            pick_z(s3_choice_z[m], pick_of(s3_best_offset, s3.child_negated[m]));
-        s3_out.pass.best.c[m] =
-            pick_c(s3_choice_c[m], pick_of(s3_best_offset, s3.child_negated[m]));
-        s3_out.pass.second.z[m] =
-            pick_z(s3_choice_z[m], pick_of(s3_second_offset, s3.child_negated[m]));
-        s3_out.pass.second.c[m] =
-            pick_c(s3_choice_c[m], pick_of(s3_second_offset, s3.child_negated[m]));
+        logic [CHOICES-1:0] best_pick;
+        logic [CHOICES-1:0] second_pick;
+        best_pick = pick_of(s3_best_offset, s3.child_negated[m]);
+        second_pick = pick_of(s3_second_offset, s3.child_negated[m]);
+        s3_out.pass.best.z[m] = Z_W'(pick(PICK_BITS'(s3_choice_z[m]), Z_W, best_pick));
+        s3_out.pass.best.c[m] = CTR_W'(pick(PICK_BITS'(s3_choice_c[m]), CTR_W, best_pick));
+        s3_out.pass.second.z[m] = Z_W'(pick(PICK_BITS'(s3_choice_z[m]), Z_W, second_pick));
+        s3_out.pass.second.c[m] = CTR_W'(pick(PICK_BITS'(s3_choice_c[m]), CTR_W, second_pick));
       end
       if (s3.from_buffer && (2'(m >> 1) < s3_node_stream)) begin
         s3_out.pass.sibling.z[m] = saturate_z(s3.sibling_part_z[m]);
