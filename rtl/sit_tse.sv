@@ -118,6 +118,12 @@ module sit_tse
   logic             [ SLOTS-1:0][ LEVELS-1:0]                      buffer_valid_q;
   entry_t           [ SLOTS-1:0][ LEVELS-1:0]                      buffer_q;
 
+  // Soft search phase, and the top center of the root. The rest of the
+  // root vector stays in the parent store of the top buffer level, which
+  // only the root pass writes.
+  logic             [ SLOTS-1:0]                                   phase_two_q;
+  logic             [ SLOTS-1:0][  CTR_W-1:0]                      root_top_c_q;
+
   // Buffer vectors of the slot context, from the per-level stores
   sit_resid_t       [LEVELS-1:0]                                   stored_parent_z;
   sit_center_t      [LEVELS-1:0]                                   stored_parent_c;
@@ -166,12 +172,19 @@ module sit_tse
   logic        [       1:0] slot_ctx;
   logic                     slot_active;
   logic                     has_node;
+  logic                     first_phase;
+  logic                     has_work;
+  logic                     restart;
   logic                     cap_reached;
   logic                     stop_now;
   logic                     issue;
   logic                     finish;
   logic                     from_buffer;
+  logic                     from_root;
   logic        [       2:0] deepest;
+  logic        [       2:0] root_level;
+  sit_resid_t               root_z;
+  sit_center_t              root_c;
   logic        [       3:0] select_level;
   logic        [ PED_W-1:0] select_ped;
   sit_resid_t               select_own_z;
@@ -193,15 +206,31 @@ module sit_tse
     else phase_q <= cycle_i[1:0] + 2'd1;
   end
 
+  assign slot_ctx = phase_q;
+
+  // Root vector of the slot context
   always_comb begin
-    slot_ctx    = phase_q;
+    root_level         = 3'(levels_q[slot_ctx] - 4'd1);
+    root_z             = stored_parent_z[root_level];
+    root_c             = stored_parent_c[root_level];
+    root_c[root_level] = root_top_c_q[slot_ctx];
+  end
+
+  always_comb begin
     slot_active = busy_q[slot_ctx] && !ended_q[slot_ctx];
     has_node    = forward_valid_q[slot_ctx] || (|buffer_valid_q[slot_ctx]);
+    first_phase = soft_q[slot_ctx] && !phase_two_q[slot_ctx];
+    has_work    = has_node || first_phase;
     cap_reached = cap_en_q[slot_ctx] && (passes_q[slot_ctx] >= PASS_W'(cap_q[slot_ctx]));
     stop_now    = deadline_q[slot_ctx] || (leaf_q[slot_ctx] && (budget_q[slot_ctx] || cap_reached));
-    issue       = slot_active && has_node && !stop_now;
+    issue       = slot_active && has_work && !stop_now;
+    restart     = issue && !has_node;
     finish      = slot_active && !issue;
-    from_buffer = !forward_valid_q[slot_ctx];
+
+    // The node source ignores the mode, because a context without a node
+    // issues only in the first phase of a soft search.
+    from_buffer = !forward_valid_q[slot_ctx] && (|buffer_valid_q[slot_ctx]);
+    from_root   = !has_node;
 
     // Lowest valid level of the buffer
     deepest     = '0;
@@ -209,10 +238,22 @@ module sit_tse
       if (buffer_valid_q[slot_ctx][level]) deepest = 3'(level);
     end
 
-    select_level      = from_buffer ? {1'b0, deepest} : forward_q[slot_ctx].level;
-    select_ped        = from_buffer ? buffer_q[slot_ctx][deepest].ped : forward_q[slot_ctx].ped;
-    select_own_z      = from_buffer ? stored_own_z[deepest] : forward_q[slot_ctx].own_z;
-    select_own_c      = from_buffer ? stored_own_c[deepest] : forward_q[slot_ctx].own_c;
+    if (from_root) begin
+      select_level = levels_q[slot_ctx];
+      select_ped   = '0;
+      select_own_z = root_z;
+      select_own_c = root_c;
+    end else if (from_buffer) begin
+      select_level = {1'b0, deepest};
+      select_ped   = buffer_q[slot_ctx][deepest].ped;
+      select_own_z = stored_own_z[deepest];
+      select_own_c = stored_own_c[deepest];
+    end else begin
+      select_level = forward_q[slot_ctx].level;
+      select_ped   = forward_q[slot_ctx].ped;
+      select_own_z = forward_q[slot_ctx].own_z;
+      select_own_c = forward_q[slot_ctx].own_c;
+    end
     select_parent_ped = buffer_q[slot_ctx][deepest].parent_ped;
     select_parent_z   = stored_parent_z[deepest];
     select_parent_c   = stored_parent_c[deepest];
@@ -275,6 +316,7 @@ module sit_tse
   sit_path_t                                            best_path;
   sit_path_labels_t                                     best_labels;
   logic                                                 soft_search;
+  logic                                                 soft_bound;
   logic             [ PED_W-1:0]                        radius;
   logic             [ PED_W-1:0]                        bound;
   logic             [ PED_W-1:0]                        leaf_ped;
@@ -320,8 +362,9 @@ module sit_tse
     best_path = with_index(node_path, child_level[2:0], exp.best.order.hi);
     best_labels = with_label(node_labels, child_level[2:0], exp.best.label);
     soft_search = soft_q[exp_ctx];
+    soft_bound = soft_search && phase_two_q[exp_ctx];
     radius = radius_q[exp_ctx];
-    bound = soft_search ? bound_q[exp_ctx] : radius;
+    bound = soft_bound ? bound_q[exp_ctx] : radius;
     leaf_ped = node_is_leaf ? exp.ped : exp.best.ped;
     leaf_path = node_is_leaf ? node_path : best_path;
     leaf_labels = node_is_leaf ? node_labels : best_labels;
@@ -329,8 +372,9 @@ module sit_tse
     accept = exp_valid && leaf_candidate &&
         (!leaf_q[exp_ctx] || (leaf_ped < radius) ||
          ((leaf_ped == radius) && (leaf_path < best_q[exp_ctx])));
-    // Only the radius of a hard search shrinks the bound within the pass
-    shrink = accept && !soft_search;
+    // Only the radius shrinks the bound within the pass, in a hard search
+    // and in the first phase of a soft one
+    shrink = accept && !soft_bound;
 
     sibling_keep = exp_from_buffer && exp.sibling.exists &&
         (node_ordered ? within_bound(exp.sibling.ped, bound, leaf_ped, shrink) :
@@ -527,6 +571,7 @@ module sit_tse
       budget_q        <= '0;
       deadline_stop_q <= '0;
       budget_stop_q   <= '0;
+      phase_two_q     <= '0;
       radius_q        <= '0;
       best_q          <= '0;
       ml_labels_q     <= '0;
@@ -544,10 +589,11 @@ module sit_tse
 
       // Pass issue and end of search
       if (issue) passes_q[slot_ctx] <= passes_next;
+      if (restart) phase_two_q[slot_ctx] <= 1'b1;
       if (finish) begin
         ended_q[slot_ctx]         <= 1'b1;
-        deadline_stop_q[slot_ctx] <= has_node && deadline_q[slot_ctx];
-        budget_stop_q[slot_ctx]   <= has_node && !deadline_q[slot_ctx];
+        deadline_stop_q[slot_ctx] <= has_work && deadline_q[slot_ctx];
+        budget_stop_q[slot_ctx]   <= has_work && !deadline_q[slot_ctx];
       end
 
       // Threshold round; the entries that a pass writes at the same edge
@@ -587,6 +633,7 @@ module sit_tse
           budget_q[c]        <= 1'b0;
           deadline_stop_q[c] <= 1'b0;
           budget_stop_q[c]   <= 1'b0;
+          phase_two_q[c]     <= 1'b0;
           radius_q[c]        <= PED_MAX;
           best_q[c]          <= '0;
           ml_labels_q[c]     <= '0;
@@ -634,6 +681,13 @@ module sit_tse
       end
     end
 
+    // The root pass of the second phase starts from an empty path, as the
+    // first pass does
+    if (restart) begin
+      forward_q[slot_ctx].path   <= '0;
+      forward_q[slot_ctx].labels <= '0;
+    end
+
     for (int c = 0; c < SLOTS; c++) begin
       if (load_hit[c]) begin
         forward_q[c] <= '{
@@ -644,6 +698,7 @@ module sit_tse
             own_z: load_i.resid,
             own_c: load_i.center
         };
+        root_top_c_q[c] <= load_i.center[3'(load_i.n_levels-4'd1)];
         levels_q[c] <= load_i.n_levels;
         level_bits_q[c] <= load_i.pam_bits;
         g_q[c] <= load_i.g;
@@ -765,8 +820,10 @@ module sit_tse
   assert property (@(posedge clk) disable iff (!rst_n)
                    issue |-> (buffer_valid_q[slot_ctx] &
                               LEVELS'((9'd1 << select_level) - 9'd1)) == '0);
-  a_hard_keys_within_radius :
-  assert property (@(posedge clk) disable iff (!rst_n) issue && !soft_q[slot_ctx] |-> keys_within(
+  // Step 6 keeps every key of a hard search and of a first phase in the radius
+  a_radius_keys_within_radius :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   issue && !(soft_q[slot_ctx] && phase_two_q[slot_ctx]) |-> keys_within(
       buffer_valid_q[slot_ctx], keys[slot_ctx], radius_q[slot_ctx]
   ));
   a_soft_bound_above_radius :
@@ -781,6 +838,41 @@ module sit_tse
   a_ended_not_issuing :
   assert property (@(posedge clk) disable iff (!rst_n)
                    issue |-> !ended_q[slot_ctx] && busy_q[slot_ctx]);
+  a_ended_not_expanding :
+  assert property (@(posedge clk) disable iff (!rst_n) exp_valid |-> !ended_q[exp_ctx]);
+
+  // Second phase of the soft search
+  a_restart_without_node :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   restart |-> soft_q[slot_ctx] && !phase_two_q[slot_ctx] && leaf_q[slot_ctx] &&
+                   !forward_valid_q[slot_ctx] && (buffer_valid_q[slot_ctx] == '0));
+  a_restart_at_root :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   restart |-> !from_buffer && (select_level == levels_q[slot_ctx]) &&
+                   (select_ped == '0));
+  a_second_phase_keeps_leaf :
+  assert property (@(posedge clk) disable iff (!rst_n) exp_valid && soft_bound |-> !accept);
+
+  for (genvar c = 0; c < SLOTS; c++) begin : g_phase_check
+    a_phase_two_soft :
+    assert property (@(posedge clk) disable iff (!rst_n) phase_two_q[c] |-> soft_q[c]);
+    a_phase_enter :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        phase_two_q[c]
+    ) |-> $past(
+        restart && (slot_ctx == 2'(c))
+    ));
+    a_phase_leave :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        phase_two_q[c]
+    ) |-> $past(
+        load_hit[c]
+    ));
+    a_phase_held_after_end :
+    assert property (@(posedge clk) disable iff (!rst_n) ended_q[c] && !load_hit[c] |=> $stable(
+        phase_two_q[c]
+    ));
+  end
 `endif
 
 endmodule
