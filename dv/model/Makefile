@@ -8,12 +8,13 @@ SVDPI_DIR ?= $(dir $(shell find /usr/share/verilator /opt -name svdpi.h -print -
 CXX       ?= g++
 CXXFLAGS  ?= -O2 -std=c++17 -Wall -Wextra -fPIC -I$(SVDPI_DIR)
 
-SOURCES   := $(filter-out sit_model_selftest.cc,$(wildcard *.cc))
+SOURCES   := $(filter-out sit_model_selftest.cc sit_model_passes.cc,$(wildcard *.cc))
 OBJECTS   := $(patsubst %.cc,$(BUILD)/%.o,$(SOURCES))
 
-.PHONY: all selftest check clean
+.PHONY: all selftest check passes clean
 
-all: $(BUILD)/libsit_model.so $(BUILD)/libsit_model.a $(BUILD)/sit_model_selftest
+all: $(BUILD)/libsit_model.so $(BUILD)/libsit_model.a $(BUILD)/sit_model_selftest \
+     $(BUILD)/sit_model_passes
 
 $(BUILD)/%.o: %.cc $(wildcard *.h) | $(BUILD)
 	$(CXX) $(CXXFLAGS) -c $< -o $@
@@ -27,11 +28,19 @@ $(BUILD)/libsit_model.a: $(OBJECTS)
 $(BUILD)/sit_model_selftest: sit_model_selftest.cc $(BUILD)/libsit_model.a
 	$(CXX) $(CXXFLAGS) $< $(BUILD)/libsit_model.a -o $@
 
+$(BUILD)/sit_model_passes: sit_model_passes.cc $(BUILD)/libsit_model.a
+	$(CXX) $(CXXFLAGS) $< $(BUILD)/libsit_model.a -o $@
+
 selftest: $(BUILD)/sit_model_selftest
 	$(BUILD)/sit_model_selftest
 
 check: selftest $(BUILD)/libsit_model.so
 	python3 check_qrd.py $(BUILD)/libsit_model.so
+
+# Pass counts and bit errors of unstopped searches, 4x4 64-QAM
+PASSES_ARGS ?= --vectors 10000 --seed 1
+passes: $(BUILD)/sit_model_passes
+	$(BUILD)/sit_model_passes $(PASSES_ARGS)
 
 $(BUILD):
 	mkdir -p $@

@@ -1,0 +1,313 @@
+// ============================================================================
+// sit_model_passes.cc : pass counts and bit errors of unstopped searches
+// ============================================================================
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "sit_model_arith.h"
+#include "sit_model_search.h"
+
+namespace {
+
+// ============================================================================
+// Options
+// ============================================================================
+
+struct ClipPoint {
+  uint32_t scale;
+  uint32_t clip;
+};
+
+struct Options {
+  long   vectors  = 10000;
+  int    streams  = 4;
+  int    antennas = 4;
+  int    code     = 3;
+  uint64_t seed   = 1;
+  std::vector<double>    snr   = {22.0, 24.0, 26.0};
+  std::vector<int>       mmse  = {0, 1};
+  std::vector<ClipPoint> clips = {{4096, 127}, {2048, 127}, {1024, 127}, {256, 100}};
+};
+
+void usage() {
+  std::fprintf(stderr,
+               "usage: sit_model_passes [--vectors N] [--seed S] [--mod CODE]\n"
+               "       [--streams N] [--antennas N] [--snr A,B,..] [--mmse 0,1]\n"
+               "       [--clips SCALE:CLIP,...]\n");
+  std::exit(2);
+}
+
+std::vector<std::string> split(const std::string& text) {
+  std::vector<std::string> parts;
+  size_t start = 0;
+  while (start <= text.size()) {
+    size_t comma = text.find(',', start);
+    if (comma == std::string::npos) comma = text.size();
+    parts.push_back(text.substr(start, comma - start));
+    start = comma + 1;
+  }
+  return parts;
+}
+
+Options parse(int argc, char** argv) {
+  Options options;
+  for (int i = 1; i < argc; ++i) {
+    std::string name = argv[i];
+    if (i + 1 >= argc) usage();
+    std::string value = argv[++i];
+    if (name == "--vectors") {
+      options.vectors = std::atol(value.c_str());
+    } else if (name == "--seed") {
+      options.seed = std::strtoull(value.c_str(), nullptr, 10);
+    } else if (name == "--mod") {
+      options.code = std::atoi(value.c_str());
+    } else if (name == "--streams") {
+      options.streams = std::atoi(value.c_str());
+    } else if (name == "--antennas") {
+      options.antennas = std::atoi(value.c_str());
+    } else if (name == "--snr") {
+      options.snr.clear();
+      for (const auto& part : split(value)) options.snr.push_back(std::atof(part.c_str()));
+    } else if (name == "--mmse") {
+      options.mmse.clear();
+      for (const auto& part : split(value)) options.mmse.push_back(std::atoi(part.c_str()));
+    } else if (name == "--clips") {
+      options.clips.clear();
+      for (const auto& part : split(value)) {
+        size_t colon = part.find(':');
+        if (colon == std::string::npos) usage();
+        ClipPoint point;
+        point.scale = static_cast<uint32_t>(std::atol(part.substr(0, colon).c_str()));
+        point.clip  = static_cast<uint32_t>(std::atol(part.substr(colon + 1).c_str()));
+        options.clips.push_back(point);
+      }
+    } else {
+      usage();
+    }
+  }
+  if (options.streams < 1 || options.streams > 4 || options.antennas < options.streams ||
+      options.antennas > 8 || options.code < 0 || options.code > 6 || options.vectors < 1) {
+    usage();
+  }
+  return options;
+}
+
+// ============================================================================
+// Stimulus as the testbench draws it
+// ============================================================================
+
+int32_t sat16(double value) {
+  double rounded = value >= 0.0 ? std::floor(value + 0.5) : -std::floor(-value + 0.5);
+  if (rounded > 32767.0) return 32767;
+  if (rounded < -32768.0) return -32768;
+  return static_cast<int32_t>(rounded);
+}
+
+uint32_t gray(uint32_t index) { return index ^ (index >> 1); }
+
+sit::Labels gray_labels() {
+  static const int offsets[7] = {0, 0, 2, 10, 34, 98, 258};
+  sit::Labels labels;
+  for (int bits = 1; bits <= 6; ++bits) {
+    for (uint32_t i = 0; i < (1u << bits); ++i) {
+      for (int b = 0; b < bits; ++b) {
+        int pos = offsets[bits] + bits * static_cast<int>(i) + b;
+        if ((gray(i) >> b) & 1u) {
+          labels.label_i[pos >> 5] |= 1u << (pos & 31);
+          labels.label_q[pos >> 5] |= 1u << (pos & 31);
+        }
+      }
+    }
+  }
+  return labels;
+}
+
+struct Draw {
+  int32_t h[8][4][2] = {};
+  int32_t y[8][2]    = {};
+  int     tx_i[4]    = {};
+  int     tx_q[4]    = {};
+};
+
+Draw draw(std::mt19937_64& rng, const Options& options, double noise) {
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  Draw out;
+  int p_i = sit::pam_bits_i(options.code);
+  int p_q = sit::pam_bits_q(options.code);
+  double k = sit::k_mod(options.code) / 65536.0;
+
+  // Entries CN(0, 0.25), as the bench's random matrices
+  for (int i = 0; i < 8; ++i) {
+    for (int j = 0; j < 4; ++j) {
+      out.h[i][j][0] = sat16(gauss(rng) * 0.5 * 4096.0 * 0.7071);
+      out.h[i][j][1] = sat16(gauss(rng) * 0.5 * 4096.0 * 0.7071);
+    }
+  }
+
+  double x_re[4] = {};
+  double x_im[4] = {};
+  for (int s = 0; s < options.streams; ++s) {
+    out.tx_i[s] = static_cast<int>(rng() % (1u << p_i));
+    out.tx_q[s] = p_q == 0 ? 0 : static_cast<int>(rng() % (1u << p_q));
+    x_re[s] = k * (2 * out.tx_i[s] - ((1 << p_i) - 1));
+    x_im[s] = p_q == 0 ? 0.0 : k * (2 * out.tx_q[s] - ((1 << p_q) - 1));
+  }
+  for (int i = 0; i < options.antennas; ++i) {
+    double y_re = 0.0;
+    double y_im = 0.0;
+    for (int s = 0; s < options.streams; ++s) {
+      double a = out.h[i][s][0] / 4096.0;
+      double b = out.h[i][s][1] / 4096.0;
+      y_re += a * x_re[s] - b * x_im[s];
+      y_im += a * x_im[s] + b * x_re[s];
+    }
+    y_re += noise * gauss(rng);
+    y_im += noise * gauss(rng);
+    out.y[i][0] = sat16(y_re * 4096.0);
+    out.y[i][1] = sat16(y_im * 4096.0);
+  }
+  return out;
+}
+
+// ============================================================================
+// Searches
+// ============================================================================
+
+// Bit errors of a leaf against the sent points, through the permutation
+int bit_errors(const sit::CtxLoad& load, const int* ml_idx, const Draw& sent) {
+  int errors = 0;
+  for (int p = 0; p < load.n_levels / 2; ++p) {
+    int k = load.perm[p];
+    errors += __builtin_popcount(gray(ml_idx[2 * p + 1]) ^ gray(sent.tx_i[k]));
+    errors += __builtin_popcount(gray(ml_idx[2 * p]) ^ gray(sent.tx_q[k]));
+  }
+  return errors;
+}
+
+struct Run {
+  uint32_t passes       = 0;
+  uint32_t first_leaf   = 0;   // passes up to and with the first leaf
+  int      first_errors = 0;
+  int      errors       = 0;
+};
+
+Run run(const sit::CtxLoad& load, const sit::Labels& labels, const Draw& sent) {
+  sit::Search search;
+  search.load(load, labels);
+  Run out;
+  while (search.has_node()) {
+    search.pass();
+    if (out.first_leaf == 0 && search.has_leaf()) {
+      out.first_leaf   = search.passes();
+      out.first_errors = bit_errors(load, search.best(), sent);
+    }
+  }
+  out.passes = search.passes();
+  out.errors = bit_errors(load, search.best(), sent);
+  return out;
+}
+
+// ============================================================================
+// Statistics
+// ============================================================================
+
+struct Column {
+  std::string        name;
+  std::vector<uint32_t> passes;
+  long               first_errors = 0;
+  long               errors       = 0;
+  long               within       = 0;   // searches of at most 100 passes
+};
+
+void print_column(const Column& column, long bits) {
+  std::vector<uint32_t> sorted = column.passes;
+  std::sort(sorted.begin(), sorted.end());
+  size_t count = sorted.size();
+  double sum = 0.0;
+  for (uint32_t value : sorted) sum += value;
+  auto percentile = [&](double share) {
+    size_t index = static_cast<size_t>(std::ceil(share * count)) - 1;
+    return sorted[std::min(index, count - 1)];
+  };
+  std::printf("  %-18s mean %9.1f  p90 %7u  p99 %7u  max %8u  <=100 %6.2f %%"
+              "  BER first leaf %.5f  BER search %.5f\n",
+              column.name.c_str(), sum / count, percentile(0.90), percentile(0.99),
+              sorted.back(), 100.0 * column.within / count,
+              static_cast<double>(column.first_errors) / bits,
+              static_cast<double>(column.errors) / bits);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options options = parse(argc, argv);
+  sit::Labels labels = gray_labels();
+  int bits_per_vector =
+      options.streams * (sit::pam_bits_i(options.code) + sit::pam_bits_q(options.code));
+
+  std::printf("sit_model_passes: %d x %d, modulation %d, %ld vectors per point, seed %llu\n",
+              options.streams, options.antennas, options.code, options.vectors,
+              static_cast<unsigned long long>(options.seed));
+  for (double snr : options.snr) {
+    for (int mmse : options.mmse) {
+      std::mt19937_64 rng(options.seed * 1000003u + static_cast<uint64_t>(snr * 10.0));
+      double noise_power = 1.0 / std::pow(10.0, snr / 10.0);
+      double noise = std::sqrt(noise_power / 2.0);
+      uint32_t sigma2 = static_cast<uint32_t>(noise_power * 65536.0 + 0.5);
+      uint32_t sigma2s[4] = {sigma2, sigma2, sigma2, sigma2};
+      uint32_t sigmas[4];
+      for (auto& value : sigmas) value = sit::derive_sigma(sigma2);
+
+      std::vector<Column> columns(1 + options.clips.size());
+      columns[0].name = "hard";
+      for (size_t c = 0; c < options.clips.size(); ++c) {
+        char name[48];
+        double nats = options.clips[c].clip * 256.0 / options.clips[c].scale;
+        std::snprintf(name, sizeof(name), "soft %.1f nats", nats);
+        columns[1 + c].name = name;
+      }
+
+      for (long v = 0; v < options.vectors; ++v) {
+        Draw sent = draw(rng, options, noise);
+        sit::QrdResult channel = sit::qrd_matrix(sent.h, options.antennas, options.streams,
+                                                 mmse, sigma2s, sigmas);
+        int64_t ytilde[4][2];
+        sit::rotate(channel, sent.y, ytilde);
+
+        sit::PrepareDesc desc;
+        desc.n_streams = options.streams;
+        for (int k = 0; k < 4; ++k) desc.modulation[k] = options.code;
+        sit::Tag tag;
+        for (size_t c = 0; c <= options.clips.size(); ++c) {
+          desc.soft_en = c == 0 ? 0 : 1;
+          if (c > 0) {
+            uint32_t mult = sit::derive_mult(options.clips[c - 1].scale, sigma2);
+            uint64_t clip = sit::derive_clip(options.clips[c - 1].clip, mult);
+            for (auto& value : desc.clip_metric) value = clip;
+          }
+          sit::CtxLoad load = sit::prepare(desc, channel.rrec, ytilde, tag);
+          Run result = run(load, labels, sent);
+          Column& column = columns[c];
+          column.passes.push_back(result.passes);
+          column.first_errors += result.first_errors;
+          column.errors += result.errors;
+          if (result.passes <= 100) ++column.within;
+        }
+      }
+
+      std::printf("SNR %.1f dB, MMSE %s, sigma2 %u:\n", snr, mmse ? "on" : "off", sigma2);
+      for (const Column& column : columns) {
+        print_column(column, options.vectors * bits_per_vector);
+      }
+    }
+  }
+  return 0;
+}
