@@ -146,6 +146,15 @@ void sit_model_budget_pulses(int* total, int* most_in_one_cycle) {
   *most_in_one_cycle = g_model.most_pulses_;
 }
 
+void sit_model_search_ends(int* finished, int* deadline, int* budget,
+                           int* stopped_phase1, int* stopped_phase2) {
+  *finished       = g_model.searches_finished_;
+  *deadline       = g_model.stops_deadline_;
+  *budget         = g_model.stops_budget_;
+  *stopped_phase1 = g_model.stops_phase_[0];
+  *stopped_phase2 = g_model.stops_phase_[1];
+}
+
 int sit_model_stale_writes(void) { return g_model.stale_writes_; }
 
 void sit_model_keep_reference(int enable) { g_model.keep_reference_ = enable != 0; }

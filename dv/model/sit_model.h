@@ -126,6 +126,11 @@ int sit_model_counter(int index);
 // Budget pulses issued to busy contexts, in total and most in one cycle
 void sit_model_budget_pulses(int* total, int* most_in_one_cycle);
 
+// Searches ended since the reset: finished, stopped by a deadline or by the
+// budget, and the stopped ones by search phase (a hard search is in phase 1)
+void sit_model_search_ends(int* finished, int* deadline, int* budget,
+                           int* stopped_phase1, int* stopped_phase2);
+
 // Channel results written into a bank after a later upload started there,
 // which the input section rules out
 int sit_model_stale_writes(void);

@@ -259,6 +259,10 @@ class Model {
   int  stale_writes_   = 0;
   long budget_pulses_  = 0;
   int  most_pulses_    = 0;
+  int  searches_finished_ = 0;
+  int  stops_deadline_    = 0;
+  int  stops_budget_      = 0;
+  int  stops_phase_[2]    = {0, 0};
   std::string note_;
 
  private:

@@ -195,6 +195,7 @@ int bit_errors(const sit::CtxLoad& load, const int* ml_idx, const Draw& sent) {
 struct Run {
   uint32_t passes       = 0;
   uint32_t first_leaf   = 0;   // passes up to and with the first leaf
+  uint32_t phase1       = 0;   // passes before the root pass of phase 2
   int      first_errors = 0;
   int      errors       = 0;
 };
@@ -204,13 +205,16 @@ Run run(const sit::CtxLoad& load, const sit::Labels& labels, const Draw& sent) {
   search.load(load, labels);
   Run out;
   while (search.has_node()) {
+    int phase = search.phase();
     search.pass();
+    if (phase == 1 && search.phase() == 2) out.phase1 = search.passes() - 1;
     if (out.first_leaf == 0 && search.has_leaf()) {
       out.first_leaf   = search.passes();
       out.first_errors = bit_errors(load, search.best(), sent);
     }
   }
   out.passes = search.passes();
+  if (search.phase() == 1) out.phase1 = out.passes;
   out.errors = bit_errors(load, search.best(), sent);
   return out;
 }
@@ -225,6 +229,7 @@ struct Column {
   long               first_errors = 0;
   long               errors       = 0;
   long               within       = 0;   // searches of at most 100 passes
+  long               phase1_differ = 0;  // phase 1 unlike the hard search
 };
 
 void print_column(const Column& column, long bits) {
@@ -238,11 +243,11 @@ void print_column(const Column& column, long bits) {
     return sorted[std::min(index, count - 1)];
   };
   std::printf("  %-18s mean %9.1f  p90 %7u  p99 %7u  max %8u  <=100 %6.2f %%"
-              "  BER first leaf %.5f  BER search %.5f\n",
+              "  BER first leaf %.5f  BER search %.5f  phase 1 unlike hard %ld\n",
               column.name.c_str(), sum / count, percentile(0.90), percentile(0.99),
               sorted.back(), 100.0 * column.within / count,
               static_cast<double>(column.first_errors) / bits,
-              static_cast<double>(column.errors) / bits);
+              static_cast<double>(column.errors) / bits, column.phase1_differ);
 }
 
 }  // namespace
@@ -286,6 +291,7 @@ int main(int argc, char** argv) {
         desc.n_streams = options.streams;
         for (int k = 0; k < 4; ++k) desc.modulation[k] = options.code;
         sit::Tag tag;
+        uint32_t hard_passes = 0;
         for (size_t c = 0; c <= options.clips.size(); ++c) {
           desc.soft_en = c == 0 ? 0 : 1;
           if (c > 0) {
@@ -300,6 +306,8 @@ int main(int argc, char** argv) {
           column.first_errors += result.first_errors;
           column.errors += result.errors;
           if (result.passes <= 100) ++column.within;
+          if (c == 0) hard_passes = result.passes;
+          if (result.phase1 != hard_passes) ++column.phase1_differ;
         }
       }
 

@@ -245,6 +245,19 @@ bool Search::next_sibling(const Node& node, Node* sibling) const {
   return true;
 }
 
+// Root node, formed from the load for the first pass and for phase 2
+Search::Node Search::root() const {
+  Node node;
+  node.valid = true;
+  node.level = load_.n_levels;
+  node.ped   = 0;
+  for (int l = 0; l < 8; ++l) {
+    node.own_vec.z[l] = load_.resid[l];
+    node.own_vec.c[l] = load_.center[l];
+  }
+  return node;
+}
+
 void Search::load(const CtxLoad& load, const Labels& labels) {
   load_   = load;
   labels_ = labels;
@@ -252,6 +265,7 @@ void Search::load(const CtxLoad& load, const Labels& labels) {
   radius_ = PED_MAX;
   passes_ = 0;
   bound_  = PED_MAX;
+  phase_  = 1;
   round_  = Round();
   std::memset(best_, 0, sizeof(best_));
   std::memset(ml_label_, 0, sizeof(ml_label_));
@@ -259,22 +273,16 @@ void Search::load(const CtxLoad& load, const Labels& labels) {
     for (auto& metric : level) metric = PED_MAX;
   }
   for (auto& entry : buffer_) entry.valid = false;
-  forward_ = Node();
-  forward_.valid = true;
-  forward_.level = load.n_levels;
-  forward_.ped   = 0;
-  for (int l = 0; l < 8; ++l) {
-    forward_.own_vec.z[l] = load.resid[l];
-    forward_.own_vec.c[l] = load.center[l];
-  }
+  forward_ = root();
 }
 
+// A soft search in phase 1 always has the root of phase 2 left
 bool Search::has_node() const {
   if (forward_.valid) return true;
   for (const auto& entry : buffer_) {
     if (entry.valid) return true;
   }
-  return false;
+  return load_.soft_en != 0 && phase_ == 1;
 }
 
 void Search::pass() {
@@ -292,14 +300,21 @@ void Search::pass() {
         break;
       }
     }
-    if (lowest < 0) return;
-    x = buffer_[lowest];
-    from_buffer = true;
+    if (lowest >= 0) {
+      x = buffer_[lowest];
+      from_buffer = true;
+    } else if (load_.soft_en != 0 && phase_ == 1) {
+      phase_ = 2;
+      x = root();
+    } else {
+      return;
+    }
   }
   int l = x.level - 1;
   bool soft = load_.soft_en != 0;
+  bool soft_bound = soft && phase_ == 2;
   uint64_t lambda = radius_;
-  uint64_t beta = soft ? bound_ : lambda;
+  uint64_t beta = soft_bound ? bound_ : lambda;
   bool written[8] = {};
 
   // Children of X
@@ -326,7 +341,7 @@ void Search::pass() {
       for (int m = 0; m < 8; ++m) ml_label_[m] = label(m, best_[m]);
     }
   }
-  uint64_t beta_new = soft ? bound_ : radius_;
+  uint64_t beta_new = soft_bound ? bound_ : radius_;
 
   // Next sibling of a buffered node
   if (from_buffer) {
@@ -360,15 +375,15 @@ void Search::pass() {
     written[l] = true;
   }
 
-  // Prune
-  if (!soft) {
+  // Radius prune of hard mode and phase 1
+  if (!soft_bound) {
     for (int m = 0; m < 8; ++m) {
       if (!written[m] && buffer_[m].valid && key(buffer_[m]) > radius_) {
         buffer_[m].valid = false;
       }
     }
-    return;
   }
+  if (!soft) return;
 
   // The round of the previous leaf event lands at the edge of this pass's
   // writes, so entries written now are not pruned by it.

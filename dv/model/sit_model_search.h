@@ -116,6 +116,7 @@ class Search {
   const CtxLoad& problem() const { return load_; }
   uint64_t cbar(int level, int bit) const { return cbar_[level][bit]; }
   uint64_t bound() const { return bound_; }
+  int      phase() const { return phase_; }
 
  private:
   struct Vec {
@@ -143,6 +144,7 @@ class Search {
     uint64_t theta[8] = {};
   };
 
+  Node root() const;
   Node child(const Node& parent, int level, int index) const;
   Node first_child(const Node& parent, int level) const;
   bool next_sibling(const Node& node, Node* sibling) const;
@@ -164,6 +166,7 @@ class Search {
   uint32_t ml_label_[8] = {};
   uint64_t cbar_[8][6] = {};
   uint64_t bound_ = PED_MAX;
+  int      phase_  = 1;
   Round    round_;
   Node     forward_;
   Node     buffer_[8];

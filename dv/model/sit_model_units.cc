@@ -552,6 +552,15 @@ void Model::finish_context(int index, uint32_t t, bool stopped) {
   head.erasure       = head.no_leaf;
   head.deadline_stop = stopped && ctx.deadline;
   head.budget_stop   = stopped && !head.deadline_stop;
+
+  // Search ends by cause and phase
+  if (!stopped) {
+    ++searches_finished_;
+  } else {
+    if (head.deadline_stop) ++stops_deadline_;
+    if (head.budget_stop) ++stops_budget_;
+    ++stops_phase_[search.phase() == 2 ? 1 : 0];
+  }
   if (trace_ >= 2) {
     std::printf("model: cycle %u ctx %d slot %u sym %u vec %u loaded %u passes %u "
                 "leaf %d stop %d deadline %d lambda %llu\n",
