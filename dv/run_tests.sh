@@ -75,7 +75,7 @@ macros=(dv/macros/*.sv)
 model=()
 for f in dv/model/*.cc; do
   case "$f" in
-    *selftest*) ;;
+    *selftest* | *_passes.cc) ;;
     *) model+=("$f") ;;
   esac
 done
