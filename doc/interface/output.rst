@@ -138,6 +138,31 @@ The flags of the beat are set as follows. ``erasure`` is ``head.erasure`` or
 ``head.no_leaf``, and an erasure beat has all 48 bytes zero. ``early_stop``
 is ``head.deadline_stop`` or ``head.budget_stop``. The tag is ``head.tag``.
 
+LLR scale and clip
+~~~~~~~~~~~~~~~~~~
+
+With s = ``llr_scale`` / 256 and σ² programmed as the noise variance per
+complex sample, one LSB of the LLR is 1/s nat and the clip is c/s nats. For
+the 8-bit input of an LDPC decoder, belief propagation or min-sum, a scale
+of 8 and a clip of 127 are recommended, which give an LSB of 1/8 nat and a
+clip of 15.9 nats. The whole 8-bit range is then used. Rounding changes an
+LLR by at most 1/16 nat, and the clip saturates only bits whose error
+probability is below about :math:`10^{-7}`. A min-sum decoder does not
+depend on the scale, and a belief-propagation decoder reads the LLRs in nats
+with the same setting. MMSE detection is not recommended for the LLRs,
+because its metric adds :math:`\sigma^2 |x|^2`, which biases the max-log
+LLRs of QAM, and its hard decisions are worse at 4x4 64-QAM (Measured
+Results, Graceful limits). The register values are listed in the following
+table.
+
+==========  ======  ===========  ============================================
+Register    Field   Value        Meaning
+==========  ======  ===========  ============================================
+LLR         SCALE   0x0800       s = 8.0, LSB of 1/8 nat
+LLR         CLIP    127          clip of 15.9 nats
+CFG         MMSE    0            plain QR decomposition
+==========  ======  ===========  ============================================
+
 Accuracy reference
 ~~~~~~~~~~~~~~~~~~
 
