@@ -6,7 +6,9 @@
 
 #include <cstdio>
 #include <map>
+#include <memory>
 #include <string>
+#include <vector>
 
 #include "sit_model_arith.h"
 #include "sit_model_core.h"
@@ -26,17 +28,41 @@ struct ShadowBeat {
 };
 std::map<uint32_t, ShadowBeat> g_shadow_beats;
 
-void shadow_collect() {
+void collect(sit::Model& model, std::map<uint32_t, ShadowBeat>& beats) {
   sit::OutBeat beat;
-  while (g_shadow.out_pop(&beat)) {
+  while (model.out_pop(&beat)) {
     ShadowBeat kept;
     kept.erased = ((beat.tuser >> 26) & 1u) != 0;
     for (int b = 0; b < 48; ++b) {
       uint32_t byte = (beat.llr_words[b / 4] >> (8 * (b % 4))) & 0xffu;
       if (byte & 0x80u) kept.bits[b / 32] |= 1u << (b % 32);
     }
-    g_shadow_beats[beat.tuser & 0x03ffffffu] = kept;
+    beats[beat.tuser & 0x03ffffffu] = kept;
   }
+}
+
+void shadow_collect() { collect(g_shadow, g_shadow_beats); }
+
+// Further models fed the same calls with the LLR register replaced
+struct Variant {
+  sit::Model model;
+  uint32_t   llr_word = 0;
+  std::map<uint32_t, ShadowBeat> beats;
+};
+std::vector<std::unique_ptr<Variant>> g_variants;
+sit::Config g_config;
+
+int take_beat(std::map<uint32_t, ShadowBeat>& beats, int sym_idx, int vec_idx,
+              svBitVecVal* bits, int* erased) {
+  uint32_t key = (static_cast<uint32_t>(vec_idx & 0x3ff) << 16) |
+                 (static_cast<uint32_t>(sym_idx) & 0xffffu);
+  auto found = beats.find(key);
+  if (found == beats.end()) return 0;
+  bits[0] = found->second.bits[0];
+  bits[1] = found->second.bits[1] & 0xffffu;
+  *erased = found->second.erased ? 1 : 0;
+  beats.erase(found);
+  return 1;
 }
 
 }  // namespace
@@ -51,15 +77,21 @@ void sit_model_init(int num_engines, int num_subcarriers, int queue_depth,
   config.queue_depth     = queue_depth;
   config.rob_depth       = rob_depth;
   config.rob_slack       = rob_slack;
+  g_config = config;
   g_model.init(config);
   g_shadow.init(config);
   g_shadow_beats.clear();
+  g_variants.clear();
 }
 
 void sit_model_reset(void) {
   g_model.reset();
   g_shadow.reset();
   g_shadow_beats.clear();
+  for (auto& variant : g_variants) {
+    variant->model.reset();
+    variant->beats.clear();
+  }
 }
 
 int sit_model_apb_write(int cycle, int addr, int data, int strb) {
@@ -68,6 +100,12 @@ int sit_model_apb_write(int cycle, int addr, int data, int strb) {
     if ((static_cast<uint32_t>(addr) & 0xffcu) == 0x040u) value &= ~0x3000u;
     g_shadow.apb_write(static_cast<uint32_t>(cycle), static_cast<uint32_t>(addr),
                        value, static_cast<uint32_t>(strb));
+  }
+  for (auto& variant : g_variants) {
+    uint32_t value = static_cast<uint32_t>(data);
+    if ((static_cast<uint32_t>(addr) & 0xffcu) == 0x058u) value = variant->llr_word;
+    variant->model.apb_write(static_cast<uint32_t>(cycle), static_cast<uint32_t>(addr),
+                             value, static_cast<uint32_t>(strb));
   }
   return g_model.apb_write(static_cast<uint32_t>(cycle),
                            static_cast<uint32_t>(addr),
@@ -88,6 +126,10 @@ void sit_model_in_beat(int cycle, const svBitVecVal* tdata, int tuser) {
     g_shadow.in_beat(static_cast<uint32_t>(cycle), tdata,
                      static_cast<uint32_t>(tuser) & 0xffffu);
   }
+  for (auto& variant : g_variants) {
+    variant->model.in_beat(static_cast<uint32_t>(cycle), tdata,
+                           static_cast<uint32_t>(tuser) & 0xffffu);
+  }
   g_model.in_beat(static_cast<uint32_t>(cycle), tdata,
                   static_cast<uint32_t>(tuser) & 0xffffu);
 }
@@ -101,6 +143,10 @@ void sit_model_out_cycle(int cycle, int tvalid, int tready) {
   if (g_shadow_on) {
     g_shadow.out_cycle(static_cast<uint32_t>(cycle), tvalid != 0, tready != 0);
     shadow_collect();
+  }
+  for (auto& variant : g_variants) {
+    variant->model.out_cycle(static_cast<uint32_t>(cycle), tvalid != 0, tready != 0);
+    collect(variant->model, variant->beats);
   }
   g_model.out_cycle(static_cast<uint32_t>(cycle), tvalid != 0, tready != 0);
 }
@@ -166,15 +212,32 @@ void sit_model_shadow_unlimited(int enable) {
 
 int sit_model_shadow_bits(int sym_idx, int vec_idx, svBitVecVal* bits,
                           int* erased) {
-  uint32_t key = (static_cast<uint32_t>(vec_idx & 0x3ff) << 16) |
-                 (static_cast<uint32_t>(sym_idx) & 0xffffu);
-  auto found = g_shadow_beats.find(key);
-  if (found == g_shadow_beats.end()) return 0;
-  bits[0] = found->second.bits[0];
-  bits[1] = found->second.bits[1] & 0xffffu;
-  *erased = found->second.erased ? 1 : 0;
-  g_shadow_beats.erase(found);
-  return 1;
+  return take_beat(g_shadow_beats, sym_idx, vec_idx, bits, erased);
+}
+
+int sit_model_variant_add(int llr_word) {
+  auto variant = std::make_unique<Variant>();
+  variant->llr_word = static_cast<uint32_t>(llr_word);
+  variant->model.init(g_config);
+  variant->model.reset();
+  g_variants.push_back(std::move(variant));
+  return static_cast<int>(g_variants.size()) - 1;
+}
+
+int sit_model_variant_bits(int index, int sym_idx, int vec_idx,
+                           svBitVecVal* bits, int* erased) {
+  if (index < 0 || index >= static_cast<int>(g_variants.size())) return 0;
+  return take_beat(g_variants[index]->beats, sym_idx, vec_idx, bits, erased);
+}
+
+void sit_model_variant_ends(int index, int* finished, int* deadline,
+                            int* budget) {
+  *finished = *deadline = *budget = 0;
+  if (index < 0 || index >= static_cast<int>(g_variants.size())) return;
+  const sit::Model& model = g_variants[index]->model;
+  *finished = model.searches_finished_;
+  *deadline = model.stops_deadline_;
+  *budget   = model.stops_budget_;
 }
 
 int sit_model_reference_bits(int sym_idx, int vec_idx, svBitVecVal* bits) {

@@ -155,6 +155,20 @@ void sit_model_shadow_unlimited(int enable);
 int sit_model_shadow_bits(int sym_idx, int vec_idx, svBitVecVal* bits,
                           int* erased);
 
+// Adds a further model that takes every later call with the LLR register
+// (scale and clip) written as llr_word instead; returns its index. It must
+// be added right after a reset, before any APB access or beat.
+int sit_model_variant_add(int llr_word);
+
+// Output beat of a further model, as for sit_model_shadow_bits
+int sit_model_variant_bits(int index, int sym_idx, int vec_idx,
+                           svBitVecVal* bits, int* erased);
+
+// Searches of a further model that finished, and that a deadline or the
+// budget stopped
+void sit_model_variant_ends(int index, int* finished, int* deadline,
+                            int* budget);
+
 // Trace level: 0 silent, 1 symbols and errors, 2 every vector
 void sit_model_trace(int level);
 
