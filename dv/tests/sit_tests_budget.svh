@@ -16,6 +16,20 @@ import "DPI-C" function int sit_model_reference_bits(
   output bit   [47:0] bits
 );
 import "DPI-C" function void sit_model_shadow_unlimited(input int enable);
+import "DPI-C" function int sit_model_variant_add(input int llr_word);
+import "DPI-C" function int sit_model_variant_bits(
+  input  int        index,
+  input  int        sym_idx,
+  input  int        vec_idx,
+  output bit [47:0] bits,
+  output int        erased
+);
+import "DPI-C" function void sit_model_variant_ends(
+  input  int index,
+  output int finished,
+  output int deadline,
+  output int budget
+);
 import "DPI-C" function int sit_model_shadow_bits(
   input  int          sym_idx,
   input  int          vec_idx,
@@ -606,6 +620,270 @@ class test_graceful extends sit_budget_test;
 endclass
 
 // ============================================================================
+// Graceful limits target: BER against the search that nothing stops
+// ============================================================================
+
+// 4x4 64-QAM soft output at the recommended LLR operating point (LSB of
+// 1/8 nat, clip 127, MMSE off), with every budget field at its reset value.
+// Symbols of 1,024 vectors start exactly 6,400 cycles apart at C = 6 on one
+// Rayleigh channel (entries CN(0, 0.25)). The reference is the model's
+// search of the same prepared vector that no deadline, cap or pool ends,
+// whose decision is exhaustive ML under the fixed-point metric. Further
+// models take the same stimulus with the other clips of the graceful-limits
+// table; their figures come from the model alone and are printed as such.
+class test_graceful_target extends sit_budget_test;
+  string             target_name;
+  real               snr_points        [$];
+  int                symbols_per_point;
+  int                offer_period;
+  real               ratio_limit;
+  int                llr_scale;
+  int                llr_clip;
+  int                other_scale       [$];
+  int                other_clip        [$];
+
+  int                point_of[int];
+  sit_symbol         sent[int];
+  bit        [ 31:0] seen_user         [$];
+  bit        [383:0] seen_data         [$];
+  int                bits              [$];
+  int                errors            [$];
+  int                ref_errors        [$];
+  int                erased            [$];
+  int                early             [$];
+  int                other_errors      [8] [4];
+  int                other_erased      [8] [4];
+  int                unreferenced;
+
+  function new(sit_env test_env, string name);
+    super.new(test_env);
+    target_name = name;
+    snr_points = '{22.0, 24.0, 26.0};
+    symbols_per_point = 2;
+    offer_period = 6400;
+    ratio_limit = 1.2;
+    llr_scale = 2048;
+    llr_clip = 127;
+    other_scale = '{4096, 1024, 256};
+    other_clip = '{127, 127, 100};
+  endfunction
+
+  task watch();
+    forever begin
+      @(posedge env.ctl.clk);
+      if (env.ctl.live() && env.out_vif.tvalid && env.out_vif.tready) begin
+        seen_user.push_back(env.out_vif.tuser);
+        seen_data.push_back(env.out_vif.tdata);
+      end
+    end
+  endtask
+
+  function real nats(int scale, int clip);
+    return real'(clip) * 256.0 / real'(scale);
+  endfunction
+
+  function void score(bit [31:0] tuser, bit [383:0] tdata);
+    int               sym = int'(tuser[15:0]);
+    int               vec = int'(tuser[25:16]);
+    int               point;
+    bit        [47:0] ref_bits;
+    bit        [47:0] other_bits               [$];
+    int               other_gone               [$];
+    sit_vector        vector;
+    if (!point_of.exists(sym)) return;
+    point  = point_of[sym];
+    vector = sent[sym].vectors[vec];
+    if (sit_model_reference_bits(sym, vec, ref_bits) == 0) begin
+      unreferenced++;
+      return;
+    end
+    foreach (other_scale[v]) begin
+      bit [47:0] variant_bits;
+      int        variant_erased;
+      if (sit_model_variant_bits(v, sym, vec, variant_bits, variant_erased) == 0) begin
+        unreferenced++;
+        return;
+      end
+      other_bits.push_back(variant_bits);
+      other_gone.push_back(variant_erased);
+    end
+
+    if (tuser[26]) erased[point]++;
+    else if (tuser[28]) early[point]++;
+    foreach (other_gone[v]) if (other_gone[v] != 0) other_erased[point][v]++;
+    for (int b = 0; b < 48; b++) begin
+      byte value;
+      if (vector.tx_bit[b] < 0) continue;
+      value = byte'(tdata[8*b+:8]);
+      bits[point]++;
+      if (tuser[26] || value == 0 || int'(value < 0) != vector.tx_bit[b]) errors[point]++;
+      if (int'(ref_bits[b]) != vector.tx_bit[b]) ref_errors[point]++;
+      foreach (other_bits[v])
+      if (other_gone[v] != 0 || int'(other_bits[v][b]) != vector.tx_bit[b])
+        other_errors[point][v]++;
+    end
+  endfunction
+
+  // CFG keeps its reset budget field, and CAP and POOL are never written
+  task program_descriptor(sit_desc desc, int cfg_reset, int apply_idx, bit new_channel);
+    int mod_word = 0;
+    bit slverr;
+    for (int k = 0; k < 4; k++) mod_word |= (desc.modulation[k] & 7) << (4 * k);
+    env.write(REG_CFG,
+              (desc.n_streams & 7) | ((desc.n_antennas & 'hF) << 4)
+              | (int'(desc.mmse_en) << 8) | (int'(desc.soft_en) << 9) | (cfg_reset & 'h3000));
+    env.write(REG_MOD, mod_word);
+    for (int k = 0; k < 4; k++) env.write(REG_SIGMA2_0 + 4 * k, desc.sigma2[k] & 'hFFFFF);
+    env.write(REG_LLR, (desc.llr_scale & 'hFFFF) | ((desc.llr_clip & 'h7F) << 16));
+    env.write(REG_LATENCY, desc.latency_d & 'hFFFF);
+    env.write(REG_CADENCE, (desc.cadence_c & 'hFF) | ((desc.n_vec & 'h7FF) << 16));
+    env.apb.write(REG_COMMIT, (apply_idx & 'hFFFF) | (int'(new_channel) << 16), slverr);
+    if (slverr)
+      env.sb.fail($sformatf("commit with the default budget refused: %s", desc.describe()));
+  endtask
+
+  task body();
+    int          vectors = int'(env.cfg.NUM_SUBCARRIERS);
+    sit_desc     base = plain(4, 4, MOD_QAM64, 2000, 6, vectors);
+    sit_matrix   matrices                                        [$];
+    sit_symbol   previous;
+    int          cfg_reset;
+    int          cap;
+    int          pool;
+    int          deadline_stops;
+    int          budget_stops;
+    int          finished;
+    int          model_deadline;
+    int          model_budget;
+    int          stopped_phase1;
+    int          stopped_phase2;
+    real         ber;
+    real         ref_ber;
+    real         ratio;
+    int unsigned started_at;
+
+    // Runs to the end so that the figures are printed even when beats
+    // differ from the model; every difference still counts as an error.
+    env.sb.max_errors = 1 << 30;
+
+    sit_model_keep_reference(1);
+    env.reset();
+    foreach (other_scale[v])
+      void'(sit_model_variant_add((other_scale[v] & 'hFFFF) | ((other_clip[v] & 'h7F) << 16)));
+    env.program_labels();
+
+    base.soft_en   = 1'b1;
+    base.mmse_en   = 1'b0;
+    base.llr_scale = llr_scale;
+    base.llr_clip  = llr_clip;
+    env.read(REG_CFG, cfg_reset);
+    env.read(REG_CAP, cap);
+    env.read(REG_POOL, pool);
+    base.budget_policy = (cfg_reset >> 12) & 3;
+    base.cap = cap;
+    base.pool = pool;
+    started_at = env.ctl.cycle;
+    fork
+      watch();
+    join_none
+
+    foreach (snr_points[p]) begin
+      sit_desc desc = base.copy();
+      real     noise_power = 1.0 / $pow(10.0, snr_points[p] / 10.0);
+      real     noise = $sqrt(noise_power / 2.0);
+      foreach (desc.sigma2[k]) desc.sigma2[k] = int'(noise_power * 65536.0 + 0.5);
+      bits.push_back(0);
+      errors.push_back(0);
+      ref_errors.push_back(0);
+      erased.push_back(0);
+      early.push_back(0);
+      program_descriptor(desc, cfg_reset, env.next_sym, p == 0);
+      if (p == 0) begin
+        env.new_channel(vectors, 2, matrices);
+        env.upload(matrices);
+        env.use_channel(matrices);
+      end
+      $display("graceful target: SNR %0.1f dB, %s, scale %0d", snr_points[p], desc.describe(),
+               desc.llr_scale);
+      for (int s = 0; s < symbols_per_point; s++) begin
+        sit_symbol sym;
+        int        gap = 0;
+
+        // A beat queued after the rising edge of cycle c transfers in
+        // cycle c + 1 + gap, so the start lands one period after the last
+        if (previous != null) begin
+          env.wait_started(previous);
+          env.wait_source_idle();
+          @(posedge env.ctl.clk);
+          gap = int'(previous.t0 + offer_period - env.ctl.cycle) - 1;
+          if (gap < 0) gap = 0;
+        end
+        sym = env.symbol(desc, noise, 0, 1'b0, gap);
+        point_of[sym.sym_idx] = p;
+        sent[sym.sym_idx] = sym;
+        previous = sym;
+      end
+      env.wait_started(previous);
+    end
+    env.drain();
+    foreach (seen_user[i]) score(seen_user[i], seen_data[i]);
+
+    env.read(REG_COUNTER_0 + 4 * CNT_DEADLINE_IDX, deadline_stops);
+    env.read(REG_COUNTER_0 + 4 * CNT_BUDGET_IDX, budget_stops);
+    sit_model_search_ends(finished, model_deadline, model_budget, stopped_phase1, stopped_phase2);
+    $display(
+        "graceful target (make test, %s): block counters deadline=%0d budget=%0d; model searches %0d finished, %0d deadline stops, %0d budget stops, %0d stopped in phase 1, %0d in phase 2",
+        target_name, deadline_stops, budget_stops, finished, model_deadline, model_budget,
+        stopped_phase1, stopped_phase2);
+
+    foreach (snr_points[p]) begin
+      ber = (bits[p] == 0) ? 0.0 : real'(errors[p]) / real'(bits[p]);
+      ref_ber = (bits[p] == 0) ? 0.0 : real'(ref_errors[p]) / real'(bits[p]);
+      ratio = (ref_errors[p] == 0) ? 0.0 : real'(errors[p]) / real'(ref_errors[p]);
+      $display(
+          "graceful target (make test, %s): SNR %0.1f dB, clip %0.1f nats, %0d bits, block BER %0.5f (%0d errors, %0d erased, %0d early-stop beats), unstopped search BER %0.5f (%0d errors), ratio %0.3f, limit %0.1f",
+          target_name, snr_points[p], nats(llr_scale, llr_clip), bits[p], ber, errors[p],
+          erased[p], early[p], ref_ber, ref_errors[p], ratio, ratio_limit);
+      foreach (other_scale[v]) begin
+        real other_ber = (bits[p] == 0) ? 0.0 : real'(other_errors[p][v]) / real'(bits[p]);
+        real other_ratio =
+            (ref_errors[p] == 0) ? 0.0 : real'(other_errors[p][v]) / real'(ref_errors[p]);
+        $display(
+            "graceful target (make test, %s): SNR %0.1f dB, model only, clip %0.1f nats (scale %0d, clip %0d), BER %0.5f (%0d errors, %0d erased), ratio %0.3f",
+            target_name, snr_points[p], nats(other_scale[v], other_clip[v]), other_scale[v],
+            other_clip[v], other_ber, other_errors[p][v], other_erased[p][v], other_ratio);
+      end
+      if (ref_ber < 1e-3 || ref_ber > 1e-1)
+        env.sb.fail($sformatf(
+                    "SNR %0.1f dB: reference BER %0.5f outside 1e-3 to 1e-1", snr_points[p], ref_ber
+                    ));
+      if (ref_errors[p] < 100)
+        env.sb.fail(
+            $sformatf(
+            "SNR %0.1f dB: %0d reference errors, fewer than 100", snr_points[p], ref_errors[p]));
+      if (ref_errors[p] == 0 || ratio > ratio_limit)
+        env.sb.fail($sformatf(
+                    "SNR %0.1f dB: BER ratio %0.3f above %0.1f", snr_points[p], ratio, ratio_limit
+                    ));
+    end
+    foreach (other_scale[v]) begin
+      int variant_finished;
+      int variant_deadline;
+      int variant_budget;
+      sit_model_variant_ends(v, variant_finished, variant_deadline, variant_budget);
+      $display(
+          "graceful target (make test, %s): model only, clip %0.1f nats: %0d searches finished, %0d deadline stops, %0d budget stops",
+          target_name, nats(other_scale[v], other_clip[v]), variant_finished, variant_deadline,
+          variant_budget);
+    end
+    $display("graceful target (make test, %s): %0d simulated cycles", target_name,
+             env.ctl.cycle - started_at);
+    if (unreferenced != 0)
+      env.sb.fail($sformatf("%0d beats without a model reference", unreferenced));
+  endtask
+endclass
+
+// ============================================================================
 // Test names
 // ============================================================================
 
@@ -641,6 +919,10 @@ function automatic sit_test sit_make_budget_test(string name, sit_env env);
     end
     "graceful_qam64_4x4": begin
       test_graceful t = new(env, name);
+      return t;
+    end
+    "graceful_target_qam64_4x4": begin
+      test_graceful_target t = new(env, name);
       return t;
     end
     default: return null;

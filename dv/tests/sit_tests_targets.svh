@@ -2,6 +2,14 @@
 // sit_tests_targets.svh : Measurements against the customer's targets
 // ============================================================================
 
+import "DPI-C" function void sit_model_search_ends(
+  output int finished,
+  output int deadline,
+  output int budget,
+  output int stopped_phase1,
+  output int stopped_phase2
+);
+
 // ============================================================================
 // Hard-decision accuracy against floating-point exhaustive ML
 // ============================================================================
@@ -334,6 +342,11 @@ class test_throughput extends sit_test;
     int      total_missing = 0;
     int      total_beats = 0;
     int      worst_period = 0;
+    int      model_finished;
+    int      model_deadline;
+    int      model_budget;
+    int      stopped_phase1;
+    int      stopped_phase2;
 
     // Runs to the end so that the figure is printed even when beats differ
     // from the model; every difference still counts as an error.
@@ -420,6 +433,14 @@ class test_throughput extends sit_test;
         counters[CNT_BUDGET_IDX],
         counters[CNT_NO_LEAF_IDX], counters[CNT_LATE_RES_IDX], counters[CNT_MISSING_IDX],
         counters[CNT_MARGIN_IDX]);
+
+    sit_model_search_ends(model_finished, model_deadline, model_budget, stopped_phase1,
+                          stopped_phase2);
+    $display(
+        "throughput (make test, %s mode, %s): block searches %0d finished, %0d stopped (counters deadline=%0d budget=%0d); model searches %0d finished, %0d deadline stops, %0d budget stops, %0d stopped in phase 1, %0d in phase 2",
+        soft_output ? "soft" : "hard", target_name, total_finished, total_early,
+        counters[CNT_DEADLINE_IDX], counters[CNT_BUDGET_IDX], model_finished, model_deadline,
+        model_budget, stopped_phase1, stopped_phase2);
 
     if (total_erased != 0 || total_missing != 0)
       env.sb.fail($sformatf("%0d vectors erased, %0d missing", total_erased, total_missing));
