@@ -126,6 +126,11 @@ int sit_model_counter(int index);
 // Budget pulses issued to busy contexts, in total and most in one cycle
 void sit_model_budget_pulses(int* total, int* most_in_one_cycle);
 
+// Searches ended since the reset: finished, stopped by a deadline or by the
+// budget, and the stopped ones by search phase (a hard search is in phase 1)
+void sit_model_search_ends(int* finished, int* deadline, int* budget,
+                           int* stopped_phase1, int* stopped_phase2);
+
 // Channel results written into a bank after a later upload started there,
 // which the input section rules out
 int sit_model_stale_writes(void);
@@ -149,6 +154,20 @@ void sit_model_shadow_unlimited(int enable);
 // the beat was not shown yet. Each beat is returned once.
 int sit_model_shadow_bits(int sym_idx, int vec_idx, svBitVecVal* bits,
                           int* erased);
+
+// Adds a further model that takes every later call with the LLR register
+// (scale and clip) written as llr_word instead; returns its index. It must
+// be added right after a reset, before any APB access or beat.
+int sit_model_variant_add(int llr_word);
+
+// Output beat of a further model, as for sit_model_shadow_bits
+int sit_model_variant_bits(int index, int sym_idx, int vec_idx,
+                           svBitVecVal* bits, int* erased);
+
+// Searches of a further model that finished, and that a deadline or the
+// budget stopped
+void sit_model_variant_ends(int index, int* finished, int* deadline,
+                            int* budget);
 
 // Trace level: 0 silent, 1 symbols and errors, 2 every vector
 void sit_model_trace(int level);
