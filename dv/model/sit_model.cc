@@ -231,13 +231,16 @@ int sit_model_variant_bits(int index, int sym_idx, int vec_idx,
 }
 
 void sit_model_variant_ends(int index, int* finished, int* deadline,
-                            int* budget) {
-  *finished = *deadline = *budget = 0;
+                            int* budget, int* stopped_phase1,
+                            int* stopped_phase2) {
+  *finished = *deadline = *budget = *stopped_phase1 = *stopped_phase2 = 0;
   if (index < 0 || index >= static_cast<int>(g_variants.size())) return;
   const sit::Model& model = g_variants[index]->model;
-  *finished = model.searches_finished_;
-  *deadline = model.stops_deadline_;
-  *budget   = model.stops_budget_;
+  *finished       = model.searches_finished_;
+  *deadline       = model.stops_deadline_;
+  *budget         = model.stops_budget_;
+  *stopped_phase1 = model.stops_phase_[0];
+  *stopped_phase2 = model.stops_phase_[1];
 }
 
 int sit_model_reference_bits(int sym_idx, int vec_idx, svBitVecVal* bits) {

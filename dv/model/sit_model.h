@@ -164,10 +164,10 @@ int sit_model_variant_add(int llr_word);
 int sit_model_variant_bits(int index, int sym_idx, int vec_idx,
                            svBitVecVal* bits, int* erased);
 
-// Searches of a further model that finished, and that a deadline or the
-// budget stopped
+// Search ends of a further model, as for sit_model_search_ends
 void sit_model_variant_ends(int index, int* finished, int* deadline,
-                            int* budget);
+                            int* budget, int* stopped_phase1,
+                            int* stopped_phase2);
 
 // Trace level: 0 silent, 1 symbols and errors, 2 every vector
 void sit_model_trace(int level);

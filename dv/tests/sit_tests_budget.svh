@@ -28,7 +28,9 @@ import "DPI-C" function void sit_model_variant_ends(
   input  int index,
   output int finished,
   output int deadline,
-  output int budget
+  output int budget,
+  output int stopped_phase1,
+  output int stopped_phase2
 );
 import "DPI-C" function int sit_model_shadow_bits(
   input  int          sym_idx,
@@ -629,8 +631,9 @@ endclass
 // Rayleigh channel (entries CN(0, 0.25)). The reference is the model's
 // search of the same prepared vector that no deadline, cap or pool ends,
 // whose decision is exhaustive ML under the fixed-point metric. Further
-// models take the same stimulus with the other clips of the graceful-limits
-// table; their figures come from the model alone and are printed as such.
+// models take the same stimulus at every clip of the graceful-limits table,
+// the recommended one included; their figures come from the model alone and
+// are printed as such.
 class test_graceful_target extends sit_budget_test;
   string             target_name;
   real               snr_points        [$];
@@ -639,8 +642,8 @@ class test_graceful_target extends sit_budget_test;
   real               ratio_limit;
   int                llr_scale;
   int                llr_clip;
-  int                other_scale       [$];
-  int                other_clip        [$];
+  int                model_scale       [$];
+  int                model_clip        [$];
 
   int                point_of[int];
   sit_symbol         sent[int];
@@ -651,8 +654,8 @@ class test_graceful_target extends sit_budget_test;
   int                ref_errors        [$];
   int                erased            [$];
   int                early             [$];
-  int                other_errors      [8] [4];
-  int                other_erased      [8] [4];
+  int                model_errors      [8] [4];
+  int                model_erased      [8] [4];
   int                unreferenced;
 
   function new(sit_env test_env, string name);
@@ -664,8 +667,8 @@ class test_graceful_target extends sit_budget_test;
     ratio_limit = 1.2;
     llr_scale = 2048;
     llr_clip = 127;
-    other_scale = '{4096, 1024, 256};
-    other_clip = '{127, 127, 100};
+    model_scale = '{4096, 2048, 1024, 256};
+    model_clip = '{127, 127, 127, 100};
   endfunction
 
   task watch();
@@ -687,8 +690,8 @@ class test_graceful_target extends sit_budget_test;
     int               vec = int'(tuser[25:16]);
     int               point;
     bit        [47:0] ref_bits;
-    bit        [47:0] other_bits               [$];
-    int               other_gone               [$];
+    bit        [47:0] model_bits               [$];
+    int               model_gone               [$];
     sit_vector        vector;
     if (!point_of.exists(sym)) return;
     point  = point_of[sym];
@@ -697,20 +700,20 @@ class test_graceful_target extends sit_budget_test;
       unreferenced++;
       return;
     end
-    foreach (other_scale[v]) begin
+    foreach (model_scale[v]) begin
       bit [47:0] variant_bits;
       int        variant_erased;
       if (sit_model_variant_bits(v, sym, vec, variant_bits, variant_erased) == 0) begin
         unreferenced++;
         return;
       end
-      other_bits.push_back(variant_bits);
-      other_gone.push_back(variant_erased);
+      model_bits.push_back(variant_bits);
+      model_gone.push_back(variant_erased);
     end
 
     if (tuser[26]) erased[point]++;
     else if (tuser[28]) early[point]++;
-    foreach (other_gone[v]) if (other_gone[v] != 0) other_erased[point][v]++;
+    foreach (model_gone[v]) if (model_gone[v] != 0) model_erased[point][v]++;
     for (int b = 0; b < 48; b++) begin
       byte value;
       if (vector.tx_bit[b] < 0) continue;
@@ -718,9 +721,9 @@ class test_graceful_target extends sit_budget_test;
       bits[point]++;
       if (tuser[26] || value == 0 || int'(value < 0) != vector.tx_bit[b]) errors[point]++;
       if (int'(ref_bits[b]) != vector.tx_bit[b]) ref_errors[point]++;
-      foreach (other_bits[v])
-      if (other_gone[v] != 0 || int'(other_bits[v][b]) != vector.tx_bit[b])
-        other_errors[point][v]++;
+      foreach (model_bits[v])
+      if (model_gone[v] != 0 || int'(model_bits[v][b]) != vector.tx_bit[b])
+        model_errors[point][v]++;
     end
   endfunction
 
@@ -768,8 +771,8 @@ class test_graceful_target extends sit_budget_test;
 
     sit_model_keep_reference(1);
     env.reset();
-    foreach (other_scale[v])
-      void'(sit_model_variant_add((other_scale[v] & 'hFFFF) | ((other_clip[v] & 'h7F) << 16)));
+    foreach (model_scale[v])
+      void'(sit_model_variant_add((model_scale[v] & 'hFFFF) | ((model_clip[v] & 'h7F) << 16)));
     env.program_labels();
 
     base.soft_en   = 1'b1;
@@ -844,14 +847,14 @@ class test_graceful_target extends sit_budget_test;
           "graceful target (make test, %s): SNR %0.1f dB, clip %0.1f nats, %0d bits, block BER %0.5f (%0d errors, %0d erased, %0d early-stop beats), unstopped search BER %0.5f (%0d errors), ratio %0.3f, limit %0.1f",
           target_name, snr_points[p], nats(llr_scale, llr_clip), bits[p], ber, errors[p],
           erased[p], early[p], ref_ber, ref_errors[p], ratio, ratio_limit);
-      foreach (other_scale[v]) begin
-        real other_ber = (bits[p] == 0) ? 0.0 : real'(other_errors[p][v]) / real'(bits[p]);
-        real other_ratio =
-            (ref_errors[p] == 0) ? 0.0 : real'(other_errors[p][v]) / real'(ref_errors[p]);
+      foreach (model_scale[v]) begin
+        real model_ber = (bits[p] == 0) ? 0.0 : real'(model_errors[p][v]) / real'(bits[p]);
+        real model_ratio =
+            (ref_errors[p] == 0) ? 0.0 : real'(model_errors[p][v]) / real'(ref_errors[p]);
         $display(
             "graceful target (make test, %s): SNR %0.1f dB, model only, clip %0.1f nats (scale %0d, clip %0d), BER %0.5f (%0d errors, %0d erased), ratio %0.3f",
-            target_name, snr_points[p], nats(other_scale[v], other_clip[v]), other_scale[v],
-            other_clip[v], other_ber, other_errors[p][v], other_erased[p][v], other_ratio);
+            target_name, snr_points[p], nats(model_scale[v], model_clip[v]), model_scale[v],
+            model_clip[v], model_ber, model_errors[p][v], model_erased[p][v], model_ratio);
       end
       if (ref_ber < 1e-3 || ref_ber > 1e-1)
         env.sb.fail($sformatf(
@@ -866,15 +869,18 @@ class test_graceful_target extends sit_budget_test;
                     "SNR %0.1f dB: BER ratio %0.3f above %0.1f", snr_points[p], ratio, ratio_limit
                     ));
     end
-    foreach (other_scale[v]) begin
+    foreach (model_scale[v]) begin
       int variant_finished;
       int variant_deadline;
       int variant_budget;
-      sit_model_variant_ends(v, variant_finished, variant_deadline, variant_budget);
+      int variant_phase1;
+      int variant_phase2;
+      sit_model_variant_ends(v, variant_finished, variant_deadline, variant_budget, variant_phase1,
+                             variant_phase2);
       $display(
-          "graceful target (make test, %s): model only, clip %0.1f nats: %0d searches finished, %0d deadline stops, %0d budget stops",
-          target_name, nats(other_scale[v], other_clip[v]), variant_finished, variant_deadline,
-          variant_budget);
+          "graceful target (make test, %s): model only, clip %0.1f nats: %0d searches finished, %0d deadline stops, %0d budget stops, %0d stopped in phase 1, %0d in phase 2",
+          target_name, nats(model_scale[v], model_clip[v]), variant_finished, variant_deadline,
+          variant_budget, variant_phase1, variant_phase2);
     end
     $display("graceful target (make test, %s): %0d simulated cycles", target_name,
              env.ctl.cycle - started_at);
