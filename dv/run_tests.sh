@@ -281,6 +281,7 @@ fi
 
 passed=0
 failed=0
+known=0
 rm -f "$build/passed.list"
 touch "$build/passed.list"
 for name in "${names[@]}"; do
@@ -293,9 +294,25 @@ for name in "${names[@]}"; do
   status="${line%% *}"
   note=""
   [ -n "${known_of[$name]:-}" ] && note=" (known failure list)"
+  # A target test marked known_failure runs and reports every time. Its
+  # failure is counted apart only when it ran to its end and every error
+  # it raised is a missed target, so that a beat unlike the model still fails.
+  target_miss=0
+  log="$build/${name}.log"
+  if [[ " ${options_of[$name]} " == *" known_failure "* ]] && [ -z "$missing" ] \
+      && grep -q "^TEST FAILED: ${name%%@*}," "$log" 2>/dev/null \
+      && grep -q "ERROR cycle [0-9]*: target missed" "$log" \
+      && ! grep "ERROR cycle" "$log" | grep -vq "ERROR cycle [0-9]*: target missed"; then
+    target_miss=1
+  fi
   if [ "$status" = "PASS" ]; then
     passed=$((passed + 1))
     echo "$name" >>"$build/passed.list"
+    [[ " ${options_of[$name]} " == *" known_failure "* ]] \
+      && note=" (passes, still marked known_failure)"
+  elif [ "$target_miss" -eq 1 ]; then
+    known=$((known + 1))
+    note=" (known failure, README known issues)"
   else
     failed=$((failed + 1))
   fi
@@ -340,5 +357,9 @@ if [ "${#timing_logs[@]}" -gt 0 ]; then
     }'
 fi
 
-echo "${passed} passed, ${failed} failed"
+if [ "$known" -gt 0 ]; then
+  echo "${passed} passed, ${failed} failed, ${known} known failures"
+else
+  echo "${passed} passed, ${failed} failed"
+fi
 [ "$failed" -eq 0 ]

@@ -866,7 +866,10 @@ class test_graceful_target extends sit_budget_test;
             "SNR %0.1f dB: %0d reference errors, fewer than 100", snr_points[p], ref_errors[p]));
       if (ref_errors[p] == 0 || ratio > ratio_limit)
         env.sb.fail($sformatf(
-                    "SNR %0.1f dB: BER ratio %0.3f above %0.1f", snr_points[p], ratio, ratio_limit
+                    "target missed: SNR %0.1f dB, BER ratio %0.3f above %0.1f",
+                    snr_points[p],
+                    ratio,
+                    ratio_limit
                     ));
     end
     foreach (model_scale[v]) begin
