@@ -27,7 +27,8 @@ Target                      Customer's figure                     Measured      
 ==========================  ====================================  =====================================  ========================================
 Throughput, soft mode       1,024 vectors per 6,400 cycles        1,024 vectors per 6,400 cycles, none    ``throughput_qam4096_4x4_soft``
                             sustained, 4x4 4096-QAM soft          erased, missing or without a leaf;
-                                                                  every search ends at its deadline
+                                                                  every search ends at its deadline,
+                                                                  3,899 of 4,096 in phase 2
 Throughput, hard mode       same rate, hard output                1,024 vectors per 6,400 cycles, none    ``throughput_qam4096_4x4``
                                                                   erased or missing
 Timing                      zero cycles of variation in D and     0 cycles in D and in C over every       ``random_*``, ``timing`` and the target
@@ -36,9 +37,9 @@ Accuracy, hard decisions    at least 99.9 % equal to float        100.000 % (20,
                             exhaustive ML, 20,000 vectors         mode, 99.946 % in hard mode             ``accuracy_qam16_4x4``
 Accuracy, LLRs              within 1 LSB of float max-log on      100.000 % (192,365 of 192,365           ``accuracy_qam16_4x4_soft``
                             99 % of unclipped bits                unclipped LLRs)
-Graceful limits             BER under the default budget within   ratio 1.000 at 22, 24 and 26 dB         ``graceful_qam64_4x4``
-                            1.2x of the unlimited budget,         (section 4)
-                            4x4 64-QAM
+Graceful limits             BER under the default budget within   ratio 1.157 at 22 dB, 1.210 at 24 dB    ``graceful_target_qam64_4x4``
+                            1.2x of the unlimited budget,         and 1.307 at 26 dB, so missed at 24
+                            4x4 64-QAM                            and 26 dB (section 4)
 ==========================  ====================================  =====================================  ========================================
 
 Accuracy
@@ -121,6 +122,9 @@ Symbol start to start                 6,400 cycles         6,400 cycles
 Vectors shown                         4,096                4,096
 Finished                              0                    4,053
 Stopped at the deadline               4,096                43
+Stopped by the budget                 0                    0
+Stopped in phase 1 (model)            197                  43
+Stopped in phase 2 (model)            3,899                none
 Erased or missing                     0                    0
 Late dispatch, no leaf, late result   0, 0 and 0           0, 0 and 0
 Smallest margin (counter)             24 cycles            19 cycles
@@ -131,34 +135,195 @@ The block sustains 1,024 vectors per 6,400 cycles in both modes. A soft
 search of a 4096-QAM tree takes far more than the hundred passes that each
 vector has at this rate, so every soft search is stopped at its deadline and
 gives the best leaf and the metrics found by then, as the timing model
-intends.
+intends. The test prints the searches that finished and that were stopped
+from the beat flags and the counters, and the phase of each stopped search
+from the model, whose beats the block matched. Of the 4,096 soft searches,
+3,899 were stopped in phase 2 and so return the ML decision, and 197 were
+stopped in phase 1, before the hard-mode search had ended. A hard search
+has phase 1 only.
 
 Graceful limits
 ===============
 
-The test ``graceful_qam64_4x4`` runs two symbols of 1,024 vectors at each of
-22, 24 and 26 dB, 4x4 64-QAM, soft mode, with the budget registers at their
-reset values (pooled, 102,400 passes per symbol), D = 2,000 and C = 6. A
-second reference model runs the same stimulus with the budget policy set to
-unlimited, so its searches see the same deadlines. The bit error rate is
-that of the LLR signs against the transmitted bits. The results are listed
-in the following table.
+The customer's target compares the bit error rate under the default budget
+with that of the unlimited budget at the same SNR, 4x4 64-QAM. The
+unlimited budget is the search that no deadline, cap or pool ends, whose
+decision equals exhaustive ML under the same fixed-point metric. The model
+gives it for every vector the block detects.
+
+Search effort
+-------------
+
+The passes that a search needs when nothing stops it were counted with the
+model alone, by the following command and by the same with ``--mmse 1``.
+
+``make -C dv/model passes PASSES_ARGS="--vectors 4000 --seed 1 --mmse 0"``
+
+Each vector has its own
+Rayleigh channel with entries CN(0, 0.25) and noise drawn as the top-level
+tests draw them, and goes through the model's QR decomposition, rotation,
+prepare step and search. The clips in nats are set by the register pairs in
+the following table.
+
+===========  =============  ====
+Clip         ``llr_scale``  CLIP
+===========  =============  ====
+7.9 nats     4096           127
+15.9 nats    2048           127
+31.8 nats    1024           127
+100 nats     256            100
+===========  =============  ====
+
+The pass counts without MMSE are listed in the following table. Hard mode
+is also the cost of phase 1 of a soft search, and in every vector phase 1
+took exactly the passes of the hard-mode search of the same load. The soft
+rows give the whole two-phase search. The last two columns give the mean
+and the 99th percentile of the single-phase soft search of the previous
+engine specification, measured by the same command on commit 4e7aa0b.
+
+======  ===============  ========  ======  ======  =======  ========  =============  =============
+SNR     Search           Mean      P90     P99     Max      Over 100  Single, mean   Single, P99
+======  ===============  ========  ======  ======  =======  ========  =============  =============
+22 dB   hard (phase 1)   50.8      55      342     27,326   4.5 %
+22 dB   soft, 7.9 nats   226.9     450     1,512   28,136   56.1 %    219.3          1,589
+22 dB   soft, 15.9 nats  632.8     1,335   3,848   29,322   91.3 %    640.2          4,273
+22 dB   soft, 31.8 nats  2,197.6   4,438   11,547  34,584   99.9 %    2,241.2        12,189
+22 dB   soft, 100 nats   12,551.5  25,748  57,844  146,701  100.0 %   12,717.6       59,560
+24 dB   hard (phase 1)   60.1      43      316     89,429   3.7 %
+24 dB   soft, 7.9 nats   138.3     230     872     89,830   26.1 %    130.4          825
+24 dB   soft, 15.9 nats  287.6     580     1,699   90,325   61.3 %    287.7          1,800
+24 dB   soft, 31.8 nats  900.8     1,867   5,034   92,044   96.1 %    921.2          5,188
+24 dB   soft, 100 nats   6,803.6   13,203  32,443  219,193  100.0 %   6,915.1        33,513
+26 dB   hard (phase 1)   20.2      30      140     6,595    2.0 %
+26 dB   soft, 7.9 nats   57.9      114     461     6,795    11.6 %    49.2           413
+26 dB   soft, 15.9 nats  112.7     239     863     6,905    27.6 %    106.1          858
+26 dB   soft, 31.8 nats  338.3     789     2,404   10,035   71.8 %    337.1          2,421
+26 dB   soft, 100 nats   3,055.5   6,399   15,753  45,152   100.0 %   3,084.5        15,995
+======  ===============  ========  ======  ======  =======  ========  =============  =============
+
+The pass counts with MMSE are listed in the following table, in the same
+form.
+
+======  ===============  ========  ======  ======  =======  ========  =============  =============
+SNR     Search           Mean      P90     P99     Max      Over 100  Single, mean   Single, P99
+======  ===============  ========  ======  ======  =======  ========  =============  =============
+22 dB   hard (phase 1)   18.7      36      79      386      0.6 %
+22 dB   soft, 7.9 nats   165.4     345     859     3,159    53.8 %    153.7          835
+22 dB   soft, 15.9 nats  534.9     1,125   2,749   7,735    91.1 %    527.0          2,799
+22 dB   soft, 31.8 nats  1,986.2   4,030   9,364   22,083   100.0 %   1,987.6        9,311
+22 dB   soft, 100 nats   11,473.1  23,618  52,569  126,284  100.0 %   11,493.7       52,840
+24 dB   hard (phase 1)   16.2      31      83      382      0.5 %
+24 dB   soft, 7.9 nats   82.5      182     488     1,294    23.4 %    72.5           446
+24 dB   soft, 15.9 nats  220.1     497     1,305   5,552    60.4 %    212.2          1,294
+24 dB   soft, 31.8 nats  801.2     1,699   4,429   27,220   96.2 %    799.5          4,470
+24 dB   soft, 100 nats   6,429.0   12,530  29,202  217,117  100.0 %   6,446.0        29,703
+26 dB   hard (phase 1)   13.1      24      68      173      0.5 %
+26 dB   soft, 7.9 nats   46.1      97      297     838      9.4 %     37.6           271
+26 dB   soft, 15.9 nats  96.9      210     648     2,318    25.9 %    89.4           646
+26 dB   soft, 31.8 nats  312.4     722     2,009   7,787    71.5 %    307.4          2,041
+26 dB   soft, 100 nats   2,943.2   6,180   14,548  34,523   100.0 %   2,950.3        14,559
+======  ===============  ========  ======  ======  =======  ========  =============  =============
+
+The bit error rates of the same runs are listed in the following table.
+They do not depend on the clip or on the search mode, because the first
+leaf is the same in both modes and the complete search is exhaustive ML.
+
+======  =====================  ==================  =====================  ==================
+SNR     First leaf, no MMSE    ML, no MMSE         First leaf, MMSE       ML, MMSE
+======  =====================  ==================  =====================  ==================
+22 dB   0.08667                0.05440             0.07978                0.05793
+24 dB   0.05795                0.02352             0.05258                0.02573
+26 dB   0.03444                0.00795             0.03000                0.00818
+======  =====================  ==================  =====================  ==================
+
+At the product rate the 16 engines give 100 passes per vector (four
+contexts each, one pass per context every four cycles, 6.25 cycles per
+vector). For the hard-mode search, and so for phase 1, the gap is in the
+tail. Nine searches in ten need at most 55 passes, but 2.0 % to 4.5 % need
+more than 100 without MMSE, and single searches on near-singular channels
+need up to 89,429. The means of 50.8 and 60.1 passes at 22 and 24 dB are
+set by those few searches. MMSE shortens the tail to at most 386 passes and
+0.5 % to 0.6 % over 100, at a higher ML bit error rate. For the whole soft
+search the gap is in the mean. Every clip of 15.9 nats or more needs more
+than 100 passes on average at every SNR, and so does 7.9 nats at 22 and
+24 dB.
+The two-phase search costs about as many passes as the single-phase one.
+
+Target test
+-----------
+
+The test ``graceful_target_qam64_4x4`` runs two symbols of 1,024 vectors at
+each of 22, 24 and 26 dB, 4x4 64-QAM, soft mode, without MMSE and at the
+LLR operating point recommended in the output section of the specification
+(LLR scale and clip), ``llr_scale`` 2048 and clip 127. The budget
+registers keep their reset values (pooled, 102,400 passes per symbol, cap
+65,535). Symbols start exactly 6,400 cycles apart at C = 6 and D = 2,000,
+on one channel drawn per subcarrier. The block's bit error rate is that of
+its LLR signs against the transmitted bits, and the reference is the
+model's search that nothing stops, for the same prepared vector. The test
+fails at a ratio above 1.2. It simulates 65,033 cycles and took about six
+minutes on the simulator. The results on the two-phase engine are listed in
+the following table.
+
+======  ======================  =====================  =====  =====  ================
+SNR     BER, default budget     BER, unstopped search  Ratio  Limit  Early-stop beats
+======  ======================  =====================  =====  =====  ================
+22 dB   0.06278 (3,086 errors)  0.05428 (2,668)        1.157  1.2    1,829 of 2,048
+24 dB   0.02799 (1,376 errors)  0.02313 (1,137)        1.210  1.2    1,220 of 2,048
+26 dB   0.01031 (507 errors)    0.00789 (388)          1.307  1.2    506 of 2,048
+======  ======================  =====================  =====  =====  ================
+
+The block misses the target at 24 and 26 dB, and every beat equals the
+model's. The deadline counter reads 3,935 and the budget counter 166, with
+one pool exhausted. The deadline counter counts every pulse to a context
+that still holds its vector, so it also counts searches that had already
+ended. Of the 6,144 searches of the model, 2,589 finished, 3,389 were
+stopped at the deadline and 166 by the budget, 341 of them in phase 1 and
+3,214 in phase 2. The phase-1 stops alone change decisions. They are more
+than the hard-mode tail above, because the searches in phase 2 hold their
+contexts up to the deadline and shorten the windows of the later vectors.
+On the single-phase engine (commit 8c93d03) the same test gave ratios of
+1.485, 1.894 and 2.276.
+
+The test also runs the model alone at every clip of the table on the same
+stimulus. These figures come from the model, not from the block, and are
+listed in the following table.
+
+===========  =====  =====  =====  ========  ==============  ==============
+Clip         22 dB  24 dB  26 dB  Finished  Phase-1 stops   Phase-2 stops
+===========  =====  =====  =====  ========  ==============  ==============
+7.9 nats     1.104  1.185  1.149  4,579     173             1,392
+15.9 nats    1.157  1.210  1.307  2,589     341             3,214
+31.8 nats    1.189  1.221  1.415  677       446             5,021
+100 nats     1.202  1.221  1.497  1         469             5,674
+===========  =====  =====  =====  ========  ==============  ==============
+
+A shorter clip ends more searches in phase 2 and leaves more passes to the
+phase 1 of later vectors. Only the clip of 7.9 nats stays within 1.2 at all
+three points, and it was not chosen, because the operating point follows
+from what the decoder needs.
+
+Equal deadlines
+---------------
+
+The test ``graceful_qam64_4x4`` keeps the earlier comparison. It runs the
+same shape back to back at C = 6 and D = 2,000 with ``llr_scale`` 256 and
+clip 100, and compares the block with a second model that takes the same
+calls with the budget policy set to unlimited, so that both see the same
+deadlines. It shows what the pool costs, and not the target. The results
+on the two-phase engine are listed in the following table.
 
 ======  ======================  ======================  =====  ==========================
-SNR     BER, default budget     BER, unlimited budget   Ratio  BER, search without a stop
+SNR     BER, default budget     BER, unlimited policy   Ratio  BER, search without a stop
 ======  ======================  ======================  =====  ==========================
-22 dB   0.08675 (4,264 errors)  0.08679 (4,266 errors)  1.000  0.05223
-24 dB   0.05479 (2,693 errors)  0.05479 (2,693 errors)  1.000  0.02441
-26 dB   0.03617 (1,778 errors)  0.03617 (1,778 errors)  1.000  0.00706
+22 dB   0.06000 (2,949 errors)  0.05756 (2,829 errors)  1.042  0.05223
+24 dB   0.03090 (1,519 errors)  0.03090 (1,519 errors)  1.000  0.02441
+26 dB   0.01044 (513 errors)    0.01044 (513 errors)    1.000  0.00706
 ======  ======================  ======================  =====  ==========================
 
-The default pool costs no accuracy, because at this rate the deadlines
-stop nearly every soft search before the pool runs out (5,900 deadline
-stops and 249 budget stops over 6,144 vectors). The last column shows what
-the deadlines cost. A soft search of a 64-QAM tree with a clip of 100 in
-LLR units needs more passes than the hundred per vector that 16 engines
-give at one symbol per 6,400 cycles, and its bit error rate is 1.7 to 5.1
-times that of a search without any stop.
+The deadline counter reads 5,900 and the budget counter 249. Against the
+search without a stop, the ratios are 1.15, 1.27 and 1.48, where the
+single-phase engine gave 1.7 to 5.1.
 
 Timing
 ======
