@@ -43,10 +43,12 @@ void collect(sit::Model& model, std::map<uint32_t, ShadowBeat>& beats) {
 
 void shadow_collect() { collect(g_shadow, g_shadow_beats); }
 
-// Further models fed the same calls with the LLR register replaced
+// Further models fed the same calls with the LLR register replaced and
+// CFG bits set
 struct Variant {
   sit::Model model;
   uint32_t   llr_word = 0;
+  uint32_t   cfg_set  = 0;
   std::map<uint32_t, ShadowBeat> beats;
 };
 std::vector<std::unique_ptr<Variant>> g_variants;
@@ -104,6 +106,7 @@ int sit_model_apb_write(int cycle, int addr, int data, int strb) {
   for (auto& variant : g_variants) {
     uint32_t value = static_cast<uint32_t>(data);
     if ((static_cast<uint32_t>(addr) & 0xffcu) == 0x058u) value = variant->llr_word;
+    if ((static_cast<uint32_t>(addr) & 0xffcu) == 0x040u) value |= variant->cfg_set;
     variant->model.apb_write(static_cast<uint32_t>(cycle), static_cast<uint32_t>(addr),
                              value, static_cast<uint32_t>(strb));
   }
@@ -215,10 +218,12 @@ int sit_model_shadow_bits(int sym_idx, int vec_idx, svBitVecVal* bits,
   return take_beat(g_shadow_beats, sym_idx, vec_idx, bits, erased);
 }
 
-int sit_model_variant_add(int llr_word) {
+int sit_model_variant_add(int llr_word, int cfg_set) {
   auto variant = std::make_unique<Variant>();
   variant->llr_word = static_cast<uint32_t>(llr_word);
+  variant->cfg_set  = static_cast<uint32_t>(cfg_set);
   variant->model.init(g_config);
+  variant->model.keep_reference_ = cfg_set != 0;
   variant->model.reset();
   g_variants.push_back(std::move(variant));
   return static_cast<int>(g_variants.size()) - 1;
@@ -228,6 +233,20 @@ int sit_model_variant_bits(int index, int sym_idx, int vec_idx,
                            svBitVecVal* bits, int* erased) {
   if (index < 0 || index >= static_cast<int>(g_variants.size())) return 0;
   return take_beat(g_variants[index]->beats, sym_idx, vec_idx, bits, erased);
+}
+
+int sit_model_variant_reference_bits(int index, int sym_idx, int vec_idx,
+                                     svBitVecVal* bits) {
+  if (index < 0 || index >= static_cast<int>(g_variants.size())) return 0;
+  uint32_t words[2] = {0, 0};
+  if (!g_variants[index]->model.reference_bits(static_cast<uint16_t>(sym_idx),
+                                               static_cast<uint16_t>(vec_idx),
+                                               words)) {
+    return 0;
+  }
+  bits[0] = words[0];
+  bits[1] = words[1] & 0xffffu;
+  return 1;
 }
 
 void sit_model_variant_ends(int index, int* finished, int* deadline,

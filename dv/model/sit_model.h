@@ -156,9 +156,15 @@ int sit_model_shadow_bits(int sym_idx, int vec_idx, svBitVecVal* bits,
                           int* erased);
 
 // Adds a further model that takes every later call with the LLR register
-// (scale and clip) written as llr_word instead; returns its index. It must
-// be added right after a reset, before any APB access or beat.
-int sit_model_variant_add(int llr_word);
+// (scale and clip) written as llr_word instead and the bits of cfg_set set
+// in every CFG write; returns its index. It must be added right after a
+// reset, before any APB access or beat. With cfg_set not zero it keeps its
+// own unstopped-search reference.
+int sit_model_variant_add(int llr_word, int cfg_set);
+
+// Reference bits of a further model, as for sit_model_reference_bits
+int sit_model_variant_reference_bits(int index, int sym_idx, int vec_idx,
+                                     svBitVecVal* bits);
 
 // Output beat of a further model, as for sit_model_shadow_bits
 int sit_model_variant_bits(int index, int sym_idx, int vec_idx,

@@ -16,7 +16,16 @@ import "DPI-C" function int sit_model_reference_bits(
   output bit   [47:0] bits
 );
 import "DPI-C" function void sit_model_shadow_unlimited(input int enable);
-import "DPI-C" function int sit_model_variant_add(input int llr_word);
+import "DPI-C" function int sit_model_variant_add(
+  input int llr_word,
+  input int cfg_set
+);
+import "DPI-C" function int sit_model_variant_reference_bits(
+  input  int        index,
+  input  int        sym_idx,
+  input  int        vec_idx,
+  output bit [47:0] bits
+);
 import "DPI-C" function int sit_model_variant_bits(
   input  int        index,
   input  int        sym_idx,
@@ -632,8 +641,9 @@ endclass
 // search of the same prepared vector that no deadline, cap or pool ends,
 // whose decision is exhaustive ML under the fixed-point metric. Further
 // models take the same stimulus at every clip of the graceful-limits table,
-// the recommended one included; their figures come from the model alone and
-// are printed as such.
+// the recommended one included, and at the recommended clip with MMSE
+// against their own unstopped search. Their figures come from the model
+// alone and are printed as such.
 class test_graceful_target extends sit_budget_test;
   string             target_name;
   real               snr_points        [$];
@@ -644,6 +654,7 @@ class test_graceful_target extends sit_budget_test;
   int                llr_clip;
   int                model_scale       [$];
   int                model_clip        [$];
+  int                model_mmse        [$];
 
   int                point_of[int];
   sit_symbol         sent[int];
@@ -654,8 +665,9 @@ class test_graceful_target extends sit_budget_test;
   int                ref_errors        [$];
   int                erased            [$];
   int                early             [$];
-  int                model_errors      [8] [4];
-  int                model_erased      [8] [4];
+  int                model_errors      [8] [8];
+  int                model_erased      [8] [8];
+  int                model_ref_errors  [8] [8];
   int                unreferenced;
 
   function new(sit_env test_env, string name);
@@ -667,8 +679,9 @@ class test_graceful_target extends sit_budget_test;
     ratio_limit = 1.2;
     llr_scale = 2048;
     llr_clip = 127;
-    model_scale = '{4096, 2048, 1024, 256};
-    model_clip = '{127, 127, 127, 100};
+    model_scale = '{4096, 2048, 1024, 256, 2048};
+    model_clip = '{127, 127, 127, 100, 127};
+    model_mmse = '{0, 0, 0, 0, 1};
   endfunction
 
   task watch();
@@ -691,6 +704,7 @@ class test_graceful_target extends sit_budget_test;
     int               point;
     bit        [47:0] ref_bits;
     bit        [47:0] model_bits               [$];
+    bit        [47:0] model_refs               [$];
     int               model_gone               [$];
     sit_vector        vector;
     if (!point_of.exists(sym)) return;
@@ -709,6 +723,13 @@ class test_graceful_target extends sit_budget_test;
       end
       model_bits.push_back(variant_bits);
       model_gone.push_back(variant_erased);
+      if (model_mmse[v] != 0 && sit_model_variant_reference_bits(
+              v, sym, vec, variant_bits
+          ) == 0) begin
+        unreferenced++;
+        return;
+      end
+      model_refs.push_back((model_mmse[v] != 0) ? variant_bits : ref_bits);
     end
 
     if (tuser[26]) erased[point]++;
@@ -721,9 +742,11 @@ class test_graceful_target extends sit_budget_test;
       bits[point]++;
       if (tuser[26] || value == 0 || int'(value < 0) != vector.tx_bit[b]) errors[point]++;
       if (int'(ref_bits[b]) != vector.tx_bit[b]) ref_errors[point]++;
-      foreach (model_bits[v])
-      if (model_gone[v] != 0 || int'(model_bits[v][b]) != vector.tx_bit[b])
-        model_errors[point][v]++;
+      foreach (model_bits[v]) begin
+        if (model_gone[v] != 0 || int'(model_bits[v][b]) != vector.tx_bit[b])
+          model_errors[point][v]++;
+        if (int'(model_refs[v][b]) != vector.tx_bit[b]) model_ref_errors[point][v]++;
+      end
     end
   endfunction
 
@@ -772,7 +795,9 @@ class test_graceful_target extends sit_budget_test;
     sit_model_keep_reference(1);
     env.reset();
     foreach (model_scale[v])
-      void'(sit_model_variant_add((model_scale[v] & 'hFFFF) | ((model_clip[v] & 'h7F) << 16)));
+      void'(sit_model_variant_add(
+          (model_scale[v] & 'hFFFF) | ((model_clip[v] & 'h7F) << 16), model_mmse[v] << 8
+      ));
     env.program_labels();
 
     base.soft_en   = 1'b1;
@@ -849,12 +874,14 @@ class test_graceful_target extends sit_budget_test;
           erased[p], early[p], ref_ber, ref_errors[p], ratio, ratio_limit);
       foreach (model_scale[v]) begin
         real model_ber = (bits[p] == 0) ? 0.0 : real'(model_errors[p][v]) / real'(bits[p]);
-        real model_ratio =
-            (ref_errors[p] == 0) ? 0.0 : real'(model_errors[p][v]) / real'(ref_errors[p]);
+        real model_ref_ber = (bits[p] == 0) ? 0.0 : real'(model_ref_errors[p][v]) / real'(bits[p]);
+        real model_ratio = (model_ref_errors[p][v] == 0) ? 0.0 :
+            real'(model_errors[p][v]) / real'(model_ref_errors[p][v]);
         $display(
-            "graceful target (make test, %s): SNR %0.1f dB, model only, clip %0.1f nats (scale %0d, clip %0d), BER %0.5f (%0d errors, %0d erased), ratio %0.3f",
+            "graceful target (make test, %s): SNR %0.1f dB, model only, clip %0.1f nats (scale %0d, clip %0d), MMSE %s, BER %0.5f (%0d errors, %0d erased), unstopped search BER %0.5f (%0d errors), ratio %0.3f",
             target_name, snr_points[p], nats(model_scale[v], model_clip[v]), model_scale[v],
-            model_clip[v], model_ber, model_errors[p][v], model_erased[p][v], model_ratio);
+            model_clip[v], model_mmse[v] ? "on" : "off", model_ber, model_errors[p][v],
+            model_erased[p][v], model_ref_ber, model_ref_errors[p][v], model_ratio);
       end
       if (ref_ber < 1e-3 || ref_ber > 1e-1)
         env.sb.fail($sformatf(
@@ -881,9 +908,9 @@ class test_graceful_target extends sit_budget_test;
       sit_model_variant_ends(v, variant_finished, variant_deadline, variant_budget, variant_phase1,
                              variant_phase2);
       $display(
-          "graceful target (make test, %s): model only, clip %0.1f nats: %0d searches finished, %0d deadline stops, %0d budget stops, %0d stopped in phase 1, %0d in phase 2",
-          target_name, nats(model_scale[v], model_clip[v]), variant_finished, variant_deadline,
-          variant_budget, variant_phase1, variant_phase2);
+          "graceful target (make test, %s): model only, clip %0.1f nats, MMSE %s: %0d searches finished, %0d deadline stops, %0d budget stops, %0d stopped in phase 1, %0d in phase 2",
+          target_name, nats(model_scale[v], model_clip[v]), model_mmse[v] ? "on" : "off",
+          variant_finished, variant_deadline, variant_budget, variant_phase1, variant_phase2);
     end
     $display("graceful target (make test, %s): %0d simulated cycles", target_name,
              env.ctl.cycle - started_at);
