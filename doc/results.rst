@@ -261,9 +261,9 @@ registers keep their reset values (pooled, 102,400 passes per symbol, cap
 on one channel drawn per subcarrier. The block's bit error rate is that of
 its LLR signs against the transmitted bits, and the reference is the
 model's search that nothing stops, for the same prepared vector. The test
-fails at a ratio above 1.2. It simulates 65,033 cycles and took about six
-minutes on the simulator. The results on the two-phase engine are listed in
-the following table.
+fails at a ratio above 1.2. It simulates 65,033 cycles and took two to six
+minutes on the simulator, depending on the load of the machine. The results
+on the two-phase engine are listed in the following table.
 
 ======  ======================  =====================  =====  =====  ================
 SNR     BER, default budget     BER, unstopped search  Ratio  Limit  Early-stop beats
@@ -285,23 +285,29 @@ contexts up to the deadline and shorten the windows of the later vectors.
 On the single-phase engine (commit 8c93d03) the same test gave ratios of
 1.485, 1.894 and 2.276.
 
-The test also runs the model alone at every clip of the table on the same
-stimulus. These figures come from the model, not from the block, and are
-listed in the following table.
+The test also runs the model alone on the same stimulus at every clip of
+the table, and at the recommended clip with MMSE against the model's own
+unstopped search with MMSE. These figures come from the model, not from
+the block. The ratios are listed in the following table.
 
-===========  =====  =====  =====  ========  ==============  ==============
-Clip         22 dB  24 dB  26 dB  Finished  Phase-1 stops   Phase-2 stops
-===========  =====  =====  =====  ========  ==============  ==============
-7.9 nats     1.104  1.185  1.149  4,579     173             1,392
-15.9 nats    1.157  1.210  1.307  2,589     341             3,214
-31.8 nats    1.189  1.221  1.415  677       446             5,021
-100 nats     1.202  1.221  1.497  1         469             5,674
-===========  =====  =====  =====  ========  ==============  ==============
+==================  =====  =====  =====  ========  ==============  ==============
+Clip                22 dB  24 dB  26 dB  Finished  Phase-1 stops   Phase-2 stops
+==================  =====  =====  =====  ========  ==============  ==============
+7.9 nats            1.104  1.185  1.149  4,579     173             1,392
+15.9 nats           1.157  1.210  1.307  2,589     341             3,214
+31.8 nats           1.189  1.221  1.415  677       446             5,021
+100 nats            1.202  1.221  1.497  1         469             5,674
+15.9 nats, MMSE     1.031  1.022  1.000  2,700     144             3,300
+==================  =====  =====  =====  ========  ==============  ==============
 
 A shorter clip ends more searches in phase 2 and leaves more passes to the
-phase 1 of later vectors. Only the clip of 7.9 nats stays within 1.2 at all
-three points, and it was not chosen, because the operating point follows
-from what the decoder needs.
+phase 1 of later vectors. Without MMSE only the clip of 7.9 nats stays
+within 1.2 at all three points, and it was not chosen, because the
+operating point follows from what the decoder needs. With MMSE the short
+tail of the hard-mode search keeps the ratio near 1, but the unstopped
+search with MMSE has bit error rates of 0.05994, 0.03139 and 0.01379 on this
+stimulus, 1.10, 1.36 and 1.75 times those of the unstopped search without
+MMSE, so the block with MMSE has more bit errors than the block without.
 
 Equal deadlines
 ---------------
