@@ -274,7 +274,9 @@ SNR     BER, default budget     BER, unstopped search  Ratio  Limit  Early-stop 
 ======  ======================  =====================  =====  =====  ================
 
 The block misses the target at 24 and 26 dB, and every beat equals the
-model's. The deadline counter reads 3,935 and the budget counter 166, with
+model's. The test is marked ``known_failure`` in the test list, so ``make
+test`` counts its missed target apart, while any other error still fails
+it. The deadline counter reads 3,935 and the budget counter 166, with
 one pool exhausted. The deadline counter counts every pulse to a context
 that still holds its vector, so it also counts searches that had already
 ended. Of the 6,144 searches of the model, 2,589 finished, 3,389 were
