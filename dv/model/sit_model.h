@@ -156,18 +156,24 @@ int sit_model_shadow_bits(int sym_idx, int vec_idx, svBitVecVal* bits,
                           int* erased);
 
 // Adds a further model that takes every later call with the LLR register
-// (scale and clip) written as llr_word instead; returns its index. It must
-// be added right after a reset, before any APB access or beat.
-int sit_model_variant_add(int llr_word);
+// (scale and clip) written as llr_word instead and the bits of cfg_set set
+// in every CFG write; returns its index. It must be added right after a
+// reset, before any APB access or beat. With cfg_set not zero it keeps its
+// own unstopped-search reference.
+int sit_model_variant_add(int llr_word, int cfg_set);
+
+// Reference bits of a further model, as for sit_model_reference_bits
+int sit_model_variant_reference_bits(int index, int sym_idx, int vec_idx,
+                                     svBitVecVal* bits);
 
 // Output beat of a further model, as for sit_model_shadow_bits
 int sit_model_variant_bits(int index, int sym_idx, int vec_idx,
                            svBitVecVal* bits, int* erased);
 
-// Searches of a further model that finished, and that a deadline or the
-// budget stopped
+// Search ends of a further model, as for sit_model_search_ends
 void sit_model_variant_ends(int index, int* finished, int* deadline,
-                            int* budget);
+                            int* budget, int* stopped_phase1,
+                            int* stopped_phase2);
 
 // Trace level: 0 silent, 1 symbols and errors, 2 every vector
 void sit_model_trace(int level);
