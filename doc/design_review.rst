@@ -124,8 +124,9 @@ changed budget. In the table :math:`t_s` is the slot cycle in which a
 context in phase 1 first has no node, and pass n is issued in cycle
 :math:`t_n`. The engine bench (``dv/tse/run.sh``) places the stops of a
 share of its soft loads against :math:`t_s` in the runs with a target
-percentage, and its reference checks the outcome of every case on every load
-that reaches it.
+percentage. Its reference checks the outcome of each case on every load that
+reaches it, and against exhaustive ML wherever the tree is small enough for
+the exhaustive check.
 
 ====  ==================================  ==========================================================  ========================================
 Case  Worked case                         Outcome under the rules                                     Covered by
@@ -193,8 +194,12 @@ Case  Worked case                         Outcome under the rules               
 17    accuracy, throughput and graceful   At the product rate the passes of a vector are set by its   ``accuracy_qam16_4x4_soft`` (counts
       limits                              deadline, so the throughput is unchanged. The accuracy      deadline stops),
                                           test gives about 1,000 passes per vector, and phase 1 adds  ``throughput_qam4096_4x4_soft``,
-                                          the passes of the hard search to every soft search. The     ``graceful_target_qam64_4x4``
-                                          root vector adds 385 flops per context.
+                                          the passes of the hard search to every soft search. On the  ``graceful_target_qam64_4x4``
+                                          1,630 unlimited soft loads of the engine bench the
+                                          two-phase search took 344,456 passes against 287,996 for
+                                          the single-phase search, 72,221 of them in phase 1 (``bash
+                                          dv/tse/run.sh``). The root vector adds 385 flops per
+                                          context.
 ====  ==================================  ==========================================================  ========================================
 
 The faults found are listed in the following table. Both are statements of
