@@ -12,10 +12,11 @@ requirements and the plan. They worked concrete cases through it, and each
 fault below comes with its failing case. A second reading of the plan and the
 requirements added the cases of the second table, and a reading of the
 channel path added row 19. The two-phase soft search was reviewed in the
-same way after it was specified, which added rows 20 and 21. Every fix is in
-the specification, and every row names the test or run that covers it. Test
-names are those of ``dv/tests/tests.list`` (``make test``) unless another
-target is named.
+same way after it was specified, which added rows 20 and 21. The fixes of
+rows 1 to 19 are in the specification, the wording of rows 20 and 21 is
+proposed and not yet in it, and every row names the test or run that covers
+it. Test names are those of ``dv/tests/tests.list`` (``make test``) unless
+another target is named.
 
 First review
 ============
@@ -203,21 +204,23 @@ Case  Worked case                         Outcome under the rules               
 ====  ==================================  ==========================================================  ========================================
 
 The faults found are listed in the following table. Both are statements of
-the specification that the new rules made false, and both are fixed in its
-wording. Neither needs a change of the RTL beyond the two-phase rule itself.
+the specification that the new rules made false. Both need a change of its
+wording only, which is proposed in the table and open until the Tree search
+section carries it. Neither needs a change of the RTL beyond the two-phase
+rule itself.
 
 ====  ==================================================  ========  ==================================================  ==========================================
 No.   Failing case                                        Severity  Fix                                                 Covered by
 ====  ==================================================  ========  ==================================================  ==========================================
-20    A soft load whose phase 1 has no node at            minor     Pass timing lets a context issue a pass when it     engine bench, every switch (phase 1
-      :math:`t_s` and no stop. Pass timing says that a              has a node or is in phase 1 of a soft search, so    checked against the hard search, the root
-      context issues a pass only if it has a node, so               the root pass of Search phases is the only          pass against its slot cycle)
-      the search ends naturally at :math:`t_s`, while               reading.
+20    A soft load whose phase 1 has no node at            minor     Open. Proposed: Pass timing lets a context issue a  engine bench, every switch (phase 1
+      :math:`t_s` and no stop. Pass timing says that a              pass when it has a node or is in phase 1 of a soft  checked against the hard search, the root
+      context issues a pass only if it has a node, so               search, so the root pass of Search phases is the    pass against its slot cycle)
+      the search ends naturally at :math:`t_s`, while               only reading.
       Search phases issues the root pass there.
-21    A soft load whose first leaf pass leaves an entry   minor     Soft mode says that both statements hold for phase  engine bench, every soft load (phase 1
-      with a key above the new radius. Soft mode says               2. Phase 1 prunes against the radius, and phase 2   against the hard search, unlimited loads
-      that nothing is pruned before the first round                 visits again what it pruned.                        against exhaustive max-log)
-      takes effect and that a pass always compares
+21    A soft load whose first leaf pass leaves an entry   minor     Open. Proposed: Soft mode says that both            engine bench, every soft load (phase 1
+      with a key above the new radius. Soft mode says               statements hold for phase 2. Phase 1 prunes         against the hard search, unlimited loads
+      that nothing is pruned before the first round                 against the radius, and phase 2 visits again what   against exhaustive max-log)
+      takes effect and that a pass always compares                  it pruned.
       against a bound at least its node's exact one,
       while step 6 of phase 1 prunes the entry at once
       against the radius.
