@@ -53,7 +53,9 @@ build_bench obj2 +define+TSE_CONTEXTS=2
 # load rate, cycle of a reset with searches in flight (-1 for none), percent
 # of soft loads, stray stop pulses per thousand cycles of each context, and
 # percent of soft loads whose stop is placed against the phase switch
-# (deadline, budget or cap, before, at or after it). Modes: 0 small, 1 mixed
+# (deadline, budget or cap, before, at or after it), and yields per thousand
+# cycles in which the engine offers one. A yield is a budget pulse in the next
+# cycle, and one in four also meets a deadline pulse. Modes: 0 small, 1 mixed
 # sizes, 2 tiny g, 3 exact ties, 4 extreme values, 5 near-singular,
 # 6 saturated and distant centers, 7 BPSK beside 4096-QAM, 8 small trees at
 # high SNR, where phase 1 often ends at its first leaf.
@@ -95,16 +97,27 @@ runs=(
   "obj 7 216 100 70 40 -1 100 0 60"
   "obj -1 217 400 70 50 -1 100 20 50"
   "obj2 -1 218 200 70 50 -1 100 0 50"
+  "obj 0 301 400 70 60 -1 100 0 0 20"
+  "obj 0 302 400 100 100 -1 100 0 0 200"
+  "obj 1 303 300 60 60 -1 100 20 20 50"
+  "obj 3 304 400 90 60 -1 100 0 0 50"
+  "obj 5 305 300 70 60 -1 100 0 20 50"
+  "obj 6 306 300 70 60 -1 100 0 0 50"
+  "obj 7 307 150 70 60 -1 100 0 0 50"
+  "obj 8 308 400 70 60 -1 100 20 30 100"
+  "obj -1 309 500 70 60 -1 80 20 20 50"
+  "obj -1 310 300 70 60 2000 100 20 0 50"
+  "obj2 -1 311 300 70 60 -1 100 20 20 50"
 )
 
 total_pass=0
 total_fail=0
 for run in "${runs[@]}"; do
-  read -r bench mode seed loads ready rate reset soft stray target <<<"${run}"
+  read -r bench mode seed loads ready rate reset soft stray target yield <<<"${run}"
   log="${build}/run_${bench}_m${mode}_s${seed}.log"
   "${build}/${bench}/tb_tse" +mode="${mode}" +seed="${seed}" +loads="${loads}" \
     +ready="${ready}" +rate="${rate}" +reset_at="${reset}" +soft="${soft}" +stray="${stray}" \
-    +target="${target:-0}" >"${log}" 2>&1
+    +target="${target:-0}" +yield="${yield:-0}" >"${log}" 2>&1
   status=$?
   line=$(grep -E '^tse: [0-9]+ passed, [0-9]+ failed' "${log}" | tail -n 1)
   if [ -z "${line}" ]; then
@@ -118,7 +131,7 @@ for run in "${runs[@]}"; do
   if [ "${status}" -ne 0 ] && [ "${fail}" -eq 0 ]; then
     fail=1
   fi
-  grep -E '^tse: seed|^tse: results of|^tse_ref: [0-9]+ threshold|^tse_ref: phases' "${log}"
+  grep -E '^tse: seed|^tse: results of|^tse: yield|^tse_ref: [0-9]+ threshold|^tse_ref: phases' "${log}"
   if [ "${fail}" -ne 0 ]; then
     grep -E 'tse:|tse_ref|Assertion|%Error|  (got|expected|load|entry)' "${log}" | head -n 30
   fi

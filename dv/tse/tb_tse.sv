@@ -60,7 +60,27 @@ module tb_tse;
     output bit [HEAD_W-1:0] head,
     output bit [CBAR_W-1:0] cbar,
     output int t_end,
-    output int t_first_leaf
+    output int t_first_leaf,
+    output int t_switch
+  );
+  import "DPI-C" function void tse_restop(
+    input bit [LOAD_W-1:0] load,
+    input int mode,
+    input int ctx,
+    input int t_load,
+    input int t_deadline,
+    input int t_budget,
+    output bit [HEAD_W-1:0] head,
+    output bit [CBAR_W-1:0] cbar,
+    output int t_end,
+    output int t_first_leaf,
+    output int t_switch
+  );
+  import "DPI-C" function void tse_yield_stats(
+    output int stops_budget,
+    output int stops_deadline,
+    output int natural,
+    output int checked
   );
   import "DPI-C" function void tse_exhaustive_stats(
     output int checked,
@@ -84,6 +104,8 @@ module tb_tse;
   logic                         pass_valid;
   logic          [         1:0] pass_ctx;
   logic          [CONTEXTS-1:0] first_leaf;
+  logic                         yield_valid;
+  logic          [         1:0] yield_ctx;
   logic                         res_valid;
   logic                         res_ready;
   sit_result_t                  res;
@@ -93,21 +115,23 @@ module tb_tse;
       .load_t(sit_ctx_load_t),
       .res_t (sit_result_t)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cycle_i     (cycle),
-      .load_valid_i(load_valid),
-      .load_ctx_i  (load_ctx),
-      .load_i      (load),
-      .labels_i    (labels),
-      .stop_i      (stop),
-      .ctx_free_o  (ctx_free),
-      .pass_valid_o(pass_valid),
-      .pass_ctx_o  (pass_ctx),
-      .first_leaf_o(first_leaf),
-      .res_valid_o (res_valid),
-      .res_ready_i (res_ready),
-      .res_o       (res)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cycle_i      (cycle),
+      .load_valid_i (load_valid),
+      .load_ctx_i   (load_ctx),
+      .load_i       (load),
+      .labels_i     (labels),
+      .stop_i       (stop),
+      .ctx_free_o   (ctx_free),
+      .pass_valid_o (pass_valid),
+      .pass_ctx_o   (pass_ctx),
+      .first_leaf_o (first_leaf),
+      .yield_valid_o(yield_valid),
+      .yield_ctx_o  (yield_ctx),
+      .res_valid_o  (res_valid),
+      .res_ready_i  (res_ready),
+      .res_o        (res)
   );
 
   initial clk = 1'b0;
@@ -117,55 +141,64 @@ module tb_tse;
   // Expected state per context
   // ==========================================================================
 
-  int                   seed;
-  int                   mode;
-  int                   soft_percent;
-  int                   target_percent;
-  int                   label_percent;
-  int                   label_changes;
-  int                   stray_rate;
-  int                   stray_pulses;
-  int                   count_soft;
-  int                   loads_total;
-  int                   ready_percent;
-  int                   load_percent;
-  int                   passed;
-  int                   failed;
-  int                   loads_done;
-  int                   results_done;
-  int                   errors_shown;
-  int                   reset_at;
-  int                   abandoned;
-  int                   total_cycles;
-  int                   count_no_leaf;
-  int                   count_deadline;
-  int                   count_budget;
-  longint               pass_sum;
-  int                   pass_max;
-  int                   hard_right;
-  int                   hard_wrong;
-  int                   soft_right;
-  int                   soft_wrong;
+  int                                                            seed;
+  int                                                            mode;
+  int                                                            soft_percent;
+  int                                                            target_percent;
+  int                                                            label_percent;
+  int                                                            label_changes;
+  int                                                            stray_rate;
+  int                                                            stray_pulses;
+  int                                                            count_soft;
+  int                                                            loads_total;
+  int                                                            ready_percent;
+  int                                                            load_percent;
+  int                                                            passed;
+  int                                                            failed;
+  int                                                            loads_done;
+  int                                                            results_done;
+  int                                                            errors_shown;
+  int                                                            reset_at;
+  int                                                            abandoned;
+  int                                                            total_cycles;
+  int                                                            count_no_leaf;
+  int                                                            count_deadline;
+  int                                                            count_budget;
+  longint                                                        pass_sum;
+  int                                                            pass_max;
+  int                                                            hard_right;
+  int                                                            hard_wrong;
+  int                                                            soft_right;
+  int                                                            soft_wrong;
+  int                                                            yield_rate;
+  int                                                            yield_high;
+  int                                                            yield_seen;
+  int                                                            yield_wrong;
+  int                                                            yields_sent;
+  int                                                            yields_with_deadline;
 
-  bit                   busy           [CONTEXTS];
-  int                   t_load         [CONTEXTS];
-  int                   t_deadline     [CONTEXTS];
-  int                   t_budget       [CONTEXTS];
-  int                   t_end          [CONTEXTS];
-  int                   t_first_leaf   [CONTEXTS];
-  int                   t_free         [CONTEXTS];
-  int                   pass_count     [CONTEXTS];
-  int                   leaf_pulses    [CONTEXTS];
-  bit                   offered        [CONTEXTS];
-  bit                   soft_load      [CONTEXTS];
-  bit                   load_failed    [CONTEXTS];
-  sit_res_head_t        expected_head  [CONTEXTS];
-  logic [RESULT_BEATS-1:0][BITS_PER_STR-1:0][PED_W-1:0] expected_cbar[CONTEXTS];
+  bit                                                            busy                 [CONTEXTS];
+  int                                                            t_load               [CONTEXTS];
+  int                                                            t_deadline           [CONTEXTS];
+  int                                                            t_budget             [CONTEXTS];
+  int                                                            t_end                [CONTEXTS];
+  int                                                            t_first_leaf         [CONTEXTS];
+  int                                                            t_switch             [CONTEXTS];
+  int                                                            load_mode_of         [CONTEXTS];
+  bit            [      LOAD_W-1:0]                              load_of              [CONTEXTS];
+  int                                                            t_free               [CONTEXTS];
+  int                                                            pass_count           [CONTEXTS];
+  int                                                            leaf_pulses          [CONTEXTS];
+  bit                                                            offered              [CONTEXTS];
+  bit                                                            soft_load            [CONTEXTS];
+  bit                                                            load_failed          [CONTEXTS];
+  sit_res_head_t                                                 expected_head        [CONTEXTS];
+  logic          [RESULT_BEATS-1:0][BITS_PER_STR-1:0][PED_W-1:0] expected_cbar        [CONTEXTS];
 
-  int                   out_ctx;
-  int                   out_beat;
-  sit_res_head_t        out_head;
-  logic          [15:0] next_slot;
+  int                                                            out_ctx;
+  int                                                            out_beat;
+  sit_res_head_t                                                 out_head;
+  logic          [            15:0]                              next_slot;
 
   function automatic void fail(input string message);
     failed++;
@@ -207,6 +240,52 @@ module tb_tse;
     return high;
   endfunction
 
+  // Oldest busy context, offered or not, compared as for the result port
+  function automatic int oldest_busy(input int now);
+    bit held [4];
+    int low;
+    int high;
+    for (int c = 0; c < 4; c++) held[c] = (c < CONTEXTS) && busy[c] && (now > t_load[c]);
+    low = (held[0] && (!held[1] ||
+                       !slot_before(expected_head[1].tag.slot, expected_head[0].tag.slot))) ? 0 : 1;
+    high = (held[2] &&
+            (!held[3] || !slot_before(expected_head[3].tag.slot, expected_head[2].tag.slot))) ? 2 :
+        3;
+    if (!held[low] && !held[high]) return -1;
+    if (held[low] && (!held[high] || !slot_before(
+            expected_head[high].tag.slot, expected_head[low].tag.slot
+        )))
+      return low;
+    return high;
+  endfunction
+
+  // The switch pass sets phase 2 at the end of its slot cycle, and the search
+  // counts as ended from the cycle after its last slot cycle
+  function automatic bit yield_expected(input int c, input int now);
+    bit pulsed;
+    if (c < 0 || !soft_load[c] || t_switch[c] < 0) return 1'b0;
+    pulsed = (t_deadline[c] >= 0 && t_deadline[c] < now) || (t_budget[c] >= 0 && t_budget[c] < now);
+    return (now > t_switch[c]) && (now <= t_end[c]) && !pulsed;
+  endfunction
+
+  // Expected result again for the new stop times of a context
+  task automatic restop(input int c, input int deadline_at, input int budget_at);
+    bit [HEAD_W-1:0] head_bits;
+    bit [CBAR_W-1:0] cbar_bits;
+    int              switch_at;
+    tse_restop(load_of[c], load_mode_of[c], c, t_load[c], deadline_at, budget_at, head_bits,
+               cbar_bits, t_end[c], t_first_leaf[c], switch_at);
+    if (switch_at != t_switch[c]) begin
+      blame(c);
+      fail($sformatf(
+           "context %0d: switch moved from %0d to %0d by a later stop", c, t_switch[c], switch_at));
+    end
+    t_deadline[c]    = deadline_at;
+    t_budget[c]      = budget_at;
+    expected_head[c] = sit_res_head_t'(head_bits);
+    expected_cbar[c] = cbar_bits;
+  endtask
+
   // ==========================================================================
   // Stimulus and checks, once per cycle at the falling edge
   // ==========================================================================
@@ -224,6 +303,44 @@ module tb_tse;
     int              target;
     int              deadline_at;
     int              budget_at;
+    int              oldest;
+    bit              yield_now;
+
+    // Yield offer of the oldest busy context, compared in every cycle
+    oldest    = oldest_busy(now);
+    yield_now = yield_expected(oldest, now);
+    yield_high += int'(yield_now);
+    yield_seen += int'(yield_valid === 1'b1);
+    if ((yield_valid !== yield_now) || (yield_now && (int'(yield_ctx) != oldest))) begin
+      yield_wrong++;
+      blame(oldest);
+      fail($sformatf(
+           "yield valid %b context %0d, expected %0d context %0d",
+           yield_valid,
+           yield_ctx,
+           yield_now,
+           oldest
+           ));
+    end
+
+    // Yield as the dispatcher gives it, a budget pulse in the next cycle.
+    // Some also meet the deadline pulse of the context, in the cycle of the
+    // yield, of the budget pulse or the one after.
+    if (yield_now && ($urandom_range(999) < yield_rate)) begin
+      int deadline_new;
+      int budget_new;
+      int shift;
+      deadline_new = t_deadline[oldest];
+      budget_new   = now + 1;
+      if (t_budget[oldest] >= 0 && t_budget[oldest] < budget_new) budget_new = t_budget[oldest];
+      if ($urandom_range(3) == 0) begin
+        shift = $urandom_range(2);
+        if (deadline_new < 0 || deadline_new > now + shift) deadline_new = now + shift;
+        yields_with_deadline++;
+      end
+      restop(oldest, deadline_new, budget_new);
+      yields_sent++;
+    end
 
     // Result handshake
     res_ready = ($urandom_range(99) < ready_percent);
@@ -274,8 +391,8 @@ module tb_tse;
       if (res.beat != 2'(out_beat)) fail($sformatf("beat %0d, expected %0d", res.beat, out_beat));
       if (res.head != out_head) fail("head changed between beats");
       if (res.cbar != expected_cbar[out_ctx][out_beat]) begin
-        fail($sformatf("context %0d slot %0d beat %0d cbar mismatch", out_ctx, res.head.tag.slot,
-                       out_beat));
+        fail($sformatf(
+             "context %0d slot %0d beat %0d cbar mismatch", out_ctx, res.head.tag.slot, out_beat));
         if (errors_shown <= 20) begin
           for (int b = 0; b < BITS_PER_STR; b++) begin
             if (res.cbar[b] != expected_cbar[out_ctx][out_beat][b]) begin
@@ -419,7 +536,9 @@ module tb_tse;
         leaf_pulses[candidate] = 0;
         load_failed[candidate] = 1'b0;
         tse_expect(load_bits, load_mode, target, candidate, now, deadline_at, budget_at, head_bits,
-                   cbar_bits, t_end[candidate], t_first_leaf[candidate]);
+                   cbar_bits, t_end[candidate], t_first_leaf[candidate], t_switch[candidate]);
+        load_of[candidate]       = load_bits;
+        load_mode_of[candidate]  = load_mode;
         t_deadline[candidate]    = deadline_at;
         t_budget[candidate]      = budget_at;
         expected_head[candidate] = sit_res_head_t'(head_bits);
@@ -438,6 +557,10 @@ module tb_tse;
     int checked;
     int soft_checked;
     int exhaustive_failed;
+    int yield_budget;
+    int yield_deadline;
+    int yield_natural;
+    int yield_checked;
     bit [LABELS_W-1:0] table_bits;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("mode=%d", mode)) mode = -1;
@@ -449,6 +572,12 @@ module tb_tse;
     if (!$value$plusargs("target=%d", target_percent)) target_percent = 0;
     if (!$value$plusargs("relabel=%d", label_percent)) label_percent = 5;
     if (!$value$plusargs("stray=%d", stray_rate)) stray_rate = 0;
+    if (!$value$plusargs("yield=%d", yield_rate)) yield_rate = 0;
+    yield_high = 0;
+    yield_seen = 0;
+    yield_wrong = 0;
+    yields_sent = 0;
+    yields_with_deadline = 0;
     stray_pulses = 0;
     void'($urandom(seed));
     tse_init(seed, LOAD_W, HEAD_W, LABELS_W);
@@ -487,6 +616,8 @@ module tb_tse;
       t_load[c]  = -10;
       t_deadline[c] = -1;
       t_budget[c] = -1;
+      t_switch[c] = -1;
+      soft_load[c] = 1'b0;
     end
     load_valid = 1'b0;
     load_ctx   = '0;
@@ -516,7 +647,7 @@ module tb_tse;
         res_ready  = 1'b0;
         rst_n      = 1'b0;
         @(negedge clk);
-        if (res_valid || pass_valid || (ctx_free != '1) || (first_leaf != '0)) begin
+        if (res_valid || pass_valid || yield_valid || (ctx_free != '1) || (first_leaf != '0)) begin
           fail("outputs not idle in reset");
         end
         @(posedge clk);
@@ -536,6 +667,7 @@ module tb_tse;
       end
     end
 
+    tse_yield_stats(yield_budget, yield_deadline, yield_natural, yield_checked);
     tse_exhaustive_stats(checked, soft_checked, exhaustive_failed);
     passed += checked - exhaustive_failed;
     failed += exhaustive_failed;
@@ -549,6 +681,10 @@ module tb_tse;
     $display(
         "tse: results of hard loads %0d right and %0d wrong, of soft loads %0d right and %0d wrong",
         hard_right, hard_wrong, soft_right, soft_wrong);
+    $display(
+        "tse: yield offered in %0d cycles (seen %0d, %0d cycles wrong), %0d yields (%0d with a deadline beside), ending %0d by budget, %0d by deadline, %0d naturally, %0d leaves against exhaustive ML",
+        yield_high, yield_seen, yield_wrong, yields_sent, yields_with_deadline, yield_budget,
+        yield_deadline, yield_natural, yield_checked);
     $display("tse: %0d passed, %0d failed", passed, failed);
     $finish;
   end

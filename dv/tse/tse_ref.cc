@@ -800,6 +800,8 @@ uint64_t g_unlimited_passes[3]    = {};
 int      g_hard_checked           = 0;
 int      g_single_checked         = 0;
 int      g_stopped_checked        = 0;
+uint64_t g_yield_stops[4]         = {};
+int      g_yield_checked          = 0;
 
 // Phase 1 of a soft search is the hard-mode search of the same load, pass
 // for pass, and ends in the slot cycle of the switch
@@ -1102,6 +1104,34 @@ uint64_t tree_limit(int mode) {
   return kSmallTree;
 }
 
+// Packed result head and counter-hypotheses of every beat
+void write_expect(const Problem& p, const Outcome& out, svBitVecVal* head, svBitVecVal* cbar) {
+  BitWriter w{head, g_head_width};
+  write_tag(w, p.tag);
+  for (int k = kStreams - 1; k >= 0; k--) w.put(p.perm[k], 2);
+  for (int l = kLevels - 1; l >= 0; l--) w.put((out.best >> (6 * l)) & 63, 6);
+  w.put(out.radius, kPedW);
+  w.put(out.passes, kPassW);
+  w.put(!out.leaf, 1);
+  w.put(!out.leaf, 1);
+  w.put(0, 1);
+  w.put(0, 1);
+  w.put(out.deadline_stop, 1);
+  w.put(out.budget_stop, 1);
+  if (w.pos != 0) {
+    fprintf(stderr, "tse_ref: head layout mismatch, %d bits left\n", w.pos);
+    exit(2);
+  }
+
+  BitWriter c{cbar, kBeats * kBeatBits * kPedW};
+  for (int beat = kBeats - 1; beat >= 0; beat--)
+    for (int b = kBeatBits - 1; b >= 0; b--) {
+      int      m     = b < 6 ? 2 * beat + 1 : 2 * beat;
+      uint64_t value = out.cbar[m][b % 6];
+      c.put(p.soft_en ? value : 0, kPedW);
+    }
+}
+
 }  // namespace
 
 // ============================================================================
@@ -1191,7 +1221,7 @@ void tse_gen_load(int mode, int soft_percent, int target_percent, int* actual_mo
 // cycle and first-leaf cycle. A timed target moves the stop cycles.
 void tse_expect(const svBitVecVal* load, int mode, int target, int ctx, int t_load,
                 int* t_deadline_io, int* t_budget_io, svBitVecVal* head, svBitVecVal* cbar,
-                int* t_end, int* t_first_leaf) {
+                int* t_end, int* t_first_leaf, int* t_switch) {
   Problem p = unpack(load);
   if (target > kTargetNone && target < kTargetCount) g_targets[target]++;
   bool timed = target != kTargetNone && target != kTargetCapAt && target != kTargetCapAfter;
@@ -1232,31 +1262,8 @@ void tse_expect(const svBitVecVal* load, int mode, int target, int ctx, int t_lo
   }
   *t_end        = static_cast<int>(out.t_end);
   *t_first_leaf = static_cast<int>(out.t_first_leaf);
-
-  BitWriter w{head, g_head_width};
-  write_tag(w, p.tag);
-  for (int k = kStreams - 1; k >= 0; k--) w.put(p.perm[k], 2);
-  for (int l = kLevels - 1; l >= 0; l--) w.put((out.best >> (6 * l)) & 63, 6);
-  w.put(out.radius, kPedW);
-  w.put(out.passes, kPassW);
-  w.put(!out.leaf, 1);
-  w.put(!out.leaf, 1);
-  w.put(0, 1);
-  w.put(0, 1);
-  w.put(out.deadline_stop, 1);
-  w.put(out.budget_stop, 1);
-  if (w.pos != 0) {
-    fprintf(stderr, "tse_ref: head layout mismatch, %d bits left\n", w.pos);
-    exit(2);
-  }
-
-  BitWriter c{cbar, kBeats * kBeatBits * kPedW};
-  for (int beat = kBeats - 1; beat >= 0; beat--)
-    for (int b = kBeatBits - 1; b >= 0; b--) {
-      int      m     = b < 6 ? 2 * beat + 1 : 2 * beat;
-      uint64_t value = out.cbar[m][b % 6];
-      c.put(p.soft_en ? value : 0, kPedW);
-    }
+  *t_switch     = static_cast<int>(out.t_switch);
+  write_expect(p, out, head, cbar);
 
   bool unlimited = t_deadline < 0 && t_budget < 0 && !p.cap_en;
   bool small     = leaf_count(p) <= tree_limit(mode);
@@ -1267,6 +1274,32 @@ void tse_expect(const svBitVecVal* load, int mode, int target, int ctx, int t_lo
     g_stopped_checked++;
     exhaustive_check(p, mode, out, true);
   }
+}
+
+// Expected result again after a yield, a budget pulse in phase 2 that the
+// bench adds while the search runs. Its leaf must still be exhaustive ML.
+void tse_restop(const svBitVecVal* load, int mode, int ctx, int t_load, int t_deadline,
+                int t_budget, svBitVecVal* head, svBitVecVal* cbar, int* t_end,
+                int* t_first_leaf, int* t_switch) {
+  Problem p   = unpack(load);
+  Outcome out = search(p, ctx, t_load, t_deadline, t_budget);
+  *t_end        = static_cast<int>(out.t_end);
+  *t_first_leaf = static_cast<int>(out.t_first_leaf);
+  *t_switch     = static_cast<int>(out.t_switch);
+  write_expect(p, out, head, cbar);
+
+  g_yield_stops[out.stop_kind]++;
+  if (out.t_switch >= 0 && out.leaf && leaf_count(p) <= tree_limit(mode)) {
+    g_yield_checked++;
+    exhaustive_check(p, mode, out, true);
+  }
+}
+
+void tse_yield_stats(int* stops_budget, int* stops_deadline, int* natural, int* checked) {
+  *stops_budget   = static_cast<int>(g_yield_stops[kStopBudget]);
+  *stops_deadline = static_cast<int>(g_yield_stops[kStopDeadline]);
+  *natural        = static_cast<int>(g_yield_stops[kStopNone]);
+  *checked        = g_yield_checked;
 }
 
 void tse_exhaustive_stats(int* checked, int* soft_checked, int* failed) {
