@@ -12,10 +12,10 @@ requirements and the plan. They worked concrete cases through it, and each
 fault below comes with its failing case. A second reading of the plan and the
 requirements added the cases of the second table, and a reading of the
 channel path added row 19. The two-phase soft search was reviewed in the
-same way after it was specified, which added rows 20 and 21. The fixes of
-rows 1 to 19 are in the specification, the wording of rows 20 and 21 is
-proposed and not yet in it, and every row names the test or run that covers
-it. Test names are those of ``dv/tests/tests.list`` (``make test``) unless
+same way after it was specified, which added rows 20 and 21, and so were
+yield stops, which added rows 22 to 24. The fixes of rows 1 to 19 are in the
+specification, the wording of rows 20 to 24 is proposed and not yet in it,
+and every row names the test or run that covers it, or says that none does. Test names are those of ``dv/tests/tests.list`` (``make test``) unless
 another target is named.
 
 First review
@@ -224,4 +224,127 @@ No.   Failing case                                        Severity  Fix         
       against a bound at least its node's exact one,
       while step 6 of phase 1 prunes the entry at once
       against the radius.
+====  ==================================================  ========  ==================================================  ==========================================
+
+Yield stops
+===========
+
+Yield stops were reviewed against the requirements, the architecture and
+the specification (Dispatch, sections Dispatch rules, Deadline stops, Budget
+pools and Yield stops, Tree search, sections Pass timing and Result, and
+Output, section Result arbitration). In the tables below the unit yields in
+cycle u, so the budget pulse arrives in u + 1, and the yielded search ends in
+slot cycle :math:`t_F`. With an idle arbiter its beat 0 is offered in
+:math:`t_F + 1`, its beats are taken in :math:`t_F + 3` to :math:`t_F + 6`,
+and the context is free in :math:`t_F + 7`, so in u + 9 at the earliest.
+The engine bench (``dv/tse/run.sh``) checks ``yield_valid_o`` and
+``yield_ctx_o`` in every cycle and gives yields as the dispatcher does, a
+budget pulse in the cycle after an offer, in the runs with a yield rate.
+No test on this branch runs yields through the dispatcher.
+
+The cases of the following table were worked through the rules cycle by
+cycle. None of them gives a wrong leaf, a lost or doubled stop, a changed
+budget or a moved output beat.
+
+====  ==================================  ==========================================================  ========================================
+Case  Worked case                         Outcome under the rules                                     Covered by
+====  ==================================  ==========================================================  ========================================
+1     deadline pulse of the yielded       Both pulses have arrived before the first slot cycle after  engine bench yield runs, deadline pulse
+      context in u or in u + 1            u + 1, so the search ends there with ``deadline_stop`` set  in u, u + 1 or u + 2 on one yield in
+                                          and ``budget_stop`` clear. The dispatcher raises its        four
+                                          ``deadline_stop`` event as usual. A deadline in u + 2 that
+                                          falls on that slot cycle has no effect, and the search
+                                          ends by the budget.
+2     phase 2 ends naturally in u or      The offer is formed from the state at the start of u, so    engine bench yield runs (yields that end
+      u + 1                               it is high in :math:`t_F` itself. The pulse comes in        naturally are counted); row 24
+                                          :math:`t_F` or after it and has no effect. The context
+                                          frees on its own and ``sent`` stays set.
+3     yielded result behind older         The yielded vector is the oldest busy one of its engine,    ``rev2_pool_stop_all``,
+      results at the LLR unit, and        and later loads carry higher slots, so its port offers it   ``rev7_deadline_all`` (both without
+      L_tail                              at :math:`t_F + 1`. The arbiter grants it only when no      yields)
+                                          older result is a candidate, so it can delay an older
+                                          result by the one transfer in progress that L_tail already
+                                          holds, as a natural end can. An older result that ends
+                                          early is only granted earlier. With all 64 contexts
+                                          stopped at once the i-th oldest result is still granted
+                                          by its deadline plus 10, and the terms of L_tail = 40 are
+                                          unchanged. The yielded context may wait up to 63
+                                          transfers, about 260 cycles, while its head waits.
+4     head leaves as a late erasure       Y is cleared when the head leaves, the yielded context      none (row 23)
+      while Y is set                      frees later and goes to the next head. A yield in u whose
+                                          head has :math:`t_{disp} \le` u + 9 can never serve that
+                                          head.
+5     yielded context frees after the     Y is cleared at that load, and the next head may yield      none (row 23)
+      head was loaded elsewhere           again before the first yielded context frees. Every head
+                                          causes at most one yield, and a freed context serves the
+                                          head that waits when it frees.
+6     two symbols in flight               A head of symbol k + 1 under any policy can yield a         none
+                                          context of a pooled symbol k that is in phase 2, which
+                                          keeps its exhaustive ML decision. A context of a symbol
+                                          whose pool is inactive is never yielded. When a pool is
+                                          loaded in u, its old symbol holds no context by the
+                                          two-symbol rule, so no stale member is yielded.
+7     pool exhausted in u, the cycle of   A yield needs E clear in u and a budget stop needs E set,   none
+      the yield                           so the two never meet on one context in one cycle. The
+                                          yielded context is pulsed in u + 1 and the other members
+                                          in u + 2, once each, because ``sent`` is set by the yield.
+8     cap and unlimited policies, hard    Their pools are inactive, so none of their contexts is      engine bench (no offer in hard mode or
+      mode                                yielded. A hard search has no phase 2 and is never          phase 1, every cycle)
+                                          offered.
+9     oldest busy context as the only     The port of an engine belongs to its oldest busy context,   engine bench yield runs (offer compared
+      candidate                           so the yielded context is never held back by an older       with the oldest busy context)
+                                          search of its engine. An engine whose oldest busy context
+                                          is in phase 1 or has ended offers nothing, even with a
+                                          younger context in phase 2.
+10    yield, reload, yield again          A load is yielded at most once (``sent``). A reloaded       engine bench yield runs
+                                          context is in phase 1 and is not offered until its
+                                          hard-mode search has ended, so every yield ends a search
+                                          that holds its exhaustive ML leaf and no loop can run
+                                          without progress. The lowest engine is taken first, which
+                                          only decides whose LLR magnitudes are cut.
+11    Y never released                    A waiting head leaves once a context frees or as a late     none
+                                          erasure at :math:`t_{disp}`, and the slot gate, once open,
+                                          stays open. Y is cleared then.
+12    yield in a load cycle               The context loaded in that cycle shows ``ctx_free_i``       none
+                                          high, so the condition that every context is busy fails.
+13    reorder buffer and output timing    A yield only moves a result earlier, and the slot gate      none
+                                          still decides dispatch, so D, C and the ROB window are
+                                          unchanged.
+14    early-stop LLR modes                A yielded result has ``budget_stop`` set. With              ``soft_early_drop``,
+                                          ``early_keep`` clear it gives ±clip with the ML signs,      ``soft_early_keep`` (both without
+                                          with it set the metrics found, each at least its exact      yields)
+                                          value. Its hard decision is the exhaustive ML one, so the
+                                          bit error rate of the vector is that of the unlimited
+                                          search.
+15    pool registers                      A search in phase 2 has been released at its first leaf     engine bench (one first-leaf pulse per
+                                          and charges nothing after its stop, so R, V and the bound   load)
+                                          of R − V (−623) are unchanged.
+====  ==================================  ==========================================================  ========================================
+
+The faults found are listed in the following table. All three need a change
+of the wording only, which is proposed in the table and open until the
+Dispatch section and the register map carry it.
+
+====  ==================================================  ========  ==================================================  ==========================================
+No.   Failing case                                        Severity  Fix                                                 Covered by
+====  ==================================================  ========  ==================================================  ==========================================
+22    Reset values of the registers (pooled, pool         minor     Open. Proposed: the exceptions table, counter 8     none. A top-level test that reads BUDGET
+      102,400, cap 65,535), 4x4 64-QAM soft at 1,024                and interrupt bit 8 name a yield beside the cap     and POOL_EXHAUSTED under yields is
+      vectors per 6,400 cycles. No pool is exhausted                and the pool, and Yield stops says that             needed.
+      and no cap reached, yet every yield ends with                 POOL_EXHAUSTED tells an undersized pool. A
+      ``budget_stop``, so counter 8 and interrupt bit 8             separate flag and counter would need RTL.
+      count it. The exceptions table counts only cap
+      and pool stops there.
+23    Head H1 yields in u, another context frees in       minor     Open. Proposed: every head gives rise to at most    none (a statement only)
+      u + 3 and takes H1, Y is cleared, and head H2                 one yield, and a freed context serves the head
+      yields again in u + 5 while the first yielded                 that waits when it frees.
+      context frees in u + 9 at the earliest. Yield
+      stops says that at most one yield waits for its
+      context at a time and that the head takes the
+      context the yield frees.
+24    A search in phase 2 that ends naturally in u or     minor     Open. Proposed: a search that ends naturally in     engine bench yield runs (yields that end
+      u + 1. Yield stops says that it ends after the                the cycle of the yield or of the pulse keeps        naturally are counted and checked)
+      pulse with ``budget_stop`` set, while Pass timing             ``budget_stop`` clear. The sentence on a yield
+      ignores a pulse in :math:`t_F` or later, so it                and a budget stop of one cycle can go, because
+      ends naturally with ``budget_stop`` clear.                    the two cannot meet.
 ====  ==================================================  ========  ==================================================  ==========================================
