@@ -79,6 +79,7 @@ module tb_tse;
   import "DPI-C" function void tse_yield_stats(
     output int stops_budget,
     output int stops_deadline,
+    output int stops_cap,
     output int natural,
     output int checked
   );
@@ -559,6 +560,7 @@ module tb_tse;
     int exhaustive_failed;
     int yield_budget;
     int yield_deadline;
+    int yield_cap;
     int yield_natural;
     int yield_checked;
     bit [LABELS_W-1:0] table_bits;
@@ -667,7 +669,7 @@ module tb_tse;
       end
     end
 
-    tse_yield_stats(yield_budget, yield_deadline, yield_natural, yield_checked);
+    tse_yield_stats(yield_budget, yield_deadline, yield_cap, yield_natural, yield_checked);
     tse_exhaustive_stats(checked, soft_checked, exhaustive_failed);
     passed += checked - exhaustive_failed;
     failed += exhaustive_failed;
@@ -682,9 +684,9 @@ module tb_tse;
         "tse: results of hard loads %0d right and %0d wrong, of soft loads %0d right and %0d wrong",
         hard_right, hard_wrong, soft_right, soft_wrong);
     $display(
-        "tse: yield offered in %0d cycles (seen %0d, %0d cycles wrong), %0d yields (%0d with a deadline beside), ending %0d by budget, %0d by deadline, %0d naturally, %0d leaves against exhaustive ML",
+        "tse: yield offered in %0d cycles (seen %0d, %0d cycles wrong), %0d yields (%0d with a deadline beside), ending %0d by budget, %0d by deadline, %0d at the cap, %0d naturally, %0d leaves against exhaustive ML",
         yield_high, yield_seen, yield_wrong, yields_sent, yields_with_deadline, yield_budget,
-        yield_deadline, yield_natural, yield_checked);
+        yield_deadline, yield_cap, yield_natural, yield_checked);
     $display("tse: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -1295,8 +1295,10 @@ void tse_restop(const svBitVecVal* load, int mode, int ctx, int t_load, int t_de
   }
 }
 
-void tse_yield_stats(int* stops_budget, int* stops_deadline, int* natural, int* checked) {
+void tse_yield_stats(int* stops_budget, int* stops_deadline, int* stops_cap, int* natural,
+                     int* checked) {
   *stops_budget   = static_cast<int>(g_yield_stops[kStopBudget]);
+  *stops_cap      = static_cast<int>(g_yield_stops[kStopCap]);
   *stops_deadline = static_cast<int>(g_yield_stops[kStopDeadline]);
   *natural        = static_cast<int>(g_yield_stops[kStopNone]);
   *checked        = g_yield_checked;
