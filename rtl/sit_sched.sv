@@ -36,6 +36,8 @@ module sit_sched
     input  logic           [          CFG.NUM_ENGINES-1:0]                       pass_valid_i,
     input  logic           [          CFG.NUM_ENGINES-1:0][                 1:0] pass_ctx_i,
     input  logic           [          CFG.NUM_ENGINES-1:0][CFG.NUM_CONTEXTS-1:0] first_leaf_i,
+    input  logic           [          CFG.NUM_ENGINES-1:0]                       yield_valid_i,
+    input  logic           [          CFG.NUM_ENGINES-1:0][                 1:0] yield_ctx_i,
     output logic                                                                 ers_valid_o,
     input  logic                                                                 ers_ready_i,
     output res_t                                                                 ers_o,
@@ -370,6 +372,7 @@ module sit_sched
   logic          [CONTEXT_TOTAL-1:0] budget_hit;
   logic          [CONTEXT_TOTAL-1:0] budget_q;
   logic          [CONTEXT_TOTAL-1:0] budget_fire;
+  logic          [CONTEXT_TOTAL-1:0] yield_pulse;
 
   assign symbol   = sym_i;
   assign sym_desc = applied_desc_i[symbol.desc_slot].desc;
@@ -383,7 +386,8 @@ module sit_sched
     assign ctx_released[index] = noleaf[index] && (first_leaf_i[index/CONTEXTS][index%CONTEXTS]
                                                    || ctx_free[index]);
     assign ctx_unload[index] = ctx_free[index] || pool_load[ctx_pool[index]];
-    assign budget_hit[index] = member[index] && pool_exhausted[ctx_pool[index]] && !sent[index];
+    assign budget_hit[index] = member[index] && pool_exhausted[ctx_pool[index]] && !sent[index]
+        && !yield_pulse[index];
     assign budget_fire[index] = budget_q[index] && !ctx_free[index];
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -403,12 +407,12 @@ module sit_sched
         end else begin
           if (ctx_unload[index]) member[index] <= 1'b0;
           if (ctx_released[index] || pool_load[ctx_pool[index]]) noleaf[index] <= 1'b0;
-          if (budget_hit[index]) sent[index] <= 1'b1;
+          if (budget_hit[index] || yield_pulse[index]) sent[index] <= 1'b1;
         end
       end
     end
 
-    assign stop_o[index/CONTEXTS][index%CONTEXTS].budget = budget_fire[index];
+    assign stop_o[index/CONTEXTS][index%CONTEXTS].budget = budget_fire[index] || yield_pulse[index];
   end
 
   // ==========================================================================
@@ -591,6 +595,77 @@ module sit_sched
   end
 
   // ==========================================================================
+  // Yield stops
+  // ==========================================================================
+
+  // The decision registers only the pick and its valid bit. The pulse and
+  // the sent flag follow from the pick in the next cycle, and yield_pulse
+  // stands in for the sent flag there, so the late test drives two flops
+  // instead of one per context.
+  logic                                            yield_hold;
+  logic [  CONTEXT_TOTAL-1:0]                      yield_allowed;
+  logic [        ENGINES-1:0]                      yield_ok;
+  logic [        ENGINES-1:0][CONTEXT_INDEX_W-1:0] yield_index;
+  logic                                            yield_any;
+  logic [CONTEXT_INDEX_W-1:0]                      yield_pick;
+  logic                                            yield_now;
+  logic                                            yield_q;
+  logic [CONTEXT_INDEX_W-1:0]                      yield_pick_q;
+
+  for (genvar index = 0; index < CONTEXT_TOTAL; index++) begin : g_yield_allowed
+    assign yield_allowed[index] = member[index] && !sent[index] && pool_active[ctx_pool[index]]
+        && !pool_exhausted[ctx_pool[index]];
+  end
+
+  // Offer of each engine
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      yield_ok[engine]    = 1'b0;
+      yield_index[engine] = CONTEXT_INDEX_W'(engine * CONTEXTS);
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (yield_ctx_i[engine] == 2'(ctx)) begin
+          yield_ok[engine]    = yield_valid_i[engine] && yield_allowed[engine*CONTEXTS+ctx];
+          yield_index[engine] = CONTEXT_INDEX_W'(engine * CONTEXTS + ctx);
+        end
+      end
+    end
+  end
+
+  // Lowest engine
+  always_comb begin
+    yield_any  = 1'b0;
+    yield_pick = '0;
+    for (int engine = ENGINES - 1; engine >= 0; engine--) begin
+      if (yield_ok[engine]) begin
+        yield_any  = 1'b1;
+        yield_pick = yield_index[engine];
+      end
+    end
+  end
+
+  assign yield_now = head_valid && !head.chan_bad && !late && gate_open && !free_any
+      && !yield_hold && yield_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      yield_hold <= 1'b0;
+      yield_q    <= 1'b0;
+    end else begin
+      yield_q <= yield_now;
+      if (yield_now) yield_hold <= 1'b1;
+      else if (head_leave) yield_hold <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    yield_pick_q <= yield_pick;
+  end
+
+  for (genvar index = 0; index < CONTEXT_TOTAL; index++) begin : g_yield_pulse
+    assign yield_pulse[index] = yield_q && (yield_pick_q == CONTEXT_INDEX_W'(index));
+  end
+
+  // ==========================================================================
   // Events
   // ==========================================================================
 
@@ -645,7 +720,7 @@ module sit_sched
           budgeted[index] <= 1'b0;
         end else begin
           if (stop_fire[index]) stopped[index] <= 1'b1;
-          if (budget_fire[index]) budgeted[index] <= 1'b1;
+          if (budget_fire[index] || yield_pulse[index]) budgeted[index] <= 1'b1;
         end
       end
     end
@@ -693,7 +768,8 @@ module sit_sched
     a_stop_busy :
     assert property (@(posedge clk) disable iff (!rst_n) stop_fire[index] |-> !ctx_free[index]);
     a_one_budget :
-    assert property (@(posedge clk) disable iff (!rst_n) budget_fire[index] |-> !budgeted[index]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     budget_fire[index] || yield_pulse[index] |-> !budgeted[index]);
     a_budget_busy :
     assert property (@(posedge clk) disable iff (!rst_n) budget_fire[index] |-> !ctx_free[index]);
   end
@@ -710,6 +786,36 @@ module sit_sched
 
   a_pass_context :
   assert property (@(posedge clk) disable iff (!rst_n) (pass_valid_i & ~pass_context_ok) == '0);
+
+  // Yield stops
+  logic [CONTEXT_TOTAL-1:0] pooled_q;
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < CONTEXT_TOTAL; index++) begin
+      pooled_q[index] <= member[index] && pool_active[ctx_pool[index]]
+          && !pool_exhausted[ctx_pool[index]];
+    end
+  end
+
+  a_yield_none_free :
+  assert property (@(posedge clk) disable iff (!rst_n) yield_now |-> ctx_free == '0);
+  a_yield_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) yield_now |-> !yield_hold);
+  a_yield_head_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) yield_hold |-> head_valid);
+  a_yield_no_leave :
+  assert property (@(posedge clk) disable iff (!rst_n) yield_now |-> !head_leave);
+
+  for (genvar index = 0; index < CONTEXT_TOTAL; index++) begin : g_yield_check
+    a_yield_offered :
+    assert property (@(posedge clk) disable iff (!rst_n) yield_pulse[index] |-> $past(
+        yield_valid_i[index/CONTEXTS] && (yield_ctx_i[index/CONTEXTS] == 2'(index % CONTEXTS))
+    ));
+    a_yield_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) yield_pulse[index] |-> !ctx_free[index]);
+    a_yield_pooled :
+    assert property (@(posedge clk) disable iff (!rst_n) yield_pulse[index] |-> pooled_q[index]);
+  end
 `endif
 
 endmodule

@@ -137,6 +137,8 @@ module sit_top
   logic            [          ENGINES-1:0]               pass_valid;
   logic            [          ENGINES-1:0][         1:0] pass_ctx;
   logic            [          ENGINES-1:0][CONTEXTS-1:0] first_leaf;
+  logic            [          ENGINES-1:0]               yield_valid;
+  logic            [          ENGINES-1:0][         1:0] yield_ctx;
 
   logic            [            PORTS-1:0]               res_valid;
   logic            [            PORTS-1:0]               res_ready;
@@ -331,6 +333,8 @@ module sit_top
       .pass_valid_i      (pass_valid),
       .pass_ctx_i        (pass_ctx),
       .first_leaf_i      (first_leaf),
+      .yield_valid_i     (yield_valid),
+      .yield_ctx_i       (yield_ctx),
       .ers_valid_o       (res_valid[ENGINES]),
       .ers_ready_i       (res_ready[ENGINES]),
       .ers_o             (res[ENGINES]),
@@ -353,21 +357,23 @@ module sit_top
         .load_t(sit_ctx_load_t),
         .res_t (sit_result_t)
     ) u_tse (
-        .clk         (clk),
-        .rst_n       (rst_sync_n),
-        .cycle_i     (cycle),
-        .load_valid_i(load_valid && (load_engine == engine)),
-        .load_ctx_i  (load_ctx),
-        .load_i      (load),
-        .labels_i    (labels),
-        .stop_i      (stop[engine]),
-        .ctx_free_o  (ctx_free[engine]),
-        .pass_valid_o(pass_valid[engine]),
-        .pass_ctx_o  (pass_ctx[engine]),
-        .first_leaf_o(first_leaf[engine]),
-        .res_valid_o (res_valid[engine]),
-        .res_ready_i (res_ready[engine]),
-        .res_o       (res[engine])
+        .clk          (clk),
+        .rst_n        (rst_sync_n),
+        .cycle_i      (cycle),
+        .load_valid_i (load_valid && (load_engine == engine)),
+        .load_ctx_i   (load_ctx),
+        .load_i       (load),
+        .labels_i     (labels),
+        .stop_i       (stop[engine]),
+        .ctx_free_o   (ctx_free[engine]),
+        .pass_valid_o (pass_valid[engine]),
+        .pass_ctx_o   (pass_ctx[engine]),
+        .first_leaf_o (first_leaf[engine]),
+        .yield_valid_o(yield_valid[engine]),
+        .yield_ctx_o  (yield_ctx[engine]),
+        .res_valid_o  (res_valid[engine]),
+        .res_ready_i  (res_ready[engine]),
+        .res_o        (res[engine])
     );
   end
 

@@ -24,6 +24,8 @@ module sit_tse
     output logic                               pass_valid_o,
     output logic        [                 1:0] pass_ctx_o,
     output logic        [CFG.NUM_CONTEXTS-1:0] first_leaf_o,
+    output logic                               yield_valid_o,
+    output logic        [                 1:0] yield_ctx_o,
     output logic                               res_valid_o,
     input  logic                               res_ready_i,
     output res_t                               res_o
@@ -558,6 +560,12 @@ module sit_tse
 
   assign ctx_free_o = ~busy_q[CONTEXTS-1:0];
 
+  // Yield offer of the oldest busy context. A stop of any newer context
+  // would leave its context held behind the older search.
+  assign yield_valid_o = (|waiting) && soft_q[choice] && phase_two_q[choice] && !ended_q[choice]
+      && !deadline_q[choice] && !budget_q[choice];
+  assign yield_ctx_o = choice;
+
   // ==========================================================================
   // Context control
   // ==========================================================================
@@ -784,6 +792,16 @@ module sit_tse
     return 1'b1;
   endfunction
 
+  // No busy context holds an older slot
+  function automatic logic oldest_busy(input logic [SLOTS-1:0] busy,
+                                       input logic [SLOTS-1:0][SLOTS-1:0] older,
+                                       input logic [1:0] ctx);
+    for (int c = 0; c < SLOTS; c++) begin
+      if (busy[c] && older[c][ctx]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   initial begin
     if (CONTEXTS < 1 || CONTEXTS > SLOTS) $error("sit_tse: NUM_CONTEXTS must be 1 to 4");
   end
@@ -840,6 +858,19 @@ module sit_tse
                    issue |-> !ended_q[slot_ctx] && busy_q[slot_ctx]);
   a_ended_not_expanding :
   assert property (@(posedge clk) disable iff (!rst_n) exp_valid |-> !ended_q[exp_ctx]);
+
+  // Yield offer
+  a_yield_second_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   yield_valid_o |-> busy_q[yield_ctx_o] && soft_q[yield_ctx_o] &&
+                   phase_two_q[yield_ctx_o] && !ended_q[yield_ctx_o]);
+  a_yield_not_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   yield_valid_o |-> !deadline_q[yield_ctx_o] && !budget_q[yield_ctx_o]);
+  a_yield_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) yield_valid_o |-> oldest_busy(
+      busy_q, older_q, yield_ctx_o
+  ));
 
   // Second phase of the soft search
   a_restart_without_node :
