@@ -204,6 +204,11 @@ void sit_model_search_ends(int* finished, int* deadline, int* budget,
   *stopped_phase2 = g_model.stops_phase_[1];
 }
 
+void sit_model_yields(int* yields, int* yield_stops) {
+  *yields      = static_cast<int>(g_model.yields_);
+  *yield_stops = g_model.stops_yield_;
+}
+
 int sit_model_stale_writes(void) { return g_model.stale_writes_; }
 
 void sit_model_keep_reference(int enable) { g_model.keep_reference_ = enable != 0; }
@@ -260,6 +265,13 @@ void sit_model_variant_ends(int index, int* finished, int* deadline,
   *budget         = model.stops_budget_;
   *stopped_phase1 = model.stops_phase_[0];
   *stopped_phase2 = model.stops_phase_[1];
+}
+
+void sit_model_variant_yields(int index, int* yields, int* yield_stops) {
+  *yields = *yield_stops = 0;
+  if (index < 0 || index >= static_cast<int>(g_variants.size())) return;
+  *yields      = static_cast<int>(g_variants[index]->model.yields_);
+  *yield_stops = g_variants[index]->model.stops_yield_;
 }
 
 int sit_model_reference_bits(int sym_idx, int vec_idx, svBitVecVal* bits) {

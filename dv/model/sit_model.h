@@ -131,6 +131,10 @@ void sit_model_budget_pulses(int* total, int* most_in_one_cycle);
 void sit_model_search_ends(int* finished, int* deadline, int* budget,
                            int* stopped_phase1, int* stopped_phase2);
 
+// Yield stops decided since the reset, and the searches they ended (a
+// search that a deadline pulse reaches first ends by the deadline)
+void sit_model_yields(int* yields, int* yield_stops);
+
 // Channel results written into a bank after a later upload started there,
 // which the input section rules out
 int sit_model_stale_writes(void);
@@ -174,6 +178,9 @@ int sit_model_variant_bits(int index, int sym_idx, int vec_idx,
 void sit_model_variant_ends(int index, int* finished, int* deadline,
                             int* budget, int* stopped_phase1,
                             int* stopped_phase2);
+
+// Yield stops of a further model, as for sit_model_yields
+void sit_model_variant_yields(int index, int* yields, int* yield_stops);
 
 // Trace level: 0 silent, 1 symbols and errors, 2 every vector
 void sit_model_trace(int level);

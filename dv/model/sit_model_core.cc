@@ -128,6 +128,8 @@ void Model::reset() {
   pool_contexts_.assign(contexts_.size(), PoolContext());
   budget_pulse_at_.assign(contexts_.size(), 0);
   budget_pulse_due_.assign(contexts_.size(), false);
+  budget_pulse_yield_.assign(contexts_.size(), false);
+  yield_ctx_.assign(config_.num_engines, -1);
   shadow_[kRegCfg] = kCfgReset;
   shadow_[kRegCap] = kCapReset;
   shadow_[kRegPool] = kPoolReset;

@@ -137,6 +137,7 @@ struct Context {
   uint32_t   free_from  = 0;
   bool       deadline   = false;
   bool       budget     = false;
+  bool       yielded    = false;
   bool       armed      = false;
   uint32_t   t_stop     = 0;
   int        n_streams  = 1;
@@ -263,6 +264,8 @@ class Model {
   int  stops_deadline_    = 0;
   int  stops_budget_      = 0;
   int  stops_phase_[2]    = {0, 0};
+  long yields_            = 0;
+  int  stops_yield_       = 0;
   std::string note_;
 
  private:
@@ -293,6 +296,9 @@ class Model {
   void step_reorder(uint32_t t);
   void show_decision(uint32_t t);
   bool ctx_free(int index, uint32_t t) const;
+  int  oldest_busy(int engine, uint32_t t) const;
+  void offer_yields(uint32_t t);
+  bool try_yield(uint32_t t);
   void finish_context(int index, uint32_t t, bool stopped);
   void check_ml(const Context& ctx);
 
@@ -423,6 +429,12 @@ class Model {
   std::map<uint32_t, std::vector<std::pair<int, uint16_t>>> erasure_releases_;
   std::vector<uint32_t> budget_pulse_at_;
   std::vector<bool> budget_pulse_due_;
+  std::vector<bool> budget_pulse_yield_;
+
+  // Yield stops
+  std::vector<int> yield_ctx_;     // per engine, its offered context or -1
+  bool     yield_flag_ = false;    // Y
+  int      yield_now_  = -1;       // context yielded in this cycle
   std::map<uint32_t, std::vector<uint32_t>> reference_;
 
   // LLR

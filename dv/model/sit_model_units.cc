@@ -411,7 +411,76 @@ bool Model::ctx_free(int index, uint32_t t) const {
   return !before(t, ctx.free_from);
 }
 
+// Busy context of lowest slot, pairs (0, 1) and (2, 3) first, the lower
+// context on equal slots; -1 when none is busy
+int Model::oldest_busy(int engine, uint32_t t) const {
+  int per = config_.num_contexts;
+  auto slot_of = [this, engine, per](int c) {
+    return contexts_[engine * per + c].search.problem().tag.slot;
+  };
+  int winner[2] = {-1, -1};
+  for (int g = 0; g < 2; ++g) {
+    for (int m = 0; m < 2; ++m) {
+      int c = 2 * g + m;
+      if (c >= per) continue;
+      const Context& ctx = contexts_[engine * per + c];
+      if (!ctx.busy || !before(ctx.t_load, t)) continue;
+      if (winner[g] < 0 || slot_lower(slot_of(c), slot_of(winner[g]))) {
+        winner[g] = c;
+      }
+    }
+  }
+  int best = winner[0] >= 0 ? winner[0] : winner[1];
+  if (winner[0] >= 0 && winner[1] >= 0 &&
+      slot_lower(slot_of(winner[1]), slot_of(winner[0]))) {
+    best = winner[1];
+  }
+  return best;
+}
+
+// The oldest busy context of each engine, offered while it searches in
+// phase 2 and no stop has reached it
+void Model::offer_yields(uint32_t t) {
+  int per = config_.num_contexts;
+  for (int e = 0; e < config_.num_engines; ++e) {
+    yield_ctx_[e] = -1;
+    int c = oldest_busy(e, t);
+    if (c < 0) continue;
+    const Context& ctx = contexts_[e * per + c];
+    if (!ctx.search.problem().soft_en || ctx.search.phase() != 2) continue;
+    if (ctx.ended || ctx.deadline || ctx.budget) continue;
+    yield_ctx_[e] = c;
+  }
+}
+
+// Head waits for a context: stop the offered context of the lowest engine
+// that is in an active pool with budget left and has no pulse yet
+bool Model::try_yield(uint32_t t) {
+  if (yield_flag_) return false;
+  int per = config_.num_contexts;
+  for (int e = 0; e < config_.num_engines; ++e) {
+    if (yield_ctx_[e] < 0) continue;
+    int x = e * per + yield_ctx_[e];
+    const PoolContext& pc = pool_contexts_[x];
+    const Pool& pool = pools_[pc.pool];
+    if (!pc.member || pc.sent || !pool.active || pool.exhausted) continue;
+    yield_now_  = x;
+    yield_flag_ = true;
+    ++yields_;
+    if (trace_ >= 2) {
+      const Tag& tag = contexts_[x].search.problem().tag;
+      std::printf("model: cycle %u yield engine %d ctx %d slot %u sym %u vec %u "
+                  "passes %u\n",
+                  t, e, yield_ctx_[e], tag.slot, tag.sym_idx, tag.vec_idx,
+                  contexts_[x].search.passes());
+    }
+    return true;
+  }
+  return false;
+}
+
 void Model::step_sched(uint32_t t) {
+  yield_now_ = -1;
   int queue_count = static_cast<int>(queue_.size());
   int prep_count  = static_cast<int>(prep_.size());
 
@@ -505,9 +574,10 @@ void Model::step_sched(uint32_t t) {
     erasure_releases_[t + 1].push_back({head.tag.pool_sel, head.tag.sym_idx});
     count_delta_[head.tag.bank][t + 1] -= 1;
     prep_.pop_front();
+    yield_flag_ = false;
     return;
   }
-  if (!gate || load_decided_prev_) return;
+  if (!gate) return;
   int chosen = -1;
   for (int index = 0; index < static_cast<int>(contexts_.size()); ++index) {
     if (ctx_free(index, t)) {
@@ -515,13 +585,18 @@ void Model::step_sched(uint32_t t) {
       break;
     }
   }
-  if (chosen < 0) return;
+  if (chosen < 0) {
+    try_yield(t);
+    return;
+  }
+  if (load_decided_prev_) return;
   load_pending_     = true;
   load_ctx_         = chosen;
   load_item_        = head;
   load_decided_now_ = true;
   count_delta_[head.tag.bank][t + 1] -= 1;
   prep_.pop_front();
+  yield_flag_ = false;
 }
 
 // ============================================================================
@@ -559,6 +634,7 @@ void Model::finish_context(int index, uint32_t t, bool stopped) {
   } else {
     if (head.deadline_stop) ++stops_deadline_;
     if (head.budget_stop) ++stops_budget_;
+    if (head.budget_stop && ctx.yielded) ++stops_yield_;
     ++stops_phase_[search.phase() == 2 ? 1 : 0];
   }
   if (trace_ >= 2) {
@@ -606,32 +682,14 @@ void Model::step_engines(uint32_t t) {
   int per     = config_.num_contexts;
   int ers     = engines;
 
-  // Idle port owner: busy context of lowest slot, pairs first
-  auto slot_of = [this](int index) {
-    return contexts_[index].search.problem().tag.slot;
-  };
+  // Yield offers from the state at the start of t
+  offer_yields(t);
+
+  // Idle port owner: busy context of lowest slot
   for (int e = 0; e < engines; ++e) {
     Port& port = ports_[e];
     if (port.active) continue;
-    int winner[2] = {-1, -1};
-    for (int g = 0; g < 2; ++g) {
-      for (int m = 0; m < 2; ++m) {
-        int c = 2 * g + m;
-        if (c >= per) continue;
-        const Context& ctx = contexts_[e * per + c];
-        if (!ctx.busy || !before(ctx.t_load, t)) continue;
-        if (winner[g] < 0 ||
-            slot_lower(slot_of(e * per + c), slot_of(e * per + winner[g]))) {
-          winner[g] = c;
-        }
-      }
-    }
-    int best = winner[0] >= 0 ? winner[0] : winner[1];
-    if (winner[0] >= 0 && winner[1] >= 0 &&
-        slot_lower(slot_of(e * per + winner[1]),
-                   slot_of(e * per + winner[0]))) {
-      best = winner[1];
-    }
+    int best = oldest_busy(e, t);
     if (best < 0) continue;
 
     // An owner still searching holds back every newer result
@@ -755,7 +813,10 @@ void Model::step_engines(uint32_t t) {
     if (ctx_free(index, t)) continue;
     ++pulses;
     Context& ctx = contexts_[index];
-    if (ctx.busy && !ctx.ended) ctx.budget = true;
+    if (ctx.busy && !ctx.ended) {
+      ctx.budget  = true;
+      ctx.yielded = ctx.yielded || budget_pulse_yield_[index];
+    }
   }
   budget_pulses_ += pulses;
   if (pulses > most_pulses_) most_pulses_ = pulses;
@@ -878,10 +939,11 @@ void Model::step_pools(uint32_t t) {
   // Context flags
   for (int x = 0; x < count; ++x) {
     PoolContext& pc = pool_contexts_[x];
-    if (hit[x]) {
+    if (hit[x] || x == yield_now_) {
       pc.sent = true;
-      budget_pulse_at_[x]  = t + 1;
-      budget_pulse_due_[x] = true;
+      budget_pulse_at_[x]    = t + 1;
+      budget_pulse_due_[x]   = true;
+      budget_pulse_yield_[x] = x == yield_now_;
     }
     if (loaded[x]) {
       pc.pool   = contexts_[x].search.problem().tag.pool_sel;
