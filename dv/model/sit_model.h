@@ -131,6 +131,10 @@ void sit_model_budget_pulses(int* total, int* most_in_one_cycle);
 void sit_model_search_ends(int* finished, int* deadline, int* budget,
                            int* stopped_phase1, int* stopped_phase2);
 
+// Yield stops decided since the reset, and the searches they ended (a
+// search that a deadline pulse reaches first ends by the deadline)
+void sit_model_yields(int* yields, int* yield_stops);
+
 // Channel results written into a bank after a later upload started there,
 // which the input section rules out
 int sit_model_stale_writes(void);
@@ -156,9 +160,15 @@ int sit_model_shadow_bits(int sym_idx, int vec_idx, svBitVecVal* bits,
                           int* erased);
 
 // Adds a further model that takes every later call with the LLR register
-// (scale and clip) written as llr_word instead; returns its index. It must
-// be added right after a reset, before any APB access or beat.
-int sit_model_variant_add(int llr_word);
+// (scale and clip) written as llr_word instead and the bits of cfg_set set
+// in every CFG write; returns its index. It must be added right after a
+// reset, before any APB access or beat. With cfg_set not zero it keeps its
+// own unstopped-search reference.
+int sit_model_variant_add(int llr_word, int cfg_set);
+
+// Reference bits of a further model, as for sit_model_reference_bits
+int sit_model_variant_reference_bits(int index, int sym_idx, int vec_idx,
+                                     svBitVecVal* bits);
 
 // Output beat of a further model, as for sit_model_shadow_bits
 int sit_model_variant_bits(int index, int sym_idx, int vec_idx,
@@ -168,6 +178,9 @@ int sit_model_variant_bits(int index, int sym_idx, int vec_idx,
 void sit_model_variant_ends(int index, int* finished, int* deadline,
                             int* budget, int* stopped_phase1,
                             int* stopped_phase2);
+
+// Yield stops of a further model, as for sit_model_yields
+void sit_model_variant_yields(int index, int* yields, int* yield_stops);
 
 // Trace level: 0 silent, 1 symbols and errors, 2 every vector
 void sit_model_trace(int level);
