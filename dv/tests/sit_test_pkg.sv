@@ -333,7 +333,7 @@ package sit_test_pkg;
       return sit_make_coverage_test(name, env);
       "pool_consecutive", "rev9_pool_skip", "rev2_pool_stop_all", "pool_first_leaf_soft",
           "pool_with_cap", "pool_commit_check", "rev19_discarded_matrix", "graceful_qam64_4x4",
-          "graceful_target_qam64_4x4":
+          "graceful_target_qam64_4x4", "pool_yield":
       return sit_make_budget_test(name, env);
       "soft_random", "soft_mixed", "soft_ties", "soft_near_singular", "soft_early_drop",
           "soft_early_keep", "soft_first_leaf", "soft_round_zero":

@@ -41,6 +41,15 @@ import "DPI-C" function void sit_model_variant_ends(
   output int stopped_phase1,
   output int stopped_phase2
 );
+import "DPI-C" function void sit_model_yields(
+  output int yields,
+  output int yield_stops
+);
+import "DPI-C" function void sit_model_variant_yields(
+  input  int index,
+  output int yields,
+  output int yield_stops
+);
 import "DPI-C" function int sit_model_shadow_bits(
   input  int          sym_idx,
   input  int          vec_idx,
@@ -431,6 +440,73 @@ class test_rev19_discarded_matrix extends sit_budget_test;
 endclass
 
 // ============================================================================
+// Yield stops with every context busy
+// ============================================================================
+
+// Soft 16-QAM searches with a clip of 100 at little noise finish phase 1
+// in a few passes and then run far past their first leaf, so at C = 16 all
+// eight contexts are soon busy and the queue head waits. The first symbols
+// have a pool that never runs out, so phase-2 searches give way to the
+// head. The next pool is exhausted part way through, and a symbol under the
+// cap policy follows, whose inactive pool must yield nothing. Every beat is
+// compared with the model.
+class test_pool_yield extends sit_budget_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    int        vectors = int'(env.cfg.NUM_SUBCARRIERS);
+    sit_desc   base = plain(4, 4, MOD_QAM16, 1600, 16, vectors);
+    sit_desc   roomy;
+    sit_desc   tight;
+    sit_desc   capped;
+    sit_symbol sym;
+    int        yields;
+    int        yield_stops;
+    int        pooled_yields;
+    int        finished;
+    int        deadline;
+    int        budget;
+    int        phase1;
+    int        phase2;
+    base.soft_en = 1'b1;
+    roomy = pooled(base, 1000000);
+    tight = pooled(base, reserve(base) + 1500);
+    capped = base.copy();
+    capped.budget_policy = 1;
+    capped.cap = 65535;
+    capped.pool = 1000000;
+
+    switch_channel(roomy, 2, 0);
+    for (int s = 0; s < 2; s++) sym = env.symbol(roomy, 0.05, 0, 1'b0);
+    env.wait_started(sym);
+    env.commit_ok(tight, 2, 1'b0);
+    sym = env.symbol(tight, 0.05, 0, 1'b0);
+    env.drain();
+    sit_model_yields(pooled_yields, yield_stops);
+
+    env.commit_ok(capped, 3, 1'b0);
+    sym = env.symbol(capped, 0.05, 0, 1'b0);
+    env.drain();
+
+    report_pulses();
+    sit_model_yields(yields, yield_stops);
+    sit_model_search_ends(finished, deadline, budget, phase1, phase2);
+    $display(
+        "pool_yield: model %0d yields, %0d searches ended by a yield; %0d finished, %0d deadline stops, %0d budget stops, %0d stopped in phase 1, %0d in phase 2",
+        yields, yield_stops, finished, deadline, budget, phase1, phase2);
+    if (pooled_yields == 0) env.sb.fail("no yield under the pooled policy");
+    if (yields != pooled_yields)
+      env.sb.fail($sformatf("%0d yields under the cap policy", yields - pooled_yields));
+    expect_counter(CNT_BUDGET_IDX, yield_stops, 1'b0);
+    expect_counter(POOL_EXHAUSTED_COUNTER, 1);
+    expect_counter(CNT_LATE_IDX, 0);
+    expect_counter(CNT_MISSING_IDX, 0);
+  endtask
+endclass
+
+// ============================================================================
 // Graceful limits: BER under the default budget
 // ============================================================================
 
@@ -783,6 +859,8 @@ class test_graceful_target extends sit_budget_test;
     int          model_budget;
     int          stopped_phase1;
     int          stopped_phase2;
+    int          yields;
+    int          yield_stops;
     real         ber;
     real         ref_ber;
     real         ratio;
@@ -859,10 +937,11 @@ class test_graceful_target extends sit_budget_test;
     env.read(REG_COUNTER_0 + 4 * CNT_DEADLINE_IDX, deadline_stops);
     env.read(REG_COUNTER_0 + 4 * CNT_BUDGET_IDX, budget_stops);
     sit_model_search_ends(finished, model_deadline, model_budget, stopped_phase1, stopped_phase2);
+    sit_model_yields(yields, yield_stops);
     $display(
-        "graceful target (make test, %s): block counters deadline=%0d budget=%0d; model searches %0d finished, %0d deadline stops, %0d budget stops, %0d stopped in phase 1, %0d in phase 2",
+        "graceful target (make test, %s): block counters deadline=%0d budget=%0d; model searches %0d finished, %0d deadline stops, %0d budget stops (%0d by a yield, %0d yields), %0d stopped in phase 1, %0d in phase 2",
         target_name, deadline_stops, budget_stops, finished, model_deadline, model_budget,
-        stopped_phase1, stopped_phase2);
+        yield_stops, yields, stopped_phase1, stopped_phase2);
 
     foreach (snr_points[p]) begin
       ber = (bits[p] == 0) ? 0.0 : real'(errors[p]) / real'(bits[p]);
@@ -905,12 +984,16 @@ class test_graceful_target extends sit_budget_test;
       int variant_budget;
       int variant_phase1;
       int variant_phase2;
+      int variant_yields;
+      int variant_yield_stops;
       sit_model_variant_ends(v, variant_finished, variant_deadline, variant_budget, variant_phase1,
                              variant_phase2);
+      sit_model_variant_yields(v, variant_yields, variant_yield_stops);
       $display(
-          "graceful target (make test, %s): model only, clip %0.1f nats, MMSE %s: %0d searches finished, %0d deadline stops, %0d budget stops, %0d stopped in phase 1, %0d in phase 2",
+          "graceful target (make test, %s): model only, clip %0.1f nats, MMSE %s: %0d searches finished, %0d deadline stops, %0d budget stops (%0d by a yield, %0d yields), %0d stopped in phase 1, %0d in phase 2",
           target_name, nats(model_scale[v], model_clip[v]), model_mmse[v] ? "on" : "off",
-          variant_finished, variant_deadline, variant_budget, variant_phase1, variant_phase2);
+          variant_finished, variant_deadline, variant_budget, variant_yield_stops, variant_yields,
+          variant_phase1, variant_phase2);
     end
     $display("graceful target (make test, %s): %0d simulated cycles", target_name,
              env.ctl.cycle - started_at);
@@ -951,6 +1034,10 @@ function automatic sit_test sit_make_budget_test(string name, sit_env env);
     end
     "rev19_discarded_matrix": begin
       test_rev19_discarded_matrix t = new(env);
+      return t;
+    end
+    "pool_yield": begin
+      test_pool_yield t = new(env);
       return t;
     end
     "graceful_qam64_4x4": begin
