@@ -37,9 +37,9 @@ Accuracy, hard decisions    at least 99.9 % equal to float        100.000 % (20,
                             exhaustive ML, 20,000 vectors         mode, 99.946 % in hard mode             ``accuracy_qam16_4x4``
 Accuracy, LLRs              within 1 LSB of float max-log on      100.000 % (192,365 of 192,365           ``accuracy_qam16_4x4_soft``
                             99 % of unclipped bits                unclipped LLRs)
-Graceful limits             BER under the default budget within   ratio 1.157 at 22 dB, 1.210 at 24 dB    ``graceful_target_qam64_4x4``
-                            1.2x of the unlimited budget,         and 1.307 at 26 dB, so missed at 24
-                            4x4 64-QAM                            and 26 dB (section 4)
+Graceful limits             BER under the default budget within   ratio 1.064 at 22 dB, 1.087 at 24 dB    ``graceful_target_qam64_4x4``
+                            1.2x of the unlimited budget,         and 1.119 at 26 dB (section 4)
+                            4x4 64-QAM
 ==========================  ====================================  =====================================  ========================================
 
 Accuracy
@@ -261,55 +261,88 @@ registers keep their reset values (pooled, 102,400 passes per symbol, cap
 on one channel drawn per subcarrier. The block's bit error rate is that of
 its LLR signs against the transmitted bits, and the reference is the
 model's search that nothing stops, for the same prepared vector. The test
-fails at a ratio above 1.2. It simulates 65,033 cycles and took two to six
-minutes on the simulator, depending on the load of the machine. The results
-on the two-phase engine are listed in the following table.
+fails at a ratio above 1.2. It simulates 65,033 cycles and took about four
+minutes on the simulator.
 
-======  ======================  =====================  =====  =====  ================
-SNR     BER, default budget     BER, unstopped search  Ratio  Limit  Early-stop beats
-======  ======================  =====================  =====  =====  ================
-22 dB   0.06278 (3,086 errors)  0.05428 (2,668)        1.157  1.2    1,829 of 2,048
-24 dB   0.02799 (1,376 errors)  0.02313 (1,137)        1.210  1.2    1,220 of 2,048
-26 dB   0.01031 (507 errors)    0.00789 (388)          1.307  1.2    506 of 2,048
-======  ======================  =====================  =====  =====  ================
+The figures with yield stops (Dispatch, Yield stops) were measured with
+``bash dv/run_tests.sh poppy graceful_target_qam64_4x4``, which runs the
+test on the simulator of ``make test``. Those without yields come from the
+same test on the two-phase engine before yield stops were added (commit
+4ac14f5), and a run of the block of that commit against the model with
+yields gave the same block bit errors. The stimulus and the reference are
+the same in every run. The results are listed in the following table.
 
-The block misses the target at 24 and 26 dB, and every beat equals the
-model's. The test is marked ``known_failure`` in the test list, so ``make
-test`` counts its missed target apart, while any other error still fails
-it. The deadline counter reads 3,935 and the budget counter 166, with
-one pool exhausted. The deadline counter counts every pulse to a context
-that still holds its vector, so it also counts searches that had already
-ended. Of the 6,144 searches of the model, 2,589 finished, 3,389 were
-stopped at the deadline and 166 by the budget, 341 of them in phase 1 and
-3,214 in phase 2. The phase-1 stops alone change decisions. They are more
-than the hard-mode tail above, because the searches in phase 2 hold their
-contexts up to the deadline and shorten the windows of the later vectors.
-On the single-phase engine (commit 8c93d03) the same test gave ratios of
-1.485, 1.894 and 2.276.
+======  =====================  ======================  =====  ======================  =====  =====
+SNR     BER, unstopped search  BER, without yields     Ratio  BER, with yields        Ratio  Limit
+======  =====================  ======================  =====  ======================  =====  =====
+22 dB   0.05428 (2,668)        0.06278 (3,086)         1.157  0.05776 (2,839)         1.064  1.2
+24 dB   0.02313 (1,137)        0.02799 (1,376)         1.210  0.02515 (1,236)         1.087  1.2
+26 dB   0.00789 (388)          0.01031 (507)           1.307  0.00883 (434)           1.119  1.2
+======  =====================  ======================  =====  ======================  =====  =====
+
+With yield stops the block meets the target at all three points, and every
+beat equals the model's. Without them it missed at 24 and 26 dB, because
+searches in phase 2 held their contexts up to the deadline and shortened
+the windows of the later vectors, so that 341 searches were stopped in
+phase 1. A yield gives such a context to the waiting vector, and only 52
+searches are stopped in phase 1. The search ends of the 6,144 vectors are
+listed in the following table, as counted by the model and by the block's
+counters.
+
+==============================  ===================  ===================
+Quantity                        Without yields       With yields
+==============================  ===================  ===================
+Searches finished               2,589                1,988
+Stopped at the deadline         3,389                111
+Stopped by the budget           166                  4,045
+Stopped in phase 1              341                  52
+Stopped in phase 2              3,214                4,104
+Yields issued                   none                 4,076
+Early-stop beats                3,555                4,156
+DEADLINE counter                3,935                158
+BUDGET counter                  166                  4,045
+POOL_EXHAUSTED counter          1                    0
+==============================  ===================  ===================
+
+Every budget stop with yields is a yield, because no pool was exhausted. Of
+the 4,076 yields, 31 reached a search that ended before the pulse took
+effect, naturally or at its deadline, so that search counts as finished or
+as a deadline stop. The deadline
+counter counts every pulse to a context that still holds its vector, so it
+also counts searches that had already ended. The BUDGET counter counts
+yields together with cap and pool stops.
 
 The test also runs the model alone on the same stimulus at every clip of
 the table, and at the recommended clip with MMSE against the model's own
-unstopped search with MMSE. These figures come from the model, not from
-the block. The ratios are listed in the following table.
+unstopped search with MMSE. These figures come from the model with yield
+stops, not from the block. The ratios are listed in the following table,
+beside those of the model without yields.
 
-==================  =====  =====  =====  ========  ==============  ==============
-Clip                22 dB  24 dB  26 dB  Finished  Phase-1 stops   Phase-2 stops
-==================  =====  =====  =====  ========  ==============  ==============
-7.9 nats            1.104  1.185  1.149  4,579     173             1,392
-15.9 nats           1.157  1.210  1.307  2,589     341             3,214
-31.8 nats           1.189  1.221  1.415  677       446             5,021
-100 nats            1.202  1.221  1.497  1         469             5,674
-15.9 nats, MMSE     1.031  1.022  1.000  2,700     144             3,300
-==================  =====  =====  =====  ========  ==============  ==============
+==================  =====  =====  =====  ========  =======  =======  ======  ====================
+Clip                22 dB  24 dB  26 dB  Finished  Phase-1  Phase-2  Yields  Ratios without yields
+                                                   stops    stops
+==================  =====  =====  =====  ========  =======  =======  ======  ====================
+7.9 nats            1.060  1.090  1.119  3,674     51       2,419    2,426   1.104, 1.185, 1.149
+15.9 nats           1.064  1.087  1.119  1,988     52       4,104    4,076   1.157, 1.210, 1.307
+31.8 nats           1.072  1.094  1.119  599       64       5,481    5,288   1.189, 1.221, 1.415
+100 nats            1.079  1.088  1.119  15        67       6,062    5,707   1.202, 1.221, 1.497
+15.9 nats, MMSE     0.999  1.000  1.000  2,260     1        3,883    3,815   1.031, 1.022, 1.000
+==================  =====  =====  =====  ========  =======  =======  ======  ====================
 
-A shorter clip ends more searches in phase 2 and leaves more passes to the
-phase 1 of later vectors. Without MMSE only the clip of 7.9 nats stays
-within 1.2 at all three points, and it was not chosen, because the
-operating point follows from what the decoder needs. With MMSE the short
-tail of the hard-mode search keeps the ratio near 1, but the unstopped
-search with MMSE has bit error rates of 0.05994, 0.03139 and 0.01379 on this
-stimulus, 1.10, 1.36 and 1.75 times those of the unstopped search without
-MMSE, so the block with MMSE has more bit errors than the block without.
+With yields the clip matters far less, because a long phase 2 gives its
+context to the next vector instead of holding it to the deadline. Every
+clip stays within 1.2 at all three points, and at 26 dB the four clips
+without MMSE give the same bit errors. With MMSE the unstopped search has
+bit error rates of 0.05994, 0.03139 and 0.01379 on this stimulus, 1.10,
+1.36 and 1.75 times those of the unstopped search without MMSE, so the
+model with MMSE has more bit errors than the block without.
+
+The yield rules themselves are checked beat by beat in the small
+configuration by ``pool_yield``, which runs soft 16-QAM at C = 16 with a
+clip of 100 so that all eight contexts fill with phase-2 searches. Its run
+with ``bash dv/run_tests.sh poppy pool_yield`` gave 168 yields over the
+three pooled symbols, of which one exhausted its pool, none in the symbol
+under the cap policy, and every beat and counter equal to the model's.
 
 Equal deadlines
 ---------------
@@ -318,20 +351,26 @@ The test ``graceful_qam64_4x4`` keeps the earlier comparison. It runs the
 same shape back to back at C = 6 and D = 2,000 with ``llr_scale`` 256 and
 clip 100, and compares the block with a second model that takes the same
 calls with the budget policy set to unlimited, so that both see the same
-deadlines. It shows what the pool costs, and not the target. The results
-on the two-phase engine are listed in the following table.
+deadlines. It shows what the pooled policy costs or gains, and not the
+target. The second model has no yields, because its pool is inactive. The
+results of ``bash dv/run_tests.sh poppy graceful_qam64_4x4`` without and
+with yield stops are listed in the following table.
 
-======  ======================  ======================  =====  ==========================
-SNR     BER, default budget     BER, unlimited policy   Ratio  BER, search without a stop
-======  ======================  ======================  =====  ==========================
-22 dB   0.06000 (2,949 errors)  0.05756 (2,829 errors)  1.042  0.05223
-24 dB   0.03090 (1,519 errors)  0.03090 (1,519 errors)  1.000  0.02441
-26 dB   0.01044 (513 errors)    0.01044 (513 errors)    1.000  0.00706
-======  ======================  ======================  =====  ==========================
+======  ======================  ======================  =====  ======================  =====  ======================
+SNR     BER, unlimited policy   BER, without yields     Ratio  BER, with yields        Ratio  BER, search without a
+                                                                                              stop
+======  ======================  ======================  =====  ======================  =====  ======================
+22 dB   0.05756 (2,829 errors)  0.06000 (2,949 errors)  1.042  0.05485 (2,696 errors)  0.953  0.05223 (2,567 errors)
+24 dB   0.03090 (1,519 errors)  0.03090 (1,519 errors)  1.000  0.02708 (1,331 errors)  0.876  0.02441 (1,200 errors)
+26 dB   0.01044 (513 errors)    0.01044 (513 errors)    1.000  0.00783 (385 errors)    0.750  0.00706 (347 errors)
+======  ======================  ======================  =====  ======================  =====  ======================
 
-The deadline counter reads 5,900 and the budget counter 249. Against the
-search without a stop, the ratios are 1.15, 1.27 and 1.48, where the
-single-phase engine gave 1.7 to 5.1.
+With yields the deadline counter reads 445, the budget counter 5,725 and
+the pool-exhausted counter 1, where the block without yields gave 5,900
+and 249. Against the search without a stop the ratios are 1.05, 1.11 and
+1.11 with yields, 1.15, 1.27 and 1.48 without them, and the single-phase
+engine gave 1.7 to 5.1. Every beat of the run with yields equals the
+model's.
 
 Timing
 ======
