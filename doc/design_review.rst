@@ -240,7 +240,13 @@ and the context is free in :math:`t_F + 7`, so in u + 9 at the earliest.
 The engine bench (``dv/tse/run.sh``) checks ``yield_valid_o`` and
 ``yield_ctx_o`` in every cycle and gives yields as the dispatcher does, a
 budget pulse in the cycle after an offer, in the runs with a yield rate.
-No test on this branch runs yields through the dispatcher.
+Against the engine with yield stops its 48 runs passed 41,520 checks with
+no failure (``bash dv/tse/run.sh``, part of ``make test``). The offer was
+high in 926,977 cycles and matched the reference in every cycle. Of 1,197
+yields, 870 ended by the budget pulse, 273 by a deadline pulse beside it, 7
+at the cap and 47 naturally, and 1,083 of the yielded leaves were checked
+against exhaustive ML. No test on this branch runs yields through the
+dispatcher.
 
 The cases of the following table were worked through the rules cycle by
 cycle. None of them gives a wrong leaf, a lost or doubled stop, a changed
