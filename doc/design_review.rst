@@ -13,10 +13,10 @@ fault below comes with its failing case. A second reading of the plan and the
 requirements added the cases of the second table, and a reading of the
 channel path added row 19. The two-phase soft search was reviewed in the
 same way after it was specified, which added rows 20 and 21, and so were
-yield stops, which added rows 22 to 24. The fixes of rows 1 to 19 are in the
-specification, the wording of rows 20 to 24 is proposed and not yet in it,
-and every row names the test or run that covers it, or says that none does. Test names are those of ``dv/tests/tests.list`` (``make test``) unless
-another target is named.
+yield stops, which added rows 22 to 24. Every fix is in the
+specification, and every row names the test or run that covers it, or says
+that none does. Test names are those of ``dv/tests/tests.list`` (``make
+test``) unless another target is named.
 
 First review
 ============
@@ -199,25 +199,25 @@ Case  Worked case                         Outcome under the rules               
                                           1,630 unlimited soft loads of the engine bench the
                                           two-phase search took 344,456 passes against 287,996 for
                                           the single-phase search, 72,221 of them in phase 1 (``bash
-                                          dv/tse/run.sh``). The root vector adds 385 flops per
-                                          context.
+                                          dv/tse/run.sh``). The root vector adds 21 flops per
+                                          context, because the rest of it stays in the parent store
+                                          of the top buffer level.
 ====  ==================================  ==========================================================  ========================================
 
 The faults found are listed in the following table. Both are statements of
 the specification that the new rules made false. Both need a change of its
-wording only, which is proposed in the table and open until the Tree search
-section carries it. Neither needs a change of the RTL beyond the two-phase
+wording only, which the Tree search section now carries. Neither needs a change of the RTL beyond the two-phase
 rule itself.
 
 ====  ==================================================  ========  ==================================================  ==========================================
 No.   Failing case                                        Severity  Fix                                                 Covered by
 ====  ==================================================  ========  ==================================================  ==========================================
-20    A soft load whose phase 1 has no node at            minor     Open. Proposed: Pass timing lets a context issue a  engine bench, every switch (phase 1
+20    A soft load whose phase 1 has no node at            minor     Fixed: Pass timing lets a context issue a  engine bench, every switch (phase 1
       :math:`t_s` and no stop. Pass timing says that a              pass when it has a node or is in phase 1 of a soft  checked against the hard search, the root
       context issues a pass only if it has a node, so               search, so the root pass of Search phases is the    pass against its slot cycle)
       the search ends naturally at :math:`t_s`, while               only reading.
       Search phases issues the root pass there.
-21    A soft load whose first leaf pass leaves an entry   minor     Open. Proposed: Soft mode says that both            engine bench, every soft load (phase 1
+21    A soft load whose first leaf pass leaves an entry   minor     Fixed: Soft mode says that both            engine bench, every soft load (phase 1
       with a key above the new radius. Soft mode says               statements hold for phase 2. Phase 1 prunes         against the hard search, unlimited loads
       that nothing is pruned before the first round                 against the radius, and phase 2 visits again what   against exhaustive max-log)
       takes effect and that a pass always compares                  it pruned.
@@ -328,27 +328,27 @@ Case  Worked case                         Outcome under the rules               
 ====  ==================================  ==========================================================  ========================================
 
 The faults found are listed in the following table. All three need a change
-of the wording only, which is proposed in the table and open until the
-Dispatch section and the register map carry it.
+of the wording only, which the Dispatch section, the register map and the
+exceptions table now carry.
 
 ====  ==================================================  ========  ==================================================  ==========================================
 No.   Failing case                                        Severity  Fix                                                 Covered by
 ====  ==================================================  ========  ==================================================  ==========================================
-22    Reset values of the registers (pooled, pool         minor     Open. Proposed: the exceptions table, counter 8     none. A top-level test that reads BUDGET
+22    Reset values of the registers (pooled, pool         minor     Fixed: the exceptions table, counter 8     none. A top-level test that reads BUDGET
       102,400, cap 65,535), 4x4 64-QAM soft at 1,024                and interrupt bit 8 name a yield beside the cap     and POOL_EXHAUSTED under yields is
       vectors per 6,400 cycles. No pool is exhausted                and the pool, and Yield stops says that             needed.
       and no cap reached, yet every yield ends with                 POOL_EXHAUSTED tells an undersized pool. A
       ``budget_stop``, so counter 8 and interrupt bit 8             separate flag and counter would need RTL.
       count it. The exceptions table counts only cap
       and pool stops there.
-23    Head H1 yields in u, another context frees in       minor     Open. Proposed: every head gives rise to at most    none (a statement only)
+23    Head H1 yields in u, another context frees in       minor     Fixed: every head gives rise to at most    none (a statement only)
       u + 3 and takes H1, Y is cleared, and head H2                 one yield, and a freed context serves the head
       yields again in u + 5 while the first yielded                 that waits when it frees.
       context frees in u + 9 at the earliest. Yield
       stops says that at most one yield waits for its
       context at a time and that the head takes the
       context the yield frees.
-24    A search in phase 2 that ends naturally in u or     minor     Open. Proposed: a search that ends naturally in     engine bench yield runs (yields that end
+24    A search in phase 2 that ends naturally in u or     minor     Fixed: a search that ends naturally in     engine bench yield runs (yields that end
       u + 1. Yield stops says that it ends after the                the cycle of the yield or of the pulse keeps        naturally are counted and checked)
       pulse with ``budget_stop`` set, while Pass timing             ``budget_stop`` clear. The sentence on a yield
       ignores a pulse in :math:`t_F` or later, so it                and a budget stop of one cycle can go, because
