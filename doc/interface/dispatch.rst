@@ -20,6 +20,7 @@ head buffer                 4 prepared contexts               flop FIFO
 stop times                  one per engine context            flops
 budget pools                2 pools, 4-stage adder trees      flops
 pool state per context      pool, member, no-leaf, stop sent  flops
+yield state                 flag Y, pending pulse and context flops
 ==========================  ================================  ====================
 
 Ports
