@@ -15,6 +15,13 @@ POPPY_SIM = $(POPPY) sim
 # Random start state of the design under test, every bit drawn from the seed
 POPPY_RAND_INIT = --two-state=random:1 --two-state-module sit_top
 
+# Folder option for compiled designs. A run with the same sources and
+# compile options reuses the compile, whatever its seed and plusargs.
+POPPY_CACHE = --cache
+
+# Commands that continuous integration checks before it starts
+TEAM_TOOLS = $(POPPY) $(GATESYN)
+
 # ============================================================================
 # Elaboration check
 # ============================================================================
