@@ -15,9 +15,10 @@ POPPY_SIM = $(POPPY) sim
 # Random start state of the design under test, every bit drawn from the seed
 POPPY_RAND_INIT = --two-state=random:1 --two-state-module sit_top
 
-# Folder option for compiled designs. A run with the same sources and
-# compile options reuses the compile, whatever its seed and plusargs.
-POPPY_CACHE = --cache
+# Shared library of DPI routines, named without its suffix. The compile
+# cache of the simulator refuses designs with foreign code, so the runner
+# builds the reference model once and loads it in every test.
+POPPY_DPI_LIB = -sv_lib
 
 # Commands that continuous integration checks before it starts
 TEAM_TOOLS = $(POPPY) $(GATESYN)
