@@ -245,7 +245,7 @@ def candidate_grid(constellations):
 
 
 def exhaustive_batch(channels, received, sigma2, mmse, constellations,
-                     chunk_elements=1 << 22):
+                     chunk_elements=1 << 20):
     """Exhaustive ML and max-log LLRs of a batch of received vectors.
 
     channels [V, N_r, N_s] and received [V, N_r] share the constellations.
@@ -270,6 +270,10 @@ def exhaustive_batch(channels, received, sigma2, mmse, constellations,
         second_penalty = np.sum(sigma2[None, split:n_str] * np.abs(second_points) ** 2,
                                 axis=1)
     shape = [c.size for c in constellations]
+
+    # Tables of about 8 MB a chunk stay in the allocator's heap. Larger ones
+    # are mapped and released for every chunk, which added a third to the
+    # processor time of the accuracy cases.
     step = max(1, chunk_elements // (len(first) * len(second)))
 
     indices = np.zeros((n_vec, 2 * n_str), dtype=np.int64)
@@ -284,15 +288,26 @@ def exhaustive_batch(channels, received, sigma2, mmse, constellations,
         near_power = np.sum(near.real ** 2 + near.imag ** 2, axis=2) + first_penalty
         far_power = np.sum(far.real ** 2 + far.imag ** 2, axis=2) + second_penalty
         cross = np.matmul(near, np.conj(far).transpose(0, 2, 1)).real
-        metric = near_power[:, :, None] + far_power[:, None, :] - 2.0 * cross
+        cross *= 2.0
+        metric = near_power[:, :, None] + far_power[:, None, :]
+        metric -= cross
+        del cross
         metric = metric.reshape([len(h)] + shape)
         flat = metric.reshape(len(h), -1)
         best = np.argmin(flat, axis=1)
         best_metric[start:start + len(h)] = flat[np.arange(len(h)), best]
         point = np.stack(np.unravel_index(best, shape), axis=1)
+
+        # Per-point minima from one reduction over each group of streams,
+        # rather than one pass over the whole table for every stream
+        first_axes = tuple(range(1, 1 + split))
+        second_axes = tuple(range(1 + split, 1 + n_str))
+        first_min = metric.min(axis=second_axes) if second_axes else metric
+        second_min = metric.min(axis=first_axes) if first_axes else metric
         for k, const in enumerate(constellations):
-            others = tuple(1 + j for j in range(n_str) if j != k)
-            per_point = metric.min(axis=others) if others else metric
+            group, offset = (first_min, 0) if k < split else (second_min, split)
+            others = tuple(1 + j for j in range(group.ndim - 1) if j != k - offset)
+            per_point = group.min(axis=others) if others else group
             indices[start:start + len(h), 2 * k] = const.index_i[point[:, k]]
             indices[start:start + len(h), 2 * k + 1] = const.index_q[point[:, k]]
             for bit in range(const.n_bits):
@@ -475,18 +490,23 @@ def write_case(folder, args, beats, descriptor, expected, channel_info,
         out.write(header)
         for addr, data in register_writes(descriptor):
             out.write("W %03x %08x\n" % (addr, data))
+    # One format string a row, because the rows of the accuracy cases hold
+    # about a million values in all
+    width = len(expected[0][3]) if expected else 0
+    llr_format = " ".join(["%.6g"] * width)
+    scaled_format = " ".join(["%.4f"] * width)
     with open(os.path.join(folder, "expected.txt"), "w") as out:
         out.write(header)
         for symbol, vec, indices, llr, _, _ in expected:
             out.write("%d %d | %s | %s\n" % (
                 symbol, vec, " ".join(str(i) for i in indices),
-                " ".join("%.6g" % v for v in llr)))
+                llr_format % tuple(llr.tolist())))
     with open(os.path.join(folder, "llr.txt"), "w") as out:
         out.write(header)
         for symbol, vec, _, _, scaled, _ in expected:
             out.write("%d %d | %d | %s\n" % (
                 symbol, vec, descriptor["llr_clip"],
-                " ".join("%.4f" % v for v in scaled)))
+                scaled_format % tuple(scaled.tolist())))
     with open(os.path.join(folder, "tx.txt"), "w") as out:
         out.write(header)
         for symbol, vec, _, _, _, sent in expected:
