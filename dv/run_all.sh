@@ -8,28 +8,58 @@ sim="${1:?usage: run_all.sh SIMULATOR}"
 
 total_pass=0
 total_fail=0
+mkdir -p build/logs
 
-run_suite() {
+# ============================================================================
+# Suites, all started at once
+# ============================================================================
+
+# The two unit benches run on one or two processors each for most of their
+# time, so they run beside the top-level tests rather than ahead of them.
+# Each suite writes its own log, and the logs are shown in order at the end.
+pids=()
+
+start_suite() {
   local name="$1"
   shift
   local log="build/logs/${name}.log"
-  mkdir -p build/logs
-  echo "=== ${name}"
+  rm -f "$log" "build/logs/${name}.status" "build/logs/${name}.seconds"
   if [ ! -f "$1" ]; then
-    echo "${name}: script $1 is missing, counted as one failure"
-    total_fail=$((total_fail + 1))
+    echo "${name}: script $1 is missing" >"$log"
+    echo 127 >"build/logs/${name}.status"
     return
   fi
-  bash "$@" 2>&1 | tee "$log"
-  local status=${PIPESTATUS[0]}
-  local line
+  (
+    start=$SECONDS
+    bash "$@" >"$log" 2>&1
+    echo $? >"build/logs/${name}.status"
+    echo $((SECONDS - start)) >"build/logs/${name}.seconds"
+  ) &
+  pids+=($!)
+}
+
+start_suite top dv/run_tests.sh "$sim"
+start_suite tse dv/tse/run.sh
+start_suite qrd dv/qrd/run.sh
+for pid in "${pids[@]}"; do
+  wait "$pid"
+done
+
+# ============================================================================
+# Results
+# ============================================================================
+
+for name in tse qrd top; do
+  log="build/logs/${name}.log"
+  echo "=== ${name} ($(cat "build/logs/${name}.seconds" 2>/dev/null || echo '?') s)"
+  cat "$log"
+  status=$(cat "build/logs/${name}.status" 2>/dev/null || echo 1)
   line=$(grep -E '^[A-Za-z]*:? ?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [ -z "$line" ]; then
-    echo "${name}: no result line, counted as one failure"
+    echo "${name}: no result line (exit ${status}), counted as one failure"
     total_fail=$((total_fail + 1))
-    return
+    continue
   fi
-  local pass fail
   pass=$(echo "$line" | grep -oE '[0-9]+ passed' | grep -oE '[0-9]+')
   fail=$(echo "$line" | grep -oE '[0-9]+ failed' | grep -oE '[0-9]+')
   if [ "$status" -ne 0 ] && [ "$fail" -eq 0 ]; then
@@ -37,11 +67,7 @@ run_suite() {
   fi
   total_pass=$((total_pass + pass))
   total_fail=$((total_fail + fail))
-}
-
-run_suite tse dv/tse/run.sh
-run_suite qrd dv/qrd/run.sh
-run_suite top dv/run_tests.sh "$sim"
+done
 
 echo "${total_pass} passed, ${total_fail} failed"
 [ "$total_fail" -eq 0 ]

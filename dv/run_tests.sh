@@ -10,7 +10,12 @@
 #   how many tests run at once (default: the number of processors),
 #   BUILD_JOBS the build threads (default 0, every processor), and TB_BUILD
 #   the build folder (default build/tb/SIMULATOR). REUSE_BUILD=1 runs on the
-#   builds of the previous run where they exist.
+#   builds of the previous run where they exist. Where the make include
+#   defines <NAME>_DPI_LIB, the option that loads a shared library for the
+#   DPI, the reference model is built once as a library for every test
+#   rather than compiled by each. The longest tests start first, by the wall
+#   times of the previous run in the build folder or else by
+#   dv/tests/tests.seconds.
 #
 #   --coverage builds with line and user coverage (verilator only), also
 #   runs the coverage known-failure list, writes one database per test into
@@ -56,13 +61,17 @@ make_var() {
 
 rand_init=""
 rand_var=""
+dpi_opt=""
 if [ "$sim" = "verilator" ]; then
   sim_cmd="${VERILATOR:-$(make_var VERILATOR)}"
 else
-  var="$(echo "$sim" | tr '[:lower:]' '[:upper:]')_SIM"
+  prefix="$(echo "$sim" | tr '[:lower:]' '[:upper:]')"
+  var="${prefix}_SIM"
   sim_cmd="${!var:-$(make_var "$var")}"
-  rand_var="$(echo "$sim" | tr '[:lower:]' '[:upper:]')_RAND_INIT"
+  rand_var="${prefix}_RAND_INIT"
   rand_init="${!rand_var:-$(make_var "$rand_var")}"
+  dpi_var="${prefix}_DPI_LIB"
+  dpi_opt="${!dpi_var-$(make_var "$dpi_var")}"
 fi
 
 # ============================================================================
@@ -97,11 +106,16 @@ done
 build_verilator() {
   local cfg="$1"
   local dir="$build/$cfg"
-  local defines=() instrument=()
+  local defines=() instrument=() optimize=(-CFLAGS -O2)
   [ "$cfg" = "small" ] && defines=(-DSIT_CFG_SMALL)
   # Functions are split small because the settle function of the
-  # instrumented bench takes over half an hour to compile in one piece.
-  [ "$coverage" -eq 1 ] && instrument=(--coverage-line --coverage-user --output-split-cfuncs 300)
+  # instrumented bench takes over half an hour to compile in one piece. Its
+  # constructors and coverage set-up (about 70 MB of C++ in the full
+  # configuration) run once, so they are compiled without optimization.
+  if [ "$coverage" -eq 1 ]; then
+    instrument=(--coverage-line --coverage-user --output-split-cfuncs 300)
+    optimize=(-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
+  fi
   mkdir -p "$dir"
   rm -f "$dir/built"
   if [ "${REUSE_BUILD:-0}" = "1" ] && [ -x "$dir/obj/Vtb" ]; then
@@ -112,12 +126,50 @@ build_verilator() {
   if $sim_cmd --binary --timing --assert -j "${BUILD_JOBS:-0}" --timescale 1ns/1ps \
       "${instrument[@]}" -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
       "${defines[@]}" --top-module tb -Mdir "$dir/obj" \
-      -CFLAGS -O2 -CFLAGS "-I$PWD/dv/model" \
+      "${optimize[@]}" -CFLAGS "-I$PWD/dv/model" \
       -f "$rtl_list" "${macros[@]}" -f dv/tb/tb.f "${model[@]/#/$PWD/}" \
       >"$dir/build.log" 2>&1; then
     echo ok >"$dir/built"
   else
     echo failed >"$dir/built"
+  fi
+}
+
+# ============================================================================
+# Simulator runs
+# ============================================================================
+
+# The model takes about 17 s of processor time to compile, twice the whole
+# run of a short test, so it is built once as a library.
+model_lib="$PWD/$build/model/libsit_model"
+build_model() {
+  rm -f "$build/model/built"
+  mkdir -p "$build/model"
+  local threads="${BUILD_JOBS:-0}"
+  [ "$threads" -gt 0 ] || threads=$(nproc)
+  if make -C dv/model -j "$threads" BUILD="$PWD/$build/model" "${model_lib}.so" \
+      >"$build/model/build.log" 2>&1; then
+    echo ok >"$build/model/built"
+  else
+    echo failed >"$build/model/built"
+  fi
+}
+
+# Sets sim_args to the sources and compile options of one test
+sim_options() {
+  local cfg="$1" rand="$2"
+  local extra=()
+  sim_args=()
+  [ "$cfg" = "small" ] && sim_args+=(-DSIT_CFG_SMALL)
+  if [ "$rand" -eq 1 ]; then
+    read -r -a extra <<<"$rand_init"
+    sim_args+=("${extra[@]}")
+  fi
+  sim_args+=(-f "$rtl_list" "${macros[@]}" -f dv/tb/tb.f --top tb)
+  if [ -n "$dpi_opt" ]; then
+    sim_args+=("$dpi_opt" "$model_lib")
+  else
+    sim_args+=("${model[@]}")
   fi
 }
 
@@ -133,7 +185,7 @@ run_test() {
   local dat="$build/dat/${name}.dat"
   local plusargs=("+TEST=${name%%@*}")
   local rand=0 status opt gen_dir gen_args reason
-  local defines=() extra=() runargs=()
+  local runargs=() sim_args=()
 
   for opt in $options; do
     case "$opt" in
@@ -170,16 +222,16 @@ run_test() {
     timeout 1800 "$build/$cfg/obj/Vtb" "${runargs[@]}" "${plusargs[@]}" >"$log" 2>&1
     status=$?
   else
-    [ "$cfg" = "small" ] && defines=(-DSIT_CFG_SMALL)
-    if [ "$rand" -eq 1 ]; then
-      if [ -z "$rand_init" ]; then
-        echo "FAIL (no random initial state option ${rand_var} in the make variables)" >"$out"
-        return
-      fi
-      read -r -a extra <<<"$rand_init"
+    if [ "$rand" -eq 1 ] && [ -z "$rand_init" ]; then
+      echo "FAIL (no random initial state option ${rand_var} in the make variables)" >"$out"
+      return
     fi
-    timeout 1800 $sim_cmd "${defines[@]}" "${extra[@]}" -f "$rtl_list" "${macros[@]}" \
-      -f dv/tb/tb.f "${model[@]}" --top tb --seed "$seed" "${plusargs[@]}" >"$log" 2>&1
+    if [ -n "$dpi_opt" ] && [ "$(cat "$build/model/built" 2>/dev/null)" != "ok" ]; then
+      echo "FAIL (model library build failed, see $build/model/build.log)" >"$out"
+      return
+    fi
+    sim_options "$cfg" "$rand"
+    timeout 1800 $sim_cmd "${sim_args[@]}" --seed "$seed" "${plusargs[@]}" >"$log" 2>&1
     status=$?
   fi
 
@@ -244,15 +296,28 @@ done
 
 jobs_max="${JOBS:-$(nproc)}"
 
-# Longest tests of the previous run first, so the slowest one does not
-# start last
+# Longest tests first, so that the slowest one does not start last. A test
+# of unknown time starts among the first.
+declare -A known_seconds
+if [ -f dv/tests/tests.seconds ]; then
+  while read -r name seconds; do
+    case "$name" in
+      '' | \#*) continue ;;
+    esac
+    known_seconds[$name]="$seconds"
+  done <dv/tests/tests.seconds
+fi
 order=()
 while read -r _ name; do
   order+=("$name")
 done < <(for name in "${names[@]}"; do
-  seconds=$(grep -ho 'walltime [0-9.]*' "$build/${name}.log" 2>/dev/null | tail -n 1 | cut -d' ' -f2)
-  echo "${seconds:-0} $name"
+  seconds=$(cat "$build/${name}.seconds" 2>/dev/null)
+  [ -n "$seconds" ] || seconds="${known_seconds[$name]:-100000}"
+  echo "$seconds $name"
 done | sort -s -rn -k1,1)
+for name in "${names[@]}"; do
+  rm -f "$build/${name}.seconds"
+done
 
 if [ -z "$missing" ]; then
   if [ "$sim" = "verilator" ]; then
@@ -266,11 +331,17 @@ if [ -z "$missing" ]; then
     wait
   fi
 
+  [ -n "$dpi_opt" ] && build_model
+
   for name in "${order[@]}"; do
     while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
       wait -n
     done
-    run_test "$name" "${cfg_of[$name]}" "${seed_of[$name]}" "${options_of[$name]}" &
+    (
+      start=$SECONDS
+      run_test "$name" "${cfg_of[$name]}" "${seed_of[$name]}" "${options_of[$name]}"
+      echo $((SECONDS - start)) >"$build/${name}.seconds"
+    ) &
   done
   wait
 fi
@@ -299,8 +370,23 @@ for name in "${names[@]}"; do
   else
     failed=$((failed + 1))
   fi
-  printf '%-4s %-22s %s%s\n' "$status" "$name" "${line#* }" "$note"
+  seconds=$(cat "$build/${name}.seconds" 2>/dev/null)
+  printf '%-4s %-26s %5s s  %s%s\n' "$status" "$name" "${seconds:--}" "${line#* }" "$note"
 done
+
+# Wall times of this run, the form of dv/tests/tests.seconds
+{
+  rule="# $(printf '=%.0s' {1..76})"
+  echo "$rule"
+  echo "# tests.seconds : Wall time of each top-level test"
+  echo "$rule"
+  echo "# Written by dv/run_tests.sh on the simulator $sim with JOBS=$jobs_max."
+  echo "# The runner starts the longest tests first."
+  for name in "${names[@]}"; do
+    seconds=$(cat "$build/${name}.seconds" 2>/dev/null)
+    [ -n "$seconds" ] && echo "$name $seconds"
+  done
+} >"$build/tests.seconds"
 for name in "${unknown[@]}"; do
   failed=$((failed + 1))
   printf '%-4s %-22s %s\n' "FAIL" "$name" "(not in ${lists[*]})"
