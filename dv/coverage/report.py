@@ -120,8 +120,8 @@ def read_exclusions(path, errors):
                 continue
             file_name, kind, fragment, reason = parts
             base, _, arm = kind.partition("/")
-            if base not in ("line", "branch", "all"):
-                errors.append("exclusion line %d: kind %s is not line, branch or all" % (number, kind))
+            if base not in ("line", "branch", "all", "cover"):
+                errors.append("exclusion line %d: kind %s is not line, branch, all or cover" % (number, kind))
                 continue
             if not fragment or not reason:
                 errors.append("exclusion line %d has no source text or no reason" % number)
@@ -151,7 +151,7 @@ class Sources:
 def excluded_by(point, path, kind, exclusions, sources):
     text = sources.line(path, int(point.get("l", "0")))
     for exclusion in exclusions:
-        if exclusion.path != path:
+        if exclusion.path != path or exclusion.kind == "cover":
             continue
         base, _, arm = exclusion.kind.partition("/")
         if base != "all" and base != kind:
@@ -302,6 +302,8 @@ def main():
     say()
     say("exclusions: %d entries, %d points excluded" % (len(exclusions), sum(excluded.values())))
     for exclusion in exclusions:
+        if exclusion.kind == "cover":
+            continue
         say(
             "  line %d, %s %s: %d points, %d of them hit"
             % (exclusion.number, exclusion.path, exclusion.kind, exclusion.matched, exclusion.hit)
@@ -321,12 +323,36 @@ def main():
     say("cover points: %d bins in %d groups" % (len(cover), len(groups)))
     if not cover:
         errors.append("no cover point in the database")
+    # A bin that is never hit passes only when the exclusion file lists it
+    # with its reason. A listed bin that was hit is shown, not failed,
+    # because tests are added to the list while the entry stands.
+    listed = [exclusion for exclusion in exclusions if exclusion.kind == "cover"]
     for name, bins in groups.items():
         unhit = [label for label, count in bins if count == 0]
         say("  %s: %d of %d bins hit" % (name, len(bins) - len(unhit), len(bins)))
+        unlisted = 0
         for label, count in bins:
-            say("    %-60s %d" % (label, count))
-        check("cover group %s, %d bins never hit" % (name, len(unhit)), not unhit)
+            reason = ""
+            for exclusion in listed:
+                if exclusion.path in name and exclusion.fragment in label:
+                    exclusion.matched += 1
+                    if count > 0:
+                        exclusion.hit += 1
+                    reason = exclusion.reason
+                    break
+            if count == 0 and reason:
+                say("    %-60s %d  missed, listed: %s" % (label, count, reason))
+            elif count == 0:
+                unlisted += 1
+                say("    %-60s %d  missed, no reason listed" % (label, count))
+            elif reason:
+                say("    %-60s %d  listed as missed but hit, the entry can go" % (label, count))
+            else:
+                say("    %-60s %d" % (label, count))
+        check("cover group %s, %d bins never hit and not listed" % (name, unlisted), unlisted == 0)
+    for exclusion in listed:
+        if exclusion.matched == 0:
+            errors.append("cover entry on line %d matches no bin (%s)" % (exclusion.number, exclusion.fragment))
 
     # Misses for the gap analysis
     with open(args.misses, "w", encoding="utf-8") as handle:
