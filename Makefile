@@ -65,6 +65,19 @@ coverage:
 	@bash dv/coverage/run.sh
 
 # ============================================================================
+# Continuous integration
+# ============================================================================
+
+OPEN_TOOLS := $(VERILATOR) verilator_coverage $(SLANG) sby yosys yosys-abc yices-smt2 bitwuzla
+
+# Every command that the targets of .ci/run call, the team tools included
+.PHONY: check-tools
+check-tools:
+	@status=0; for tool in $(OPEN_TOOLS) $(TEAM_TOOLS); do \
+	  command -v $$tool >/dev/null 2>&1 || { echo "missing tool: $$tool"; status=1; }; \
+	done; exit $$status
+
+# ============================================================================
 # Housekeeping
 # ============================================================================
 
