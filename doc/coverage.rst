@@ -66,11 +66,11 @@ coverage set-up run once and are compiled without optimization
 
 Earlier builds compiled every file with ``-O2``, and every test of the full
 configuration then ended in a crash of the simulation (exit status 139)
-before its result line. The present build options run identity_hard@full
-and err_apb@full to a pass with the default 8 MB stack, against a stack
-estimate of about 0.5 MB in the generated model. The crash was not
-reproduced, so whether the build options or a later change of the bench
-removed it is not known.
+before its result line. With the present build options, the 11 tests of the
+full configuration other than the two accuracy tests pass in the coverage
+build with the default 8 MB stack, against a stack estimate of about 0.5 MB
+in the generated model. The crash was not reproduced, so whether the build
+options or a later change of the bench or the RTL removed it is not known.
 
 Results
 =======
@@ -138,6 +138,13 @@ x_shape, 1 stream, 64-QAM  no directed test builds it, and the random tests
 
 With the two bins listed, the report of the run passes its four checks.
 
+The 11 tests of the full configuration other than the two accuracy tests
+were then run in a second coverage build folder, by the same runner in its
+coverage mode, and all passed. With their databases added to those of the
+small configuration, the report gives 1,837 of 1,844 lines (99.6 %) and
+1,114 of 1,151 branches (96.8 %), with the same two cover point bins
+missed. The full configuration adds eight branch points, every one hit.
+
 Exclusions
 ==========
 
@@ -168,9 +175,10 @@ Known issues
 
 The following issues were open when the figures were measured.
 
-* The full configuration is not in the figures. Its instrumented build took
-  over an hour on the loaded machine, and its tests were not run for the
-  figures.
+* The accuracy tests of the full configuration (accuracy_qam16_4x4 and
+  accuracy_qam16_4x4_soft) were not run in the coverage build, and no single
+  ``make coverage`` run of both configurations has been completed. The
+  instrumented full build took over an hour on the loaded machine.
 * rev4_index_wrap did not finish within the 30-minute limit of the runner
   in the coverage build on the loaded machine.
 * The unit benches of the search engine and the QR decomposition are not
