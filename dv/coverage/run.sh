@@ -45,6 +45,19 @@ if [ "${REUSE_BUILD:-0}" != "1" ] || [ ! -d "$build/src/rtl" ]; then
   cp -r rtl "$build/src/rtl"
 fi
 
+# Without names, every listed test runs except those of the skip list
+skip_list="dv/coverage/skipped.list"
+if [ "${#only[@]}" -eq 0 ]; then
+  mapfile -t skipped < <(grep -vE '^[[:space:]]*(#|$)' "$skip_list" | awk '{print $1}')
+  while read -r name _; do
+    case "$name" in '' | \#*) continue ;; esac
+    keep=1
+    for s in "${skipped[@]}"; do [ "$s" = "$name" ] && keep=0; done
+    [ "$keep" -eq 1 ] && only+=("$name")
+  done < <(cat dv/tests/tests.list dv/coverage/known_failures.list)
+  for s in "${skipped[@]}"; do echo "coverage: $s skipped, reason in $skip_list"; done
+fi
+
 TB_BUILD="$build" bash dv/run_tests.sh --coverage verilator "${only[@]}" | tee "$build/tests.log"
 status=${PIPESTATUS[0]}
 line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/tests.log" | tail -n 1)
