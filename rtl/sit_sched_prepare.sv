@@ -179,6 +179,12 @@ module sit_sched_prepare
   logic      [STREAMS-1:0][    R_W-1:0]          s3_r_diag;
   logic      [STREAMS-1:0][INV_R_W-1:0]          s3_inv_r;
   logic      [  PAIRS-1:0][        1:0][R_W-1:0] s3_r_off;
+  logic      [STREAMS-1:0][    K_W-1:0]          k_used;
+
+  // One copy of K per product. Synthesis joins equal registers, so the
+  // copies carry keep, or one K would drive seven products.
+  (* keep *)
+  logic      [  PAIRS-1:0][        1:0][K_W-1:0] s3_k_pair;
 
   // Invalid subcarriers return undefined records, so they are zeroed here
   assign rrec_good = s2.read && rrec_rd_sc_valid_i;
@@ -188,6 +194,7 @@ module sit_sched_prepare
     for (int stream = 0; stream < STREAMS; stream++) begin
       stream_used[stream] = (3'(stream) < s2.streams);
       sorted_mod[stream]  = s2.modulation[rrec.perm[stream]];
+      k_used[stream]      = stream_used[stream] ? k_mod(sorted_mod[stream]) : '0;
     end
   end
 
@@ -203,13 +210,16 @@ module sit_sched_prepare
     if (s2_valid) begin
       s3_side.chan_bad <= !rrec_good;
       for (int stream = 0; stream < STREAMS; stream++) begin
-        s3_k[stream]                 <= stream_used[stream] ? k_mod(sorted_mod[stream]) : '0;
+        s3_k[stream]                 <= k_used[stream];
         s3_inv_k[stream]             <= stream_used[stream] ? inv_k_mod(sorted_mod[stream]) : '0;
         s3_side.pam_bits[2*stream+1] <= stream_used[stream] ? pam_bits_i(sorted_mod[stream]) : '0;
         s3_side.pam_bits[2*stream]   <= stream_used[stream] ? pam_bits_q(sorted_mod[stream]) : '0;
         s3_side.resid[2*stream+1]    <= stream_used[stream] ? s2.vec.ytilde[stream][0] : '0;
         s3_side.resid[2*stream]      <= stream_used[stream] ? s2.vec.ytilde[stream][1] : '0;
         s3_side.clip[stream]         <= stream_used[stream] ? s2.clip[rrec.perm[stream]] : '0;
+      end
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        s3_k_pair[pair] <= {2{k_used[PAIR_COL[pair]]}};
       end
       s3_r_diag            <= rrec.r_diag;
       s3_inv_r             <= rrec.inv_r;
@@ -252,7 +262,7 @@ module sit_sched_prepare
       for (int pair = 0; pair < PAIRS; pair++) begin
         for (int part = 0; part < 2; part++) begin
           s4_a_prod[pair][part] <=
-              A_PROD_W'($signed(s3_r_off[pair][part]) * $signed({1'b0, s3_k[PAIR_COL[pair]]}));
+              A_PROD_W'($signed(s3_r_off[pair][part]) * $signed({1'b0, s3_k_pair[pair][part]}));
         end
       end
       s4_side <= s3_side;
