@@ -51,6 +51,9 @@ module sit_qrd_row
   localparam int unsigned ROOT_W = 20;
   localparam int unsigned SCALED_W = 23;
   localparam int unsigned PROD_W = LANE_W + CS_W;
+  localparam int unsigned LOW_W = LANE_W / 2;
+  localparam int unsigned PART_HI_W = CS_W + LANE_W - LOW_W;
+  localparam int unsigned PART_LO_W = CS_W + LOW_W + 1;
   localparam int unsigned SUM_W = PROD_W + 2;
   localparam int unsigned ROOT_P_W = MANT_W + ROOT_W;
   localparam int unsigned X_DELAY = 11;
@@ -70,7 +73,8 @@ module sit_qrd_row
 
   typedef logic signed [LANE_W-1:0] lane_t;
   typedef logic signed [CS_W-1:0] cs_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [PART_HI_W-1:0] part_hi_t;
+  typedef logic signed [PART_LO_W-1:0] part_lo_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
   // ==========================================================================
@@ -89,6 +93,11 @@ module sit_qrd_row
     if (shifted > (SUM_W - 16)'(LANE_MAX)) return LANE_MAX;
     if (shifted < (SUM_W - 16)'(LANE_MIN)) return LANE_MIN;
     return shifted[LANE_W-1:0];
+  endfunction
+
+  // Product from its two halves, exact in the sum width
+  function automatic sum_t join_parts(input part_hi_t high, input part_lo_t low);
+    return (SUM_W'(high) <<< LOW_W) + SUM_W'(low);
   endfunction
 
   function automatic logic [5:0] even_length(input logic [SQ_W-1:0] value);
@@ -404,37 +413,79 @@ module sit_qrd_row
   // ==========================================================================
 
   // Lane state, one entry per slot and phase at slot * 3 + phase
-  lane_t                   lane_state  [STATE_ENTRIES] [LANES] [2];
-  logic  [STATE_IDX_W-1:0] read_entry;
-  logic  [STATE_IDX_W-1:0] write_entry;
+  lane_t                      lane_state  [STATE_ENTRIES] [LANES] [2];
+  logic     [STATE_IDX_W-1:0] read_entry;
+  logic     [STATE_IDX_W-1:0] write_entry;
 
   // Input delay to meet the coefficients
-  logic  [    X_DELAY-1:0] x_valid;
-  logic  [            1:0] x_phase     [      X_DELAY];
-  tag_t                    x_tag       [      X_DELAY];
-  lane_t                   x_data      [      X_DELAY] [LANES] [2];
+  logic     [    X_DELAY-1:0] x_valid;
+  logic     [            1:0] x_phase     [      X_DELAY];
+  tag_t                       x_tag       [      X_DELAY];
+  lane_t                      x_data      [      X_DELAY] [LANES] [2];
 
   // Products, sums, results
-  logic                    l1_valid;
-  logic  [            1:0] l1_phase;
-  tag_t                    l1_tag;
-  prod_t                   l1_prod     [        LANES] [   12];
-  logic                    l2_valid;
-  logic  [            1:0] l2_phase;
-  tag_t                    l2_tag;
-  sum_t                    l2_sum      [        LANES] [    4];
-  logic                    l3_valid;
-  logic  [            1:0] l3_phase;
-  tag_t                    l3_tag;
-  lane_t                   l3_state    [        LANES] [    2];
-  lane_t                   l3_x        [        LANES] [    2];
+  logic                       l1_valid;
+  logic     [            1:0] l1_phase;
+  tag_t                       l1_tag;
+  part_hi_t                   l1_high     [        LANES] [   12];
+  part_lo_t                   l1_low      [        LANES] [   12];
+  logic                       l2_valid;
+  logic     [            1:0] l2_phase;
+  tag_t                       l2_tag;
+  sum_t                       l2_sum      [        LANES] [    4];
+  logic                       l3_valid;
+  logic     [            1:0] l3_phase;
+  tag_t                       l3_tag;
+  lane_t                      l3_state    [        LANES] [    2];
+  lane_t                      l3_x        [        LANES] [    2];
 
   // State read one cycle ahead of the products
-  lane_t                   read_state  [        LANES] [    2];
-  logic  [ SLOT_IDX_W-1:0] read_ctx;
+  lane_t                      read_state  [        LANES] [    2];
+  logic     [ SLOT_IDX_W-1:0] read_ctx;
   assign read_ctx = x_tag[X_DELAY-2].ctx;
   assign read_entry = STATE_IDX_W'(read_ctx) * STATE_IDX_W'(3) + STATE_IDX_W'(x_phase[X_DELAY-2]);
   assign write_entry = STATE_IDX_W'(l2_tag.ctx) * STATE_IDX_W'(3) + STATE_IDX_W'(l2_phase);
+
+  // Coefficient and lane operand of each product, in the order of the sums.
+  // Each product is formed in two halves of its lane operand, which the sum
+  // stage joins, so that the product stage holds half a multiply.
+  cs_t   product_coef   [LANES][12];
+  lane_t product_operand[LANES][12];
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int k = 0; k < 12; k += 3) begin
+        product_coef[l][k]   = d11_c[l];
+        product_coef[l][k+1] = d11_sr[l];
+        product_coef[l][k+2] = d11_si[l];
+      end
+      product_operand[l] = '{
+          read_state[l][0],
+          x_data[X_DELAY-1][l][0],
+          x_data[X_DELAY-1][l][1],
+          read_state[l][1],
+          x_data[X_DELAY-1][l][1],
+          x_data[X_DELAY-1][l][0],
+          x_data[X_DELAY-1][l][0],
+          read_state[l][0],
+          read_state[l][1],
+          x_data[X_DELAY-1][l][1],
+          read_state[l][1],
+          read_state[l][0]
+      };
+    end
+  end
+
+  // Products joined from their halves
+  sum_t l1_product[LANES][12];
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int k = 0; k < 12; k++) begin
+        l1_product[l][k] = join_parts(l1_high[l][k], l1_low[l][k]);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -486,18 +537,10 @@ module sit_qrd_row
       l1_phase <= x_phase[X_DELAY-1];
       l1_tag   <= x_tag[X_DELAY-1];
       for (int l = 0; l < LANES; l++) begin
-        l1_prod[l][0]  <= d11_c[l] * read_state[l][0];
-        l1_prod[l][1]  <= d11_sr[l] * x_data[X_DELAY-1][l][0];
-        l1_prod[l][2]  <= d11_si[l] * x_data[X_DELAY-1][l][1];
-        l1_prod[l][3]  <= d11_c[l] * read_state[l][1];
-        l1_prod[l][4]  <= d11_sr[l] * x_data[X_DELAY-1][l][1];
-        l1_prod[l][5]  <= d11_si[l] * x_data[X_DELAY-1][l][0];
-        l1_prod[l][6]  <= d11_c[l] * x_data[X_DELAY-1][l][0];
-        l1_prod[l][7]  <= d11_sr[l] * read_state[l][0];
-        l1_prod[l][8]  <= d11_si[l] * read_state[l][1];
-        l1_prod[l][9]  <= d11_c[l] * x_data[X_DELAY-1][l][1];
-        l1_prod[l][10] <= d11_sr[l] * read_state[l][1];
-        l1_prod[l][11] <= d11_si[l] * read_state[l][0];
+        for (int k = 0; k < 12; k++) begin
+          l1_high[l][k] <= product_coef[l][k] * signed'(product_operand[l][k][LANE_W-1:LOW_W]);
+          l1_low[l][k]  <= product_coef[l][k] * signed'({1'b0, product_operand[l][k][LOW_W-1:0]});
+        end
       end
     end
 
@@ -506,14 +549,10 @@ module sit_qrd_row
       l2_phase <= l1_phase;
       l2_tag   <= l1_tag;
       for (int l = 0; l < LANES; l++) begin
-        l2_sum[l][0] <= SUM_W'(l1_prod[l][0]) + SUM_W'(l1_prod[l][1]) + SUM_W'(l1_prod[l][2])
-            + SUM_W'(32768);
-        l2_sum[l][1] <= SUM_W'(l1_prod[l][3]) + SUM_W'(l1_prod[l][4]) - SUM_W'(l1_prod[l][5])
-            + SUM_W'(32768);
-        l2_sum[l][2] <= SUM_W'(l1_prod[l][6]) - SUM_W'(l1_prod[l][7]) + SUM_W'(l1_prod[l][8])
-            + SUM_W'(32768);
-        l2_sum[l][3] <= SUM_W'(l1_prod[l][9]) - SUM_W'(l1_prod[l][10]) - SUM_W'(l1_prod[l][11])
-            + SUM_W'(32768);
+        l2_sum[l][0] <= l1_product[l][0] + l1_product[l][1] + l1_product[l][2] + SUM_W'(32768);
+        l2_sum[l][1] <= l1_product[l][3] + l1_product[l][4] - l1_product[l][5] + SUM_W'(32768);
+        l2_sum[l][2] <= l1_product[l][6] - l1_product[l][7] + l1_product[l][8] + SUM_W'(32768);
+        l2_sum[l][3] <= l1_product[l][9] - l1_product[l][10] - l1_product[l][11] + SUM_W'(32768);
       end
     end
 
