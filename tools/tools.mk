@@ -42,16 +42,34 @@ SYNTH_LIBS    := $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_*.lib.gz
 MACRO_LIBS    := $(foreach m,fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64,\
                    $(ASAP7_LIB_DIR)/$(m).lib)
 SYNTH_UNITS   ?= sit_regs sit_mon sit_ingress sit_qrd sit_chmem sit_rot sit_sched sit_tse sit_llr sit_reorder
-SYNTH_DONT_USE := --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*'
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# One netlist and log per unit, each timed against the 533 MHz clock
+# One netlist, log and report folder per unit, each timed against the
+# 533 MHz clock. The reports hold the worst SYNTH_PATHS endpoints with their
+# paths, the estimate behind the slack and the area by instance.
+SYNTH_PATHS   ?= 20
+SYNTH_DEFINES ?=
+SYNTH_REPORT_UNITS ?= u_regs. u_ingress. u_qrd. u_chmem. u_rot. u_sched. g_engine u_llr. \
+                      u_reorder. u_mon.
+
 .PHONY: synth
 synth:
 	@mkdir -p $(BUILD)/synth
 	@status=0; for unit in $(SYNTH_UNITS); do \
 	  echo "synthesis of $$unit"; \
-	  $(GATESYN) --top $$unit $(foreach l,$(SYNTH_LIBS) $(MACRO_LIBS),--lib $(l)) --threads $(SYNTH_THREADS) \
-	    $(SYNTH_DONT_USE) --sdc syn/sit.sdc --same-polarity -o $(BUILD)/synth/$$unit.v \
-	    $$(cat $(RTL_F)) > $(BUILD)/synth/$$unit.log 2>&1 || status=1; \
-	  grep -E 'FLOW-04[0-6]' $(BUILD)/synth/$$unit.log; \
+	  start=$$(date +%s); \
+	  $(GATESYN) tools/synth.tcl top=$$unit netlist=$(BUILD)/synth/$$unit.v \
+	    reports=$(BUILD)/synth/$$unit sdc=syn/sit.sdc filelist=$(RTL_F) \
+	    threads=$(SYNTH_THREADS) paths=$(SYNTH_PATHS) "defines=$(SYNTH_DEFINES)" \
+	    "units=$(SYNTH_REPORT_UNITS)" \
+	    "libs=$(SYNTH_LIBS) $(MACRO_LIBS)" "dont_use=$(SYNTH_DONT_USE)" \
+	    > $(BUILD)/synth/$$unit.log 2>&1 || status=1; \
+	  echo "run time $$(( $$(date +%s) - start )) s" >> $(BUILD)/synth/$$unit.log; \
+	  grep -E 'FLOW-04[0-6]|^run time' $(BUILD)/synth/$$unit.log; \
 	done; exit $$status
+
+# ============================================================================
+# Gate-level run, outside CI
+# ============================================================================
+
+include tools/gls.mk
