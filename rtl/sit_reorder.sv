@@ -123,9 +123,8 @@ module sit_reorder
   logic          [                 SC_W-1:0] walk_vec_q;
   logic          [               NVEC_W-1:0] walk_left_q;
   logic          [                  C_W-1:0] walk_cadence_q;
-  logic          [               TIME_W-1:0] walk_close_q;
   logic                                      walk_dropped_q;
-  logic          [               TIME_W-1:0] close_distance;
+  logic          [               TIME_W-1:0] close_distance_q;
   logic                                      close_q;
   logic                                      close;
 
@@ -144,17 +143,31 @@ module sit_reorder
       .count    (symbol_count)
   );
 
-  assign symbol         = sit_sym_info_t'(symbol_data);
-  assign walk_load      = !walk_valid_q && symbol_valid;
-  assign close          = close_q;
-  assign close_distance = walk_close_q - cycle_i;
+  assign symbol    = sit_sym_info_t'(symbol_data);
+  assign walk_load = !walk_valid_q && symbol_valid;
+  assign close     = close_q;
 
   // Close flag for the next cycle, suppressed while the close time moves
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       close_q <= 1'b0;
     end else begin
-      close_q <= walk_valid_q && !close && ($signed(close_distance) <= $signed(TIME_W'(1)));
+      close_q <= walk_valid_q && !close && ($signed(close_distance_q) <= $signed(TIME_W'(1)));
+    end
+  end
+
+  // Close time of the walk less the cycle count, kept as a register so that
+  // the close flag takes no subtract of the count. The count rises by one
+  // every cycle from the same reset as the walk.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_distance_q <= '0;
+    end else if (walk_load) begin
+      close_distance_q <= symbol.t_first - TIME_W'(CLOSE_LEAD) - cycle_i - TIME_W'(1);
+    end else if (close && (walk_left_q != '0)) begin
+      close_distance_q <= close_distance_q + TIME_W'(walk_cadence_q) - TIME_W'(1);
+    end else begin
+      close_distance_q <= close_distance_q - TIME_W'(1);
     end
   end
 
@@ -171,7 +184,6 @@ module sit_reorder
       walk_vec_q     <= '0;
       walk_left_q    <= '0;
       walk_cadence_q <= '0;
-      walk_close_q   <= '0;
       walk_dropped_q <= 1'b0;
     end else if (walk_load) begin
       walk_valid_q   <= 1'b1;
@@ -180,17 +192,15 @@ module sit_reorder
       walk_vec_q     <= '0;
       walk_left_q    <= symbol.n_vec - 1'b1;
       walk_cadence_q <= symbol.cadence_c;
-      walk_close_q   <= symbol.t_first - TIME_W'(CLOSE_LEAD);
       walk_dropped_q <= 1'b0;
     end else begin
       if (close) begin
         if (walk_left_q == '0) begin
           walk_valid_q <= 1'b0;
         end else begin
-          walk_slot_q  <= walk_slot_q + 1'b1;
-          walk_vec_q   <= walk_vec_q + 1'b1;
-          walk_left_q  <= walk_left_q - 1'b1;
-          walk_close_q <= walk_close_q + TIME_W'(walk_cadence_q);
+          walk_slot_q <= walk_slot_q + 1'b1;
+          walk_vec_q  <= walk_vec_q + 1'b1;
+          walk_left_q <= walk_left_q - 1'b1;
         end
       end
       if (drop && walk_valid_q && (walk_sym_q == drop_sym)) walk_dropped_q <= 1'b1;
