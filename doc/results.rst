@@ -173,33 +173,155 @@ Clock
 =====
 
 ``make synth`` synthesizes against the ASAP7 slow corner at 1,876 ps, with
-the delays at the ports of ``syn/sit.sdc``. The tool's estimate includes
-wires, the clock tree and buffers at the ports. The units were run alone,
-one ``make synth SYNTH_UNITS=unit`` each, and the whole design with
-``SYNTH_UNITS=sit_top``. The figures are listed in the following table.
-The register, monitor, rotation and reorder units were not synthesized
-again after the changes of this release.
+the delays at the ports of ``syn/sit.sdc``. The slack of record is the
+synthesis estimate printed at the end of each log, which includes wires,
+the clock tree and buffers at the ports. Each run also writes its worst
+endpoints, the paths behind the estimate and the worst endpoints of each
+unit to ``build/synth``. The runs below took place on a machine shared with
+other jobs (a load of about 30 on 8 cores), so their run times are upper
+figures.
 
-=============  ==========  ===========  ==============================================
-Run            Slack (ps)  Cells        Latest path
-=============  ==========  ===========  ==============================================
-sit_tse        +19         222,589      a stage-2 product of the engine
-sit_llr        +4          47,680       a stage-2 product of the LLR unit
-sit_sched      +17         not kept     a product of the prepare pipeline
-sit_qrd        +4          not kept     a product of the QR row unit
-sit_ingress    +17         not kept     not kept
-sit_chmem      +72         not kept     not kept
-sit_regs       +4          not kept     the divider of the derivation
-sit_top        −141        4,191,758    a product of the QR row unit
-=============  ==========  ===========  ==============================================
+Units alone
+-----------
 
-Every unit meets the clock alone, and the whole design misses it by
-141 ps, because the estimate of a design of four million cells adds wire
-and buffer delay that the unit runs do not see. The whole-design run took
-about three and a half minutes with six threads and 9.4 GB of memory, and a
-second run on the same tree gave the same slack, cells and path. Three changes
-were made for it: the clip compare of the LLR unit moved to stage 2 (miss
-280 ps to 238 ps), the metric difference of the LLR unit was split into
-two halves with a borrow select (238 ps to 141 ps), and the products of the
-QR row unit were split into halves of their lane operand (176 ps, so that
-change was reverted).
+Each unit was synthesized alone with ``make synth SYNTH_UNITS=unit
+SYNTH_THREADS=2``, on the tree that carries this document except for the
+engine. Its inputs arrive at 30 % of the period, as the constraints set for
+the ports of the top. The figures are listed in the following table.
+
+=============  ==========  ========  ===========  ==========  ========  ==========================================
+Unit           Slack (ps)  Cells     Registers    Area (um²)  Run time  Latest path
+=============  ==========  ========  ===========  ==========  ========  ==========================================
+sit_qrd        +20         389,238   65,613       56,925.8    550 s     a half product of the QR row unit
+sit_sched      +19         106,803   16,917       26,646.1    143 s     a product of the prepare pipeline
+sit_llr        +38         51,065    5,285        6,976.4     62 s      the metric difference of the LLR unit
+sit_regs       +5          27,928    8,050        4,775.5     14 s      the divider of the derivation
+sit_rot        +5          26,034    4,772        4,039.7     22 s      a product of the rotation unit
+sit_reorder    +5          22,036    6,288        7,386.3     30 s      the late check of an input beat
+sit_ingress    +14         22,901    6,318        3,401.1     7 s       the apply decision, from its input
+sit_chmem      +72         19,842    3,568        135,112.3   24 s      a bank's vector count, from its input
+sit_mon        +224        2,479     512          354.3       2 s       the margin minimum, from its input
+=============  ==========  ========  ===========  ==========  ========  ==========================================
+
+The engine (``sit_tse``) was not synthesized alone on this tree. Its
+figure of the previous release was +19 ps on 222,589 cells.
+
+Whole design
+------------
+
+The whole design was synthesized with ``make synth SYNTH_UNITS=sit_top
+SYNTH_THREADS=4``, which takes 9 GB of memory. The runs are listed in the
+following table, the first on the tree of the previous release.
+
+===  ==========  ==========  =========  ==========  ============  ========================================
+Run  Slack (ps)  Cells       Registers  Area (um²)  Run time      Change against the run before
+===  ==========  ==========  =========  ==========  ============  ========================================
+1    −141        4,191,758   725,535    734,179.8   18 min        none (previous release)
+2    −241        4,199,772   728,952    733,351.6   16 min [#n]_  K copied per product in the prepare
+                                                                  pipeline, coefficients copied per
+                                                                  product in the QR row and kept
+3    −114        4,246,617   728,763    738,745.8   25 min [#n]_  coefficient copies of run 2 taken
+                                                                  back, QR row products in two halves,
+                                                                  close distance register in the reorder
+===  ==========  ==========  =========  ==========  ============  ========================================
+
+.. [#n] To the netlist. The unit reports of runs 2 and 3 were stopped.
+
+The design does not meet the clock as a whole. In run 3 every path outside
+the engines meets the estimate, the latest by 0.7 ps (a half product of the
+QR row unit), and the engine, which synthesis builds apart, meets it by
+21 ps. The miss of 114 ps comes from the timing of the whole design, whose
+latest path runs inside an engine, from the slot phase register to the
+second expand stage (``g_engine[10].u_tse.phase_q[1]`` to
+``u_expand.s2[781]``). That register selects every context array of the
+node select. The engine was not changed here, so that path stays open.
+
+Paths of the whole design
+-------------------------
+
+The estimate of run 1 took its slack from a timing of the whole design,
+whose latest path ran from a rotation coefficient of the QR row unit to one
+of its products. The estimate of the top without the engines, which
+synthesis builds apart, placed the four latest paths in the prepare
+pipeline of the scheduler, from the constellation scale K to the products
+of the off-diagonal entries (−111 to −28 ps). They passed 34 cells, among
+them two inverters driving 40 and 58 pins (the digit selects of the
+product, which one K shared among seven products) and a chain of 15 full
+adders. The engines met the clock inside the whole design (+0.02 ps).
+
+The twenty worst endpoints of the path report (``paths.txt``) all ended on
+the write data of the scheduler's queue macros and started at one register,
+the read pointer of the rotation unit's output buffer, which synthesis
+joined with the equal write pointer of the queue. That buffer presents its
+head without a register, so the pointer selects one of four entries of
+over 224 bits, which enter the next unit straight. The report times the
+netlist before repair, with the select net on a single inverter driving
+236 fF, and gives −1,452 ps on 7 cells, of which 1.6 ns is that one net.
+The estimate, which counts the buffers that repair adds, did not place this
+path among its latest, so it was left as it is.
+
+In run 2 the kept coefficient copies moved the latest path of the whole to
+a copy that drives a single product, 100 ps later than before, so the
+coefficient fan-out was not the cause. The estimate of the top then named
+the close flag of the reorder unit, which subtracted the cycle count in a
+chain of 15 full adders behind the fan-out of that count (−119 ps), and
+adders and products of the rotation unit (−103 to −76 ps), whose chains of
+full adders each took two wires of about 10 fF. The prepare pipeline of the
+scheduler was no longer among the latest paths. The worst endpoints of each
+unit in the path report (``units.txt``), before repair, were the QR row
+products (−344 ps), the scheduler queue (−1,222 ps, the net above), an
+engine's soft threshold (−457 ps), the rotation unit's output pointer
+(−290 ps, the same net), the LLR unit's metric difference (−249 ps), the
+ingress span product (−137 ps) and the register unit's address decode
+(−50 ps). The adder of the rotation unit, which no change touched, was not among
+the four latest paths of run 1, the last of which stood at −28 ps, and
+came to −103 ps in run 2, so one run does not rank two changes of a few tens of
+picoseconds.
+
+In run 3 the path report again began with the queue's write data
+(−1,080 ps before repair). Before repair the QR row products came to
+−182 ps (−344 ps in run 2) and the ingress span product to −22 ps (−137 ps).
+
+Changes
+-------
+
+Before run 1, the previous release moved the clip compare of the LLR unit
+to stage 2 (a miss of 280 ps to 238 ps) and split its metric difference
+into two halves with a borrow select (238 ps to 141 ps). A split of the QR
+row products gave 176 ps then and was reverted. The changes made
+since run 1 keep the cycle behaviour of their units, so the specification
+is unchanged. They are listed in the following table with the tests that
+were run after each.
+
+=================  ====================================================  ==========================================
+Unit               Change and reason                                     Tests after the change
+=================  ====================================================  ==========================================
+sit_sched_prepare  One copy of K per product, kept from joining, since   ``make lint``, 7 small top-level tests
+                   one K drove the digit selects of seven products       with the simulator
+sit_qrd_row        Each product formed in two halves of its lane         ``make lint``, ``dv/qrd/run.sh``
+                   operand and joined in the sum stage, since the        (9 passed), 5 small top-level tests
+                   product stage held a whole 18 by 24 bit multiply
+sit_reorder        The close time less the cycle count held as a         ``make lint``, 11 small top-level tests,
+                   register, since the close flag took a 32-bit          ``make formal`` proofs ``reorder`` and
+                   subtract of the count and a compare in one cycle      ``reorder_cover``
+=================  ====================================================  ==========================================
+
+Gate-level run
+--------------
+
+``make gls`` synthesizes the top in the reduced configuration and runs the
+top-level test ``identity_hard`` on the netlist in the simulator, in four
+states from an unknown start state, with the ASAP7 cell models and without
+their timing. The results are listed in the following table.
+
+=====================================  =============================================
+Quantity                               Value
+=====================================  =============================================
+Netlist                                1,061,747 cells, 185,959 registers,
+                                       +8 ps by the estimate
+Synthesis time                         561 s (4 threads)
+Simulation time                        81 s
+Test                                   ``identity_hard`` passed, 16 beats equal to
+                                       the model
+Control outputs after reset            1,421 cycles checked, none unknown
+=====================================  =============================================
