@@ -306,21 +306,30 @@ sit_reorder        The close time less the cycle count held as a         ``make 
                    subtract of the count and a compare in one cycle      ``reorder_cover``
 =================  ====================================================  ==========================================
 
+On the tree of run 3, ``make lint`` and ``make elab`` passed, and so did 18
+small top-level tests with the simulator (``identity_hard``, ``timing``,
+``random_basic``, ``random_modes``, ``random_gaps``, ``random_init``,
+``random_backpressure``, ``backpressure``, ``stream_counts``,
+``mixed_bpsk_4096``, ``channel_swap``, ``first_cycle``, ``reset_mid``,
+``long_idle``, ``err_drop``, ``rev8_wait_valid``, ``rev8_drop_shown`` and
+``drop_two_symbols``). The full list of ``make test`` was not run.
+
 Gate-level run
 --------------
 
 ``make gls`` synthesizes the top in the reduced configuration and runs the
 top-level test ``identity_hard`` on the netlist in the simulator, in four
 states from an unknown start state, with the ASAP7 cell models and without
-their timing. The results are listed in the following table.
+their timing. The bench's bound property checkers reach into the units and
+are left out of this run. The results are listed in the following table.
 
 =====================================  =============================================
 Quantity                               Value
 =====================================  =============================================
-Netlist                                1,061,747 cells, 185,959 registers,
-                                       +8 ps by the estimate
-Synthesis time                         561 s (4 threads)
-Simulation time                        81 s
+Netlist                                1,063,143 cells, 185,959 registers,
+                                       +24 ps by the estimate
+Synthesis time                         581 s (4 threads)
+Simulation time                        64 s
 Test                                   ``identity_hard`` passed, 16 beats equal to
                                        the model
 Control outputs after reset            1,421 cycles checked, none unknown
