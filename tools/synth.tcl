@@ -1,13 +1,8 @@
 # ============================================================================
-# synth.tcl : gatesyn script with the path and area reports
+# synth.tcl : gatesyn script with path and unit reports
 # ============================================================================
-#
-# gatesyn tools/synth.tcl key=value ...
-#   top, netlist, reports, threads, sdc, filelist: one value each
-#   libs, dont_use, defines, parameters: lists, separated by spaces
-#   paths: endpoints in the full path report (default 20)
-#   units: instance name prefixes for the reports by unit
 
+# Arguments are key=value words, lists separated by spaces
 array set opt {paths 20 defines {} parameters {} dont_use {} threads 1 units {}}
 foreach word $argv {
   set split [string first = $word]
