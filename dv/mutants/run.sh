@@ -76,7 +76,10 @@ waivers=$(echo "$rows" | awk '$5 == 1' | wc -l)
 # ============================================================================
 
 # Copies rtl/ into DIR/rtl with a file list, then applies row ID (none for
-# the unchanged copy). Returns 1 when the row's old text is not on its line.
+# the unchanged copy). A row whose line has moved is applied where its old
+# text occurs exactly once, with runs of blanks compared as one, and DIR/moved
+# names that line. Returns 1 when the old text is not in the file and 2 when
+# it occurs more than once away from the row's line.
 prepare() {
   local id="$1" dir="$2"
   rm -rf "$dir"
@@ -94,13 +97,24 @@ with open(table) as handle:
 row = next(r for r in csv.DictReader(body, delimiter="\t", quoting=csv.QUOTE_NONE)
            if r["id"] == wanted)
 path = f"{folder}/{row['file']}"
-lines = open(path).read().split("\n")
+try:
+    lines = open(path).read().split("\n")
+except FileNotFoundError:
+    sys.exit(1)
+
+
+def normal(text):
+    return " ".join(text.split())
+
+
 number = int(row["line"]) - 1
-if number >= len(lines) or lines[number].strip() != row["old"]:
-    # A line that moved is taken where its text is found exactly once
-    found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-    if len(found) != 1:
+if number >= len(lines) or normal(lines[number]) != normal(row["old"]):
+    found = [index for index, text in enumerate(lines) if normal(text) == normal(row["old"])]
+    if not found:
         sys.exit(1)
+    if len(found) > 1:
+        print(" ".join(str(index + 1) for index in found))
+        sys.exit(2)
     number = found[0]
     print(number + 1)
 text = lines[number]
@@ -173,11 +187,20 @@ run_one() {
 run_mutant() {
   local id="$1"
   local dir="$build/$id"
-  if ! prepare "$id" "$dir"; then
-    echo "line gone" >"$dir/outcome"
-    echo "" >"$dir/log_name"
-    return
-  fi
+  prepare "$id" "$dir"
+  case $? in
+    0) ;;
+    2)
+      echo "line ambiguous, old text on lines $(cat "$dir/moved")" >"$dir/outcome"
+      rm -f "$dir/moved"
+      return
+      ;;
+    *)
+      echo "line gone" >"$dir/outcome"
+      rm -f "$dir/moved"
+      return
+      ;;
+  esac
   run_one "$dir" "${test_of[$id]}"
 }
 
