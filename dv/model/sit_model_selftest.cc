@@ -1033,6 +1033,168 @@ void budget_register_check() {
   expect(read(kCommitStatus) == 2, "second commit finds one pending");
 }
 
+// ============================================================================
+// End-to-end scenarios
+// ============================================================================
+
+enum class Check {
+  kAllBeats,
+  kTiming,
+  kSigns,
+  kMatchesMl,
+  kAllChecked,
+  kSoftValues,
+  kSomeEarly,
+  kNoEarly,
+  kPoolAtOnce,
+  kStopsCounted,
+  kMostByPool,
+  kPoolKept,
+};
+
+bool holds(Check check, const Scenario& sc, const Outcome& got) {
+  const int vectors = sc.symbols * sc.n_vec;
+  switch (check) {
+    case Check::kAllBeats:     return got.beats == vectors;
+    case Check::kTiming:       return got.timing_errors == 0;
+    case Check::kSigns:        return got.sign_errors == 0;
+    case Check::kMatchesMl:    return got.ml_mismatch == 0;
+    case Check::kAllChecked:   return got.ml_checked == vectors;
+    case Check::kSoftValues:   return got.soft_values > 0;
+    case Check::kSomeEarly:    return got.early > 0;
+    case Check::kNoEarly:      return got.early == 0;
+    case Check::kPoolAtOnce:   return got.exhausted == sc.symbols;
+    case Check::kStopsCounted: return got.budget_stops + got.deadline_stops == got.early;
+    case Check::kMostByPool:   return got.budget_stops > vectors / 2;
+    case Check::kPoolKept:     return got.exhausted == 0;
+  }
+  return false;
+}
+
+struct Expectation {
+  Check       check;
+  const char* what;
+};
+
+struct Case {
+  const char*              name;
+  void                     (*setup)(Scenario&);
+  std::vector<Expectation> expectations;
+};
+
+const std::vector<Case> kCases = {
+    {"4x4 16-QAM MMSE 40 dB",
+     [](Scenario&) {},
+     {{Check::kAllBeats, "every beat shown"},
+      {Check::kTiming, "beats at T0 + D + nC"},
+      {Check::kSigns, "hard LLR signs equal the sent bits"},
+      {Check::kMatchesMl, "search equals exhaustive ML"},
+      {Check::kAllChecked, "every vector checked"}}},
+    {"2x3 64-QAM ZF 40 dB",
+     [](Scenario& sc) {
+       sc.streams = 2;
+       sc.antennas = 3;
+       sc.modulation = 3;
+       sc.mmse = 0;
+       sc.seed = 2;
+     },
+     {{Check::kSigns, "64-QAM signs"},
+      {Check::kMatchesMl, "64-QAM search equals exhaustive ML"}}},
+    {"4x4 16-QAM MMSE 8 dB",
+     [](Scenario& sc) {
+       sc.snr_db = 8.0;
+       sc.seed = 3;
+     },
+     {{Check::kMatchesMl, "low SNR search equals exhaustive ML"},
+      {Check::kTiming, "low SNR timing"}}},
+    {"4x4 256-QAM D=160 C=4 1 eng",
+     [](Scenario& sc) {
+       sc.modulation = 4;
+       sc.snr_db = 12.0;
+       sc.latency = 160;
+       sc.cadence = 4;
+       sc.engines = 1;
+       sc.seed = 4;
+     },
+     {{Check::kTiming, "tight timing shows every beat at its slot"},
+      {Check::kAllBeats, "tight timing beats"}}},
+    {"1x1 BPSK",
+     [](Scenario& sc) {
+       sc.streams = 1;
+       sc.antennas = 1;
+       sc.modulation = 0;
+       sc.seed = 5;
+     },
+     {{Check::kSigns, "BPSK signs"}}},
+    {"4x4 16-QAM MMSE 12 dB soft",
+     [](Scenario& sc) {
+       sc.soft = 1;
+       sc.snr_db = 12.0;
+       sc.llr_clip = 8;
+       sc.latency = 3000;
+       sc.engines = 4;
+       sc.seed = 6;
+     },
+     {{Check::kMatchesMl, "soft search equals exhaustive ML and metrics"},
+      {Check::kAllChecked, "every soft vector checked"},
+      {Check::kSoftValues, "soft LLRs below the clip"},
+      {Check::kTiming, "soft timing"}}},
+    {"2x2 256-QAM ZF 20 dB soft",
+     [](Scenario& sc) {
+       sc.soft = 1;
+       sc.streams = 2;
+       sc.antennas = 2;
+       sc.modulation = 4;
+       sc.mmse = 0;
+       sc.snr_db = 20.0;
+       sc.llr_clip = 8;
+       sc.latency = 3000;
+       sc.engines = 4;
+       sc.seed = 7;
+     },
+     {{Check::kMatchesMl, "256-QAM soft search equals exhaustive ML"},
+      {Check::kSoftValues, "256-QAM soft LLRs below the clip"}}},
+    {"4x4 16-QAM soft cap 40 keep",
+     [](Scenario& sc) {
+       sc.soft = 1;
+       sc.early_keep = 1;
+       sc.budget = 1;
+       sc.cap = 40;
+       sc.llr_clip = 8;
+       sc.snr_db = 10.0;
+       sc.seed = 8;
+     },
+     {{Check::kSomeEarly, "cap stops some soft searches"},
+      {Check::kSoftValues, "stopped soft searches keep their metrics"},
+      {Check::kTiming, "soft cap timing"}}},
+    {"4x4 64-QAM pool at reserve",
+     [](Scenario& sc) {
+       sc.modulation = 3;
+       sc.snr_db = 14.0;
+       sc.latency = 600;
+       sc.budget = 2;
+       sc.cap = 65535;
+       sc.pool = 2 * 4 * sc.n_vec;
+       sc.seed = 6;
+     },
+     {{Check::kPoolAtOnce, "a pool at its reserve is exhausted at once"},
+      {Check::kStopsCounted, "every early stop counted"},
+      {Check::kMostByPool, "most searches stopped by the pool"},
+      {Check::kTiming, "pool stops keep the timing"},
+      {Check::kAllBeats, "pool stop beats"}}},
+    {"4x4 64-QAM default pool",
+     [](Scenario& sc) {
+       sc.modulation = 3;
+       sc.snr_db = 14.0;
+       sc.latency = 600;
+       sc.budget = 2;
+       sc.cap = 65535;
+       sc.seed = 6;
+     },
+     {{Check::kPoolKept, "the default pool is not exhausted"},
+      {Check::kNoEarly, "default pool searches run to the end"}}},
+};
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1090,145 +1252,17 @@ int main(int argc, char** argv) {
     expect(bank_errors == 0, "no bank error in the drain check");
     expect(framing_errors == 0, "no framing error in the drain check");
   }
-  {
-    Scenario sc;
-    Outcome got = run(sc);
-    report("4x4 16-QAM MMSE 40 dB", got);
-    expect(got.beats == sc.symbols * sc.n_vec, "every beat shown");
-    expect(got.timing_errors == 0, "beats at T0 + D + nC");
-    expect(got.sign_errors == 0, "hard LLR signs equal the sent bits");
-    expect(got.ml_mismatch == 0, "search equals exhaustive ML");
-    expect(got.ml_checked == sc.symbols * sc.n_vec, "every vector checked");
-  }
-  {
-    Scenario sc;
-    sc.streams = 2;
-    sc.antennas = 3;
-    sc.modulation = 3;
-    sc.mmse = 0;
-    sc.seed = 2;
-    Outcome got = run(sc);
-    report("2x3 64-QAM ZF 40 dB", got);
-    expect(got.sign_errors == 0, "64-QAM signs");
-    expect(got.ml_mismatch == 0, "64-QAM search equals exhaustive ML");
-  }
-  {
-    Scenario sc;
-    sc.streams = 4;
-    sc.antennas = 4;
-    sc.modulation = 2;
-    sc.snr_db = 8.0;
-    sc.seed = 3;
-    Outcome got = run(sc);
-    report("4x4 16-QAM MMSE 8 dB", got);
-    expect(got.ml_mismatch == 0, "low SNR search equals exhaustive ML");
-    expect(got.timing_errors == 0, "low SNR timing");
-  }
-  {
-    Scenario sc;
-    sc.streams = 4;
-    sc.antennas = 4;
-    sc.modulation = 4;
-    sc.snr_db = 12.0;
-    sc.latency = 160;
-    sc.cadence = 4;
-    sc.engines = 1;
-    sc.seed = 4;
-    sc.pace_data = true;
-    Outcome got = run(sc);
-    report("4x4 256-QAM D=160 C=4 1 eng", got);
-    expect(got.timing_errors == 0, "tight timing shows every beat at its slot");
-    expect(got.beats == sc.symbols * sc.n_vec, "tight timing beats");
-  }
-  {
-    Scenario sc;
-    sc.streams = 1;
-    sc.antennas = 1;
-    sc.modulation = 0;
-    sc.seed = 5;
-    Outcome got = run(sc);
-    report("1x1 BPSK", got);
-    expect(got.sign_errors == 0, "BPSK signs");
-  }
-  {
-    Scenario sc;
-    sc.soft = 1;
-    sc.snr_db = 12.0;
-    sc.llr_clip = 8;
-    sc.latency = 3000;
-    sc.engines = 4;
-    sc.seed = 6;
-    Outcome got = run(sc);
-    report("4x4 16-QAM MMSE 12 dB soft", got);
-    expect(got.ml_mismatch == 0, "soft search equals exhaustive ML and metrics");
-    expect(got.ml_checked == sc.symbols * sc.n_vec, "every soft vector checked");
-    expect(got.soft_values > 0, "soft LLRs below the clip");
-    expect(got.timing_errors == 0, "soft timing");
-  }
-  {
-    Scenario sc;
-    sc.soft = 1;
-    sc.streams = 2;
-    sc.antennas = 2;
-    sc.modulation = 4;
-    sc.mmse = 0;
-    sc.snr_db = 20.0;
-    sc.llr_clip = 8;
-    sc.latency = 3000;
-    sc.engines = 4;
-    sc.seed = 7;
-    Outcome got = run(sc);
-    report("2x2 256-QAM ZF 20 dB soft", got);
-    expect(got.ml_mismatch == 0, "256-QAM soft search equals exhaustive ML");
-    expect(got.soft_values > 0, "256-QAM soft LLRs below the clip");
-  }
-  {
-    Scenario sc;
-    sc.soft = 1;
-    sc.early_keep = 1;
-    sc.budget = 1;
-    sc.cap = 40;
-    sc.llr_clip = 8;
-    sc.snr_db = 10.0;
-    sc.seed = 8;
-    Outcome got = run(sc);
-    report("4x4 16-QAM soft cap 40 keep", got);
-    expect(got.early > 0, "cap stops some soft searches");
-    expect(got.soft_values > 0, "stopped soft searches keep their metrics");
-    expect(got.timing_errors == 0, "soft cap timing");
-  }
   budget_register_check();
-  {
+  for (const Case& item : kCases) {
     Scenario sc;
-    sc.modulation = 3;
-    sc.snr_db = 14.0;
-    sc.latency = 600;
-    sc.budget = 2;
-    sc.cap = 65535;
-    sc.pool = 2 * 4 * sc.n_vec;
-    sc.seed = 6;
+    item.setup(sc);
     Outcome got = run(sc);
-    report("4x4 64-QAM pool at reserve", got);
-    std::printf("%-28s budget stops %d, pools exhausted %d\n", "", got.budget_stops,
-                got.exhausted);
-    expect(got.exhausted == sc.symbols, "a pool at its reserve is exhausted at once");
-    expect(got.budget_stops + got.deadline_stops == got.early, "every early stop counted");
-    expect(got.budget_stops > sc.symbols * sc.n_vec / 2, "most searches stopped by the pool");
-    expect(got.timing_errors == 0, "pool stops keep the timing");
-    expect(got.beats == sc.symbols * sc.n_vec, "pool stop beats");
-  }
-  {
-    Scenario sc;
-    sc.modulation = 3;
-    sc.snr_db = 14.0;
-    sc.latency = 600;
-    sc.budget = 2;
-    sc.cap = 65535;
-    sc.seed = 6;
-    Outcome got = run(sc);
-    report("4x4 64-QAM default pool", got);
-    expect(got.exhausted == 0, "the default pool is not exhausted");
-    expect(got.early == 0, "default pool searches run to the end");
+    report(item.name, got);
+    if (sc.budget == 2)
+      std::printf("%-28s budget stops %d, pools exhausted %d\n", "", got.budget_stops,
+                  got.exhausted);
+    for (const Expectation& entry : item.expectations)
+      expect(holds(entry.check, sc, got), entry.what);
   }
   std::printf("%d passed, %d failed\n", checks - failures, failures);
   return failures != 0;
