@@ -145,6 +145,95 @@ class test_mut_sigma_tie extends sit_test;
 endclass
 
 // ============================================================================
+// Sigma on its rounding tie at the largest LLR scale
+// ============================================================================
+
+// Sigma reaches the output only as the MMSE start of the QR diagonal, so one
+// LSB of it moves the R and Q^H entries by a fraction of their LSB and an LLR
+// by about a hundredth. The largest scale over a variance near one gives the
+// multiplier 256, and weak channels under strong sample noise keep the metric
+// differences within the clip radius, so that some of the LLRs cross their
+// rounding point. The model predicts about one beat in twenty to change.
+class test_mut_sigma_scale extends sit_test;
+  int  modulation;
+  int  streams;
+  int  antennas;
+  real deviation;
+  real noise;
+  int  segments;
+  int  latency;
+  int  cadence;
+
+  function new(sit_env test_env, int modulation_code, int stream_count, int antenna_count,
+               real channel_deviation, real sample_noise, int segment_count, int d, int c);
+    super.new(test_env);
+    modulation = modulation_code;
+    streams    = stream_count;
+    antennas   = antenna_count;
+    deviation  = channel_deviation;
+    noise      = sample_noise;
+    segments   = segment_count;
+    latency    = d;
+    cadence    = c;
+  endfunction
+
+  task body();
+    int unsigned ties[2] = '{65535, 65537};
+    sit_symbol last_sym;
+    for (int seg = 0; seg < segments; seg++) begin
+      sit_desc desc = plain(streams, antennas, modulation, latency, cadence, 64);
+      sit_matrix matrices[$];
+      desc.mmse_en   = 1'b1;
+      desc.soft_en   = 1'b1;
+      desc.llr_clip  = 127;
+      desc.llr_scale = 65535;
+      foreach (desc.sigma2[k]) desc.sigma2[k] = ties[(k+seg)%2];
+      if (last_sym != null) env.wait_started(last_sym);
+      env.commit_ok(desc, env.next_sym, 1'b1);
+      for (int sc = 0; sc < 64; sc++) begin
+        sit_matrix matrix = new();
+        matrix.subcarrier = sc;
+        matrix.set_random(deviation);
+        matrices.push_back(matrix);
+      end
+      env.upload(matrices);
+      env.use_channel(matrices);
+      for (int s = 0; s < 2; s++) last_sym = env.symbol(desc, noise, 0, 1'b0);
+    end
+    env.drain();
+  endtask
+endclass
+
+// ============================================================================
+// Early stops kept with a zero LLR scale
+// ============================================================================
+
+// A zero scale gives a zero multiplier and an all-ones clip radius, so every
+// magnitude is raised to one. Stopped searches with early_keep set leave
+// bits without a counter-hypothesis, whose metric difference is beyond every
+// radius and must still give one.
+class test_mut_zero_scale extends sit_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    sit_symbol sym;
+    sit_desc   desc = plain(4, 4, MOD_QAM64, 600, 16, 16);
+    desc.soft_en       = 1'b1;
+    desc.early_keep    = 1'b1;
+    desc.llr_scale     = 0;
+    desc.budget_policy = 1;
+    desc.cap           = 12;
+    foreach (desc.sigma2[k]) desc.sigma2[k] = 1311;
+    switch_channel(desc, 2, 0);
+    for (int s = 0; s < 2; s++) sym = env.symbol(desc, 0.1, 0, 1'b0);
+    env.drain();
+    expect_counter(CNT_BUDGET_IDX, 1, 1'b0);
+  endtask
+endclass
+
+// ============================================================================
 // Test list
 // ============================================================================
 
@@ -172,6 +261,14 @@ function automatic sit_test sit_make_mutant_test(string name, sit_env env);
     end
     "mut_sigma_low_snr": begin
       test_mut_sigma_tie t = new(env, 0.3, 0.8, 400, 8, 4);
+      return t;
+    end
+    "mut_zero_scale": begin
+      test_mut_zero_scale t = new(env);
+      return t;
+    end
+    "mut_sigma_scale": begin
+      test_mut_sigma_scale t = new(env, MOD_QPSK, 4, 4, 0.1, 3.0, 4, 1600, 24);
       return t;
     end
     default: return null;
