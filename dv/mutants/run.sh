@@ -13,6 +13,10 @@
 #   how many runs go at once (default: half the processors), TIME_LIMIT the
 #   wall-clock limit of one run in seconds (default 900). MUTANT_TABLE and
 #   MUTANT_BUILD name another table and build folder.
+#   A row whose test is eqy:NAME is a fault shown equivalent: eqy compares
+#   the unchanged RTL with the copy using dv/mutants/NAME.eqy, under its own
+#   limit EQY_TIME_LIMIT (default 2400 s), and the row passes when the proof
+#   completes.
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -30,6 +34,7 @@ build="${MUTANT_BUILD:-build/mutants}"
 jobs_max="${JOBS:-$(($(nproc) / 2))}"
 [ "$jobs_max" -ge 1 ] || jobs_max=1
 time_limit="${TIME_LIMIT:-900}"
+eqy_time_limit="${EQY_TIME_LIMIT:-2400}"
 mkdir -p "$build"
 
 # ============================================================================
@@ -128,11 +133,29 @@ EOF
 # ============================================================================
 
 # Runs TEST on the copy in DIR; writes one of pass, fail, no build,
-# time-out into DIR/outcome and the log name into DIR/log_name
+# time-out, equivalent or not equivalent into DIR/outcome and the log name
+# into DIR/log_name
 run_one() {
   local dir="$1" test="$2"
   local log status outcome
   case "$test" in
+    eqy:*)
+      log="$dir/eqy.log"
+      sed -e "s#@GOLD@#$PWD/rtl#g" -e "s#@GATE@#$PWD/$dir/rtl#g" \
+        -e "s#@MACROS@#$PWD/dv/macros#g" -e "s#@WRAPPER@#$PWD/dv/mutants/${test#eqy:}.sv#g" \
+        "dv/mutants/${test#eqy:}.eqy" >"$dir/${test#eqy:}.eqy"
+      (cd "$dir" && timeout "$eqy_time_limit" eqy -f -j 1 "${test#eqy:}.eqy") >"$log" 2>&1
+      status=$?
+      if [ "$status" -eq 124 ]; then
+        outcome="time-out"
+      elif grep -q "Reading sources failed" "$log"; then
+        outcome="no build"
+      elif [ "$status" -eq 0 ] && grep -q "DONE (PASS" "$log"; then
+        outcome="equivalent"
+      else
+        outcome="not equivalent"
+      fi
+      ;;
     tse)
       log="$dir/tse.log"
       RTL_DIR="$PWD/$dir/rtl" TSE_BUILD="$PWD/$dir/tse" \
@@ -219,15 +242,16 @@ start=$(date +%s)
 declare -A tests_wanted
 for id in "${ids[@]}"; do tests_wanted[${test_of[$id]}]=1; done
 
-# The unit benches build twice and run longest, so they start first
+# The equivalence proofs and the unit benches run longest, so they start
+# first. A proof needs no run on the unchanged copy.
 order=()
 for pass in long short; do
   for test in "${!tests_wanted[@]}"; do
-    case "$test" in tse | qrd) kind=long ;; *) kind=short ;; esac
+    case "$test" in eqy:*) continue ;; tse | qrd) kind=long ;; *) kind=short ;; esac
     [ "$kind" = "$pass" ] && order+=("base:$test")
   done
   for id in "${ids[@]}"; do
-    case "${test_of[$id]}" in tse | qrd) kind=long ;; *) kind=short ;; esac
+    case "${test_of[$id]}" in eqy:* | tse | qrd) kind=long ;; *) kind=short ;; esac
     [ "$kind" = "$pass" ] && order+=("row:$id")
   done
 done
@@ -264,11 +288,13 @@ for id in "${ids[@]}"; do
       fi
       ;;
     pass) result="survived" ;;
+    equivalent) result="equivalent, proved by eqy" ;;
+    "not equivalent") result="not proved equivalent by eqy" ;;
     "") result="no result" ;;
     *) result="$outcome" ;;
   esac
   status="FAIL"
-  if [ "${result%% *}" = "killed" ]; then
+  if [ "${result%% *}" = "killed" ] || [ "$result" = "equivalent, proved by eqy" ]; then
     status="PASS"
     passed=$((passed + 1))
   elif [ "$result" = "survived" ] && [ "${waived_of[$id]}" = "1" ]; then

@@ -1,0 +1,46 @@
+# ============================================================================
+# sit_eq_sched.eqy : Dispatch unit against a faulted copy
+# ============================================================================
+# run.sh fills in the folders. The build is reduced to two engines of two
+# contexts and a queue of four vectors to keep the proof short.
+
+[gold]
+read_slang --top sit_eq_sched -G ENGINES=2 -G CONTEXTS=2 -G QUEUE_DEPTH=4 @MACROS@/fakeregfile_128x64.sv @MACROS@/fakeregfile_64x64.sv @GOLD@/sit_pkg.sv @GOLD@/common/sit_fifo.sv @GOLD@/common/sit_ram_1r1w.sv @GOLD@/sit_sched_prepare.sv @GOLD@/sit_sched.sv @WRAPPER@
+prep -top sit_eq_sched
+flatten
+opt_clean
+
+[gate]
+read_slang --top sit_eq_sched -G ENGINES=2 -G CONTEXTS=2 -G QUEUE_DEPTH=4 @MACROS@/fakeregfile_128x64.sv @MACROS@/fakeregfile_64x64.sv @GATE@/sit_pkg.sv @GATE@/common/sit_fifo.sv @GATE@/common/sit_ram_1r1w.sv @GATE@/sit_sched_prepare.sv @GATE@/sit_sched.sv @WRAPPER@
+prep -top sit_eq_sched
+flatten
+opt_clean
+
+# The deadline pulse register and the free flags are proved as one
+# sequential partition, so the reset state of the flags is part of it
+[match sit_eq_sched]
+gold-nomatch *stop_q*
+gold-nomatch *busy_q*
+gold-nomatch *ctx_free*
+
+# One partition per word instead of one per bit
+[collect *]
+join *
+
+# The head buffer word is wide enough that the SAT strategy runs out of
+# time on it, so it is proved by SMT first
+[strategy wide]
+use sby
+apply * *entries*
+depth 2
+engine smtbmc bitwuzla
+
+[strategy sat]
+use sat
+noapply * *entries*
+depth 5
+
+[strategy sby]
+use sby
+depth 5
+engine smtbmc
