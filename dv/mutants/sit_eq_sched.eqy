@@ -27,17 +27,17 @@ gold-nomatch *ctx_free*
 [collect *]
 join *
 
-# The head buffer word is wide enough that the SAT strategy runs out of
-# time on it, so it is proved by SMT first
+# The head buffer word is too wide for the SAT strategy, so it is proved by
+# SMT alone
 [strategy wide]
 use sby
-apply * *entries*
+pin sit_eq_sched.u_sched.u_head.entries
+apply sit_eq_sched.u_sched.u_head.entries
 depth 2
 engine smtbmc bitwuzla
 
 [strategy sat]
 use sat
-noapply * *entries*
 depth 5
 
 [strategy sby]

@@ -153,7 +153,7 @@ endclass
 // by about a hundredth. The largest scale over a variance near one gives the
 // multiplier 256, and weak channels under strong sample noise keep the metric
 // differences within the clip radius, so that some of the LLRs cross their
-// rounding point. The model predicts about one beat in twenty to change.
+// rounding point, which two to four beats in a hundred do.
 class test_mut_sigma_scale extends sit_test;
   int  modulation;
   int  streams;
