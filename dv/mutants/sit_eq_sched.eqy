@@ -27,11 +27,14 @@ gold-nomatch *ctx_free*
 [collect *]
 join *
 
-# The head buffer word is too wide for the SAT strategy, so it is proved by
-# SMT alone
-[strategy wide]
+# The partition of the faulted register is proved by SMT alone, because
+# the SAT strategy passed a small design whose outputs differ only while
+# the reset is asserted. The head buffer word is too wide for it as well.
+[strategy smt]
 use sby
+pin sit_eq_sched.u_sched.stop_fire
 pin sit_eq_sched.u_sched.u_head.entries
+apply sit_eq_sched.u_sched.stop_fire
 apply sit_eq_sched.u_sched.u_head.entries
 depth 2
 engine smtbmc bitwuzla
