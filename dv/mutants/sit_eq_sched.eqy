@@ -39,9 +39,11 @@ apply sit_eq_sched.u_sched.u_head.entries
 depth 2
 engine smtbmc bitwuzla
 
+# A partition that SAT does not settle in a minute goes on to SMT
 [strategy sat]
 use sat
 depth 5
+timeout 60
 
 [strategy sby]
 use sby
