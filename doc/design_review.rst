@@ -11,10 +11,12 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it, and each
 fault below comes with its failing case. A second reading of the plan and the
 requirements added the cases of the second table, and a reading of the
-channel path added row 19. Every fix is in the
-specification, and every row names the test or run that covers it. Test
-names are those of ``dv/tests/tests.list`` (``make test``) unless another
-target is named.
+channel path added row 19. The two-phase soft search was reviewed in the
+same way after it was specified, which added rows 20 and 21, and so were
+yield stops, which added rows 22 to 24. Every fix is in the
+specification, and every row names the test or run that covers it, or says
+that none does. Test names are those of ``dv/tests/tests.list`` (``make
+test``) unless another target is named.
 
 First review
 ============
@@ -108,4 +110,247 @@ No.   Failing case                                        Severity  Fix         
       started there.                                                later beats of the discarded upload are dropped,
                                                                     so no such matrix exists. The input section
                                                                     states the rule.
+====  ==================================================  ========  ==================================================  ==========================================
+
+Two-phase soft search
+=====================
+
+The two-phase soft search was reviewed against the requirements, the
+architecture and the specification (Interface Specification, Tree search,
+sections Context state, Pass, Soft mode, Search phases and Pass timing, and
+Dispatch, section Budget pools). The cases of the following table were
+worked through the rules pass by pass, and cycle by cycle where the timing
+matters. None of them gives a wrong leaf, a wrong metric, a lost stop or a
+changed budget. In the table :math:`t_s` is the slot cycle in which a
+context in phase 1 first has no node, and pass n is issued in cycle
+:math:`t_n`. The engine bench (``dv/tse/run.sh``) places the stops of a
+share of its soft loads against :math:`t_s` in the runs with a target
+percentage. Its reference checks the outcome of each case on every load that
+reaches it, and against exhaustive ML wherever the tree is small enough for
+the exhaustive check.
+
+====  ==================================  ==========================================================  ========================================
+Case  Worked case                         Outcome under the rules                                     Covered by
+====  ==================================  ==========================================================  ========================================
+1     deadline pulse in cycle             A pulse counts from the next slot cycle, so the root pass   engine bench, deadline at :math:`t_s`,
+      :math:`t_s`                         issues at :math:`t_s` and the search ends at :math:`t_s +   leaf checked against exhaustive ML
+                                          4` by a deadline stop in phase 2. Phase 2 holds the ML
+                                          path then, so it cannot end naturally in that slot.
+2     deadline pulse 1 to 4 cycles        The stop holds at :math:`t_s`, no root pass issues, and     engine bench, deadline 1 to 9 cycles
+      before :math:`t_s`                  the search ends there by a stop with no node                before :math:`t_s`
+                                          (``deadline_stop`` set), holding the exhaustive ML leaf.
+3     budget pulse in phase 1 without a   The pulse waits for the first leaf and the context stops    engine bench, budget pulses 1 to 8
+      leaf                                in the next slot cycle, as in hard mode. If phase 1 ends    cycles after the load
+                                          at that leaf, the stop falls on :math:`t_s`.
+4     budget pulse in phase 1 with a      The context stops in the next slot cycle, at :math:`t_s`    engine bench, budget at :math:`t_s - 1`,
+      leaf, at :math:`t_s - 1` and at     without a root pass for a pulse before :math:`t_s`, and at  at :math:`t_s` and in phase 2
+      :math:`t_s`                         :math:`t_s + 4` after the root pass for a pulse in
+                                          :math:`t_s`.
+5     cap equal to the passes of phase    The stop holds at :math:`t_s`, so the search ends with      engine bench, cap at and one above the
+      1, and one above                    ``budget_stop``, while a hard search with the same cap      passes of phase 1
+                                          ends naturally. One pass more lets the root pass issue.
+6     round n in flight, root pass at     Round n lands with the root pass's writes. No entry was     engine bench, every switch. The
+      :math:`t_n + 4`                     valid after pass n and the root's entry is written at that  reference checks that phase 1 ends in
+                                          edge, so nothing is pruned. The root pass uses the Λ from   the slot cycle in which the hard search
+                                          before round n (PED_MAX after a single leaf), which costs   of the same load ends.
+                                          passes only.
+7     round n in flight, root pass at     Round n lands with the writes of the pass at :math:`t_n +   as case 6
+      :math:`t_n + 8`                     4`, whose keys are at most the radius after pass n, so
+                                          nothing is pruned.
+8     rounds of phase 1                   Every key that a phase-1 pass writes or keeps is at most    engine bench. The reference counts a
+                                          the radius after the pass (steps 1, 4, 5 and 6), and every  prune by a phase-1 round as a failure.
+                                          threshold is at least the radius, so no round of phase 1
+                                          prunes.
+9     leaf of equal metric and smaller    Cannot occur. Phase 1 prunes strictly and applies the tie   engine bench mode 3 (exact ties) with
+      index in phase 2                    rule, so it accepts the smallest index of the smallest      targets
+                                          metric. The ML leaf met again in phase 2 is not accepted
+                                          and differs from the ML in no bit.
+10    unordered children in both phases   Keys are parent PEDs in both phases and phase 1 is the      engine bench modes 5 and 6 with targets,
+                                          hard search, so no rule changes.                            unordered children counted per phase
+11    BPSK Q levels                       The single point is expanded in both phases and has no      engine bench modes 7 and 8
+                                          bit, so it adds nothing to Λ.
+12    phase 1 ending at its first leaf    One BPSK stream whose second point of level 1 is pruned at  engine bench mode 8, phase 1 ending at
+                                          pass 2 switches at pass 3 with Λ = PED_MAX. The second      its first leaf counted
+                                          point is written at the edge where round 2 lands, no later
+                                          round lands before the slot that expands it, and the
+                                          search takes five passes against three for the
+                                          single-phase search, with the same result.
+13    early-stop LLR modes with a stop    ``early_keep`` clear gives ±clip with the ML signs, and     ``soft_early_drop``, ``soft_early_keep``
+      in phase 2                          set gives the metrics found, each at least its exact
+                                          value.
+14    dispatcher reserve and first leaf   The first leaf still comes after L passes and raises        engine bench (one first-leaf pulse per
+                                          ``first_leaf_o`` once. The root pass records no first leaf  load), ``pool_first_leaf_soft``,
+                                          because the leaf is kept, so the release, the reserve of L  ``rev2_pool_stop_all``
+                                          passes and the bound of R − V (−623) are unchanged. A
+                                          context in phase 2 holds a leaf and obeys a budget pulse.
+15    unlimited budget                    Phase 1 leaves every λ̄ at or above its exact value, and     engine bench. The reference compares the
+                                          phase 2 keeps every node within a bound at least its exact  two searches on every unlimited soft
+                                          threshold, so the result equals that of the single-phase    load, and both with exhaustive ML and
+                                          search. Only the pass counts differ.                        max-log.
+16    deadlines, L_tail and L_leaf        The stop conditions hold in both phases, so a deadline      engine bench, ``rev7_deadline_all``
+                                          still ends a search in the first slot cycle after its
+                                          pulse, and the first leaf still takes L passes from the
+                                          load. L_tail = 40 and :math:`L_{leaf} = 16 + 4L` stay
+                                          valid.
+17    accuracy, throughput and graceful   At the product rate the passes of a vector are set by its   ``accuracy_qam16_4x4_soft`` (counts
+      limits                              deadline, so the throughput is unchanged. The accuracy      deadline stops),
+                                          test gives about 1,000 passes per vector, and phase 1 adds  ``throughput_qam4096_4x4_soft``,
+                                          the passes of the hard search to every soft search. On the  ``graceful_target_qam64_4x4``
+                                          1,630 unlimited soft loads of the engine bench the
+                                          two-phase search took 344,456 passes against 287,996 for
+                                          the single-phase search, 72,221 of them in phase 1 (``bash
+                                          dv/tse/run.sh``). The root vector adds 21 flops per
+                                          context, because the rest of it stays in the parent store
+                                          of the top buffer level.
+====  ==================================  ==========================================================  ========================================
+
+The faults found are listed in the following table. Both are statements of
+the specification that the new rules made false. Both need a change of its
+wording only, which the Tree search section now carries. Neither needs a change of the RTL beyond the two-phase
+rule itself.
+
+====  ==================================================  ========  ==================================================  ==========================================
+No.   Failing case                                        Severity  Fix                                                 Covered by
+====  ==================================================  ========  ==================================================  ==========================================
+20    A soft load whose phase 1 has no node at            minor     Fixed: Pass timing lets a context issue a  engine bench, every switch (phase 1
+      :math:`t_s` and no stop. Pass timing says that a              pass when it has a node or is in phase 1 of a soft  checked against the hard search, the root
+      context issues a pass only if it has a node, so               search, so the root pass of Search phases is the    pass against its slot cycle)
+      the search ends naturally at :math:`t_s`, while               only reading.
+      Search phases issues the root pass there.
+21    A soft load whose first leaf pass leaves an entry   minor     Fixed: Soft mode says that both            engine bench, every soft load (phase 1
+      with a key above the new radius. Soft mode says               statements hold for phase 2. Phase 1 prunes         against the hard search, unlimited loads
+      that nothing is pruned before the first round                 against the radius, and phase 2 visits again what   against exhaustive max-log)
+      takes effect and that a pass always compares                  it pruned.
+      against a bound at least its node's exact one,
+      while step 6 of phase 1 prunes the entry at once
+      against the radius.
+====  ==================================================  ========  ==================================================  ==========================================
+
+Yield stops
+===========
+
+Yield stops were reviewed against the requirements, the architecture and
+the specification (Dispatch, sections Dispatch rules, Deadline stops, Budget
+pools and Yield stops, Tree search, sections Pass timing and Result, and
+Output, section Result arbitration). In the tables below the unit yields in
+cycle u, so the budget pulse arrives in u + 1, and the yielded search ends in
+slot cycle :math:`t_F`. With an idle arbiter its beat 0 is offered in
+:math:`t_F + 1`, its beats are taken in :math:`t_F + 3` to :math:`t_F + 6`,
+and the context is free in :math:`t_F + 7`, so in u + 9 at the earliest.
+The engine bench (``dv/tse/run.sh``) checks ``yield_valid_o`` and
+``yield_ctx_o`` in every cycle and gives yields as the dispatcher does, a
+budget pulse in the cycle after an offer, in the runs with a yield rate.
+Against the engine with yield stops its 48 runs passed 41,520 checks with
+no failure (``bash dv/tse/run.sh``, part of ``make test``). The offer was
+high in 926,977 cycles and matched the reference in every cycle. Of 1,197
+yields, 870 ended by the budget pulse, 273 by a deadline pulse beside it, 7
+at the cap and 47 naturally, and 1,083 of the yielded leaves were checked
+against exhaustive ML. No test on this branch runs yields through the
+dispatcher.
+
+The cases of the following table were worked through the rules cycle by
+cycle. None of them gives a wrong leaf, a lost or doubled stop, a changed
+budget or a moved output beat.
+
+====  ==================================  ==========================================================  ========================================
+Case  Worked case                         Outcome under the rules                                     Covered by
+====  ==================================  ==========================================================  ========================================
+1     deadline pulse of the yielded       Both pulses have arrived before the first slot cycle after  engine bench yield runs, deadline pulse
+      context in u or in u + 1            u + 1, so the search ends there with ``deadline_stop`` set  in u, u + 1 or u + 2 on one yield in
+                                          and ``budget_stop`` clear. The dispatcher raises its        four
+                                          ``deadline_stop`` event as usual. A deadline in u + 2 that
+                                          falls on that slot cycle has no effect, and the search
+                                          ends by the budget.
+2     phase 2 ends naturally in u or      The offer is formed from the state at the start of u, so    engine bench yield runs (yields that end
+      u + 1                               it is high in :math:`t_F` itself. The pulse comes in        naturally are counted); row 24
+                                          :math:`t_F` or after it and has no effect. The context
+                                          frees on its own and ``sent`` stays set.
+3     yielded result behind older         The yielded vector is the oldest busy one of its engine,    ``rev2_pool_stop_all``,
+      results at the LLR unit, and        and later loads carry higher slots, so its port offers it   ``rev7_deadline_all`` (both without
+      L_tail                              at :math:`t_F + 1`. The arbiter grants it only when no      yields)
+                                          older result is a candidate, so it can delay an older
+                                          result by the one transfer in progress that L_tail already
+                                          holds, as a natural end can. An older result that ends
+                                          early is only granted earlier. With all 64 contexts
+                                          stopped at once the i-th oldest result is still granted
+                                          by its deadline plus 10, and the terms of L_tail = 40 are
+                                          unchanged. The yielded context may wait up to 63
+                                          transfers, about 260 cycles, while its head waits.
+4     head leaves as a late erasure       Y is cleared when the head leaves, the yielded context      none (row 23)
+      while Y is set                      frees later and goes to the next head. A yield in u whose
+                                          head has :math:`t_{disp} \le` u + 9 can never serve that
+                                          head.
+5     yielded context frees after the     Y is cleared at that load, and the next head may yield      none (row 23)
+      head was loaded elsewhere           again before the first yielded context frees. Every head
+                                          causes at most one yield, and a freed context serves the
+                                          head that waits when it frees.
+6     two symbols in flight               A head of symbol k + 1 under any policy can yield a         none
+                                          context of a pooled symbol k that is in phase 2, which
+                                          keeps its exhaustive ML decision. A context of a symbol
+                                          whose pool is inactive is never yielded. When a pool is
+                                          loaded in u, its old symbol holds no context by the
+                                          two-symbol rule, so no stale member is yielded.
+7     pool exhausted in u, the cycle of   A yield needs E clear in u and a budget stop needs E set,   none
+      the yield                           so the two never meet on one context in one cycle. The
+                                          yielded context is pulsed in u + 1 and the other members
+                                          in u + 2, once each, because ``sent`` is set by the yield.
+8     cap and unlimited policies, hard    Their pools are inactive, so none of their contexts is      engine bench (no offer in hard mode or
+      mode                                yielded. A hard search has no phase 2 and is never          phase 1, every cycle)
+                                          offered.
+9     oldest busy context as the only     The port of an engine belongs to its oldest busy context,   engine bench yield runs (offer compared
+      candidate                           so the yielded context is never held back by an older       with the oldest busy context)
+                                          search of its engine. An engine whose oldest busy context
+                                          is in phase 1 or has ended offers nothing, even with a
+                                          younger context in phase 2.
+10    yield, reload, yield again          A load is yielded at most once (``sent``). A reloaded       engine bench yield runs
+                                          context is in phase 1 and is not offered until its
+                                          hard-mode search has ended, so every yield ends a search
+                                          that holds its exhaustive ML leaf and no loop can run
+                                          without progress. The lowest engine is taken first, which
+                                          only decides whose LLR magnitudes are cut.
+11    Y never released                    A waiting head leaves once a context frees or as a late     none
+                                          erasure at :math:`t_{disp}`, and the slot gate, once open,
+                                          stays open. Y is cleared then.
+12    yield in a load cycle               The context loaded in that cycle shows ``ctx_free_i``       none
+                                          high, so the condition that every context is busy fails.
+13    reorder buffer and output timing    A yield only moves a result earlier, and the slot gate      none
+                                          still decides dispatch, so D, C and the ROB window are
+                                          unchanged.
+14    early-stop LLR modes                A yielded result has ``budget_stop`` set. With              ``soft_early_drop``,
+                                          ``early_keep`` clear it gives ±clip with the ML signs,      ``soft_early_keep`` (both without
+                                          with it set the metrics found, each at least its exact      yields)
+                                          value. Its hard decision is the exhaustive ML one, so the
+                                          bit error rate of the vector is that of the unlimited
+                                          search.
+15    pool registers                      A search in phase 2 has been released at its first leaf     engine bench (one first-leaf pulse per
+                                          and charges nothing after its stop, so R, V and the bound   load)
+                                          of R − V (−623) are unchanged.
+====  ==================================  ==========================================================  ========================================
+
+The faults found are listed in the following table. All three need a change
+of the wording only, which the Dispatch section, the register map and the
+exceptions table now carry.
+
+====  ==================================================  ========  ==================================================  ==========================================
+No.   Failing case                                        Severity  Fix                                                 Covered by
+====  ==================================================  ========  ==================================================  ==========================================
+22    Reset values of the registers (pooled, pool         minor     Fixed: the exceptions table, counter 8     none. A top-level test that reads BUDGET
+      102,400, cap 65,535), 4x4 64-QAM soft at 1,024                and interrupt bit 8 name a yield beside the cap     and POOL_EXHAUSTED under yields is
+      vectors per 6,400 cycles. No pool is exhausted                and the pool, and Yield stops says that             needed.
+      and no cap reached, yet every yield ends with                 POOL_EXHAUSTED tells an undersized pool. A
+      ``budget_stop``, so counter 8 and interrupt bit 8             separate flag and counter would need RTL.
+      count it. The exceptions table counts only cap
+      and pool stops there.
+23    Head H1 yields in u, another context frees in       minor     Fixed: every head gives rise to at most    none (a statement only)
+      u + 3 and takes H1, Y is cleared, and head H2                 one yield, and a freed context serves the head
+      yields again in u + 5 while the first yielded                 that waits when it frees.
+      context frees in u + 9 at the earliest. Yield
+      stops says that at most one yield waits for its
+      context at a time and that the head takes the
+      context the yield frees.
+24    A search in phase 2 that ends naturally in u or     minor     Fixed: a search that ends naturally in     engine bench yield runs (yields that end
+      u + 1. Yield stops says that it ends after the                the cycle of the yield or of the pulse keeps        naturally are counted and checked)
+      pulse with ``budget_stop`` set, while Pass timing             ``budget_stop`` clear. The sentence on a yield
+      ignores a pulse in :math:`t_F` or later, so it                and a budget stop of one cycle can go, because
+      ends naturally with ``budget_stop`` clear.                    the two cannot meet.
 ====  ==================================================  ========  ==================================================  ==========================================

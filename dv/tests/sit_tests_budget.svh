@@ -16,6 +16,40 @@ import "DPI-C" function int sit_model_reference_bits(
   output bit   [47:0] bits
 );
 import "DPI-C" function void sit_model_shadow_unlimited(input int enable);
+import "DPI-C" function int sit_model_variant_add(
+  input int llr_word,
+  input int cfg_set
+);
+import "DPI-C" function int sit_model_variant_reference_bits(
+  input  int        index,
+  input  int        sym_idx,
+  input  int        vec_idx,
+  output bit [47:0] bits
+);
+import "DPI-C" function int sit_model_variant_bits(
+  input  int        index,
+  input  int        sym_idx,
+  input  int        vec_idx,
+  output bit [47:0] bits,
+  output int        erased
+);
+import "DPI-C" function void sit_model_variant_ends(
+  input  int index,
+  output int finished,
+  output int deadline,
+  output int budget,
+  output int stopped_phase1,
+  output int stopped_phase2
+);
+import "DPI-C" function void sit_model_yields(
+  output int yields,
+  output int yield_stops
+);
+import "DPI-C" function void sit_model_variant_yields(
+  input  int index,
+  output int yields,
+  output int yield_stops
+);
 import "DPI-C" function int sit_model_shadow_bits(
   input  int          sym_idx,
   input  int          vec_idx,
@@ -406,6 +440,73 @@ class test_rev19_discarded_matrix extends sit_budget_test;
 endclass
 
 // ============================================================================
+// Yield stops with every context busy
+// ============================================================================
+
+// Soft 16-QAM searches with a clip of 100 at little noise finish phase 1
+// in a few passes and then run far past their first leaf, so at C = 16 all
+// eight contexts are soon busy and the queue head waits. The first symbols
+// have a pool that never runs out, so phase-2 searches give way to the
+// head. The next pool is exhausted part way through, and a symbol under the
+// cap policy follows, whose inactive pool must yield nothing. Every beat is
+// compared with the model.
+class test_pool_yield extends sit_budget_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    int        vectors = int'(env.cfg.NUM_SUBCARRIERS);
+    sit_desc   base = plain(4, 4, MOD_QAM16, 1600, 16, vectors);
+    sit_desc   roomy;
+    sit_desc   tight;
+    sit_desc   capped;
+    sit_symbol sym;
+    int        yields;
+    int        yield_stops;
+    int        pooled_yields;
+    int        finished;
+    int        deadline;
+    int        budget;
+    int        phase1;
+    int        phase2;
+    base.soft_en = 1'b1;
+    roomy = pooled(base, 1000000);
+    tight = pooled(base, reserve(base) + 1500);
+    capped = base.copy();
+    capped.budget_policy = 1;
+    capped.cap = 65535;
+    capped.pool = 1000000;
+
+    switch_channel(roomy, 2, 0);
+    for (int s = 0; s < 2; s++) sym = env.symbol(roomy, 0.05, 0, 1'b0);
+    env.wait_started(sym);
+    env.commit_ok(tight, 2, 1'b0);
+    sym = env.symbol(tight, 0.05, 0, 1'b0);
+    env.drain();
+    sit_model_yields(pooled_yields, yield_stops);
+
+    env.commit_ok(capped, 3, 1'b0);
+    sym = env.symbol(capped, 0.05, 0, 1'b0);
+    env.drain();
+
+    report_pulses();
+    sit_model_yields(yields, yield_stops);
+    sit_model_search_ends(finished, deadline, budget, phase1, phase2);
+    $display(
+        "pool_yield: model %0d yields, %0d searches ended by a yield; %0d finished, %0d deadline stops, %0d budget stops, %0d stopped in phase 1, %0d in phase 2",
+        yields, yield_stops, finished, deadline, budget, phase1, phase2);
+    if (pooled_yields == 0) env.sb.fail("no yield under the pooled policy");
+    if (yields != pooled_yields)
+      env.sb.fail($sformatf("%0d yields under the cap policy", yields - pooled_yields));
+    expect_counter(CNT_BUDGET_IDX, yield_stops, 1'b0);
+    expect_counter(POOL_EXHAUSTED_COUNTER, 1);
+    expect_counter(CNT_LATE_IDX, 0);
+    expect_counter(CNT_MISSING_IDX, 0);
+  endtask
+endclass
+
+// ============================================================================
 // Graceful limits: BER under the default budget
 // ============================================================================
 
@@ -606,6 +707,302 @@ class test_graceful extends sit_budget_test;
 endclass
 
 // ============================================================================
+// Graceful limits target: BER against the search that nothing stops
+// ============================================================================
+
+// 4x4 64-QAM soft output at the recommended LLR operating point (LSB of
+// 1/8 nat, clip 127, MMSE off), with every budget field at its reset value.
+// Symbols of 1,024 vectors start exactly 6,400 cycles apart at C = 6 on one
+// Rayleigh channel (entries CN(0, 0.25)). The reference is the model's
+// search of the same prepared vector that no deadline, cap or pool ends,
+// whose decision is exhaustive ML under the fixed-point metric. Further
+// models take the same stimulus at every clip of the graceful-limits table,
+// the recommended one included, and at the recommended clip with MMSE
+// against their own unstopped search. Their figures come from the model
+// alone and are printed as such.
+class test_graceful_target extends sit_budget_test;
+  string             target_name;
+  real               snr_points        [$];
+  int                symbols_per_point;
+  int                offer_period;
+  real               ratio_limit;
+  int                llr_scale;
+  int                llr_clip;
+  int                model_scale       [$];
+  int                model_clip        [$];
+  int                model_mmse        [$];
+
+  int                point_of[int];
+  sit_symbol         sent[int];
+  bit        [ 31:0] seen_user         [$];
+  bit        [383:0] seen_data         [$];
+  int                bits              [$];
+  int                errors            [$];
+  int                ref_errors        [$];
+  int                erased            [$];
+  int                early             [$];
+  int                model_errors      [8] [8];
+  int                model_erased      [8] [8];
+  int                model_ref_errors  [8] [8];
+  int                unreferenced;
+
+  function new(sit_env test_env, string name);
+    super.new(test_env);
+    target_name = name;
+    snr_points = '{22.0, 24.0, 26.0};
+    symbols_per_point = 2;
+    offer_period = 6400;
+    ratio_limit = 1.2;
+    llr_scale = 2048;
+    llr_clip = 127;
+    model_scale = '{4096, 2048, 1024, 256, 2048};
+    model_clip = '{127, 127, 127, 100, 127};
+    model_mmse = '{0, 0, 0, 0, 1};
+  endfunction
+
+  task watch();
+    forever begin
+      @(posedge env.ctl.clk);
+      if (env.ctl.live() && env.out_vif.tvalid && env.out_vif.tready) begin
+        seen_user.push_back(env.out_vif.tuser);
+        seen_data.push_back(env.out_vif.tdata);
+      end
+    end
+  endtask
+
+  function real nats(int scale, int clip);
+    return real'(clip) * 256.0 / real'(scale);
+  endfunction
+
+  function void score(bit [31:0] tuser, bit [383:0] tdata);
+    int               sym = int'(tuser[15:0]);
+    int               vec = int'(tuser[25:16]);
+    int               point;
+    bit        [47:0] ref_bits;
+    bit        [47:0] model_bits               [$];
+    bit        [47:0] model_refs               [$];
+    int               model_gone               [$];
+    sit_vector        vector;
+    if (!point_of.exists(sym)) return;
+    point  = point_of[sym];
+    vector = sent[sym].vectors[vec];
+    if (sit_model_reference_bits(sym, vec, ref_bits) == 0) begin
+      unreferenced++;
+      return;
+    end
+    foreach (model_scale[v]) begin
+      bit [47:0] variant_bits;
+      int        variant_erased;
+      if (sit_model_variant_bits(v, sym, vec, variant_bits, variant_erased) == 0) begin
+        unreferenced++;
+        return;
+      end
+      model_bits.push_back(variant_bits);
+      model_gone.push_back(variant_erased);
+      if (model_mmse[v] != 0 && sit_model_variant_reference_bits(
+              v, sym, vec, variant_bits
+          ) == 0) begin
+        unreferenced++;
+        return;
+      end
+      model_refs.push_back((model_mmse[v] != 0) ? variant_bits : ref_bits);
+    end
+
+    if (tuser[26]) erased[point]++;
+    else if (tuser[28]) early[point]++;
+    foreach (model_gone[v]) if (model_gone[v] != 0) model_erased[point][v]++;
+    for (int b = 0; b < 48; b++) begin
+      byte value;
+      if (vector.tx_bit[b] < 0) continue;
+      value = byte'(tdata[8*b+:8]);
+      bits[point]++;
+      if (tuser[26] || value == 0 || int'(value < 0) != vector.tx_bit[b]) errors[point]++;
+      if (int'(ref_bits[b]) != vector.tx_bit[b]) ref_errors[point]++;
+      foreach (model_bits[v]) begin
+        if (model_gone[v] != 0 || int'(model_bits[v][b]) != vector.tx_bit[b])
+          model_errors[point][v]++;
+        if (int'(model_refs[v][b]) != vector.tx_bit[b]) model_ref_errors[point][v]++;
+      end
+    end
+  endfunction
+
+  // CFG keeps its reset budget field, and CAP and POOL are never written
+  task program_descriptor(sit_desc desc, int cfg_reset, int apply_idx, bit new_channel);
+    int mod_word = 0;
+    bit slverr;
+    for (int k = 0; k < 4; k++) mod_word |= (desc.modulation[k] & 7) << (4 * k);
+    env.write(REG_CFG,
+              (desc.n_streams & 7) | ((desc.n_antennas & 'hF) << 4)
+              | (int'(desc.mmse_en) << 8) | (int'(desc.soft_en) << 9) | (cfg_reset & 'h3000));
+    env.write(REG_MOD, mod_word);
+    for (int k = 0; k < 4; k++) env.write(REG_SIGMA2_0 + 4 * k, desc.sigma2[k] & 'hFFFFF);
+    env.write(REG_LLR, (desc.llr_scale & 'hFFFF) | ((desc.llr_clip & 'h7F) << 16));
+    env.write(REG_LATENCY, desc.latency_d & 'hFFFF);
+    env.write(REG_CADENCE, (desc.cadence_c & 'hFF) | ((desc.n_vec & 'h7FF) << 16));
+    env.apb.write(REG_COMMIT, (apply_idx & 'hFFFF) | (int'(new_channel) << 16), slverr);
+    if (slverr)
+      env.sb.fail($sformatf("commit with the default budget refused: %s", desc.describe()));
+  endtask
+
+  task body();
+    int          vectors = int'(env.cfg.NUM_SUBCARRIERS);
+    sit_desc     base = plain(4, 4, MOD_QAM64, 2000, 6, vectors);
+    sit_matrix   matrices                                        [$];
+    sit_symbol   previous;
+    int          cfg_reset;
+    int          cap;
+    int          pool;
+    int          deadline_stops;
+    int          budget_stops;
+    int          finished;
+    int          model_deadline;
+    int          model_budget;
+    int          stopped_phase1;
+    int          stopped_phase2;
+    int          yields;
+    int          yield_stops;
+    real         ber;
+    real         ref_ber;
+    real         ratio;
+    int unsigned started_at;
+
+    // Runs to the end so that the figures are printed even when beats
+    // differ from the model; every difference still counts as an error.
+    env.sb.max_errors = 1 << 30;
+
+    sit_model_keep_reference(1);
+    env.reset();
+    foreach (model_scale[v])
+      void'(sit_model_variant_add(
+          (model_scale[v] & 'hFFFF) | ((model_clip[v] & 'h7F) << 16), model_mmse[v] << 8
+      ));
+    env.program_labels();
+
+    base.soft_en   = 1'b1;
+    base.mmse_en   = 1'b0;
+    base.llr_scale = llr_scale;
+    base.llr_clip  = llr_clip;
+    env.read(REG_CFG, cfg_reset);
+    env.read(REG_CAP, cap);
+    env.read(REG_POOL, pool);
+    base.budget_policy = (cfg_reset >> 12) & 3;
+    base.cap = cap;
+    base.pool = pool;
+    started_at = env.ctl.cycle;
+    fork
+      watch();
+    join_none
+
+    foreach (snr_points[p]) begin
+      sit_desc desc = base.copy();
+      real     noise_power = 1.0 / $pow(10.0, snr_points[p] / 10.0);
+      real     noise = $sqrt(noise_power / 2.0);
+      foreach (desc.sigma2[k]) desc.sigma2[k] = int'(noise_power * 65536.0 + 0.5);
+      bits.push_back(0);
+      errors.push_back(0);
+      ref_errors.push_back(0);
+      erased.push_back(0);
+      early.push_back(0);
+      program_descriptor(desc, cfg_reset, env.next_sym, p == 0);
+      if (p == 0) begin
+        env.new_channel(vectors, 2, matrices);
+        env.upload(matrices);
+        env.use_channel(matrices);
+      end
+      $display("graceful target: SNR %0.1f dB, %s, scale %0d", snr_points[p], desc.describe(),
+               desc.llr_scale);
+      for (int s = 0; s < symbols_per_point; s++) begin
+        sit_symbol sym;
+        int        gap = 0;
+
+        // A beat queued after the rising edge of cycle c transfers in
+        // cycle c + 1 + gap, so the start lands one period after the last
+        if (previous != null) begin
+          env.wait_started(previous);
+          env.wait_source_idle();
+          @(posedge env.ctl.clk);
+          gap = int'(previous.t0 + offer_period - env.ctl.cycle) - 1;
+          if (gap < 0) gap = 0;
+        end
+        sym = env.symbol(desc, noise, 0, 1'b0, gap);
+        point_of[sym.sym_idx] = p;
+        sent[sym.sym_idx] = sym;
+        previous = sym;
+      end
+      env.wait_started(previous);
+    end
+    env.drain();
+    foreach (seen_user[i]) score(seen_user[i], seen_data[i]);
+
+    env.read(REG_COUNTER_0 + 4 * CNT_DEADLINE_IDX, deadline_stops);
+    env.read(REG_COUNTER_0 + 4 * CNT_BUDGET_IDX, budget_stops);
+    sit_model_search_ends(finished, model_deadline, model_budget, stopped_phase1, stopped_phase2);
+    sit_model_yields(yields, yield_stops);
+    $display(
+        "graceful target (make test, %s): block counters deadline=%0d budget=%0d; model searches %0d finished, %0d deadline stops, %0d budget stops (%0d by a yield, %0d yields), %0d stopped in phase 1, %0d in phase 2",
+        target_name, deadline_stops, budget_stops, finished, model_deadline, model_budget,
+        yield_stops, yields, stopped_phase1, stopped_phase2);
+
+    foreach (snr_points[p]) begin
+      ber = (bits[p] == 0) ? 0.0 : real'(errors[p]) / real'(bits[p]);
+      ref_ber = (bits[p] == 0) ? 0.0 : real'(ref_errors[p]) / real'(bits[p]);
+      ratio = (ref_errors[p] == 0) ? 0.0 : real'(errors[p]) / real'(ref_errors[p]);
+      $display(
+          "graceful target (make test, %s): SNR %0.1f dB, clip %0.1f nats, %0d bits, block BER %0.5f (%0d errors, %0d erased, %0d early-stop beats), unstopped search BER %0.5f (%0d errors), ratio %0.3f, limit %0.1f",
+          target_name, snr_points[p], nats(llr_scale, llr_clip), bits[p], ber, errors[p],
+          erased[p], early[p], ref_ber, ref_errors[p], ratio, ratio_limit);
+      foreach (model_scale[v]) begin
+        real model_ber = (bits[p] == 0) ? 0.0 : real'(model_errors[p][v]) / real'(bits[p]);
+        real model_ref_ber = (bits[p] == 0) ? 0.0 : real'(model_ref_errors[p][v]) / real'(bits[p]);
+        real model_ratio = (model_ref_errors[p][v] == 0) ? 0.0 :
+            real'(model_errors[p][v]) / real'(model_ref_errors[p][v]);
+        $display(
+            "graceful target (make test, %s): SNR %0.1f dB, model only, clip %0.1f nats (scale %0d, clip %0d), MMSE %s, BER %0.5f (%0d errors, %0d erased), unstopped search BER %0.5f (%0d errors), ratio %0.3f",
+            target_name, snr_points[p], nats(model_scale[v], model_clip[v]), model_scale[v],
+            model_clip[v], model_mmse[v] ? "on" : "off", model_ber, model_errors[p][v],
+            model_erased[p][v], model_ref_ber, model_ref_errors[p][v], model_ratio);
+      end
+      if (ref_ber < 1e-3 || ref_ber > 1e-1)
+        env.sb.fail($sformatf(
+                    "SNR %0.1f dB: reference BER %0.5f outside 1e-3 to 1e-1", snr_points[p], ref_ber
+                    ));
+      if (ref_errors[p] < 100)
+        env.sb.fail(
+            $sformatf(
+            "SNR %0.1f dB: %0d reference errors, fewer than 100", snr_points[p], ref_errors[p]));
+      if (ref_errors[p] == 0 || ratio > ratio_limit)
+        env.sb.fail($sformatf(
+                    "target missed: SNR %0.1f dB, BER ratio %0.3f above %0.1f",
+                    snr_points[p],
+                    ratio,
+                    ratio_limit
+                    ));
+    end
+    foreach (model_scale[v]) begin
+      int variant_finished;
+      int variant_deadline;
+      int variant_budget;
+      int variant_phase1;
+      int variant_phase2;
+      int variant_yields;
+      int variant_yield_stops;
+      sit_model_variant_ends(v, variant_finished, variant_deadline, variant_budget, variant_phase1,
+                             variant_phase2);
+      sit_model_variant_yields(v, variant_yields, variant_yield_stops);
+      $display(
+          "graceful target (make test, %s): model only, clip %0.1f nats, MMSE %s: %0d searches finished, %0d deadline stops, %0d budget stops (%0d by a yield, %0d yields), %0d stopped in phase 1, %0d in phase 2",
+          target_name, nats(model_scale[v], model_clip[v]), model_mmse[v] ? "on" : "off",
+          variant_finished, variant_deadline, variant_budget, variant_yield_stops, variant_yields,
+          variant_phase1, variant_phase2);
+    end
+    $display("graceful target (make test, %s): %0d simulated cycles", target_name,
+             env.ctl.cycle - started_at);
+    if (unreferenced != 0)
+      env.sb.fail($sformatf("%0d beats without a model reference", unreferenced));
+  endtask
+endclass
+
+// ============================================================================
 // Test names
 // ============================================================================
 
@@ -639,8 +1036,16 @@ function automatic sit_test sit_make_budget_test(string name, sit_env env);
       test_rev19_discarded_matrix t = new(env);
       return t;
     end
+    "pool_yield": begin
+      test_pool_yield t = new(env);
+      return t;
+    end
     "graceful_qam64_4x4": begin
       test_graceful t = new(env, name);
+      return t;
+    end
+    "graceful_target_qam64_4x4": begin
+      test_graceful_target t = new(env, name);
       return t;
     end
     default: return null;
