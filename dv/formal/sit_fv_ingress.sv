@@ -139,13 +139,44 @@ module sit_fv_ingress
   // Reference admission rules
   // ==========================================================================
 
+  logic               offered_start;
+  logic               admitted;
+  logic               rules_hold;
+  logic               idle_q;
+  logic [CYCLE_W-1:0] first_q;
+  logic [        1:0] stale_q;
+
+  sit_fv_ingress_ref #(
+      .CYCLE_W   (CYCLE_W),
+      .HOLD_DEPTH(HOLD_DEPTH)
+  ) u_ref (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_valid      (s_valid),
+      .s_ready      (s_ready),
+      .s_user       (S_USER_W'(s_user)),
+      .pending      (pending),
+      .path_idle    (u_ingress.chan_idle),
+      .vector_in    (events.vector_in),
+      .vector_out   (vec_valid && vec_ready),
+      .flip         (flip),
+      .upload_start (upload_start),
+      .active_bank  (active_q),
+      .offered_start(offered_start),
+      .admitted     (admitted),
+      .rules_hold   (rules_hold),
+      .idle_q       (idle_q),
+      .first_q      (first_q),
+      .stale_q      (stale_q)
+  );
+
+  // Reference state, named for the lemmas
   logic         [CYCLE_W-1:0] ref_cycle;
   sit_pending_t               pend_q1;
-  sit_pending_t               pend_q2;
   logic                       admit_q1;
   logic                       admit_q2;
+  logic                       same_before;
   logic         [ HOLD_W-1:0] held_q;
-  logic                       idle_q;
   logic         [  SYM_W-1:0] sym_q;
   logic                       applied_q;
   logic         [    D_W-1:0] d_q;
@@ -156,105 +187,39 @@ module sit_fv_ingress
   logic         [    C_W-1:0] cad1_q;
   logic                       live1_q;
   logic                       live2_q;
-
-  logic                       offered_start;
-  logic                       applies;
-  logic                       any_desc;
-  logic                       admitted;
-  logic                       same_now;
-  logic                       same_before;
-  logic         [    D_W-1:0] use_d;
-  logic         [    C_W-1:0] use_c;
-  logic         [ NVEC_W-1:0] use_n;
-  logic         [CYCLE_W-1:0] last_new;
   logic         [CYCLE_W-1:0] gap;
   logic                       rule_spacing;
   logic                       rule_stable;
   logic                       rule_room;
-  logic                       rule_windows;
-  logic                       rule_two;
-  logic                       rule_channel;
-  logic                       rules_hold;
-  logic         [ WIDE_W-1:0] span_any;
 
-  // Two pending values are equal when neither is pending or all fields match
-  function automatic logic pending_equal(input sit_pending_t a, input sit_pending_t b);
-    return (a.pending == b.pending) && (!a.pending || (a == b));
-  endfunction
-
-  assign same_now = pending_equal(pending, pend_q1);
-  assign same_before = pending_equal(pend_q1, pend_q2);
-  assign applies = pending.pending
-      && (!applied_q || (SYM_W'(sym_q - pending.apply_idx) < SYM_W'(2 ** (SYM_W - 1))));
-  assign any_desc = applied_q || pending.pending;
-  assign use_d = applies ? pending.latency_d : d_q;
-  assign use_c = applies ? pending.cadence_c : c_q;
-  assign use_n = applies ? pending.n_vec : n_q;
-  assign last_new = ref_cycle + CYCLE_W'(use_d) + CYCLE_W'(WIDE_W'(use_n - 1'b1) * WIDE_W'(use_c));
-  assign gap = ref_cycle + CYCLE_W'(use_d) - last1_q - CYCLE_W'(cad1_q);
-
-  assign rule_spacing = !admit_q1 && !admit_q2;
-  assign rule_stable = same_now && same_before;
-  assign rule_room = (held_q < HOLD_W'(HOLD_DEPTH));
-  assign rule_windows = !live1_q || !gap[CYCLE_W-1];
-  assign rule_two = !live2_q;
-  assign rule_channel = !(applies && pending.new_channel) || idle_q;
-  assign rules_hold = rule_spacing && rule_stable && rule_room
-      && (!any_desc || (rule_windows && rule_two && rule_channel));
-
-  assign offered_start = !s_user.channel && s_user.sos;
-  assign admitted = s_valid && s_ready && offered_start && any_desc;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ref_cycle <= '0;
-      pend_q1   <= '0;
-      pend_q2   <= '0;
-      admit_q1  <= 1'b0;
-      admit_q2  <= 1'b0;
-      held_q    <= '0;
-      idle_q    <= 1'b1;
-      sym_q     <= '0;
-      applied_q <= 1'b0;
-      d_q       <= '0;
-      c_q       <= '0;
-      n_q       <= '0;
-      last1_q   <= '0;
-      last2_q   <= '0;
-      cad1_q    <= '0;
-      live1_q   <= 1'b0;
-      live2_q   <= 1'b0;
-    end else begin
-      ref_cycle <= ref_cycle + 1'b1;
-      pend_q1   <= pending;
-      pend_q2   <= pend_q1;
-      admit_q1  <= admitted;
-      admit_q2  <= admit_q1;
-      held_q    <= held_q + HOLD_W'(events.vector_in) - HOLD_W'(vec_valid && vec_ready);
-      idle_q    <= !qrd_busy && !chan_wr_busy;
-      if (admitted) begin
-        sym_q   <= sym_q + 1'b1;
-        d_q     <= use_d;
-        c_q     <= use_c;
-        n_q     <= use_n;
-        last1_q <= last_new;
-        last2_q <= last1_q;
-        cad1_q  <= use_c;
-        live1_q <= (last_new != ref_cycle);
-        live2_q <= live1_q && (last1_q != ref_cycle);
-        if (applies) applied_q <= 1'b1;
-      end else begin
-        if (last1_q == ref_cycle) live1_q <= 1'b0;
-        if (last2_q == ref_cycle) live2_q <= 1'b0;
-      end
-    end
-  end
+  assign ref_cycle    = u_ref.cycle_q;
+  assign pend_q1      = u_ref.pend_q1;
+  assign admit_q1     = u_ref.admit_q1;
+  assign admit_q2     = u_ref.admit_q2;
+  assign same_before  = u_ref.same_before;
+  assign held_q       = u_ref.held_q;
+  assign sym_q        = u_ref.sym_q;
+  assign applied_q    = u_ref.applied_q;
+  assign d_q          = u_ref.d_q;
+  assign c_q          = u_ref.c_q;
+  assign n_q          = u_ref.n_q;
+  assign last1_q      = u_ref.last1_q;
+  assign last2_q      = u_ref.last2_q;
+  assign cad1_q       = u_ref.cad1_q;
+  assign live1_q      = u_ref.live1_q;
+  assign live2_q      = u_ref.live2_q;
+  assign gap          = u_ref.gap;
+  assign rule_spacing = u_ref.rule_spacing;
+  assign rule_stable  = u_ref.rule_stable;
+  assign rule_room    = u_ref.rule_room;
 
   // ==========================================================================
   // Environment
   // ==========================================================================
 
   // Every window fits in half the reduced counter range
+  logic [WIDE_W-1:0] span_any;
+
   assign span_any = WIDE_W'(pending.latency_d)
       + WIDE_W'(pending.n_vec) * WIDE_W'(pending.cadence_c);
 
@@ -270,24 +235,14 @@ module sit_fv_ingress
   // ==========================================================================
 
   // Upload on a bank that drains since a flip, until a new upload starts there
-  logic [1:0] stale_q;
-  logic [1:0] stale_seen_q;
-  logic [CYCLE_W-1:0] first_q;
+  logic [        1:0] stale_seen_q;
   logic [CYCLE_W-1:0] since_last1;
 
   assign since_last1 = ref_cycle - last1_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stale_q <= '0;
-      stale_seen_q <= '0;
-      first_q <= '0;
-    end else begin
-      if (flip) stale_q[active_q] <= 1'b1;
-      if (flip) stale_seen_q[active_q] <= 1'b1;
-      if (upload_start) stale_q[!active_q] <= 1'b0;
-      if (admitted) first_q <= ref_cycle + CYCLE_W'(use_d);
-    end
+    if (!rst_n) stale_seen_q <= '0;
+    else if (flip) stale_seen_q[active_q] <= 1'b1;
   end
 
   always_ff @(posedge clk) begin
