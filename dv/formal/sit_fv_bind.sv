@@ -50,7 +50,8 @@ bind sit_reorder sit_fv_reorder_sva u_fv_sva (
     .m_axis_tready(m_axis_tready),
     .m_axis_tdata (m_axis_tdata),
     .m_axis_tuser (m_axis_tuser),
-    .m_axis_tlast (m_axis_tlast)
+    .m_axis_tlast (m_axis_tlast),
+    .drop_event   (events_o.drop)
 );
 
 bind sit_tse sit_fv_tse_sva #(

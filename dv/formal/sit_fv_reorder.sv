@@ -6,7 +6,8 @@ module sit_fv_reorder
   import sit_pkg::*;
 #(
     parameter int unsigned ROB_DEPTH = 4,
-    parameter int unsigned ROB_SLACK = 2
+    parameter int unsigned ROB_SLACK = 2,
+    parameter bit          DROP_ENV  = 1'b0
 ) (
     input logic                       clk,
     input logic                       sym_valid,
@@ -72,9 +73,11 @@ module sit_fv_reorder
   logic [   C_W-1:0] sym_cadence;
   logic [TIME_W-1:0] sym_t_first;
 
+  // The drop task keeps the shortest cadence and lead, so that the port
+  // fills and a drop comes within the depth
   assign sym_n_vec   = NVEC_W'(1) + NVEC_W'(sym_n_extra);
-  assign sym_cadence = C_W'(C_MIN) + C_W'(sym_cadence_extra);
-  assign sym_t_first = cycle_q + TIME_W'(MIN_LEAD) + TIME_W'(sym_lead_extra);
+  assign sym_cadence = C_W'(C_MIN) + (DROP_ENV ? '0 : C_W'(sym_cadence_extra));
+  assign sym_t_first = cycle_q + TIME_W'(MIN_LEAD) + (DROP_ENV ? '0 : TIME_W'(sym_lead_extra));
 
   // Last two admitted symbols, index 1 the newer
   logic          [       1:0]             live_q;
@@ -253,9 +256,11 @@ module sit_fv_reorder
     end
   end
 
-  // One result per vector
+  // One result per vector. The drop task offers the result of W only, so
+  // that every other beat leaves as a missing beat.
   always_comb begin
     if (rst_n && watch_in) assume (!watch_seen_q);
+    if (rst_n && in_valid && DROP_ENV) assume (in_slot == watch_q);
   end
 
   always_ff @(posedge clk) begin
@@ -301,6 +306,10 @@ module sit_fv_reorder
   logic                ready_always_q;
   logic                watch_shown;
   logic                watch_done_q;
+  logic                watch_after;
+  logic                watch_passed_q;
+  logic [         2:0] drops_q;
+  logic [   SYM_W-1:0] skipped;
   logic [M_DATA_W-1:0] tdata_q;
   logic [M_USER_W-1:0] tuser_q;
   logic                tlast_q;
@@ -309,12 +318,22 @@ module sit_fv_reorder
   assign watch_shown = shown && watch_known_q && (user.sym_idx == watch_sym_q) &&
       (user.vec_idx == watch_vec_q);
 
+  // A beat after W in slot order
+  assign watch_after = watch_known_q && (($signed(
+      user.sym_idx - watch_sym_q
+  ) > 0) || ((user.sym_idx == watch_sym_q) && (user.vec_idx > watch_vec_q)));
+
+  // Symbols left out between the previous beat and this one
+  assign skipped = any_shown_q ? (user.sym_idx - prev_sym_q - SYM_W'(prev_last_q)) : user.sym_idx;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_q         <= 1'b0;
       any_shown_q    <= 1'b0;
       ready_always_q <= 1'b1;
       watch_done_q   <= 1'b0;
+      watch_passed_q <= 1'b0;
+      drops_q        <= '0;
     end else begin
       held_q  <= tvalid && !tready;
       tdata_q <= tdata;
@@ -328,6 +347,9 @@ module sit_fv_reorder
         prev_last_q <= tlast;
       end
       if (watch_shown) watch_done_q <= 1'b1;
+      if (shown && watch_after) watch_passed_q <= 1'b1;
+      if (shown) drops_q <= '0;
+      else if (events.drop && (drops_q != '1)) drops_q <= drops_q + 1'b1;
     end
   end
 
@@ -363,9 +385,23 @@ module sit_fv_reorder
         end
       end
 
+      // Every drop takes exactly one whole symbol
+      if (shown) a_drop_count : assert (skipped == SYM_W'(drops_q));
+
+      // W is left out only with the rest of its symbol, by a drop
+      if (shown && watch_after && !watch_done_q && !watch_passed_q) begin
+        a_watch_skip :
+        assert (user.prev_dropped && (user.vec_idx == '0) && (user.sym_idx != watch_sym_q));
+      end
+
+      // No other beat carries the result of W
+      if (shown && !user.missing && (tdata[SLOT_W-1:0] == watch_q)) begin
+        a_watch_foreign : assert (watch_shown);
+      end
+
       // The watched slot leaves at most once, with its own result
       if (watch_shown) begin
-        a_watch_once : assert (!watch_done_q);
+        a_watch_once : assert (!watch_done_q && !watch_passed_q);
         a_watch_last : assert (tlast == watch_last_q);
         if (watch_written_q) begin
           a_watch_data : assert (!user.missing && (tdata[SLOT_W-1:0] == watch_q));
@@ -395,6 +431,7 @@ module sit_fv_reorder
       c_drop_shown : cover (shown && user.prev_dropped);
       c_watch_after_drop : cover (watch_shown && watch_written_q && user.prev_dropped);
       c_second_symbol : cover (shown && (user.sym_idx == 16'd1) && tlast && ready_always_q);
+      c_watch_dropped : cover (shown && watch_after && !watch_done_q && !watch_passed_q);
     end
   end
 

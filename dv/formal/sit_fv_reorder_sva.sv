@@ -27,7 +27,8 @@ module sit_fv_reorder_sva
     input logic                       m_axis_tready,
     input logic [       M_DATA_W-1:0] m_axis_tdata,
     input logic [       M_USER_W-1:0] m_axis_tuser,
-    input logic                       m_axis_tlast
+    input logic                       m_axis_tlast,
+    input logic                       drop_event
 );
 
   localparam int unsigned LATE_LIMIT = 6;
@@ -66,6 +67,8 @@ module sit_fv_reorder_sva
   logic                           prev_last_q;
   logic                           ready_always_q;
   logic                           accept;
+  logic             [        2:0] drops_q;
+  logic             [  SYM_W-1:0] skipped;
 
   function automatic logic [31:0] digest(input logic [LLR_COUNT*LLR_W-1:0] llr);
     logic [31:0] value;
@@ -83,6 +86,7 @@ module sit_fv_reorder_sva
   assign in_entry = in_slot[ENTRY_W-1:0];
   assign shown_entry = shown_slot[ENTRY_W-1:0];
   assign shown_written = written_q[shown_entry] && (slot_q[shown_entry] == shown_slot);
+  assign skipped = any_shown_q ? (user.sym_idx - prev_sym_q - SYM_W'(prev_last_q)) : user.sym_idx;
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     always_ff @(posedge clk or negedge rst_n) begin
@@ -106,6 +110,7 @@ module sit_fv_reorder_sva
       held_q         <= 1'b0;
       any_shown_q    <= 1'b0;
       ready_always_q <= 1'b1;
+      drops_q        <= '0;
     end else begin
       if (sym_valid_i) begin
         symbols_q[sym_idx[SYMBOL_W-1:0]] <= '{
@@ -117,6 +122,8 @@ module sit_fv_reorder_sva
       end
       held_q <= m_axis_tvalid && !m_axis_tready;
       if (!m_axis_tready) ready_always_q <= 1'b0;
+      if (shown) drops_q <= '0;
+      else if (drop_event && (drops_q != '1)) drops_q <= drops_q + 1'b1;
       if (shown) begin
         any_shown_q <= 1'b1;
         prev_sym_q  <= user.sym_idx;
@@ -138,6 +145,8 @@ module sit_fv_reorder_sva
                    (!any_shown_q || $signed(
       user.sym_idx - prev_sym_q
   ) > 0));
+  a_rob_drop_count :
+  assert property (@(posedge clk) disable iff (!rst_n) shown |-> skipped == SYM_W'(drops_q));
   a_rob_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
                    shown && !user.prev_dropped && !any_shown_q |->
