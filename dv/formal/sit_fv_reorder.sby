@@ -18,7 +18,7 @@ bmc: depth 22
 drop: mode bmc
 drop: depth 27
 cover: mode cover
-cover: depth 32
+cover: depth 20
 drop_cover: mode cover
 drop_cover: depth 27
 

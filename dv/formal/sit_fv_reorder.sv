@@ -424,14 +424,17 @@ module sit_fv_reorder
   // Reachability of the proved cases
   // ==========================================================================
 
+  // Drops are covered in the drop task only, where they come soonest
   always_ff @(posedge clk) begin
     if (rst_n) begin
       c_watch_written : cover (watch_shown && watch_written_q && ready_always_q);
       c_watch_missing : cover (watch_shown && !watch_written_q);
-      c_drop_shown : cover (shown && user.prev_dropped);
-      c_watch_after_drop : cover (watch_shown && watch_written_q && user.prev_dropped);
       c_second_symbol : cover (shown && (user.sym_idx == 16'd1) && tlast && ready_always_q);
-      c_watch_dropped : cover (shown && watch_after && !watch_done_q && !watch_passed_q);
+      if (DROP_ENV) begin
+        c_drop_shown : cover (shown && user.prev_dropped);
+        c_watch_after_drop : cover (watch_shown && watch_written_q && user.prev_dropped);
+        c_watch_dropped : cover (shown && watch_after && !watch_done_q && !watch_passed_q);
+      end
     end
   end
 
