@@ -9,6 +9,7 @@ bind sit_sched sit_fv_sched_sva #(
 ) u_fv_sva (
     .clk            (clk),
     .rst_n          (rst_n),
+    .cycle_i        (cycle_i),
     .vec_valid_i    (vec_valid_i),
     .vec_ready_o    (vec_ready_o),
     .vec_tag        (vec_i.tag),
@@ -16,6 +17,7 @@ bind sit_sched sit_fv_sched_sva #(
     .load_engine_o  (load_engine_o),
     .load_ctx_o     (load_ctx_o),
     .load_tag       (load_o.tag),
+    .load_levels    (load_o.n_levels),
     .ers_valid_o    (ers_valid_o),
     .ers_ready_i    (ers_ready_i),
     .ers_tag        (ers_o.head.tag),
@@ -82,5 +84,9 @@ bind sit_tse sit_fv_tse_sva #(
     .choice(choice),
     .exp_valid(exp_valid),
     .exp_ctx(exp_ctx),
-    .exp_level(exp_level)
+    .exp_level(exp_level),
+    .leaf_q(leaf_q),
+    .soft_q(soft_q),
+    .bound_q(bound_q),
+    .res_no_leaf(res_o.head.no_leaf)
 );

@@ -10,6 +10,8 @@ progress_bmc progress bmc
 order_cover order cover
 pool_bmc pool bmc
 pool_cover pool cover
+deadline_prove deadline
+deadline_cover deadline
 
 [options]
 prove: mode prove
@@ -19,9 +21,15 @@ pool_bmc: depth 24
 cover: mode cover
 cover: depth 24
 pool_cover: depth 24
+deadline_prove: mode prove
+deadline_prove: depth 4
+deadline_cover: mode cover
+deadline_cover: depth 16
 
 [engines]
 prove: abc pdr
+deadline_prove: smtbmc bitwuzla
+deadline_cover: smtbmc yices
 bmc: abc bmc3
 cover: smtbmc yices
 
@@ -32,11 +40,14 @@ progress: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=1 sit_pkg.sv sit_f
 # free values, so ordering and ownership hold whatever the times are.
 order: cutpoint w:u_sched.late w:u_sched.gate_open w:u_sched.stop_hit
 progress: cutpoint w:u_sched.late w:u_sched.stop_hit
-# The pool proof runs one engine of two contexts with the engine contract
-# of the wrapper, because with two engines a run to depth 30 did not finish
-# within 25 minutes.
-pool: read_slang -D FORMAL --top sit_fv_sched -G ENGINES=1 -G FRIENDLY=1 -G POOL_ENV=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_sched.sv
+# The pool proof runs two engines of two contexts with the engine contract
+# of the wrapper.
+pool: read_slang -D FORMAL --top sit_fv_sched -G ENGINES=2 -G FRIENDLY=1 -G POOL_ENV=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_sched.sv
 pool: cutpoint w:u_sched.late w:u_sched.stop_hit
+# The deadline proof keeps the late test and the stop compare exact and
+# leaves only the slot gate free.
+deadline: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 -G DEADLINE=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_sched.sv
+deadline: cutpoint w:u_sched.gate_open
 # The prepare products carry no control and are cut to keep the model small
 cutpoint w:u_sched.u_prepare.s4_g_prod w:u_sched.u_prepare.s4_a_prod w:u_sched.u_prepare.s4_scale
 cutpoint w:u_sched.u_prepare.s6_an_prod w:u_sched.u_prepare.s6_center_prod

@@ -10,6 +10,7 @@ module sit_fv_sched
     parameter int unsigned QUEUE_DEPTH = 4,
     parameter bit          FRIENDLY    = 1'b0,
     parameter bit          POOL_ENV    = 1'b0,
+    parameter bit          DEADLINE    = 1'b0,
     parameter int unsigned FLOOR       = 7 * ENGINES - 1 + ENGINES * CONTEXTS * LEVELS
 ) (
     input logic                                       clk,
@@ -47,6 +48,7 @@ module sit_fv_sched
   localparam int unsigned TOTAL = ENGINES * CONTEXTS;
   localparam int unsigned ENGINE_W = $clog2(ENGINES + 1);
   localparam int unsigned PROGRESS_BOUND = 12;
+  localparam bit ORDER = !DEADLINE;
 
   logic                   rst_n;
   // The derived reset drives the asynchronous reset of the unit
@@ -341,7 +343,7 @@ module sit_fv_sched
   // ==========================================================================
 
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (ORDER && rst_n) begin
       // Every vector leaves once, after every vector accepted before it
       if (leave) begin
         a_mark_legal : assert (leave_mark inside {MARK_NONE, MARK_A, MARK_B});
@@ -368,7 +370,7 @@ module sit_fv_sched
   // A deadline stop only reaches a busy context
   for (genvar index = 0; index < TOTAL; index++) begin : g_stop_check
     always_ff @(posedge clk) begin
-      if (rst_n) begin
+      if (ORDER && rst_n) begin
         if (stop[index/CONTEXTS][index%CONTEXTS].deadline) a_stop_busy : assert (busy_q[index]);
         if (stop[index/CONTEXTS][index%CONTEXTS].budget) a_budget_busy : assert (busy_q[index]);
         if (!POOL_ENV) a_no_budget_stop : assert (!stop[index/CONTEXTS][index%CONTEXTS].budget);
@@ -399,11 +401,151 @@ module sit_fv_sched
   end
 
   // ==========================================================================
+  // Deadline margin
+  // ==========================================================================
+
+  // Every load comes no later than t_disp of its vector, and its deadline
+  // pulse comes at t_stop, so a context holds its vector for at least
+  // L_leaf(L) = 16 + 4L cycles before the pulse. Both times are taken from
+  // the slot time that the load carries.
+  localparam int unsigned DISP_LEAD = L_TAIL + LEAF_BASE;
+
+  typedef struct packed {
+    sit_ctx_load_t     load;
+    logic              chan_bad;
+    logic [TIME_W-1:0] t_disp;
+    logic [TIME_W-1:0] t_stop_early;
+  } head_t;
+
+  function automatic logic [TIME_W-1:0] disp_time(input logic [TIME_W-1:0] t_slot,
+                                                  input logic [3:0] levels);
+    return t_slot - TIME_W'(DISP_LEAD) - TIME_W'(4 * levels);
+  endfunction
+
+  function automatic logic head_times(input head_t entry);
+    return (entry.t_disp == disp_time(entry.load.tag.t_slot, entry.load.n_levels)) &&
+        (entry.t_stop_early == entry.load.tag.t_slot - TIME_W'(L_TAIL + 1));
+  endfunction
+
+  logic [TIME_W-1:0] load_disp;
+  assign load_disp = disp_time(load.tag.t_slot, load.n_levels);
+
+  always_ff @(posedge clk) begin
+    if (DEADLINE && rst_n && load_valid) begin
+      a_disp_in_time : assert ($signed(load_disp - cycle_q) >= 0);
+      c_load_at_disp : cover (cycle_q == load_disp);
+    end
+  end
+
+  for (genvar index = 0; index < TOTAL; index++) begin : g_margin
+    logic              loaded_q;
+    logic [TIME_W-1:0] slot_time_q;
+    logic [TIME_W-1:0] load_time_q;
+    logic [       3:0] levels_q;
+    logic [TIME_W-1:0] margin;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        loaded_q <= 1'b0;
+      end else if (load_hot[index]) begin
+        loaded_q    <= 1'b1;
+        slot_time_q <= load.tag.t_slot;
+        load_time_q <= cycle_q;
+        levels_q    <= load.n_levels;
+      end
+    end
+
+    assign margin = cycle_q - TIME_W'(LEAF_BASE) - TIME_W'(4 * levels_q) - load_time_q;
+
+    always_ff @(posedge clk) begin
+      if (DEADLINE && rst_n && stop[index/CONTEXTS][index%CONTEXTS].deadline) begin
+        a_stop_at_deadline : assert (loaded_q && (cycle_q == slot_time_q - TIME_W'(L_TAIL)));
+        a_stop_margin : assert ($signed(margin) >= 0);
+      end
+    end
+
+    // Lemmas for the induction
+    always_ff @(posedge clk) begin
+      if (DEADLINE && rst_n) begin
+        if (loaded_q) begin
+          l_stop_time : assert (u_sched.stop_time[index] == slot_time_q - TIME_W'(L_TAIL + 1));
+          l_load_time : assert ($signed(disp_time(slot_time_q, levels_q) - load_time_q) >= 0);
+        end
+        if (u_sched.armed[index] || u_sched.stop_q[index]) l_armed_loaded : assert (loaded_q);
+        if (u_sched.stop_q[index]) begin
+          l_stop_cycle : assert (cycle_q == u_sched.stop_time[index] + 1'b1);
+        end
+      end
+    end
+  end
+
+  // Timing fields travel with each vector through the prepare stages and the
+  // head buffer
+  always_ff @(posedge clk) begin
+    if (DEADLINE && rst_n) begin
+      if (u_sched.u_prepare.s2_valid) begin
+        l_s2 :
+        assert ((u_sched.u_prepare.s2.t_base
+                        == u_sched.u_prepare.s2.vec.tag.t_slot - TIME_W'(DISP_LEAD))
+                       && (u_sched.u_prepare.s2.t_stop_early
+                           == u_sched.u_prepare.s2.vec.tag.t_slot - TIME_W'(L_TAIL + 1)));
+      end
+      if (u_sched.u_prepare.s3_valid) begin
+        l_s3 :
+        assert ((u_sched.u_prepare.s3_side.t_disp == disp_time(
+            u_sched.u_prepare.s3_side.tag.t_slot, u_sched.u_prepare.s3_side.levels
+        )) && (u_sched.u_prepare.s3_side.t_stop_early ==
+               u_sched.u_prepare.s3_side.tag.t_slot - TIME_W'(L_TAIL + 1)));
+      end
+      if (u_sched.u_prepare.s4_valid) begin
+        l_s4 :
+        assert ((u_sched.u_prepare.s4_side.t_disp == disp_time(
+            u_sched.u_prepare.s4_side.tag.t_slot, u_sched.u_prepare.s4_side.levels
+        )) && (u_sched.u_prepare.s4_side.t_stop_early ==
+               u_sched.u_prepare.s4_side.tag.t_slot - TIME_W'(L_TAIL + 1)));
+      end
+      if (u_sched.u_prepare.s5_valid) begin
+        l_s5 :
+        assert ((u_sched.u_prepare.s5_side.t_disp == disp_time(
+            u_sched.u_prepare.s5_side.tag.t_slot, u_sched.u_prepare.s5_side.levels
+        )) && (u_sched.u_prepare.s5_side.t_stop_early ==
+               u_sched.u_prepare.s5_side.tag.t_slot - TIME_W'(L_TAIL + 1)));
+      end
+      if (u_sched.u_prepare.s6_valid) begin
+        l_s6 :
+        assert ((u_sched.u_prepare.s6_side.t_disp == disp_time(
+            u_sched.u_prepare.s6_side.tag.t_slot, u_sched.u_prepare.s6_side.levels
+        )) && (u_sched.u_prepare.s6_side.t_stop_early ==
+               u_sched.u_prepare.s6_side.tag.t_slot - TIME_W'(L_TAIL + 1)));
+      end
+      if (load_valid) begin
+        l_load_stop : assert (u_sched.stop_early_q == load.tag.t_slot - TIME_W'(L_TAIL + 1));
+      end
+      l_head_ptr :
+      assert ((u_sched.u_head.count <= 3'd4)
+              && (u_sched.u_head.write_ptr == 2'(u_sched.u_head.read_ptr + u_sched.u_head.count)));
+      l_load_index :
+      assert (32'(u_sched.load_index) == 32'(load_engine) * CONTEXTS + 32'(load_ctx));
+    end
+  end
+
+  for (genvar entry = 0; entry < 4; entry++) begin : g_head_lemma
+    head_t stored;
+    assign stored = head_t'(u_sched.u_head.entries[entry]);
+
+    always_ff @(posedge clk) begin
+      if (DEADLINE && rst_n && (2'(entry - u_sched.u_head.read_ptr) < u_sched.u_head.count)) begin
+        l_head : assert (head_times(stored));
+      end
+    end
+  end
+
+  // ==========================================================================
   // Reachability of the proved cases
   // ==========================================================================
 
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (ORDER && rst_n) begin
       c_a_erased : cover (ers_new && (leave_mark == MARK_A));
       c_b_loaded : cover (load_valid && (leave_mark == MARK_B) && a_out_q);
       c_queue_full : cover (!vec_ready && a_in_q && !a_out_q);
@@ -412,6 +554,9 @@ module sit_fv_sched
         c_budget_stop : cover (budget_pulse != '0);
         c_pass_after_stop : cover ((pass_hot & budget_q) != '0);
         c_leaf_after_exhaustion : cover (u_sched.pool_exhausted != '0 && first_leaf != '0);
+        c_two_pools :
+        cover ((&u_sched.pool_active) && (u_sched.pool_exhausted != '0)
+               && (|(u_sched.member & ~u_sched.ctx_pool)) && (|(u_sched.member & u_sched.ctx_pool)));
       end
     end
   end

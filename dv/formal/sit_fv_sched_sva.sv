@@ -1,5 +1,5 @@
 // ============================================================================
-// sit_fv_sched_sva.sv : Dispatch order, ownership and pool assertions
+// sit_fv_sched_sva.sv : Dispatch order, ownership, deadline and pool checks
 // ============================================================================
 
 module sit_fv_sched_sva
@@ -11,6 +11,7 @@ module sit_fv_sched_sva
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
+    input logic      [           TIME_W-1:0]               cycle_i,
     input logic                                            vec_valid_i,
     input logic                                            vec_ready_o,
     input sit_tag_t                                        vec_tag,
@@ -18,6 +19,7 @@ module sit_fv_sched_sva
     input logic      [$clog2(ENGINES+1)-1:0]               load_engine_o,
     input logic      [                  1:0]               load_ctx_o,
     input sit_tag_t                                        load_tag,
+    input logic      [                  3:0]               load_levels,
     input logic                                            ers_valid_o,
     input logic                                            ers_ready_i,
     input sit_tag_t                                        ers_tag,
@@ -36,6 +38,7 @@ module sit_fv_sched_sva
   localparam int unsigned SPAN = QUEUE_DEPTH + 8;
   localparam int unsigned SPAN_W = $clog2(SPAN + 1);
   localparam int unsigned PROGRESS_BOUND = 12;
+  localparam int unsigned DISP_LEAD = L_TAIL + LEAF_BASE;
 
   // Largest overshoot of a pool below its reserve: the exhausting cycle, six
   // cycles of passes up to the obeyed pulse, and L passes of every context
@@ -98,7 +101,43 @@ module sit_fv_sched_sva
   a_sched_progress :
   assert property (@(posedge clk) disable iff (!rst_n) idle_q <= 5'(PROGRESS_BOUND));
 
+  // Latest dispatch time of the load, from its own slot time
+  function automatic logic [TIME_W-1:0] disp_time(input logic [TIME_W-1:0] t_slot,
+                                                  input logic [3:0] levels);
+    return t_slot - TIME_W'(DISP_LEAD) - TIME_W'(4 * levels);
+  endfunction
+
+  a_sched_disp_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid_o |-> $signed(
+      disp_time(load_tag.t_slot, load_levels) - cycle_i
+  ) >= 0);
+
   for (genvar index = 0; index < TOTAL; index++) begin : g_stop
+    logic              loaded_q;
+    logic [TIME_W-1:0] slot_time_q;
+    logic [TIME_W-1:0] load_time_q;
+    logic [       3:0] levels_q;
+    logic [TIME_W-1:0] margin;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        loaded_q <= 1'b0;
+      end else if (load_valid_o && (32'(load_engine_o) * CONTEXTS + 32'(load_ctx_o) == index)) begin
+        loaded_q    <= 1'b1;
+        slot_time_q <= load_tag.t_slot;
+        load_time_q <= cycle_i;
+        levels_q    <= load_levels;
+      end
+    end
+
+    assign margin = cycle_i - TIME_W'(LEAF_BASE) - TIME_W'(4 * levels_q) - load_time_q;
+
+    a_sched_stop_at_deadline :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     stop_o[index/CONTEXTS][index%CONTEXTS].deadline |->
+                     loaded_q && (cycle_i == slot_time_q - TIME_W'(L_TAIL)) && ($signed(
+        margin
+    ) >= 0));
     a_sched_stop_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
                      stop_o[index/CONTEXTS][index%CONTEXTS].deadline |->
