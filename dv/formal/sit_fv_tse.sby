@@ -1,22 +1,26 @@
 # ============================================================================
-# sit_fv_tse.sby : Search engine stack bounds and deadline stop
+# sit_fv_tse.sby : Search engine stack bounds, deadline stop, first leaf
 # ============================================================================
 
 [tasks]
-prove
-cover
+prove stack
+cover stack
+leaf_prove leaf
 
 [options]
 prove: mode prove
+leaf_prove: mode prove
 cover: mode cover
 cover: depth 24
 
 [engines]
 prove: abc pdr
+leaf_prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top sit_fv_tse sit_pkg.sv sit_tse_expand.sv sit_tse_thresh.sv sit_tse.sv sit_fv_tse.sv
+stack: read_slang -D FORMAL --top sit_fv_tse sit_pkg.sv sit_tse_expand.sv sit_tse_thresh.sv sit_tse.sv sit_fv_tse.sv
+leaf: read_slang -D FORMAL --top sit_fv_tse -G LEAF=1 sit_pkg.sv sit_tse_expand.sv sit_tse_thresh.sv sit_tse.sv sit_fv_tse.sv
 # The pass arithmetic and the threshold rounds are replaced by free values,
 # so every result below holds whatever metric, order, index, bound or round
 # pruning they compute.

@@ -5,7 +5,8 @@
 module sit_fv_tse
   import sit_pkg::*;
 #(
-    parameter int unsigned CONTEXTS = 2
+    parameter int unsigned CONTEXTS = 2,
+    parameter bit          LEAF     = 1'b0
 ) (
     input logic                         clk,
     input logic                         load_valid,
@@ -33,6 +34,7 @@ module sit_fv_tse
   };
 
   localparam int unsigned STOP_WINDOW = 5;
+  localparam bit STACK = !LEAF;
 
   logic              rst_n;
   // The derived reset drives the asynchronous reset of the unit
@@ -119,7 +121,7 @@ module sit_fv_tse
     assign above  = ~LEVELS'((9'd1 << levels) - 9'd1);
 
     always_ff @(posedge clk) begin
-      if (rst_n && u_tse.busy_q[c]) begin
+      if (STACK && rst_n && u_tse.busy_q[c]) begin
         a_levels_legal : assert (levels inside {4'd2, 4'd4, 4'd6, 4'd8});
         a_buffer_below : assert ((u_tse.buffer_valid_q[c] & above) == '0);
         if (u_tse.forward_valid_q[c]) a_forward_level : assert (u_tse.forward_q[c].level <= levels);
@@ -129,7 +131,7 @@ module sit_fv_tse
 
   // Every pass selects and writes levels inside its own tree
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (STACK && rst_n) begin
       if (pass_valid) begin
         a_select_level : assert (u_tse.select_level <= u_tse.levels_q[pass_ctx]);
         if (u_tse.from_buffer)
@@ -168,7 +170,7 @@ module sit_fv_tse
     end
 
     always_ff @(posedge clk) begin
-      if (rst_n && started_q) begin
+      if (STACK && rst_n && started_q) begin
         a_valid_by_write : assert ((u_tse.buffer_valid_q[c] & ~valid_q & ~written_q) == '0);
       end
     end
@@ -207,7 +209,7 @@ module sit_fv_tse
     end
 
     always_ff @(posedge clk) begin
-      if (rst_n) begin
+      if (STACK && rst_n) begin
         // No pass after the pulse
         if (pass_valid && (pass_ctx == 2'(c))) a_no_pass_after_stop : assert (!stopped_q);
 
@@ -228,14 +230,83 @@ module sit_fv_tse
 
   // A result is offered only for a busy context
   always_ff @(posedge clk) begin
-    if (rst_n && res_valid) a_result_owner : assert (32'(res.head.tag.sym_idx) < CONTEXTS);
+    if (STACK && rst_n && res_valid) a_result_owner : assert (32'(res.head.tag.sym_idx) < CONTEXTS);
   end
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_owner
     always_ff @(posedge clk) begin
-      if (rst_n && res_valid && (res.head.tag.sym_idx == SYM_W'(c))) begin
+      if (STACK && rst_n && res_valid && (res.head.tag.sym_idx == SYM_W'(c))) begin
         a_result_busy : assert (!ctx_free[c]);
       end
+    end
+  end
+
+  // ==========================================================================
+  // First leaf before an on-time deadline
+  // ==========================================================================
+
+  // Until its first leaf or a deadline pulse, a context issues a pass in
+  // every slot cycle, and each pass forwards its best child, so the L-th
+  // pass expands a node of level 1 and records the leaf. The bound of a soft
+  // search is a cut point here, and is held at PED_MAX until the first leaf
+  // as the threshold unit keeps it.
+  localparam int unsigned AGE_W = 6;
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_leaf
+    logic [AGE_W-1:0] age_q;
+    logic             early_q;
+    logic [AGE_W-1:0] leaf_age;
+    logic             pulse;
+    logic             fresh;
+    logic             slot;
+
+    assign pulse    = stop[c].deadline && !ctx_free[c];
+    assign leaf_age = AGE_W'(4 * u_tse.levels_q[c]);
+    assign fresh    = u_tse.busy_q[c] && !u_tse.leaf_q[c] && !u_tse.deadline_q[c];
+    assign slot     = (u_tse.slot_ctx == 2'(c));
+
+    always_comb begin
+      if (LEAF && rst_n && u_tse.busy_q[c] && u_tse.soft_q[c] && !u_tse.leaf_q[c]) begin
+        assume (u_tse.bound_q[c] == PED_MAX);
+      end
+    end
+
+    // Cycles since the load, and a pulse before the cycle of the L-th pass
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        age_q   <= '0;
+        early_q <= 1'b0;
+      end else if (load_valid && (load_ctx == 2'(c))) begin
+        age_q   <= AGE_W'(1);
+        early_q <= 1'b0;
+      end else begin
+        if (age_q != '1) age_q <= age_q + 1'b1;
+        if (pulse && (age_q < leaf_age)) early_q <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (LEAF && rst_n) begin
+        if (fresh) a_leaf_no_end : assert (!u_tse.ended_q[c]);
+        if (fresh && slot) begin
+          a_leaf_issue : assert (u_tse.issue);
+          a_leaf_level :
+          assert (!u_tse.from_buffer && (u_tse.passes_q[c] < PASS_W'(u_tse.levels_q[c]))
+                  && (u_tse.select_level == u_tse.levels_q[c] - 4'(u_tse.passes_q[c])));
+        end
+        if (res_valid && (res.head.tag.sym_idx == SYM_W'(c)) && res.head.no_leaf) begin
+          a_leaf_result : assert (u_tse.deadline_q[c]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (STACK && rst_n) begin
+      c_leaf_last :
+      cover (g_leaf[0].age_q == g_leaf[0].leaf_age + AGE_W'(4) && first_leaf[0]
+                           && u_tse.levels_q[0] == 4'd4);
+      c_no_leaf_early : cover (res_valid && res.head.no_leaf && g_leaf[1].early_q);
     end
   end
 
@@ -244,7 +315,7 @@ module sit_fv_tse
   // ==========================================================================
 
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (STACK && rst_n) begin
       c_top_entry :
       cover (u_tse.busy_q[0] && u_tse.levels_q[0] == 4'd8 && u_tse.buffer_valid_q[0][7]);
       c_leaf_pass : cover (u_tse.exp_valid && (u_tse.exp_level == 4'd0));

@@ -1,5 +1,5 @@
 // ============================================================================
-// sit_fv_tse_sva.sv : Search stack bounds and deadline stop assertions
+// sit_fv_tse_sva.sv : Search stack bounds, deadline stop and first leaf
 // ============================================================================
 
 module sit_fv_tse_sva
@@ -30,10 +30,15 @@ module sit_fv_tse_sva
     input logic      [         1:0]             choice,
     input logic                                 exp_valid,
     input logic      [         1:0]             exp_ctx,
-    input logic      [         3:0]             exp_level
+    input logic      [         3:0]             exp_level,
+    input logic      [         3:0]             leaf_q,
+    input logic      [         3:0]             soft_q,
+    input logic      [         3:0][ PED_W-1:0] bound_q,
+    input logic                                 res_no_leaf
 );
 
   localparam int unsigned STOP_WINDOW = 5;
+  localparam int unsigned AGE_W = 6;
 
   a_tse_select_level :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -55,6 +60,8 @@ module sit_fv_tse_sva
     logic                  pulse;
     logic                  reload;
     logic                  others_busy;
+    logic     [ AGE_W-1:0] age_q;
+    logic                  early_q;
 
     assign above       = ~LEVELS'((9'd1 << levels_q[c]) - 9'd1);
     assign pulse       = stop_i[c].deadline && !ctx_free_o[c];
@@ -72,6 +79,29 @@ module sit_fv_tse_sva
       end
     end
 
+    // Cycles since the load, and a deadline pulse before the L-th slot cycle
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_q   <= '0;
+        early_q <= 1'b0;
+      end else if (reload) begin
+        age_q   <= AGE_W'(1);
+        early_q <= 1'b0;
+      end else begin
+        if (age_q != '1) age_q <= age_q + 1'b1;
+        if (pulse && (age_q < AGE_W'(4 * levels_q[c]))) early_q <= 1'b1;
+      end
+    end
+
+    a_tse_leaf_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     busy_q[c] && soft_q[c] && !leaf_q[c] |-> bound_q[c] == PED_MAX);
+    a_tse_leaf_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     busy_q[c] && !early_q && (age_q >= AGE_W'(4 * levels_q[c] + 4)) |-> leaf_q[c]);
+    a_tse_leaf_result :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     res_valid_o && busy_q[c] && (res_tag == tag_q) && res_no_leaf |-> early_q);
     a_tse_levels_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
                      busy_q[c] |-> levels_q[c] inside {4'd2, 4'd4, 4'd6, 4'd8});
