@@ -237,6 +237,10 @@ package sit_test_pkg;
         test_err_no_leaf t = new(env);
         return t;
       end
+      "err_no_leaf_bound": begin
+        test_err_no_leaf_bound t = new(env);
+        return t;
+      end
       "err_drop": begin
         test_err_drop t = new(env);
         return t;

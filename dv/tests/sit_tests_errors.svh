@@ -344,6 +344,30 @@ class test_err_no_leaf extends sit_test;
   endtask
 endclass
 
+// Searches cut short at their deadlines still hold a leaf, because the
+// dispatch bound leaves every search the passes to its first leaf
+class test_err_no_leaf_bound extends sit_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    sit_desc   tight = plain(4, 4, MOD_QAM4096, 160, 24, 6);
+    sit_desc   dense = plain(4, 8, MOD_QAM4096, 160, 4, 64);
+    sit_symbol sym;
+    dense.mmse_en = 1'b1;
+    dense.sigma2  = '{65536, 65536, 65536, 65536};
+    switch_channel(tight, 2, 0);
+    for (int s = 0; s < 2; s++) sym = env.symbol(tight, 0.2, 0, 1'b0);
+    env.drain();
+    switch_channel(dense, 2, env.next_sym);
+    for (int s = 0; s < 3; s++) sym = env.symbol(dense, 1.0, 0, 1'b0);
+    env.drain();
+    expect_counter(CNT_DEADLINE_IDX, 1, 1'b0);
+    expect_counter(CNT_NO_LEAF_IDX, 0);
+  endtask
+endclass
+
 // ============================================================================
 // Output drop
 // ============================================================================
