@@ -4,9 +4,12 @@
 # ============================================================================
 #
 # Usage: dv/formal/run.sh [PROOF...]
-#   Without names every proof of the list runs. The proofs run in parallel,
-#   each under a wall-clock limit of LIMIT seconds (default 570). A proof that
-#   fails, errors, times out or ends undecided is counted as failed.
+#   Without names every proof of the list runs. The proofs start longest
+#   first and run in parallel on at most FORMAL_JOBS processors (default 4),
+#   where a k-induction counts as two because its base case and induction
+#   step run at once. Each proof runs under a wall-clock limit of LIMIT
+#   seconds (default 570). A proof that fails, errors, times out or ends
+#   undecided is counted as failed.
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -16,26 +19,32 @@ case "$build" in
   *) build="$PWD/$build" ;;
 esac
 limit="${LIMIT:-570}"
+jobs_max="${FORMAL_JOBS:-4}"
 mkdir -p "$build"
 
 # ============================================================================
-# Proof list: name, sby file, task, kind
+# Proof list, longest first: name, sby file, task, kind, cores
 # ============================================================================
 
 proofs=(
-  "sched_order     sit_fv_sched.sby    order_bmc     bounded"
-  "sched_progress  sit_fv_sched.sby    progress_bmc  bounded"
-  "sched_cover     sit_fv_sched.sby    order_cover   cover"
-  "sched_pool      sit_fv_sched.sby    pool_bmc      bounded"
-  "sched_pool_cov  sit_fv_sched.sby    pool_cover    cover"
-  "tse             sit_fv_tse.sby      prove         full"
-  "tse_cover       sit_fv_tse.sby      cover         cover"
-  "reorder         sit_fv_reorder.sby  bmc           bounded"
-  "reorder_cover   sit_fv_reorder.sby  cover         cover"
-  "ingress_admit   sit_fv_ingress.sby  admit_prove   full"
-  "ingress_flip    sit_fv_ingress.sby  flip_prove    full"
-  "ingress_cover   sit_fv_ingress.sby  admit_cover   cover"
-  "flip_cover      sit_fv_ingress.sby  flip_cover    cover"
+  "tse             sit_fv_tse.sby      prove           full     1"
+  "tse_leaf        sit_fv_tse.sby      leaf_prove      full     1"
+  "reorder_drop    sit_fv_reorder.sby  drop            bounded  1"
+  "reorder         sit_fv_reorder.sby  bmc             bounded  1"
+  "reorder_cover   sit_fv_reorder.sby  cover           cover    1"
+  "drop_cover      sit_fv_reorder.sby  drop_cover      cover    1"
+  "tse_cover       sit_fv_tse.sby      cover           cover    1"
+  "sched_pool      sit_fv_sched.sby    pool_bmc        bounded  1"
+  "sched_order     sit_fv_sched.sby    order_bmc       bounded  1"
+  "sched_progress  sit_fv_sched.sby    progress_bmc    bounded  1"
+  "sched_deadline  sit_fv_sched.sby    deadline_prove  full     2"
+  "sched_cover     sit_fv_sched.sby    order_cover     cover    1"
+  "sched_pool_cov  sit_fv_sched.sby    pool_cover      cover    1"
+  "sched_dl_cover  sit_fv_sched.sby    deadline_cover  cover    1"
+  "ingress_admit   sit_fv_ingress.sby  admit_prove     full     2"
+  "ingress_flip    sit_fv_ingress.sby  flip_prove      full     2"
+  "ingress_cover   sit_fv_ingress.sby  admit_cover     cover    1"
+  "flip_cover      sit_fv_ingress.sby  flip_cover      cover    1"
 )
 
 only=("$@")
@@ -71,12 +80,34 @@ run_proof() {
   echo $((end - start)) >"$build/$name.time"
 }
 
+declare -A cores_of
+
+# Processors taken by the proofs still running
+cores_used() {
+  local total=0 pid
+  for pid in "${!cores_of[@]}"; do
+    if kill -0 "$pid" 2>/dev/null; then
+      total=$((total + cores_of[$pid]))
+    else
+      unset "cores_of[$pid]"
+    fi
+  done
+  echo "$total"
+}
+
+run_start=$(date +%s)
 for entry in "${selected[@]}"; do
-  read -r name file task _ <<<"$entry"
+  read -r name file task _ cores <<<"$entry"
+  [ "$cores" -le "$jobs_max" ] || cores="$jobs_max"
+  while [ $(($(cores_used) + cores)) -gt "$jobs_max" ]; do
+    wait -n
+  done
   rm -f "$build/$name.rc" "$build/$name.time"
   run_proof "$name" "$file" "$task" &
+  cores_of[$!]="$cores"
 done
 wait
+run_seconds=$(($(date +%s) - run_start))
 
 # ============================================================================
 # Report
@@ -85,7 +116,7 @@ wait
 passed=0
 failed=0
 for entry in "${selected[@]}"; do
-  read -r name file task kind <<<"$entry"
+  read -r name file task kind _ <<<"$entry"
   rc=$(cat "$build/$name.rc" 2>/dev/null || echo missing)
   seconds=$(cat "$build/$name.time" 2>/dev/null || echo "?")
   status=$(cat "$build/$name/status" 2>/dev/null | head -n 1)
@@ -110,5 +141,5 @@ for entry in "${selected[@]}"; do
   fi
 done
 
-echo "${passed} passed, ${failed} failed"
+echo "${passed} passed, ${failed} failed, ${run_seconds} s on at most ${jobs_max} processors"
 [ "$failed" -eq 0 ]
