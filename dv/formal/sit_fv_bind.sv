@@ -88,5 +88,7 @@ bind sit_tse sit_fv_tse_sva #(
     .leaf_q(leaf_q),
     .soft_q(soft_q),
     .bound_q(bound_q),
-    .res_no_leaf(res_o.head.no_leaf)
+    .res_no_leaf(res_o.head.no_leaf),
+    .slot_ctx(slot_ctx),
+    .deadline_q(deadline_q)
 );

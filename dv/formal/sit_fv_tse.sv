@@ -246,8 +246,8 @@ module sit_fv_tse
   // ==========================================================================
 
   // Until its first leaf or a deadline pulse, a context issues a pass in
-  // every slot cycle, and each pass forwards its best child, so the L-th
-  // pass expands a node of level 1 and records the leaf. The bound of a soft
+  // every slot cycle, and each pass expands the best child of the one
+  // before, so the L-th pass expands a node of level 1 and records the leaf. The bound of a soft
   // search is a cut point here, and is held at PED_MAX until the first leaf
   // as the threshold unit keeps it.
   localparam int unsigned AGE_W = 6;
@@ -259,6 +259,8 @@ module sit_fv_tse
     logic             pulse;
     logic             fresh;
     logic             slot;
+    logic             passed_q;
+    logic [      3:0] prev_level_q;
 
     assign pulse    = stop[c].deadline && !ctx_free[c];
     assign leaf_age = AGE_W'(4 * u_tse.levels_q[c]);
@@ -271,17 +273,24 @@ module sit_fv_tse
       end
     end
 
-    // Cycles since the load, and a pulse before the cycle of the L-th pass
+    // Cycles since the load, a pulse before the cycle of the L-th pass, and
+    // the level of the last pass
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        age_q   <= '0;
-        early_q <= 1'b0;
+        age_q    <= '0;
+        early_q  <= 1'b0;
+        passed_q <= 1'b0;
       end else if (load_valid && (load_ctx == 2'(c))) begin
-        age_q   <= AGE_W'(1);
-        early_q <= 1'b0;
+        age_q    <= AGE_W'(1);
+        early_q  <= 1'b0;
+        passed_q <= 1'b0;
       end else begin
         if (age_q != '1) age_q <= age_q + 1'b1;
         if (pulse && (age_q < leaf_age)) early_q <= 1'b1;
+        if (pass_valid && (pass_ctx == 2'(c))) begin
+          passed_q     <= 1'b1;
+          prev_level_q <= u_tse.select_level;
+        end
       end
     end
 
@@ -291,8 +300,8 @@ module sit_fv_tse
         if (fresh && slot) begin
           a_leaf_issue : assert (u_tse.issue);
           a_leaf_level :
-          assert (!u_tse.from_buffer && (u_tse.passes_q[c] < PASS_W'(u_tse.levels_q[c]))
-                  && (u_tse.select_level == u_tse.levels_q[c] - 4'(u_tse.passes_q[c])));
+          assert (!u_tse.from_buffer && (u_tse.select_level
+                                         == (passed_q ? prev_level_q - 4'd1 : u_tse.levels_q[c])));
         end
         if (res_valid && (res.head.tag.sym_idx == SYM_W'(c)) && res.head.no_leaf) begin
           a_leaf_result : assert (u_tse.deadline_q[c]);

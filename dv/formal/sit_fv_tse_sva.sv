@@ -34,7 +34,9 @@ module sit_fv_tse_sva
     input logic      [         3:0]             leaf_q,
     input logic      [         3:0]             soft_q,
     input logic      [         3:0][ PED_W-1:0] bound_q,
-    input logic                                 res_no_leaf
+    input logic                                 res_no_leaf,
+    input logic      [         1:0]             slot_ctx,
+    input logic      [         3:0]             deadline_q
 );
 
   localparam int unsigned STOP_WINDOW = 5;
@@ -93,6 +95,38 @@ module sit_fv_tse_sva
       end
     end
 
+    // Until the first leaf or a deadline pulse, one pass per slot cycle
+    // down the forwarded path
+    logic       fresh;
+    logic       passed_q;
+    logic [3:0] prev_level_q;
+
+    assign fresh = busy_q[c] && !leaf_q[c] && !deadline_q[c];
+
+    // Level of the last pass since the load
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passed_q <= 1'b0;
+      end else if (reload) begin
+        passed_q <= 1'b0;
+      end else if (pass_valid_o && (pass_ctx_o == 2'(c))) begin
+        passed_q     <= 1'b1;
+        prev_level_q <= select_level;
+      end
+    end
+
+    a_tse_leaf_no_end :
+    assert property (@(posedge clk) disable iff (!rst_n) fresh |-> !ended_q[c]);
+    a_tse_leaf_issue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     fresh && (slot_ctx == 2'(c)) |-> pass_valid_o);
+    a_tse_leaf_level :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     fresh && (slot_ctx == 2'(c)) |-> !from_buffer &&
+                     (select_level == (passed_q ? prev_level_q - 4'd1 : levels_q[c])));
+    a_tse_leaf_deadline :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     res_valid_o && busy_q[c] && (res_tag == tag_q) && res_no_leaf |-> deadline_q[c]);
     a_tse_leaf_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
                      busy_q[c] && soft_q[c] && !leaf_q[c] |-> bound_q[c] == PED_MAX);
