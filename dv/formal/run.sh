@@ -27,23 +27,23 @@ mkdir -p "$build"
 # ============================================================================
 
 proofs=(
-  "tse             sit_fv_tse.sby      prove           full     1"
-  "tse_leaf        sit_fv_tse.sby      leaf_prove      full     1"
-  "reorder_drop    sit_fv_reorder.sby  drop            bounded  1"
-  "reorder         sit_fv_reorder.sby  bmc             bounded  1"
-  "reorder_cover   sit_fv_reorder.sby  cover           cover    1"
-  "drop_cover      sit_fv_reorder.sby  drop_cover      cover    1"
   "tse_cover       sit_fv_tse.sby      cover           cover    1"
-  "sched_pool      sit_fv_sched.sby    pool_bmc        bounded  1"
-  "sched_order     sit_fv_sched.sby    order_bmc       bounded  1"
-  "sched_progress  sit_fv_sched.sby    progress_bmc    bounded  1"
-  "sched_deadline  sit_fv_sched.sby    deadline_prove  full     2"
-  "sched_cover     sit_fv_sched.sby    order_cover     cover    1"
+  "tse_leaf        sit_fv_tse.sby      leaf_prove      full     1"
+  "tse             sit_fv_tse.sby      prove           full     1"
+  "reorder_drop    sit_fv_reorder.sby  drop            bounded  1"
   "sched_pool_cov  sit_fv_sched.sby    pool_cover      cover    1"
-  "sched_dl_cover  sit_fv_sched.sby    deadline_cover  cover    1"
+  "sched_pool      sit_fv_sched.sby    pool_bmc        bounded  1"
+  "drop_cover      sit_fv_reorder.sby  drop_cover      cover    1"
+  "sched_deadline  sit_fv_sched.sby    deadline_prove  full     2"
+  "reorder         sit_fv_reorder.sby  bmc             bounded  1"
+  "sched_progress  sit_fv_sched.sby    progress_bmc    bounded  1"
   "ingress_admit   sit_fv_ingress.sby  admit_prove     full     2"
   "ingress_flip    sit_fv_ingress.sby  flip_prove      full     2"
+  "sched_dl_cover  sit_fv_sched.sby    deadline_cover  cover    1"
+  "sched_order     sit_fv_sched.sby    order_bmc       bounded  1"
   "ingress_cover   sit_fv_ingress.sby  admit_cover     cover    1"
+  "sched_cover     sit_fv_sched.sby    order_cover     cover    1"
+  "reorder_cover   sit_fv_reorder.sby  cover           cover    1"
   "flip_cover      sit_fv_ingress.sby  flip_cover      cover    1"
 )
 
@@ -120,7 +120,7 @@ for entry in "${selected[@]}"; do
   rc=$(cat "$build/$name.rc" 2>/dev/null || echo missing)
   seconds=$(cat "$build/$name.time" 2>/dev/null || echo "?")
   status=$(cat "$build/$name/status" 2>/dev/null | head -n 1)
-  depth=$(grep -E "^depth" "$build/$name/config.sby" 2>/dev/null | grep -oE '[0-9]+' | head -n 1)
+  depth=$(grep -E "^depth" "$build/$name/config.sby" 2>/dev/null | grep -oE "[0-9]+" | tail -n 1)
   case "$kind" in
     full) what="full proof" ;;
     bounded) what="bounded, depth ${depth:-?}" ;;
