@@ -356,6 +356,11 @@ commit fails its checks                             PSLVERR, status code, nothin
 APB access to an unmapped address                   PSLVERR, read data zero
 ==================================================  ===============================================
 
+The case deadline reached before any leaf cannot occur in this design,
+because a vector dispatched no later than its :math:`t_{disp}` records its
+first leaf before its :math:`t_{stop}` (Situla-SD Formal Proofs, section
+Deadline margin).
+
 Unit rules
 ==========
 
