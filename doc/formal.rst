@@ -13,10 +13,13 @@ with SymbiYosys on reduced configurations. Each unit is instantiated in a
 small wrapper under ``dv/formal`` that drives its inputs from free values,
 restricts them to the behaviour that the interface specification allows of
 the neighbouring units, and holds the properties as immediate assertions.
-A full proof (engine ``abc pdr``) shows that a property holds in every
-reachable state. A bounded proof (engine ``abc bmc3``) shows it for every
-input sequence up to the stated number of cycles after reset, the depth,
-and says nothing beyond it. Cover statements show that the cases the
+A full proof shows that a property holds in every reachable state. It is
+found either by ``abc pdr`` or by k-induction (engine ``smtbmc`` with
+bitwuzla), for which the wrapper states lemmas that tie the unit's state to
+its own bookkeeping, each proved together with the properties. A bounded
+proof (engine ``abc bmc3``) shows a property for every input sequence up to
+the stated number of cycles after reset, the depth, and says nothing beyond
+it. Cover statements show that the cases the
 properties speak about are reached, so that no result rests on
 contradictory assumptions.
 
@@ -32,7 +35,9 @@ section Bench assertions.
 
 All results are measured by ``make formal``, which runs ``dv/formal/run.sh``
 and prints one line per proof. An undecided proof or a time-out counts as a
-failure.
+failure. The runner starts the longest proofs first and keeps at most four
+processors busy (``FORMAL_JOBS``), counting a k-induction as two because
+its base case and its induction step run at once.
 
 Configurations
 ==============
@@ -44,11 +49,14 @@ are not listed keep their values from ``SIT_CFG_SMALL``.
 Proof           Configuration
 ==============  ============================================================
 Dispatch        2 engines of 2 contexts, QUEUE_DEPTH 4, ROB_DEPTH 64,
-                ROB_SLACK 16
+                ROB_SLACK 16, in every task including the pools
 Search engine   2 contexts (the four pass slots are kept)
 Reorder buffer  ROB_DEPTH 4, ROB_SLACK 2, symbols of 1 to 3 vectors,
                 cadence 4 to 7, first slot 12 to 15 cycles after the symbol
                 pulse
+Reorder drop    ROB_DEPTH 4, ROB_SLACK 1, symbols of 1 to 3 vectors,
+                cadence 4, first slot 12 cycles after the symbol pulse,
+                results for W only
 ==============  ============================================================
 
 Dispatch
@@ -68,7 +76,11 @@ the prepare pipeline are cut points in both proofs, because they decide
 nothing that is checked here. The progress proof keeps the slot gate open
 (every slot 0, slot pointer 0), holds ``ers_ready_i`` high and keeps at
 least one context free. A full proof of these properties did not finish
-(section Limitations), so both are bounded.
+(section Limitations), so both are bounded at depth 25. That depth lets A
+enter behind a full queue, pass the six prepare stages and the head buffer
+and leave as a load or an erasure, with B following, and lets the queue
+pointers and the head buffer wrap. It does not cover longer histories, for
+example a context that stays busy for more than 25 cycles.
 
 The properties are listed in the following table.
 
@@ -96,11 +108,51 @@ Together, these properties mean that every accepted vector leaves the queue
 exactly once, in order, as a load or an erasure. The cover task reaches an
 erasure of A, a load of B after A has left, and a full queue while A waits.
 
+Deadline margin
+---------------
+
+The deadline task (``DEADLINE``) keeps the late test and the stop-time
+compare exact and leaves only the slot gate free. Its properties compare
+every load and every deadline pulse with the times that the interface
+specification derives from the slot time that the load carries
+(:math:`t_{disp} = t_{slot} - 56 - 4L` and :math:`t_{stop} = t_{slot} -
+40`). Differences of cycle values are compared as signed numbers, so the
+counter may start anywhere and wrap.
+
+======================  ================================================  ==========  ======
+Property                Statement                                         Kind        Result
+======================  ================================================  ==========  ======
+a_disp_in_time          a load comes no later than the cycle in which     full        pass
+                        ``cycle`` equals :math:`t_{disp}` of its vector
+a_stop_at_deadline      a deadline pulse comes in the cycle in which      full        pass
+                        ``cycle`` equals :math:`t_{stop}` of the vector
+                        its context holds
+a_stop_margin           a deadline pulse comes at least                   full        pass
+                        :math:`L_{leaf}(L) = 16 + 4L` cycles after the
+                        load of its context
+======================  ================================================  ==========  ======
+
+The proof is a k-induction of depth 4. Its lemmas state that the timing
+fields of every prepare stage and of every occupied head buffer entry
+match the slot time and level count of the same entry, that the stored stop
+time of every loaded context is :math:`t_{stop} - 1`, and that the pointers
+of the head buffer agree with its count. The cover task reaches a load in
+the cycle of :math:`t_{disp}` itself.
+
+Together with the first-leaf property of the search engine (section First
+leaf), this shows that the error case "deadline reached before any leaf" of
+the interface specification cannot occur in the built design: the pulse
+comes at least 16 + 4L cycles after the load, and a search without a
+pulse in its first 4L cycles holds its first leaf 4L + 4 cycles after the
+load. The test
+err_no_leaf_bound drives many searches into their deadlines and checks that
+the no-leaf counter stays at zero.
+
 Node pools
 ----------
 
-The pool task (``POOL_ENV``) runs the same wrapper with one engine of two
-contexts and a pooled descriptor in both applied slots, at least as large as
+The pool task (``POOL_ENV``) runs the same wrapper with two engines of two
+contexts each and a pooled descriptor in both applied slots, at least as large as
 the first-leaf reserve of its symbol, as the commit check ensures. Symbols
 of 8 to 64 vectors are admitted freely. The engine contexts follow the
 search's own contract: a context passes only in its slot cycles, records
@@ -118,11 +170,22 @@ a_pool_floor           an active pool never falls below its reserve by   depth 2
                        context still without a leaf)
 =====================  ================================================  ==========  ======
 
-The cover task reaches an exhausted pool, a budget pulse, a pass after the
-pulse of a context without a leaf, and a first leaf after exhaustion. With
-the allowed overshoot set to zero the proof finds a counterexample at step
-17. With two engines a run to depth 30 did not finish within 25 minutes,
-so the proof is bounded at one engine.
+Symbols go to either pool, so both pools can be active at once, with
+contexts of both engines charging them in the same cycle. The bound grows
+with the engines (45 passes for two engines of two contexts). The cover
+task reaches an exhausted pool, a budget pulse, a pass after the pulse of
+a context without a leaf, a first leaf after exhaustion, and both pools
+active with member contexts in each while one of them is exhausted. With
+one engine and the allowed overshoot set to zero the proof found a
+counterexample at step 17.
+
+The pool proof is bounded at depth 24. That depth holds the load of a pool,
+its exhaustion, the budget pulses that follow and the passes of contexts
+still without a leaf, which is the sequence that sets the bound, and a
+second symbol on the other pool. Longer runs, for example several
+exhaustions of one pool, are not covered. A full proof needs invariants of
+the three-stage charge pipeline and of every context's pass count and was
+not attempted.
 
 Search engine
 =============
@@ -169,6 +232,43 @@ stopped context behind an older search that is still running waits for it.
 a_stop_offered is therefore stated for an idle port that belongs to the
 stopped context, as in the search engine section.
 
+First leaf
+----------
+
+The leaf task (``LEAF``) runs the same wrapper with the same cut points and
+checks only the properties below. The bound of a soft search is an output
+of the threshold unit and therefore a cut point. The task assumes that it
+stays at PED_MAX while a soft context has no leaf, as the search engine
+section states for every round before the first, and the bench assertion
+a_tse_leaf_bound checks that assumption on the full design.
+
+=====================  ================================================  ==========  ======
+Property               Statement                                         Kind        Result
+=====================  ================================================  ==========  ======
+a_leaf_no_end          a busy context without a leaf and without a       full        pass
+                       deadline pulse has not ended its search
+a_leaf_issue           such a context issues a pass in every one of      full        pass
+                       its slot cycles
+a_leaf_level           that pass expands the forwarded node, one level   full        pass
+                       below the node of the context's previous pass,
+                       or the root for the first pass after the load
+a_leaf_result          a result without a leaf belongs to a context      full        pass
+                       that received a deadline pulse
+=====================  ================================================  ==========  ======
+
+A context has one slot cycle in every four, and its first comes within
+four cycles after the load. By the properties above, its passes expand the
+levels L, L − 1 and so on, one per slot cycle, so its L-th pass issues no
+later than 4L cycles after the load and expands a node of level 1,
+whose best child is a leaf. With no leaf yet the leaf rule accepts it, and
+the leaf is held four cycles after the pass. A deadline pulse in or after
+the cycle of the L-th pass therefore finds a leaf, and a result without a
+leaf needs a pulse less than 4L cycles after the load. Besides the twins of
+the four properties, the bench assertions a_tse_leaf_in_time and
+a_tse_leaf_result check this conclusion directly in every test. The cover task reaches the first leaf of a
+four-level search in the last allowed cycle, and a no-leaf result after an
+early pulse.
+
 Reorder buffer
 ==============
 
@@ -184,36 +284,66 @@ Every LLR bit takes the same path through the RAM, the read buffer and the
 port, so the checks compare the low 16 bits and the top byte of
 ``m_axis_tdata``, and the other LLR bits are left out of the model.
 
-The properties are listed in the following table. A result of "none"
-means that the case does not occur within the depth.
+The properties are listed in the following table. The column Drop gives
+the result of the drop task, and a result of "none" means that the case
+does not occur within the depth of the bounded task.
 
-=====================  ================================================  ==========  ======
-Property               Statement                                         Kind        Result
-=====================  ================================================  ==========  ======
-a_symbol_room          every symbol pulse finds room in the symbol       depth 22    pass
+=====================  ==============================================  ========  ========
+Property               Statement                                       Bounded   Drop
+=====================  ==============================================  ========  ========
+a_symbol_room          every symbol pulse finds room in the symbol     pass      pass
                        queue
-a_hold_valid,          a shown beat stays on the port, unchanged,        depth 22    pass
+a_hold_valid,          a shown beat stays on the port, unchanged,      pass      pass
 a_hold_data            until it transfers
-a_first_beat,          beats leave in slot order: the next vector of     depth 22    pass
-a_next_vector,         the symbol, or vector 0 of the next symbol after
-a_next_symbol          ``tlast``
-a_drop_restart,        a beat after a drop starts a later symbol at      depth 22    none
-a_drop_forward         vector 0 (no drop occurs within the depth)
-a_watch_once           the beat of W is shown at most once               depth 22    pass
-a_watch_data,          a result of W accepted in time leaves with its    depth 22    pass
+a_first_beat,          beats leave in slot order: the next vector of   pass      pass
+a_next_vector,         the symbol, or vector 0 of the next symbol
+a_next_symbol          after ``tlast``
+a_drop_restart,        a beat after a drop starts a later symbol at    none      pass
+a_drop_forward         vector 0
+a_drop_count           the symbols left out between two shown beats    pass      pass
+                       equal the drops between them, so every drop
+                       takes exactly one whole symbol
+a_watch_skip           a beat shown after W while W was never shown    none      pass
+                       is vector 0 of a later symbol and carries
+                       ``prev_dropped``
+a_watch_once           the beat of W is shown at most once, and        pass      pass
+                       never after a later beat
+a_watch_foreign        no beat other than the beat of W carries the    pass      pass
+                       result of W
+a_watch_data,          a result of W accepted in time leaves with its  pass      pass
 a_watch_flags          own LLRs, erasure and early_stop flags
-a_watch_missing        without an accepted result, W leaves as a         depth 22    pass
+a_watch_missing        without an accepted result, W leaves as a       pass      pass
                        missing erasure with zero LLRs
-a_watch_last           ``tlast`` marks the last vector of the symbol     depth 22    pass
-a_watch_on_time,       with ``m_axis_tready`` held high, the beat of W   depth 22    pass
-a_watch_not_early      is shown exactly in the cycle of its slot
-=====================  ================================================  ==========  ======
+a_watch_last           ``tlast`` marks the last vector of the symbol   pass      pass
+a_watch_on_time,       with ``m_axis_tready`` held high, the beat of   pass      pass
+a_watch_not_early      W is shown exactly in the cycle of its slot
+=====================  ==============================================  ========  ========
 
-Together, the order properties and the on-time property mean that a slot
-that is written and not dropped gives exactly one beat. The cover task, run
-to 32 cycles, reaches a written and a missing beat of W, the last beat of a
-second symbol, a beat shown after a drop (cycle 30), and a written W shown
-after a drop.
+Together, the order, skip and once properties mean that every slot gives
+exactly one beat unless its symbol is dropped, and a dropped symbol gives
+no beat after the drop. Because W is any slot, the data properties mean
+that no beat carries the result of another vector. With ``m_axis_tready``
+held high every slot is shown at its own cycle, so no slot is lost there.
+
+The bounded task runs to depth 22, which covers the first two symbols with
+held and ready ports and written and missing slots, but no drop. With
+``ROB_SLACK`` 2 the first beat after a drop is shown at cycle 30 at the
+earliest, as a cover run to depth 32 found, beyond the depth that the
+bounded task reaches in the time of ``make formal``.
+
+The drop task (``DROP_ENV``) therefore uses ``ROB_SLACK`` 1, the shortest
+cadence and lead, and offers the result of W only, so that every other slot
+leaves as a missing beat. The first beat after a drop is then shown at
+cycle 25. The drop task is bounded at depth 27, which holds that drop and
+that beat with W in the dropped symbol or in a later one, as its cover task
+shows (all three drop covers at step 26). A second drop lies beyond the
+depth. An ``abc pdr`` run of the drop task was stopped after about 8
+minutes without a result.
+
+The cover task, run to 20 cycles, reaches a written and a missing beat of
+W and the last beat of a second symbol. The drop cover task reaches, at
+step 26, a beat shown after a drop, a written W shown after a drop, and W
+left out by a drop.
 
 Input admission
 ===============
@@ -227,12 +357,16 @@ freely and limits every descriptor to :math:`D + N C \le 127` with
 every window of the product fits in half of the 32-bit range. The
 configuration is the small one with a data FIFO of 4 vectors.
 
-A reference in the wrapper follows the timing model, not the unit. It keeps
-the last slot of each of the two previous symbols as a counter value with a
-flag that clears in the cycle after the counter equals that slot, and
-evaluates every rule of the admission table of the input section for the
-current cycle. The admission task offers data beats only. The flip task
-also offers channel beats and follows the active bank.
+A reference module, ``sit_fv_ingress_ref``, follows the timing model, not
+the unit, and is used by both the proof wrapper and the bench checker. It
+keeps the last slot of each of the two previous symbols as a counter value
+with a flag that clears in the cycle after the counter equals that slot,
+and evaluates every rule of the admission table of the input section for
+the current cycle. Whether the channel path is idle (the channel FIFO
+empty, ``sit_qrd`` and the write sequencer not busy) is taken from the
+unit's own flags, one cycle late, in the proof and in the checker alike.
+The admission task offers data beats only. The flip task also offers
+channel beats and follows the active bank.
 
 Both tasks are full proofs by k-induction (engine ``smtbmc`` with
 bitwuzla, induction depth 4). An ``abc pdr`` run of the admission task had
@@ -275,38 +409,52 @@ formal``. It fails the induction, and a bounded run from reset at
 ``CYCLE_W`` 5 fails lemma l_last2_sign at step 18.
 
 The checker ``sit_fv_ingress_sva.sv`` holds the admission, flip and stale
-properties as concurrent assertions at the full counter width, with the
-channel FIFO part of the channel rule taken from the unit's own empty flag.
-It binds itself into ``sit_ingress``. The room rule of the reference, in
-the proof and in the checker, counts vectors from the unit's accept event
-and its output handshake.
+properties as concurrent assertions at the full counter width, on the same
+reference module. It binds itself into ``sit_ingress``. The room rule of
+the reference counts vectors from the unit's accept event and its output
+handshake.
 
 Results
 =======
 
-The proofs measured by ``make formal`` are listed in the following table.
-They run in parallel, each under a limit of 570 seconds, and the whole run
-takes about seven minutes on eight processors. The times grow several-fold
-when the proofs share the processors, and a proof that runs alone finishes
-much sooner.
+The proofs of ``make formal`` are listed in the following table. The run
+was measured while other jobs kept the load average of the eight
+processors between 40 and 67, so every proof got about a sixth of a
+processor and the wall-clock times are upper figures. The column CPU gives
+the processor time that the solvers and Yosys used, which is close to the
+wall-clock time of a proof on an idle processor. The whole run took
+46 minutes with a per-proof limit of 3,000 seconds. With the default
+limit of 570 seconds the search engine proofs time out under such a load.
+The CPU column adds up to 2,038 seconds, so on four idle processors the run
+should take about 9 minutes. That figure is an estimate and was not
+measured.
 
-================  ==================  =====  ===========  ======
-Proof             Kind                Depth  Time (s)     Result
-================  ==================  =====  ===========  ======
-sched_order       bounded             25     296          pass
-sched_progress    bounded             25     255          pass
-sched_cover       covers (3)          24     173          pass
-sched_pool        bounded             24     73           pass
-sched_pool_cov    covers (4)          24     ---          pass
-tse               full proof          ---    401          pass
-tse_cover         covers (4)          24     372          pass
-reorder           bounded             22     368          pass
-reorder_cover     covers (5)          32     405          pass
-ingress_admit     full proof          ---    104          pass
-ingress_flip      full proof          ---    100          pass
-ingress_cover     covers (2)          48     49           pass
-flip_cover        covers (2)          48     18           pass
-================  ==================  =====  ===========  ======
+================  ============  =====  ==========  =========  ======
+Proof             Kind          Depth  Wall (s)    CPU (s)    Result
+================  ============  =====  ==========  =========  ======
+tse_cover         covers (6)    24     1963        389        pass
+tse_leaf          full proof    ---    2229 [1]    360        pass
+tse               full proof    ---    1540        245        pass
+reorder_drop      bounded       27     1252        187        pass
+sched_pool_cov    covers (8)    24     291         110        pass
+sched_pool        bounded       24     752         98         pass
+drop_cover        covers (6)    27     594         94         pass
+sched_deadline    full proof    ---    499         98         pass
+reorder           bounded       22     480         79         pass
+sched_progress    bounded       25     623         71         pass
+ingress_admit     full proof    ---    138         55         pass
+ingress_flip      full proof    ---    139         45         pass
+sched_dl_cover    covers (1)    16     202         53         pass
+sched_order       bounded       25     305         52         pass
+ingress_cover     covers (2)    48     125         40         pass
+sched_cover       covers (3)    24     134         29         pass
+reorder_cover     covers (3)    20     94          23         pass
+flip_cover        covers (2)    48     33          10         pass
+================  ============  =====  ==========  =========  ======
+
+[1] The leaf task of that run held an earlier form of a_leaf_level and was
+stopped. The figures are those of the same task run separately in the
+same period, under the same load.
 
 Bench assertions
 ================
@@ -324,33 +472,54 @@ File                       Bound into         Properties
 sit_fv_sched_sva.sv        ``sit_sched``      order against a list of accepted tags, single
                                               leave, ownership, stops, progress while the
                                               gate is open, the erasure port ready and a
-                                              context free
+                                              context free, load by :math:`t_{disp}`,
+                                              deadline pulse at :math:`t_{stop}` and at
+                                              least 16 + 4L cycles after the load, pool
+                                              floor
 sit_fv_tse_sva.sv          ``sit_tse``        stack bounds, no pass after a stop, result
-                                              within five cycles
-sit_fv_reorder_sva.sv      ``sit_reorder``    hold, order, content of every slot, missing
-                                              beats, ``tlast``, timing with the port ready
+                                              within five cycles, one pass per slot cycle
+                                              down the forwarded path before the first
+                                              leaf, first leaf 4L + 4 cycles after the
+                                              load without an early pulse, no no-leaf
+                                              result without one, soft bound at PED_MAX
+                                              before the first leaf
+sit_fv_reorder_sva.sv      ``sit_reorder``    hold, order, one whole symbol per drop,
+                                              content of every slot, missing beats,
+                                              ``tlast``, timing with the port ready
 sit_fv_ingress_sva.sv      ``sit_ingress``    admission rules, idle channel path at a flip,
                                               no stale matrix after a flip
 =========================  =================  ===============================================
+
+The bench file list includes ``dv/formal/sva.f``, so every top-level test
+runs the checkers. The tests identity_hard, err_deadline, err_no_leaf_bound,
+err_drop, rev8_drop_shown and drop_two_symbols passed with them in the
+simulator of the make include (``dv/run_tests.sh`` with these names). The
+three drop tests drop 1 to 3 symbols, and err_no_leaf_bound ends 17
+searches at their deadlines. To show that the bound checkers run, a copy
+of three checkers was built once by hand with one deliberately wrong
+assertion each (the drop count, the cycle of the deadline pulse and the
+soft bound). All three fired in err_deadline, and the first and the last
+also in err_drop. The copy is
+a test bug outside the repository and not part of any target.
 
 Limitations
 ===========
 
 The limits of these results are listed below.
 
-* The dispatch and reorder proofs are bounded. A full proof with
-  ``abc pdr`` was run for the dispatch order and progress properties for
-  about 13 minutes, and for the reorder properties for about 7 minutes, and
-  did not finish. These runs remain in the proof files (tasks
-  ``order_prove``, ``progress_prove`` and ``prove``) and are not part of
-  ``make formal``. Beyond the stated depth nothing is proved for these two
-  units.
-* At depth 22 the reorder proof covers the first two symbols, held and
-  ready ports and written and missing slots, but no drop. A drop with
-  ``ROB_SLACK`` 2 first appears on the port at cycle 30, so the drop
-  properties (a_drop_restart, a_drop_forward) are not exercised by the
-  bounded proof. The cover task shows that the case is reachable, and the
-  bench assertions check it in tests that drop.
+* The dispatch order and progress proofs, the pool proof and the bounded
+  reorder task are bounded. Full proofs with ``abc pdr`` of the order and
+  progress properties (about 13 minutes) and of the reorder properties
+  (about 7 minutes) did not finish. These runs remain in the proof files
+  (tasks ``order_prove``, ``progress_prove`` and ``prove``) and are not
+  part of ``make formal``. A k-induction of these properties needs lemmas
+  for the position of A and B in every queue entry and pipeline stage, and
+  for every record, buffer and valid bit of the reorder buffer, and was not
+  written. Beyond the stated depths nothing is proved for them.
+* The drop task holds for ``ROB_SLACK`` 1, the shortest cadence and lead,
+  and results for W only. Other slacks, cadences and leads across a drop,
+  and data of other slots across a drop, are checked by the bench
+  assertions in the tests that drop, not by a proof.
 * All results hold for the reduced configurations only. The bench
   assertions carry the same properties to the full configuration, but only
   for the traffic of the tests.
@@ -360,7 +529,6 @@ The limits of these results are listed below.
 * The stop properties use the five-cycle bound of the search engine
   section. The constant ``STOP_BOUND`` of the package (8) is not referred to
   by any unit section and is not checked.
-* The checkers are not yet in the bench file list, so ``make test`` does not
-  run them. Adding ``-f dv/formal/sva.f`` to it enables them in every test.
-  They were compiled with the bench and run in the simulator on the tests
-  identity_hard and random_basic, where none of them fired.
+* The first-leaf proof assumes the soft bound at PED_MAX before the first
+  leaf, because the threshold unit is a cut point. The bench assertion
+  a_tse_leaf_bound checks it in every test, which is not a proof.
