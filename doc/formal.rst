@@ -491,16 +491,16 @@ sit_fv_ingress_sva.sv      ``sit_ingress``    admission rules, idle channel path
 =========================  =================  ===============================================
 
 The bench file list includes ``dv/formal/sva.f``, so every top-level test
-runs the checkers. The tests identity_hard, err_deadline, err_no_leaf_bound,
-err_drop, rev8_drop_shown and drop_two_symbols passed with them in the
-simulator of the make include (``dv/run_tests.sh`` with these names). The
-three drop tests drop 1 to 3 symbols, and err_no_leaf_bound ends 17
-searches at their deadlines. To show that the bound checkers run, a copy
-of three checkers was built once by hand with one deliberately wrong
-assertion each (the drop count, the cycle of the deadline pulse and the
-soft bound). All three fired in err_deadline, and the first and the last
-also in err_drop. The copy is
-a test bug outside the repository and not part of any target.
+runs the checkers. The tests identity_hard, random_basic, err_deadline,
+err_no_leaf_bound, err_drop, rev8_drop_shown and drop_two_symbols passed
+with them in the simulator of the make include (``dv/run_tests.sh`` with
+these names). The three drop tests drop 1 to 3 symbols, and
+err_no_leaf_bound ends 17 searches at their deadlines. To show that the
+bound checkers run, a copy of three checkers was built once by hand with
+one deliberately wrong assertion each (the drop count, the cycle of the
+deadline pulse and the soft bound). All three fired in err_deadline, and
+the first and the last also in err_drop. The copy is a test bug outside
+the repository and not part of any target.
 
 Limitations
 ===========
