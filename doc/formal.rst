@@ -419,42 +419,37 @@ Results
 
 The proofs of ``make formal`` are listed in the following table. The run
 was measured while other jobs kept the load average of the eight
-processors between 40 and 67, so every proof got about a sixth of a
-processor and the wall-clock times are upper figures. The column CPU gives
-the processor time that the solvers and Yosys used, which is close to the
-wall-clock time of a proof on an idle processor. The whole run took
-46 minutes with a per-proof limit of 3,000 seconds. With the default
-limit of 570 seconds the search engine proofs time out under such a load.
-The CPU column adds up to 2,038 seconds, so on four idle processors the run
-should take about 9 minutes. That figure is an estimate and was not
-measured.
+processors between 16 and 20, so the wall-clock times are upper figures.
+All 18 proofs passed, and the whole run (``LIMIT=1500 make formal``) took
+1,585 seconds (26 minutes). The column CPU gives the processor
+time that the solvers and Yosys used. It adds up to 2,659 seconds, so on
+four idle processors the run should take about 11 minutes, an estimate
+that was not measured. With the default limit of 570 seconds the three
+search engine tasks time out under such a load, and an earlier run at a
+load average of 40 to 67 took 46 minutes.
 
 ================  ============  =====  ==========  =========  ======
 Proof             Kind          Depth  Wall (s)    CPU (s)    Result
 ================  ============  =====  ==========  =========  ======
-tse_cover         covers (6)    24     1963        389        pass
-tse_leaf          full proof    ---    2229 [1]    360        pass
-tse               full proof    ---    1540        245        pass
-reorder_drop      bounded       27     1252        187        pass
-sched_pool_cov    covers (8)    24     291         110        pass
-sched_pool        bounded       24     752         98         pass
-drop_cover        covers (6)    27     594         94         pass
-sched_deadline    full proof    ---    499         98         pass
-reorder           bounded       22     480         79         pass
-sched_progress    bounded       25     623         71         pass
-ingress_admit     full proof    ---    138         55         pass
-ingress_flip      full proof    ---    139         45         pass
-sched_dl_cover    covers (1)    16     202         53         pass
-sched_order       bounded       25     305         52         pass
-ingress_cover     covers (2)    48     125         40         pass
-sched_cover       covers (3)    24     134         29         pass
-reorder_cover     covers (3)    20     94          23         pass
-flip_cover        covers (2)    48     33          10         pass
+tse_cover         covers (6)    24     1039        493        pass
+tse_leaf          full proof    ---    1173        471        pass
+tse               full proof    ---    959         382        pass
+reorder_drop      bounded       27     811         323        pass
+sched_pool_cov    covers (8)    24     282         123        pass
+sched_pool        bounded       24     308         145        pass
+drop_cover        covers (6)    27     216         123        pass
+sched_deadline    full proof    ---    143         98         pass
+reorder           bounded       22     151         91         pass
+sched_progress    bounded       25     95          52         pass
+ingress_admit     full proof    ---    87          65         pass
+ingress_flip      full proof    ---    89          52         pass
+sched_dl_cover    covers (1)    16     86          48         pass
+sched_order       bounded       25     145         70         pass
+ingress_cover     covers (2)    48     88          51         pass
+sched_cover       covers (3)    24     69          34         pass
+reorder_cover     covers (3)    20     51          31         pass
+flip_cover        covers (2)    48     15          7          pass
 ================  ============  =====  ==========  =========  ======
-
-[1] The leaf task of that run held an earlier form of a_leaf_level and was
-stopped. The figures are those of the same task run separately in the
-same period, under the same load.
 
 Bench assertions
 ================
@@ -529,6 +524,10 @@ The limits of these results are listed below.
 * The stop properties use the five-cycle bound of the search engine
   section. The constant ``STOP_BOUND`` of the package (8) is not referred to
   by any unit section and is not checked.
+* ``make formal`` is estimated at about 11 minutes on four idle processors,
+  above the aim of about ten, and three search engine tasks take almost
+  half of it. Under the load of the measured run they exceed the default
+  limit of 570 seconds and count as failures.
 * The first-leaf proof assumes the soft bound at PED_MAX before the first
   leaf, because the threshold unit is a cut point. The bench assertion
   a_tse_leaf_bound checks it in every test, which is not a proof.
