@@ -137,6 +137,9 @@ module sit_fv_sched
       .pass_valid_i      (pass_valid),
       .pass_ctx_i        (pass_ctx),
       .first_leaf_i      (first_leaf),
+      // No engine offers a yield, so the proofs leave yield stops out
+      .yield_valid_i     ('0),
+      .yield_ctx_i       ('0),
       .ers_valid_o       (ers_valid),
       .ers_ready_i       (ers_ready),
       .ers_o             (ers),
