@@ -424,9 +424,9 @@ All 18 proofs passed, and the whole run (``LIMIT=1500 make formal``) took
 1,585 seconds (26 minutes). The column CPU gives the processor
 time that the solvers and Yosys used. It adds up to 2,659 seconds, so on
 four idle processors the run should take about 11 minutes, an estimate
-that was not measured. With the default limit of 570 seconds the three
-search engine tasks time out under such a load, and an earlier run at a
-load average of 40 to 67 took 46 minutes.
+that was not measured. The default limit of a proof is 1,500 seconds,
+because under such a load the three search engine tasks exceed 570
+seconds. An earlier run at a load average of 40 to 67 took 46 minutes.
 
 ================  ============  =====  ==========  =========  ======
 Proof             Kind          Depth  Wall (s)    CPU (s)    Result
@@ -526,8 +526,8 @@ The limits of these results are listed below.
   by any unit section and is not checked.
 * ``make formal`` is estimated at about 11 minutes on four idle processors,
   above the aim of about ten, and three search engine tasks take almost
-  half of it. Under the load of the measured run they exceed the default
-  limit of 570 seconds and count as failures.
+  half of it. Under the load of the measured run they exceed 570 seconds,
+  which is why the default limit of a proof is 1,500 seconds.
 * The first-leaf proof assumes the soft bound at PED_MAX before the first
   leaf, because the threshold unit is a cut point. The bench assertion
   a_tse_leaf_bound checks it in every test, which is not a proof.
