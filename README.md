@@ -4,7 +4,8 @@ Situla-SD is a soft-output MIMO sphere detector in SystemVerilog for up to
 four spatial streams and eight receive antennas, BPSK to 4096-QAM per
 stream, and 1,024 subcarrier vectors per OFDM symbol. It hands out one beat
 of 48 max-log LLRs per vector at a fixed latency D and cadence C that never
-move with the data. The clock target is 533 MHz in ASAP7.
+move with the data. The clock target is 533 MHz in ASAP7. This is release
+1.0 (VERSION register 0x00010000).
 
 ```
  s_axis 256b --> sit_ingress --+--> sit_qrd -----------> sit_chmem (bank 0, bank 1)
@@ -12,8 +13,8 @@ move with the data. The clock target is 533 MHz in ASAP7.
                                +--> sit_rot <-------------+              |
                                        | rotated vectors                 |
                                        v                                 v
-                                    sit_sched (vector queue, prepare, dispatch, deadlines)
-                                       | context loads, stops    ^ pass and leaf events
+                                    sit_sched (vector queue, prepare, dispatch, pools, yields)
+                                       | context loads, stops    ^ pass, leaf and yield offers
                                        v                         |
                                     sit_tse x 16 (4 contexts each)
                                        | results, 4 beats each
@@ -40,50 +41,58 @@ move with the data. The clock target is 533 MHz in ASAP7.
 - Sixteen single-tree-search engines with four interleaved contexts each,
   Schnorr-Euchner enumeration corrected by the pruning metric, one stored
   node per tree level, radius shrinking, continuous pruning, forwarding of
-  the best child and per-level modulation. PEDs carry 20 fraction bits.
-  Every pass checks whether its children are ordered, so the pruning is
-  safe for any channel, near-singular ones included.
-- Soft output: 48 counter-hypothesis metrics per context, clamped at the
-  clip radius and used for pruning, a threshold unit per engine that
-  recomputes the bound and the thresholds of every stored node four cycles
-  after a leaf, and max-log LLRs scaled, rounded, raised from zero and
-  clipped twelve bits per cycle. With an unlimited budget the decision and
-  every unclipped LLR equal those of an exhaustive search under the same
-  fixed-point metric.
+  the best child and per-level modulation. PEDs carry 20 fraction bits, and
+  every pass checks whether its children are ordered, so the pruning is
+  safe for any channel.
+- Soft output in two phases. A soft search first runs the hard-mode search
+  to the ML leaf, then restarts at the root and visits the nodes that can
+  still lower one of its 48 counter-hypothesis metrics, which are clamped at
+  the clip radius and pruned by a threshold unit per engine. A search that
+  is stopped in its second phase keeps the exhaustive ML decision. With an
+  unlimited budget the decision and every unclipped LLR equal those of an
+  exhaustive search under the same fixed-point metric.
 - Node budget: unlimited, a cap per vector, or a pool per symbol (the reset
   value, 102,400 passes) with a reserve of one pass per level for every
-  vector without a leaf, and budget stops of the leaf holders when a pool
-  reaches its reserve. Deadline stops keep every output beat at
-  T0 + D + nC. Stopped searches give early-stop beats, with clipped or kept
-  soft metrics as programmed, and late or missing vectors give flagged
-  erasure beats.
+  vector without a leaf. Under the pool a search in its second phase yields
+  its context to a vector that waits for one, so long hard-mode searches
+  get the passes of the whole dispatch window. Deadline stops keep every
+  output beat at T0 + D + nC. Stopped searches give early-stop beats, and
+  late or missing vectors give flagged erasure beats.
 - Reorder buffer with a slack of 16 beats and a whole-symbol drop under
   sustained backpressure.
+- The LLR scale and clip recommended for an LDPC decoder input are 1/8 nat
+  per LSB and 15.9 nats (`llr_scale` 2048, clip 127, MMSE off), given in the
+  output section of the specification.
 
 The interface is specified in `doc/interface.rst`, the architecture in
-`doc/architecture.rst` and the design review in `doc/design_review.rst`.
+`doc/architecture.rst` and the design reviews in `doc/design_review.rst`.
 Measured results are in `doc/results.rst`, `doc/fixed_point.rst`,
 `doc/coverage.rst` and `doc/formal.rst`.
 
 ## Build and test
 
 ```
-make lint test elab formal mutants
+make lint test elab formal mutants coverage
 ```
 
-This is the command that continuous integration runs. It took 21 minutes on
-8 cores from a clean clone. `make lint` runs Verilator with `-Wall` and
-slang on the RTL. `make test` runs the unit benches of the search engine and
-the QR decomposition and the top-level tests (`dv/tests/tests.list`), which
-check every output beat, its cycle and every APB response against the
-reference model in `dv/model`. `make elab` checks the elaborated design for
-latches, combinational loops and undriven or multiply driven nets. `make
-formal` runs the SymbiYosys proofs and `make mutants` the mutant table
-(deliberate one-line faults, each applied to a copy of the RTL). `make
-coverage` and `make synth` run the line and branch coverage and the
-synthesis of each unit. The commands of the team's simulator and synthesis
-tools are kept in `tools/`, whose README names their versions and the step
-each one runs.
+This is the command that continuous integration runs (`.ci/run`, which
+first installs its distribution packages and checks every tool). `make
+lint` runs Verilator with `-Wall` and slang on the RTL. `make test` runs the
+unit benches of the search engine and the QR decomposition beside the
+top-level tests (`dv/tests/tests.list`, longest first after
+`dv/tests/tests.seconds`), which check every output beat, its cycle and
+every APB response against the reference model in `dv/model`. `make elab`
+checks the elaborated design for latches, combinational loops and undriven
+or multiply driven nets. `make formal` runs the SymbiYosys proofs, `make
+mutants` the mutant table (deliberate one-line faults, each applied to a
+copy of the RTL) and `make coverage` the line, branch and cover point
+coverage, which fails below 90 % or on a missed cover bin without a reason.
+Outside continuous integration, `make synth` synthesizes each unit or the
+whole design, `make gls` runs one top-level test on the synthesized netlist
+of the reduced configuration, and `make pnr` lays out every unit. The
+commands of the team's simulator, synthesis, layout and equivalence tools
+are kept in `tools/`, whose README names their versions and the step each
+one runs.
 
 ## Measured results
 
@@ -96,57 +105,68 @@ make target that measured it, and `doc/results.rst` gives the conditions.
 | Accuracy, hard decisions | ≥ 99.9 % equal to float exhaustive ML, 20,000 Rayleigh 4x4 16-QAM vectors | 100.000 % (20,480 of 20,480) in soft mode at 20 dB, test `accuracy_qam16_4x4_soft`; 99.946 % in hard mode at 17 dB, test `accuracy_qam16_4x4` | `make test` |
 | Accuracy, LLRs | within 1 LSB of float max-log on 99 % of unclipped bits | 100.000 % (192,365 of 192,365), test `accuracy_qam16_4x4_soft` | `make test` |
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test` |
-| Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | ratio 1.000 at 22, 24 and 26 dB, test `graceful_qam64_4x4` | `make test` |
-| Clock | 533 MHz (1,876 ps) in ASAP7 | every unit alone meets the estimate; the whole design misses it by 141 ps (estimate, 4.2 million cells) | `make synth` |
+| Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.064, 1.087 and 1.119 times the BER of the search that nothing stops, at 22, 24 and 26 dB, default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, test `graceful_target_qam64_4x4` | `make test` |
+| Clock | 533 MHz (1,876 ps) in ASAP7 | every unit alone meets the estimate; the whole design misses it by 114 ps (estimate, 4,246,617 cells) | `make synth` |
 
 The verification figures are listed below.
 
 | Check | Result | Make target |
 |---|---|---|
-| Engine bench, QR bench, top-level tests | engine bench 13,215 result checks in hard and soft mode against a reference search and exhaustive max-log, QR bench 9 runs, 85 top-level tests, all passing | `make test` |
-| Formal | 13 proofs pass: the engine's stack bound and stop bound and the input admission rule across the counter wrap fully proved, dispatch order, reorder delivery and the pool floor bounded (depth 25, 22 and 24) | `make formal` |
-| Mutants | 35 of 37 killed, 2 waived with their reasons (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`) | `make mutants` |
-| Coverage | 99.8 % of lines and 96.2 % of branches against 90 %, 67 of 70 cover bins, measured before the soft search and the pools were built (`doc/coverage.rst`) | `make coverage` |
+| Engine bench, QR bench, top-level tests | engine bench 41,520 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, QR bench 9 runs, 90 top-level tests | `make test` |
+| Formal | 18 proofs: the engine's stack and stop bounds, its first leaf before any on-time deadline, the dispatch deadline margin and the input admission rule fully proved; dispatch order (depth 25), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded | `make formal` |
+| Mutants | 45 of 46 rows killed, row 41 proved equivalent with eqy at a reduced size, none waived (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`) | `make mutants` |
+| Coverage | 99.6 % of lines and 96.8 % of branches against 90 %, 68 of 70 cover bins with 2 missed bins listed with their reasons (`doc/coverage.rst`) | `make coverage` |
+| Gate level | `identity_hard` passes on the netlist of the reduced configuration (1,063,143 cells), started from X, with every control output known after reset | `make gls` |
 
 ## Known issues
 
-- The whole design misses 533 MHz by 141 ps in the synthesis estimate
-  (`make synth SYNTH_UNITS=sit_top`, 4,191,758 cells), although every unit
-  meets it alone. The latest path runs through a product of the QR row
-  unit. Three changes were tried: moving the clip compare of the LLR unit
-  (280 to 238 ps), splitting its metric difference (238 to 141 ps) and
-  splitting the QR row products (176 ps, reverted). Place and route and
-  equivalence checking (`make pnr`) are not yet built.
-- A soft search of a large tree needs more passes than the hundred per
-  vector that 16 engines give at one symbol per 6,400 cycles. Every search
-  of the soft throughput test ends at its deadline, and in the
-  graceful-limits test the deadline, not the pool, stops nearly every
-  search, so the bit error rate is 1.7 to 5.1 times that of a search
-  without any stop (`doc/results.rst`, Graceful limits).
+- The whole design misses 533 MHz by 114 ps in the synthesis estimate
+  (`make synth SYNTH_UNITS=sit_top`, 4,246,617 cells), although every unit
+  meets it alone and every path outside the engines meets it in the whole
+  design. The latest path runs inside an engine, from the slot phase
+  register through the node select. Two changes outside the engines took
+  the miss from 141 ps to 114 ps (`doc/results.rst`, Clock).
+- The rotation unit's output buffer shows its head without a register, and
+  synthesis joins its read pointer with the write pointer of the dispatch
+  queue, so one select net reaches the write data of every queue macro.
+  The synthesis estimate counts that net as buffered.
+- Most soft searches of the graceful-limits test are stopped in their second
+  phase by yields (4,104 of 6,144), so their LLR magnitudes are those found
+  by then. Every soft search of the 4096-QAM throughput test ends at its
+  deadline, 197 of 4,096 still in the hard-mode phase.
+- A soft search repeats the passes of its hard-mode search before it looks
+  for the counter-hypotheses (72,221 of 344,456 passes on the unlimited
+  soft loads of the engine bench).
+- Yield stops end with `budget_stop`, so under the default budget the
+  BUDGET counter and interrupt bit 8 also count them. POOL_EXHAUSTED tells
+  that a pool was too small.
 - The soft accuracy figure holds at 20 dB with a clip of 32 and C = 64,
-  chosen so that no search reaches its deadline. At 17 dB with a clip of
-  127 the model needs up to 7,000 passes for some vectors, which the
-  reorder window allows only at C = 128 or more.
+  chosen so that no search reaches its deadline.
 - Exact metric ties keep every tied node, because the tie rule needs them,
   so a vector whose axes all lie halfway between points searches the whole
   tied subtree (`soft_ties` uses up to 256 passes per vector at QPSK).
-- No top-level test reaches the error-table row "deadline reached before any
-  leaf", because the dispatch bound gives every dispatched vector time for
-  its first leaf. The engine bench does stop searches before their first
-  leaf.
+- The formal proofs of dispatch order, reorder delivery with and without a
+  drop, and the pool floor are bounded (depths 25, 22, 27 and 24). The drop
+  proof holds for a slack of 1, the shortest cadence and lead, and results
+  of the watched slot only. The dispatch proofs do not drive yield offers.
+  The first-leaf proof of the engine assumes the soft bound at its maximum
+  before the first leaf, which a bench assertion checks in every test.
+- The row "deadline reached before any leaf" of the error table cannot
+  occur (`doc/formal.rst`, Deadline margin). `err_no_leaf_bound` checks
+  that no search ends without a leaf while searches end at their deadlines.
+- Mutant row 41 is proved equivalent with eqy only at a reduced size (2
+  engines of 2 contexts, a queue of 4), with the engines' free flags taken
+  as registers that reset to free. Row 3 (σ one LSB high for seven noise
+  variance codes) is killed by `mut_sigma_scale`, in which 10 of 512 beats
+  differ. Row 38 repeats the line and fault of row 27.
+- The coverage run leaves out the two accuracy targets
+  (`dv/coverage/skipped.list`). The cover bins "erasure with early stop" and
+  "one 64-QAM stream" are never hit (`doc/coverage.rst`). The earlier crash
+  of the full coverage build was not reproduced, and its cause is unknown.
 - The counter wrap after 2^31 idle cycles is proved for the admission rule
   at an 8-bit counter (`make formal`, `ingress_admit`) and not simulated at
   32 bits.
-- Mutant row 41 is waived as equivalent by reading the code. No
-  equivalence tool was run on it. Mutant row 3 (sigma one LSB high for four
-  noise variance codes) survives every test and is waived. Row 38 repeats
-  the line and fault of row 27.
-- The formal proofs of the dispatcher, the reorder buffer and the pool
-  floor are bounded. The bounded reorder proof ends before the first
-  possible drop, and the pool proof covers one engine.
-- `make coverage` is not part of continuous integration, and its figures
-  were measured before the soft search and the pools were built. Every
-  full-configuration test then ended with a crash (exit 139) in the
-  coverage build, so the figures come from the small configuration only.
-- The coverage, formal and mutant run times in the documents were measured
-  while the machine was loaded, so they are upper figures.
+- `make gls` runs only `identity_hard` on the reduced netlist, without cell
+  timing and without the bench's bound property checkers.
+- The run times in the documents were measured while the machine was
+  loaded by other jobs, so they are upper figures.
