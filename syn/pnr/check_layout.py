@@ -1,0 +1,175 @@
+#!/usr/bin/env python3
+# ============================================================================
+# check_layout.py : Pass or fail of one routed unit from its reports
+# ============================================================================
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+SECTIONS = ("slack", "size", "routing")
+
+
+class Missing(Exception):
+    pass
+
+
+def read_sections(path):
+    if not path.is_file():
+        raise Missing(f"no report {path}")
+    sections = {}
+    current = None
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line:
+            continue
+        match = re.fullmatch(r"\[(\w+)\]", line)
+        if match:
+            current = sections.setdefault(match.group(1), [])
+        elif current is None:
+            raise Missing(f"line outside a section in {path}: {line}")
+        else:
+            current.append(line.split())
+    for name in SECTIONS:
+        if not sections.get(name):
+            raise Missing(f"no section {name} in {path}")
+    return sections
+
+
+def read_slacks(rows):
+    slacks = {}
+    for row in rows:
+        if len(row) != 5 or row[1] != "setup" or row[3] != "hold":
+            raise Missing(f"unparsed slack line: {' '.join(row)}")
+        slacks[row[0]] = (float(row[2]), float(row[4]))
+    for corner in ("WC", "BC"):
+        if corner not in slacks:
+            raise Missing(f"no slack of corner {corner}")
+    return slacks
+
+
+def read_values(rows, keys):
+    values = {}
+    for row in rows:
+        if len(row) != 2:
+            raise Missing(f"unparsed line: {' '.join(row)}")
+        values[row[0]] = float(row[1])
+    for key in keys:
+        if key not in values:
+            raise Missing(f"no value {key}")
+    return values
+
+
+def count_drc(path):
+    # The router writes one block per violation, each opened by its type
+    if not path.is_file():
+        raise Missing(f"no router DRC report {path}")
+    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type:"))
+
+
+def read_equivalence(path):
+    if not path.is_file():
+        raise Missing(f"no equivalence log {path}")
+    lines = path.read_text().splitlines()
+    if not lines or not re.fullmatch(r"exit \d+", lines[-1]):
+        raise Missing(f"no exit status in {path}")
+    status = int(lines[-1].split()[1])
+    return {0: "equal", 1: "not equal", 2: "no answer"}.get(status, f"refused ({status})")
+
+
+def run_time(folder):
+    try:
+        start = int((folder / "start").read_text())
+        end_file = folder / "end"
+        if not end_file.is_file():
+            end_file = folder / "layout.done"
+        return int(end_file.read_text()) - start
+    except (OSError, ValueError):
+        return None
+
+
+def check_unit(unit, folder):
+    reports = folder / "reports" / "asap7" / unit / "base"
+    figures = {"unit": unit, "time": run_time(folder)}
+    faults = []
+    try:
+        sections = read_sections(reports / "6_signoff.rpt")
+        slacks = read_slacks(sections["slack"])
+        size = read_values(sections["size"], ("cells", "area", "core", "utilization"))
+        routing = read_values(sections["routing"], ("unrouted", "wiring_faults"))
+        figures.update(slacks=slacks, size=size, routing=routing)
+        figures["drc"] = count_drc(reports / "5_route_drc.rpt")
+        figures["equivalence"] = read_equivalence(folder / "equivalence.log")
+    except Missing as missing:
+        faults.append(str(missing))
+    except (OSError, ValueError) as error:
+        faults.append(f"unreadable report: {error}")
+
+    # Pass criteria
+    if "slacks" in figures:
+        if figures["slacks"]["WC"][0] < 0:
+            faults.append(f"setup slack {figures['slacks']['WC'][0]} ps at WC")
+        if figures["slacks"]["BC"][1] < 0:
+            faults.append(f"hold slack {figures['slacks']['BC'][1]} ps at BC")
+        if figures["routing"]["unrouted"] > 0:
+            faults.append(f"{figures['routing']['unrouted']:.0f} unrouted nets")
+        if figures["routing"]["wiring_faults"] > 0:
+            faults.append(f"{figures['routing']['wiring_faults']:.0f} wiring faults")
+    if figures.get("drc", 0) > 0:
+        faults.append(f"{figures['drc']} router DRC violations")
+    if figures.get("equivalence", "equal") != "equal":
+        faults.append(f"equivalence {figures['equivalence']}")
+    figures["faults"] = faults
+    return figures
+
+
+def format_row(figures):
+    def slack(corner, side):
+        value = figures.get("slacks", {}).get(corner)
+        return f"{value[side]:+.1f}" if value else "-"
+
+    size = figures.get("size", {})
+    minutes = f"{figures['time'] / 60:.1f}" if figures["time"] is not None else "-"
+    return "{:<12} {:>9} {:>11} {:>5} {:>8} {:>8} {:>8} {:>8} {:>5} {:<10} {:>6}  {}".format(
+        figures["unit"],
+        f"{size['cells']:.0f}" if size else "-",
+        f"{size['area']:.1f}" if size else "-",
+        f"{size['utilization']:.1f}" if size else "-",
+        slack("WC", 0), slack("WC", 1), slack("BC", 0), slack("BC", 1),
+        figures.get("drc", "-"),
+        figures.get("equivalence", "-"),
+        minutes,
+        "pass" if not figures["faults"] else "FAIL: " + "; ".join(figures["faults"]),
+    )
+
+
+HEADER = "{:<12} {:>9} {:>11} {:>5} {:>8} {:>8} {:>8} {:>8} {:>5} {:<10} {:>6}  {}".format(
+    "unit", "cells", "area_um2", "util", "WC_setup", "WC_hold", "BC_setup", "BC_hold",
+    "DRC", "equiv", "min", "result")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    group = parser.add_mutually_exclusive_group(required=True)
+    group.add_argument("--unit", help="unit name, followed by its layout folder")
+    group.add_argument("--summary", help="folder of all layouts, followed by the unit names")
+    parser.add_argument("rest", nargs="+")
+    args = parser.parse_args()
+
+    if args.unit:
+        units = [(args.unit, Path(args.rest[0]))]
+    else:
+        units = [(unit, Path(args.summary) / unit) for unit in args.rest]
+
+    print(HEADER)
+    failed = False
+    for unit, folder in units:
+        figures = check_unit(unit, folder)
+        print(format_row(figures))
+        failed |= bool(figures["faults"])
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
