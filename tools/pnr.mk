@@ -1,0 +1,97 @@
+# ============================================================================
+# pnr.mk : Layout and equivalence recipes of every unit
+# ============================================================================
+
+LAYPNR       ?= laypnr
+EQCHECK      ?= eqcheck
+
+PNR_UNITS    ?= sit_tse sit_sched sit_llr sit_qrd_row sit_regs sit_rot sit_reorder sit_ingress sit_chmem sit_mon
+PNR_THREADS  ?= 4
+PNR_DIR      := $(abspath $(BUILD))/pnr
+PNR_CONFIG   := $(abspath syn/pnr/config.mk)
+PNR_CHECK    := python3 syn/pnr/check_layout.py
+PNR_EQ_WALL  ?= 1800
+
+# Free memory wanted before a layout starts, in GB
+PNR_MEMORY   ?= 7
+
+# Libraries of the equivalence check, slow corner and macros
+comma        := ,
+empty        :=
+space        := $(empty) $(empty)
+PNR_EQ_LIBS   = $(subst $(space),$(comma)$(space),$(foreach l,$(SYNTH_LIBS) $(MACRO_LIBS),'$(l)'))
+
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_DIR)/$* UNIT=$* \
+  OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) \
+  POST_FLOORPLAN_TCL=$(abspath tools/pnr_align.tcl) \
+  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/netlist.v
+
+# ============================================================================
+# All units, one after the other
+# ============================================================================
+
+# Every unit is laid out from scratch, one at a time, and a failed unit does
+# not stop the units after it.
+.PHONY: pnr
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  rm -rf $(PNR_DIR)/$$unit; \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	$(PNR_CHECK) --summary $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt; \
+	exit $$status
+
+# ============================================================================
+# One unit
+# ============================================================================
+
+.PHONY: pnr-%
+pnr-%: $(PNR_DIR)/%/equivalence.log
+	@$(PNR_CHECK) --unit $* $(PNR_DIR)/$*
+
+# Synthesis with the stages that guide the equivalence check
+$(PNR_DIR)/%/netlist.v:
+	@mkdir -p $(@D)/eq/in
+	@date +%s > $(@D)/start
+	@while [ $$(free -g | awk '/^Mem:/ { print $$7 }') -lt $(PNR_MEMORY) ]; do \
+	  echo "$*: waiting for $(PNR_MEMORY) GB of free memory"; sleep 30; done
+	$(GATESYN) --top $* $(foreach l,$(SYNTH_LIBS) $(MACRO_LIBS),--lib $(l)) --threads $(PNR_THREADS) \
+	  $(SYNTH_DONT_USE) --sdc syn/pnr/sit_pnr.sdc --same-polarity --stages $(@D)/eq/in/stages \
+	  -o $@ $$(cat $(RTL_F)) > $(@D)/synth.log 2>&1
+
+# Reference of the equivalence check, the RTL with the macros as boxes
+$(PNR_DIR)/%/eq/in/ref.v:
+	@mkdir -p $(@D)
+	$(GATESYN) ref --top $* $(foreach l,$(MACRO_LIBS),--lib $(l)) --findings $(@D)/findings.txt \
+	  -o $@ $$(cat $(RTL_F)) > $(@D)/../ref.log 2>&1
+
+# Floorplan to GDS
+$(PNR_DIR)/%/layout.done: $(PNR_DIR)/%/netlist.v
+	$(PNR_FLOW) finish > $(@D)/flow.log 2>&1 || { tail -20 $(@D)/flow.log; exit 1; }
+	@date +%s > $@
+
+# Routed netlist against the RTL
+$(PNR_DIR)/%/equivalence.log: $(PNR_DIR)/%/layout.done $(PNR_DIR)/%/eq/in/ref.v
+	cp $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/in/routed.v
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$*'"; \
+	   echo "verilog_design2_top: '$*'"; \
+	   echo "liberty_files: [$(PNR_EQ_LIBS)]"; \
+	   echo "mode: replace"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['clk']"; \
+	   echo "hints: ['in/stages']"; \
+	   echo "threads: $(PNR_THREADS)"; \
+	   echo "budget_wall_s: $(PNR_EQ_WALL)"; \
+	   echo "report_json: 'report.json'"; \
+	 } > $(PNR_DIR)/$*/eq/job.yaml
+	cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml > $(PNR_DIR)/$*/equivalence.run 2>&1; \
+	  echo "exit $$?" >> $(PNR_DIR)/$*/equivalence.run
+	@date +%s > $(PNR_DIR)/$*/end
+	@mv $(PNR_DIR)/$*/equivalence.run $@
+
+.PRECIOUS: $(PNR_DIR)/%/netlist.v $(PNR_DIR)/%/eq/in/ref.v $(PNR_DIR)/%/layout.done $(PNR_DIR)/%/equivalence.log
