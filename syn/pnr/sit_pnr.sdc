@@ -15,7 +15,12 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # aligns with the tree after clock tree synthesis, because against the ideal
 # clock every port path would lose the whole insertion delay.
 create_clock -name clk_io -period $clock_period
-set_clock_uncertainty 50 [get_clocks {clk clk_io}]
+
+# Jitter takes from setup only. Hold keeps a small margin for the spread
+# between the tree estimate and the routed tree, because 50 ps of hold
+# uncertainty buffered nearly every register of the engine.
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold  10 [get_clocks {clk clk_io}]
 
 # Data ports only; the reset is not buffered before placement
 set data_inputs {}
