@@ -13,7 +13,7 @@ PNR_CHECK    := python3 syn/pnr/check_layout.py
 PNR_EQ_WALL  ?= 1800
 
 # Free memory wanted before a layout starts, in GB
-PNR_MEMORY   ?= 7
+PNR_MEMORY   ?= 4
 
 # Libraries of the equivalence check, slow corner and macros
 comma        := ,
