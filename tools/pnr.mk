@@ -53,9 +53,9 @@ pnr-%: $(PNR_DIR)/%/equivalence.log
 # Synthesis with the stages that guide the equivalence check
 $(PNR_DIR)/%/netlist.v:
 	@mkdir -p $(@D)/eq/in
-	@date +%s > $(@D)/start
 	@while [ $$(free -g | awk '/^Mem:/ { print $$7 }') -lt $(PNR_MEMORY) ]; do \
 	  echo "$*: waiting for $(PNR_MEMORY) GB of free memory"; sleep 30; done
+	@date +%s > $(@D)/start
 	$(GATESYN) --top $* $(foreach l,$(SYNTH_LIBS) $(MACRO_LIBS),--lib $(l)) --threads $(PNR_THREADS) \
 	  $(SYNTH_DONT_USE) --sdc syn/pnr/sit_pnr.sdc --same-polarity --stages $(@D)/eq/in/stages \
 	  -o $@ $$(cat $(RTL_F)) > $(@D)/synth.log 2>&1
