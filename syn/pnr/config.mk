@@ -31,6 +31,14 @@ export CORE_ASPECT_RATIO        = 1
 export CORE_MARGIN              = 2
 export PLACE_DENSITY_LB_ADDON  ?= 0.20
 
+# Units whose ports need a longer die edge than their cells give
+ifeq ($(UNIT),sit_regs)
+export CORE_UTILIZATION         = 35
+endif
+ifeq ($(UNIT),sit_reorder)
+export CORE_UTILIZATION         = 30
+endif
+
 # Routability-driven placement is left off to keep the largest units within
 # the run time. At half utilization the router has room without it.
 export GPL_ROUTABILITY_DRIVEN  ?= 0
