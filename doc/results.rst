@@ -203,3 +203,100 @@ were made for it: the clip compare of the LLR unit moved to stage 2 (miss
 two halves with a borrow select (238 ps to 141 ps), and the products of the
 QR row unit were split into halves of their lane operand (176 ps, so that
 change was reverted).
+
+Layout
+======
+
+``make pnr`` synthesizes each unit again and lays it out with the
+OpenROAD flow for ASAP7, from the synthesis netlist to GDS, with the
+settings of ``syn/pnr/config.mk`` and the constraints of
+``syn/pnr/sit_pnr.sdc``. The conditions are listed in the following table.
+
+==================  ==========================================================
+Condition           Value
+==================  ==========================================================
+Clock               1,876 ps (533 MHz), uncertainty 50 ps for setup and
+                    10 ps for hold
+Port delays         maximum 30 % of the period, minimum 20 ps, on a virtual
+                    clock that follows the clock tree, the reset port from
+                    clock tree synthesis on
+Corners             WC (slow libraries) and BC (fast libraries), regular
+                    threshold voltage, with the one macro library in both
+Floorplan           50 % initial utilization (register unit 35 %, reorder
+                    unit 30 %), square core, macros placed by the flow with
+                    a 2 um halo
+Threads             4 for every tool run, one unit at a time
+==================  ==========================================================
+
+A unit passes when no net is left unrouted, the router reports no DRC
+violation, the setup slack at WC and the hold slack at BC are not negative
+and the equivalence checker proves the routed netlist equal to the RTL. A
+proof that runs out of its 30 minutes fails the unit. The units are laid
+out alone, so the port delays stand for the neighbouring units.
+
+The QR unit (371,610 cells in synthesis) is listed in a reduced
+configuration, as one of its row processors (``sit_qrd_row``), because the
+engine at 216,302 cells took 35 minutes of layout on the shared machine and
+the whole QR unit would have taken about an hour alone. The row processor
+did not synthesize alone, because its tag type parameter defaults to a
+single bit that has none of the fields the row reads, and a type parameter
+cannot be set from the synthesis command line. The QR unit is therefore not
+laid out. The other units are laid out at full size, the engine as one
+engine of the sixteen.
+
+The results are listed in the following table. Slacks are in ps, the area
+is that of the cells without fillers and taps in square microns, the
+utilization is that share of the core in percent, and the run time in
+minutes covers synthesis, layout and the proof of the unit. Each row is
+the best attempt of its unit.
+
+===========  =======  ==========  =====  ========  =======  ========  =======  =====  ===========  =====  ======
+Unit         Cells    Area (um2)  Util.  WC setup  WC hold  BC setup  BC hold  DRC    Equivalence  Min.   Result
+===========  =======  ==========  =====  ========  =======  ========  =======  =====  ===========  =====  ======
+sit_tse      307,047  37,955      62.3   +80.5     +28.4    +566.8    +7.9     0      no answer    65.5   miss
+sit_chmem    48,837   139,646     50.9   +134.3    +51.0    +546.3    +14.3    0      equal        15.2   pass
+sit_ingress  29,336   3,981       58.9   +29.2     +37.1    +328.1    +17.6    0      equal        4.8    pass
+sit_rot      31,136   4,480       55.6   +132.1    +36.8    +861.8    +14.3    0      equal        5.8    pass
+sit_regs     43,404   6,052       44.4   +195.4    +24.6    +732.7    +15.0    0      equal        4.8    pass
+sit_mon      3,183    408         58.8   +335.4    +18.5    +777.2    +28.8    0      equal        5.9    pass
+sit_reorder  n/a      n/a         n/a    n/a       n/a      n/a       n/a      1,029  not run      6.7    miss
+sit_llr      n/a      n/a         n/a    n/a       n/a      n/a       n/a      n/a    not run      n/a    miss
+sit_qrd_row  n/a      n/a         n/a    n/a       n/a      n/a       n/a      n/a    not run      n/a    miss
+sit_sched    n/a      n/a         n/a    n/a       n/a      n/a       n/a      n/a    not run      n/a    not run
+===========  =======  ==========  =====  ========  =======  ========  =======  =====  ===========  =====  ======
+
+Five units pass: the channel memory, ingress, rotation, register and
+monitor units meet setup at WC and hold at BC, route without a DRC
+violation and are proved equal to their RTL. The register unit passed on
+its second attempt, after its first stopped at pin placement with 4,607
+port bits on the edge of a die at 50 % utilization (room for 4,184). The
+misses are listed in the following table.
+
+=============  ================================================================
+Unit           Miss
+=============  ================================================================
+sit_tse        Timing and routing close, but the equivalence checker gave no
+               answer within its 30 minutes (exit 2). This run still had
+               50 ps of hold uncertainty, which added 49,459 hold buffers
+               (307,047 cells, 216,302 in synthesis). One attempt.
+sit_reorder    First attempt at 50 % utilization: the router left 1,029 DRC
+               violations and unrouted nets, so the flow stopped before
+               sign-off. Second attempt at 30 %: 2,079 violations, nearly
+               all spacing, end-of-line and shorts on M4, and extraction
+               refused the layout, so no slack was reported.
+sit_llr        Pin placement refused 15,921 port bits at 50 % utilization
+               (room for 5,028). The die edge would need about 1,530 um, a
+               core of about 380 um for 51,065 cells.
+sit_qrd_row    Synthesis refused the row processor alone (see above).
+sit_sched      Not laid out, because the run was stopped for the deadline of
+               this release.
+=============  ================================================================
+
+No single ``make pnr`` covered all ten units. The engine ran first, and the
+other units in later calls of ``make pnr`` with ``PNR_UNITS`` set, after the
+hold uncertainty was changed from 50 ps to 10 ps. The run times were
+measured while the machine ran several other jobs, and that of the monitor
+includes about a minute of waiting for free memory. The attempts listed
+took about 115 minutes together, of which the engine took 66 (35 of layout
+and 30 for the proof without an answer), so the budget of well under an
+hour is not met.

@@ -81,9 +81,11 @@ latches, combinational loops and undriven or multiply driven nets. `make
 formal` runs the SymbiYosys proofs and `make mutants` the mutant table
 (deliberate one-line faults, each applied to a copy of the RTL). `make
 coverage` and `make synth` run the line and branch coverage and the
-synthesis of each unit. The commands of the team's simulator and synthesis
-tools are kept in `tools/`, whose README names their versions and the step
-each one runs.
+synthesis of each unit. `make pnr` lays out each unit in ASAP7 at two
+corners and proves every routed netlist equal to its RTL (`syn/pnr`); it is
+not part of continuous integration. The commands of the team's simulator,
+synthesis, router and equivalence checker are kept in `tools/`, whose
+README names their versions and the step each one runs.
 
 ## Measured results
 
@@ -98,6 +100,7 @@ make target that measured it, and `doc/results.rst` gives the conditions.
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test` |
 | Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | ratio 1.000 at 22, 24 and 26 dB, test `graceful_qam64_4x4` | `make test` |
 | Clock | 533 MHz (1,876 ps) in ASAP7 | every unit alone meets the estimate; the whole design misses it by 141 ps (estimate, 4.2 million cells) | `make synth` |
+| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | 5 of 10 units pass at both corners with no DRC violation and a proof; the engine meets +80.5 ps setup at WC and +7.9 ps hold at BC without a proof (no answer); reorder and LLR units miss, QR and scheduler not laid out | `make pnr` |
 
 The verification figures are listed below.
 
@@ -115,8 +118,26 @@ The verification figures are listed below.
   meets it alone. The latest path runs through a product of the QR row
   unit. Three changes were tried: moving the clip compare of the LLR unit
   (280 to 238 ps), splitting its metric difference (238 to 141 ps) and
-  splitting the QR row products (176 ps, reverted). Place and route and
-  equivalence checking (`make pnr`) are not yet built.
+  splitting the QR row products (176 ps, reverted).
+- `make pnr` (not in continuous integration) has laid out seven of the ten
+  units, one at a time with their port delays standing for the
+  neighbouring units, and the whole design is not laid out. The channel
+  memory, ingress, rotation, register and monitor units pass at both
+  corners with no DRC violation and an equivalence proof
+  (`doc/results.rst`, Layout).
+- The engine (`sit_tse`) closes timing and routing after layout, but the
+  equivalence checker gave no answer on it within 30 minutes, so it fails.
+  That run still had 50 ps of hold uncertainty and 49,459 hold buffers.
+- The reorder unit misses after two attempts. The router left 1,029 DRC
+  violations at 50 % utilization and 2,079 at 30 %, nearly all on M4.
+- The LLR unit stops at pin placement, because its 15,921 port bits need a
+  die edge of about 1,530 um. The QR unit is not laid out, because its
+  stand-in, one row processor, does not synthesize alone (its tag type
+  parameter defaults to one bit). The scheduler was not laid out for lack
+  of time.
+- The attempts of `make pnr` took about 115 minutes on the shared machine,
+  the engine alone 66, so the budget of well under an hour is not met.
+- The macro libraries have a single corner, which both layout corners use.
 - A soft search of a large tree needs more passes than the hundred per
   vector that 16 engines give at one symbol per 6,400 cycles. Every search
   of the soft throughput test ends at its deadline, and in the
