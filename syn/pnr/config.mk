@@ -38,6 +38,9 @@ endif
 ifeq ($(UNIT),sit_reorder)
 export CORE_UTILIZATION         = 30
 endif
+ifeq ($(UNIT),sit_llr)
+export CORE_UTILIZATION         = 4
+endif
 
 # Routability-driven placement is left off to keep the largest units within
 # the run time. At half utilization the router has room without it.
