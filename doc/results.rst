@@ -223,8 +223,8 @@ Port delays         maximum 30 % of the period, minimum 20 ps, on a virtual
 Corners             WC (slow libraries) and BC (fast libraries), regular
                     threshold voltage, with the one macro library in both
 Floorplan           50 % initial utilization (register unit 35 %, reorder
-                    unit 30 %), square core, macros placed by the flow with
-                    a 2 um halo
+                    unit 30 %, LLR unit 4 %), square core, macros placed by
+                    the flow with a 2 um halo
 Threads             4 for every tool run, one unit at a time
 ==================  ==========================================================
 
@@ -260,17 +260,19 @@ sit_rot      31,136   4,480       55.6   +132.1    +36.8    +861.8    +14.3    0
 sit_regs     43,404   6,052       44.4   +195.4    +24.6    +732.7    +15.0    0      equal        4.8    pass
 sit_mon      3,183    408         58.8   +335.4    +18.5    +777.2    +28.8    0      equal        5.9    pass
 sit_reorder  n/a      n/a         n/a    n/a       n/a      n/a       n/a      1,029  not run      6.7    miss
-sit_llr      n/a      n/a         n/a    n/a       n/a      n/a       n/a      n/a    not run      n/a    miss
+sit_llr      83,179   9,547       5.5    +151.2    +43.6    +580.6    +17.9    0      equal        10.1   pass
 sit_qrd_row  n/a      n/a         n/a    n/a       n/a      n/a       n/a      n/a    not run      n/a    miss
 sit_sched    n/a      n/a         n/a    n/a       n/a      n/a       n/a      n/a    not run      n/a    not run
 ===========  =======  ==========  =====  ========  =======  ========  =======  =====  ===========  =====  ======
 
-Five units pass: the channel memory, ingress, rotation, register and
+Six units pass: the channel memory, ingress, rotation, register, LLR and
 monitor units meet setup at WC and hold at BC, route without a DRC
-violation and are proved equal to their RTL. The register unit passed on
-its second attempt, after its first stopped at pin placement with 4,607
-port bits on the edge of a die at 50 % utilization (room for 4,184). The
-misses are listed in the following table.
+violation and are proved equal to their RTL. The register and LLR units
+passed on their second attempts. Their first stopped at pin placement,
+with 4,607 port bits on the edge of a die at 50 % utilization (room for
+4,184) and 15,921 (room for 5,028). The LLR unit is pin-bound, so its core
+is about 420 um square for 9,547 um2 of cells. The misses are listed in
+the following table.
 
 =============  ================================================================
 Unit           Miss
@@ -284,9 +286,6 @@ sit_reorder    First attempt at 50 % utilization: the router left 1,029 DRC
                sign-off. Second attempt at 30 %: 2,079 violations, nearly
                all spacing, end-of-line and shorts on M4, and extraction
                refused the layout, so no slack was reported.
-sit_llr        Pin placement refused 15,921 port bits at 50 % utilization
-               (room for 5,028). The die edge would need about 1,530 um, a
-               core of about 380 um for 51,065 cells.
 sit_qrd_row    Synthesis refused the row processor alone (see above).
 sit_sched      Not laid out, because the run was stopped for the deadline of
                this release.
@@ -297,6 +296,6 @@ other units in later calls of ``make pnr`` with ``PNR_UNITS`` set, after the
 hold uncertainty was changed from 50 ps to 10 ps. The run times were
 measured while the machine ran several other jobs, and that of the monitor
 includes about a minute of waiting for free memory. The attempts listed
-took about 115 minutes together, of which the engine took 66 (35 of layout
+took about 127 minutes together, of which the engine took 66 (35 of layout
 and 30 for the proof without an answer), so the budget of well under an
 hour is not met.

@@ -100,7 +100,7 @@ make target that measured it, and `doc/results.rst` gives the conditions.
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test` |
 | Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | ratio 1.000 at 22, 24 and 26 dB, test `graceful_qam64_4x4` | `make test` |
 | Clock | 533 MHz (1,876 ps) in ASAP7 | every unit alone meets the estimate; the whole design misses it by 141 ps (estimate, 4.2 million cells) | `make synth` |
-| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | 5 of 10 units pass at both corners with no DRC violation and a proof; the engine meets +80.5 ps setup at WC and +7.9 ps hold at BC without a proof (no answer); reorder and LLR units miss, QR and scheduler not laid out | `make pnr` |
+| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | 6 of 10 units pass at both corners with no DRC violation and a proof; the engine meets +80.5 ps setup at WC and +7.9 ps hold at BC without a proof (no answer); the reorder unit misses on DRC; QR and scheduler not laid out | `make pnr` |
 
 The verification figures are listed below.
 
@@ -122,7 +122,7 @@ The verification figures are listed below.
 - `make pnr` (not in continuous integration) has laid out seven of the ten
   units, one at a time with their port delays standing for the
   neighbouring units, and the whole design is not laid out. The channel
-  memory, ingress, rotation, register and monitor units pass at both
+  memory, ingress, rotation, register, LLR and monitor units pass at both
   corners with no DRC violation and an equivalence proof
   (`doc/results.rst`, Layout).
 - The engine (`sit_tse`) closes timing and routing after layout, but the
@@ -130,12 +130,12 @@ The verification figures are listed below.
   That run still had 50 ps of hold uncertainty and 49,459 hold buffers.
 - The reorder unit misses after two attempts. The router left 1,029 DRC
   violations at 50 % utilization and 2,079 at 30 %, nearly all on M4.
-- The LLR unit stops at pin placement, because its 15,921 port bits need a
-  die edge of about 1,530 um. The QR unit is not laid out, because its
+- The LLR unit is pin-bound alone (15,921 port bits) and is laid out at 4 %
+  utilization. The QR unit is not laid out, because its
   stand-in, one row processor, does not synthesize alone (its tag type
   parameter defaults to one bit). The scheduler was not laid out for lack
   of time.
-- The attempts of `make pnr` took about 115 minutes on the shared machine,
+- The attempts of `make pnr` took about 127 minutes on the shared machine,
   the engine alone 66, so the budget of well under an hour is not met.
 - The macro libraries have a single corner, which both layout corners use.
 - A soft search of a large tree needs more passes than the hundred per
