@@ -119,7 +119,7 @@ The verification figures are listed below.
   unit. Three changes were tried: moving the clip compare of the LLR unit
   (280 to 238 ps), splitting its metric difference (238 to 141 ps) and
   splitting the QR row products (176 ps, reverted).
-- `make pnr` (not in continuous integration) has laid out seven of the ten
+- `make pnr` (not in continuous integration) has laid out eight of the ten
   units, one at a time with their port delays standing for the
   neighbouring units, and the whole design is not laid out. The channel
   memory, ingress, rotation, register, LLR and monitor units pass at both
