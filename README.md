@@ -107,6 +107,7 @@ make target that measured it, and `doc/results.rst` gives the conditions.
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test` |
 | Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.064, 1.087 and 1.119 times the BER of the search that nothing stops, at 22, 24 and 26 dB, default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, test `graceful_target_qam64_4x4` | `make test` |
 | Clock | 533 MHz (1,876 ps) in ASAP7 | every unit alone meets the estimate; the whole design misses it by 114 ps (estimate, 4,246,617 cells) | `make synth` |
+| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | 6 of 10 units pass at both corners with no DRC violation and an equivalence proof; the engine meets +80.5 ps setup at WC and +7.9 ps hold at BC, without a proof (no answer); the reorder unit misses on DRC; QR and dispatch units not laid out | `make pnr` |
 
 The verification figures are listed below.
 
@@ -126,6 +127,27 @@ The verification figures are listed below.
   design. The latest path runs inside an engine, from the slot phase
   register through the node select. Two changes outside the engines took
   the miss from 141 ps to 114 ps (`doc/results.rst`, Clock).
+- `make pnr` (not in continuous integration) has laid out eight of the ten
+  units, one at a time with their port delays standing for the
+  neighbouring units, and the whole design is not laid out. The channel
+  memory, ingress, rotation, register, LLR and monitor units pass at both
+  corners with no DRC violation and an equivalence proof
+  (`doc/results.rst`, Layout).
+- The engine (`sit_tse`) closes timing and routing after layout, but the
+  equivalence checker gave no answer on it within 30 minutes, so it fails.
+  That run still had 50 ps of hold uncertainty and 49,459 hold buffers.
+- The reorder unit misses layout after two attempts. The router left 1,029
+  DRC violations at 50 % utilization and 2,079 at 30 %, nearly all on M4.
+- The LLR unit is pin-bound alone (15,921 port bits) and is laid out at 4 %
+  utilization. The QR unit is not laid out, because its stand-in, one row
+  processor, does not synthesize alone (its tag type parameter defaults to
+  one bit). The dispatch unit was not laid out for lack of time.
+- The attempts of `make pnr` took about 127 minutes on the shared machine,
+  the engine alone 66, so the budget of well under an hour is not met. The
+  macro libraries have a single corner, which both layout corners use.
+- `syn/sit.sdc`, which `make synth` reads, also puts port delays on `clk`
+  and `rst_n`, because its port filter matches no port. The layout
+  constraints filter the ports by name.
 - The rotation unit's output buffer shows its head without a register, and
   synthesis joins its read pointer with the write pointer of the dispatch
   queue, so one select net reaches the write data of every queue macro.
