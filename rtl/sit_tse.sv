@@ -197,25 +197,47 @@ module sit_tse
   sit_order_t               select_order;
   logic        [PASS_W-1:0] passes_next;
 
-  logic        [       1:0] phase_q;
+  logic        [       1:0] node_ctx;
+  logic        [       1:0] expand_ctx;
 
   // The slot phase comes from the previous cycle, which keeps the cycle
   // counter input off the node select. The counter steps by one every cycle,
   // so the two agree from the second cycle after reset, before any context
   // can be busy.
+  //
+  // Equal copies of the phase drive the control flags, the node fields, the
+  // expand stage and each level of the vector store, so that no single net
+  // carries the whole select. The keep attribute stops synthesis from joining
+  // them back into one register.
+  (* keep *)logic        [       1:0] phase_q;
+  (* keep *)logic        [       1:0] node_phase_q;
+  (* keep *)logic        [       1:0] expand_phase_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) phase_q <= '0;
     else phase_q <= cycle_i[1:0] + 2'd1;
   end
 
-  assign slot_ctx = phase_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) node_phase_q <= '0;
+    else node_phase_q <= cycle_i[1:0] + 2'd1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) expand_phase_q <= '0;
+    else expand_phase_q <= cycle_i[1:0] + 2'd1;
+  end
+
+  assign slot_ctx   = phase_q;
+  assign node_ctx   = node_phase_q;
+  assign expand_ctx = expand_phase_q;
 
   // Root vector of the slot context
   always_comb begin
-    root_level         = 3'(levels_q[slot_ctx] - 4'd1);
+    root_level         = 3'(levels_q[node_ctx] - 4'd1);
     root_z             = stored_parent_z[root_level];
     root_c             = stored_parent_c[root_level];
-    root_c[root_level] = root_top_c_q[slot_ctx];
+    root_c[root_level] = root_top_c_q[node_ctx];
   end
 
   always_comb begin
@@ -241,25 +263,25 @@ module sit_tse
     end
 
     if (from_root) begin
-      select_level = levels_q[slot_ctx];
+      select_level = levels_q[node_ctx];
       select_ped   = '0;
       select_own_z = root_z;
       select_own_c = root_c;
     end else if (from_buffer) begin
       select_level = {1'b0, deepest};
-      select_ped   = buffer_q[slot_ctx][deepest].ped;
+      select_ped   = buffer_q[node_ctx][deepest].ped;
       select_own_z = stored_own_z[deepest];
       select_own_c = stored_own_c[deepest];
     end else begin
-      select_level = forward_q[slot_ctx].level;
-      select_ped   = forward_q[slot_ctx].ped;
-      select_own_z = forward_q[slot_ctx].own_z;
-      select_own_c = forward_q[slot_ctx].own_c;
+      select_level = forward_q[node_ctx].level;
+      select_ped   = forward_q[node_ctx].ped;
+      select_own_z = forward_q[node_ctx].own_z;
+      select_own_c = forward_q[node_ctx].own_c;
     end
-    select_parent_ped = buffer_q[slot_ctx][deepest].parent_ped;
+    select_parent_ped = buffer_q[node_ctx][deepest].parent_ped;
     select_parent_z   = stored_parent_z[deepest];
     select_parent_c   = stored_parent_c[deepest];
-    select_order      = buffer_q[slot_ctx][deepest].order;
+    select_order      = buffer_q[node_ctx][deepest].order;
     passes_next       = (&passes_q[slot_ctx]) ? passes_q[slot_ctx] : passes_q[slot_ctx] + 1'b1;
   end
 
@@ -282,7 +304,7 @@ module sit_tse
       .clk              (clk),
       .rst_n            (rst_n),
       .sel_valid_i      (issue),
-      .sel_ctx_i        (slot_ctx),
+      .sel_ctx_i        (expand_ctx),
       .sel_level_i      (select_level),
       .sel_from_buffer_i(from_buffer),
       .sel_ped_i        (select_ped),
@@ -732,6 +754,12 @@ module sit_tse
   for (genvar level = 0; level < LEVELS; level++) begin : g_store
     logic second_write;
     logic [SLOTS-1:0][level:0][Z_W-1:0] parent_z_q;
+    (* keep *) logic [1:0] store_phase_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) store_phase_q <= '0;
+      else store_phase_q <= cycle_i[1:0] + 2'd1;
+    end
 
     assign second_write = exp_valid && (exp_level == 4'(level + 1));
 
@@ -739,7 +767,7 @@ module sit_tse
       if (second_write) parent_z_q[exp_ctx] <= exp.own_z[level:0];
     end
 
-    assign stored_parent_z[level] = sit_resid_t'(parent_z_q[slot_ctx]);
+    assign stored_parent_z[level] = sit_resid_t'(parent_z_q[store_phase_q]);
 
     if (level > 0) begin : g_lower
       logic sibling_write;
@@ -760,9 +788,9 @@ module sit_tse
         end
       end
 
-      assign stored_parent_c[level] = sit_center_t'(parent_c_q[slot_ctx]);
-      assign stored_own_z[level]    = sit_resid_t'(own_z_q[slot_ctx]);
-      assign stored_own_c[level]    = sit_center_t'(own_c_q[slot_ctx]);
+      assign stored_parent_c[level] = sit_center_t'(parent_c_q[store_phase_q]);
+      assign stored_own_z[level]    = sit_resid_t'(own_z_q[store_phase_q]);
+      assign stored_own_c[level]    = sit_center_t'(own_c_q[store_phase_q]);
     end else begin : g_leaf
       assign stored_parent_c[level] = '0;
       assign stored_own_z[level]    = '0;
