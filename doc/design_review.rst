@@ -30,9 +30,9 @@ No.   Failing case                                        Severity  Fix         
       multiply and a multiply before a subtract in one              residual kept beside every center, with g·s         (met); the engine bench
       stage, and the soft threshold recompute sat                   merged into the subtract. The leaf and prune        (``dv/tse/run.sh``) against exhaustive
       between stage 4 and the next stage 1.                         compares of stage 4 run in parallel. The soft       ML and max-log under the same metric,
-                                                                    threshold unit follows stage 4 and prunes stored    both modes. The whole design misses
-                                                                    nodes four cycles after a leaf, and passes before   the clock by 141 ps outside the engine
-                                                                    that use the previous bound, which never rises.     (open)
+                                                                    threshold unit follows stage 4 and prunes stored    both modes. The whole design meets
+                                                                    nodes four cycles after a leaf, and passes before   the clock by 30 ps (``make synth
+                                                                    that use the previous bound, which never rises.     SYNTH_UNITS=sit_top``)
 2     A pool stop ends all 64 contexts at once with       serious   Results are granted oldest slot first across all    ``rev2_cap_stop`` (cap stops at C = 4
       C = 6, and round-robin arbitration delivers an                engines and the erasure port, one transfer per      with every context busy),
       engine's fourth result far past L_tail, so a                  four cycles, and an engine's port belongs to its    ``rev2_pool_stop_all`` (one pool stop of

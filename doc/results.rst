@@ -415,8 +415,11 @@ sit_chmem      +72         19,842    3,568        135,112.3   24 s      a bank's
 sit_mon        +224        2,479     512          354.3       2 s       the margin minimum, from its input
 =============  ==========  ========  ===========  ==========  ========  ==========================================
 
-The engine (``sit_tse``) was not synthesized alone on this tree. Its
-figure of the previous release was +19 ps on 222,589 cells.
+The engine (``sit_tse``) alone meets the estimate by 2 ps on 221,890
+cells and 38,533 registers (area 30,897.8 um²), with its latest path in an
+adder chain of the expand stages. The engine estimate was +32 ps before its
+slot phase was copied (below), and the tool's log notes that it trades the
+spare time of a loose clock for area.
 
 Whole design
 ------------
@@ -435,18 +438,37 @@ Run  Slack (ps)  Cells       Registers  Area (um²)  Run time      Change agains
 3    −114        4,246,617   728,763    738,745.8   25 min [#n]_  coefficient copies of run 2 taken
                                                                   back, QR row products in two halves,
                                                                   close distance register in the reorder
+4    +30         4,274,018   731,002    740,157.3   31 min        slot phase of the engine held in 11
+                                                                  kept register copies, one per group of
+                                                                  context arrays
 ===  ==========  ==========  =========  ==========  ============  ========================================
 
 .. [#n] To the netlist. The unit reports of runs 2 and 3 were stopped.
 
-The design does not meet the clock as a whole. In run 3 every path outside
-the engines meets the estimate, the latest by 0.7 ps (a half product of the
-QR row unit), and the engine, which synthesis builds apart, meets it by
-21 ps. The miss of 114 ps comes from the timing of the whole design, whose
-latest path runs inside an engine, from the slot phase register to the
-second expand stage (``g_engine[10].u_tse.phase_q[1]`` to
-``u_expand.s2[781]``). That register selects every context array of the
-node select. The engine was not changed here, so that path stays open.
+In run 3 every path outside the engines met the estimate, the latest by
+0.7 ps (a half product of the QR row unit). The miss of 114 ps came from
+the timing of the whole design, whose latest path ran inside an engine,
+from the slot phase register to the second expand stage
+(``g_engine[10].u_tse.phase_q[1]`` to ``u_expand.s2[781]``). That one
+2-bit register selected every context array of the node select. Run 4
+holds the phase in eleven equal registers, each marked to be kept, for the
+control flags, the node fields, the expand stage and each store level, and
+the whole design meets the clock by 30 ps. Its five latest paths are listed
+in the following table.
+
+===  =================================================  ==========================================  ==========
+No.  From                                               To                                          Slack (ps)
+===  =================================================  ==========================================  ==========
+1    ``g_engine[3].u_tse.u_expand.s2[1105]``            ``g_engine[3].u_tse.u_expand.s3[1604]``     +30.4
+2    ``u_qrd.g_row[2].u_row.d11_sr[3][2]``              ``u_qrd.g_row[2].u_row.l1_low[3][10][27]``  +39.3
+3    ``g_engine[3].u_tse.g_store[7].store_phase_q[0]``  ``g_engine[3].u_tse.u_expand.s2[1645]``     +41.0
+4    ``u_qrd.g_row[2].u_row.d11_sr[3][0]``              ``u_qrd.g_row[2].u_row.l1_low[0][10][29]``  +42.6
+5    ``paddr[5]``                                       ``u_regs.shadow[1434]``                     +151.1
+===  =================================================  ==========================================  ==========
+
+Run 4 peaked at 12.2 GB of memory. The net from the cycle counter to the
+phase copies (177 register inputs in all) is left unbuffered by synthesis
+and is buffered in layout, which was not run on the whole design.
 
 Paths of the whole design
 -------------------------

@@ -106,7 +106,7 @@ make target that measured it, and `doc/results.rst` gives the conditions.
 | Accuracy, LLRs | within 1 LSB of float max-log on 99 % of unclipped bits | 100.000 % (192,365 of 192,365), test `accuracy_qam16_4x4_soft` | `make test` |
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test` |
 | Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.064, 1.087 and 1.119 times the BER of the search that nothing stops, at 22, 24 and 26 dB, default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, test `graceful_target_qam64_4x4` | `make test` |
-| Clock | 533 MHz (1,876 ps) in ASAP7 | every unit alone meets the estimate; the whole design misses it by 114 ps (estimate, 4,246,617 cells) | `make synth` |
+| Clock | 533 MHz (1,876 ps) in ASAP7 | the whole design meets the synthesis estimate by 30 ps (4,274,018 cells), and every unit alone meets it | `make synth` |
 | Clock after layout | 533 MHz (1,876 ps) in ASAP7 | 6 of 10 units pass at both corners with no DRC violation and an equivalence proof; the engine meets +80.5 ps setup at WC and +7.9 ps hold at BC, without a proof (no answer); the reorder unit misses on DRC; QR and dispatch units not laid out | `make pnr` |
 
 The verification figures are listed below.
@@ -121,12 +121,10 @@ The verification figures are listed below.
 
 ## Known issues
 
-- The whole design misses 533 MHz by 114 ps in the synthesis estimate
-  (`make synth SYNTH_UNITS=sit_top`, 4,246,617 cells), although every unit
-  meets it alone and every path outside the engines meets it in the whole
-  design. The latest path runs inside an engine, from the slot phase
-  register through the node select. Two changes outside the engines took
-  the miss from 141 ps to 114 ps (`doc/results.rst`, Clock).
+- The whole-design clock of 533 MHz is met in the synthesis estimate only
+  (`make synth SYNTH_UNITS=sit_top`, +30 ps). The whole design is not laid
+  out, and the net from the cycle counter to the slot phase copies of the
+  engines (177 register inputs) is left to layout to buffer.
 - `make pnr` (not in continuous integration) has laid out eight of the ten
   units, one at a time with their port delays standing for the
   neighbouring units, and the whole design is not laid out. The channel
