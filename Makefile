@@ -21,6 +21,15 @@ include tools/tools.mk
 
 all: lint test elab
 
+# Continuous integration. The proofs run beside the tests, whose last long
+# runs leave most processors idle.
+.PHONY: ci
+ci:
+	$(MAKE) lint elab
+	$(MAKE) -k -j2 -Otarget test formal
+	$(MAKE) mutants
+	$(MAKE) coverage
+
 # ============================================================================
 # Lint
 # ============================================================================

@@ -12,11 +12,13 @@ Line and branch coverage of the RTL is measured on the top-level testbench,
 built by Verilator with ``--coverage-line`` and ``--coverage-user`` in each
 configuration that the top-level test list names (small and full). Every
 test of the list and of the coverage known-failure list runs into its own
-database, except the two accuracy targets (``accuracy_qam16_4x4`` and
-``accuracy_qam16_4x4_soft``). They are listed with their reason in
-``dv/coverage/skipped.list``, because their 20,480-vector samples repeat
-paths of the shorter full-configuration tests and would take most of the
-instrumented run. They run in ``make test``. Only the databases of passing tests are summed, so a failing test
+database, except three long tests listed with their reasons in
+``dv/coverage/skipped.list``. The two accuracy targets
+(``accuracy_qam16_4x4`` and ``accuracy_qam16_4x4_soft``) repeat paths of
+the shorter full-configuration tests on 20,480 vectors, and the index wrap
+test (``rev4_index_wrap``) runs about eight million cycles, which the
+instrumented build takes close to the runner's limit of 30 minutes for.
+All three run in ``make test``. Only the databases of passing tests are summed, so a failing test
 adds nothing to the figures.
 
 ``make coverage`` runs ``dv/coverage/run.sh``. It runs the tests through the

@@ -72,11 +72,13 @@ Measured results are in `doc/results.rst`, `doc/fixed_point.rst`,
 ## Build and test
 
 ```
-make lint test elab formal mutants coverage
+make ci
 ```
 
 This is the command that continuous integration runs (`.ci/run`, which
-first installs its distribution packages and checks every tool). `make
+first installs its distribution packages and checks every tool). It runs
+`make lint elab`, then `make test` beside `make formal`, then `make
+mutants` and `make coverage`. `make
 lint` runs Verilator with `-Wall` and slang on the RTL. `make test` runs the
 unit benches of the search engine and the QR decomposition beside the
 top-level tests (`dv/tests/tests.list`, longest first after
@@ -181,8 +183,8 @@ The verification figures are listed below.
   differ. Row 38 repeats the line and fault of row 27. Rows 30 and 49 left
   the table because the timing changes rewrote their lines, and no rows
   were drawn yet for the lines that replaced them.
-- The coverage run leaves out the two accuracy targets
-  (`dv/coverage/skipped.list`). The cover bins "erasure with early stop" and
+- The coverage run leaves out the two accuracy targets and the index wrap
+  test (`dv/coverage/skipped.list`), which run in `make test`. The cover bins "erasure with early stop" and
   "one 64-QAM stream" are never hit (`doc/coverage.rst`). The earlier crash
   of the full coverage build was not reproduced, and its cause is unknown.
 - The counter wrap after 2^31 idle cycles is proved for the admission rule
