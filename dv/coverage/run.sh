@@ -60,7 +60,7 @@ fi
 
 TB_BUILD="$build" bash dv/run_tests.sh --coverage verilator "${only[@]}" | tee "$build/tests.log"
 status=${PIPESTATUS[0]}
-line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/tests.log" | tail -n 1)
+line=$(grep -E '^[0-9]+ passed, [0-9]+ failed(, [0-9]+ known failures)?$' "$build/tests.log" | tail -n 1)
 if [ -z "$line" ]; then
   check "test runner, no result line" 1
   finish

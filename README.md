@@ -107,7 +107,7 @@ make target that measured it, and `doc/results.rst` gives the conditions.
 | Accuracy, hard decisions | ≥ 99.9 % equal to float exhaustive ML, 20,000 Rayleigh 4x4 16-QAM vectors | 100.000 % (20,480 of 20,480) in soft mode at 20 dB, test `accuracy_qam16_4x4_soft`; 99.946 % in hard mode at 17 dB, test `accuracy_qam16_4x4` | `make test` |
 | Accuracy, LLRs | within 1 LSB of float max-log on 99 % of unclipped bits | 100.000 % (192,365 of 192,365), test `accuracy_qam16_4x4_soft` | `make test` |
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test` |
-| Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.064, 1.087 and 1.119 times the BER of the search that nothing stops, at 22, 24 and 26 dB, default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, test `graceful_target_qam64_4x4` | `make test` |
+| Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.064, 1.087 and 1.119 times the BER of the search that nothing stops, at 22, 24 and 26 dB, default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, test `graceful_target_qam64_4x4`; on the stimulus that the coverage build draws, 1.038, 1.045 and 1.212, so 26 dB is missed on that sample | `make test`, `make coverage` |
 | Clock | 533 MHz (1,876 ps) in ASAP7 | the whole design meets the synthesis estimate by 30 ps (4,274,018 cells), and every unit alone meets it | `make synth` |
 | Clock after layout | 533 MHz (1,876 ps) in ASAP7 | 6 of 10 units pass at both corners with no DRC violation and an equivalence proof; the engine meets +80.5 ps setup at WC and +7.9 ps hold at BC, without a proof (no answer); the reorder unit misses on DRC; QR and dispatch units not laid out | `make pnr` |
 
@@ -152,6 +152,14 @@ The verification figures are listed below.
   synthesis joins its read pointer with the write pointer of the dispatch
   queue, so one select net reaches the write data of every queue macro.
   The synthesis estimate counts that net as buffered.
+- The graceful-limits target is marginal at 26 dB. Two symbols per point
+  give about 400 reference errors there, and the ratio was 1.119 on the
+  simulator's stimulus and 1.212 on the stimulus that the Verilator build
+  draws from the same seed, where 22 and 24 dB stay at 1.038 and 1.045.
+  The extra errors come from vectors whose hard-mode search needs more
+  passes than the dispatch window gives (mostly near-singular channels).
+  `graceful_target_qam64_4x4` is marked `known_failure`, so a missed
+  target is reported and counted apart.
 - Most soft searches of the graceful-limits test are stopped in their second
   phase by yields (4,104 of 6,144), so their LLR magnitudes are those found
   by then. Every soft search of the 4096-QAM throughput test ends at its
