@@ -38,8 +38,9 @@ Accuracy, hard decisions    at least 99.9 % equal to float        100.000 % (20,
 Accuracy, LLRs              within 1 LSB of float max-log on      100.000 % (192,365 of 192,365           ``accuracy_qam16_4x4_soft``
                             99 % of unclipped bits                unclipped LLRs)
 Graceful limits             BER under the default budget within   ratio 1.064 at 22 dB, 1.087 at 24 dB    ``graceful_target_qam64_4x4``
-                            1.2x of the unlimited budget,         and 1.119 at 26 dB (section 4)
-                            4x4 64-QAM
+                            1.2x of the unlimited budget,         and 1.119 at 26 dB; on another
+                            4x4 64-QAM                            stimulus 1.212 at 26 dB, missed
+                                                                  (section 4)
 ==========================  ====================================  =====================================  ========================================
 
 Accuracy
