@@ -266,7 +266,7 @@ fails at a ratio above 1.2. It simulates 65,033 cycles and took about four
 minutes on the simulator.
 
 The figures with yield stops (Dispatch, Yield stops) were measured with
-``bash dv/run_tests.sh poppy graceful_target_qam64_4x4``, which runs the
+``bash dv/run_tests.sh SIMULATOR graceful_target_qam64_4x4``, which runs the
 test on the simulator of ``make test``. Those without yields come from the
 same test on the two-phase engine before yield stops were added (commit
 4ac14f5), and a run of the block of that commit against the model with
@@ -348,7 +348,7 @@ model with MMSE has more bit errors than the block without.
 The yield rules themselves are checked beat by beat in the small
 configuration by ``pool_yield``, which runs soft 16-QAM at C = 16 with a
 clip of 100 so that all eight contexts fill with phase-2 searches. Its run
-with ``bash dv/run_tests.sh poppy pool_yield`` gave 168 yields over the
+with ``bash dv/run_tests.sh SIMULATOR pool_yield`` gave 168 yields over the
 three pooled symbols, of which one exhausted its pool, none in the symbol
 under the cap policy, and every beat and counter equal to the model's.
 
@@ -361,7 +361,7 @@ clip 100, and compares the block with a second model that takes the same
 calls with the budget policy set to unlimited, so that both see the same
 deadlines. It shows what the pooled policy costs or gains, and not the
 target. The second model has no yields, because its pool is inactive. The
-results of ``bash dv/run_tests.sh poppy graceful_qam64_4x4`` without and
+results of ``bash dv/run_tests.sh SIMULATOR graceful_qam64_4x4`` without and
 with yield stops are listed in the following table.
 
 ======  ======================  ======================  =====  ======================  =====  ======================

@@ -397,7 +397,7 @@ done
   echo "$rule"
   echo "# tests.seconds : Wall time of each top-level test"
   echo "$rule"
-  echo "# Written by dv/run_tests.sh on the simulator $sim with JOBS=$jobs_max."
+  echo "# Written by dv/run_tests.sh with JOBS=$jobs_max."
   echo "# The runner starts the longest tests first."
   for name in "${names[@]}"; do
     seconds=$(cat "$build/${name}.seconds" 2>/dev/null)
