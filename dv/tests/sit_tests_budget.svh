@@ -510,6 +510,46 @@ endclass
 // Graceful limits: BER under the default budget
 // ============================================================================
 
+// Beat capture and descriptor programming shared by the graceful-limits tests
+virtual class sit_graceful_test extends sit_budget_test;
+  bit [ 31:0] seen_user[$];
+  bit [383:0] seen_data[$];
+
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  // Beats are kept and scored after the drain, when the models have shown
+  // the same slots
+  task watch();
+    forever begin
+      @(posedge env.ctl.clk);
+      if (env.ctl.live() && env.out_vif.tvalid && env.out_vif.tready) begin
+        seen_user.push_back(env.out_vif.tuser);
+        seen_data.push_back(env.out_vif.tdata);
+      end
+    end
+  endtask
+
+  // The budget fields keep their reset values, BUDGET taken from CFG
+  task program_descriptor(sit_desc desc, int cfg_reset, int apply_idx, bit new_channel);
+    int mod_word = 0;
+    bit slverr;
+    for (int k = 0; k < 4; k++) mod_word |= (desc.modulation[k] & 7) << (4 * k);
+    env.write(REG_CFG,
+              (desc.n_streams & 7) | ((desc.n_antennas & 'hF) << 4)
+              | (int'(desc.mmse_en) << 8) | (int'(desc.soft_en) << 9) | (cfg_reset & 'h3000));
+    env.write(REG_MOD, mod_word);
+    for (int k = 0; k < 4; k++) env.write(REG_SIGMA2_0 + 4 * k, desc.sigma2[k] & 'hFFFFF);
+    env.write(REG_LLR, (desc.llr_scale & 'hFFFF) | ((desc.llr_clip & 'h7F) << 16));
+    env.write(REG_LATENCY, desc.latency_d & 'hFFFF);
+    env.write(REG_CADENCE, (desc.cadence_c & 'hFF) | ((desc.n_vec & 'h7FF) << 16));
+    env.apb.write(REG_COMMIT, (apply_idx & 'hFFFF) | (int'(new_channel) << 16), slverr);
+    if (slverr)
+      env.sb.fail($sformatf("commit with the default budget refused: %s", desc.describe()));
+  endtask
+endclass
+
 // 4x4 64-QAM in soft mode with the budget fields at their reset values (the
 // pooled policy, the default pool and cap). Symbols of 1,024 vectors at
 // C = 6 (the throughput target's rate) are offered back to back on a
@@ -522,7 +562,7 @@ endclass
 // of the reorder buffer rather than D bounds how early a vector can be
 // dispatched. The sent bits come from the bench's own vector builder, and
 // an erased beat counts all its bits as errors.
-class test_graceful extends sit_budget_test;
+class test_graceful extends sit_graceful_test;
   string       target_name;
   real         snr_points       [$];
   int          symbols_per_point;
@@ -530,8 +570,6 @@ class test_graceful extends sit_budget_test;
 
   int          point_of         [int];
   sit_symbol   sent             [int];
-  bit   [31:0] seen_user        [$];
-  bit  [383:0] seen_data        [$];
   int          bits             [$];
   int          errors           [$];
   int          unlimited_errors [$];
@@ -547,18 +585,6 @@ class test_graceful extends sit_budget_test;
     symbols_per_point = 2;
     ratio_limit = 1.2;
   endfunction
-
-  // Beats are kept and scored after the drain, when the second model has
-  // shown the same slots
-  task watch();
-    forever begin
-      @(posedge env.ctl.clk);
-      if (env.ctl.live() && env.out_vif.tvalid && env.out_vif.tready) begin
-        seen_user.push_back(env.out_vif.tuser);
-        seen_data.push_back(env.out_vif.tdata);
-      end
-    end
-  endtask
 
   function void score(bit [31:0] tuser, bit [383:0] tdata);
     int          sym = int'(tuser[15:0]);
@@ -589,22 +615,6 @@ class test_graceful extends sit_budget_test;
       if (int'(unstopped_bits[b]) != vector.tx_bit[b]) unstopped_errors[point]++;
     end
   endfunction
-
-  // The budget fields keep their reset values, BUDGET taken from CFG
-  task program_descriptor(sit_desc desc, int cfg_reset, int apply_idx, bit new_channel);
-    int mod_word = 0;
-    bit slverr;
-    for (int k = 0; k < 4; k++) mod_word |= (desc.modulation[k] & 7) << (4 * k);
-    env.write(REG_CFG, (desc.n_streams & 7) | ((desc.n_antennas & 'hF) << 4)
-              | (int'(desc.soft_en) << 9) | (cfg_reset & 'h3000));
-    env.write(REG_MOD, mod_word);
-    for (int k = 0; k < 4; k++) env.write(REG_SIGMA2_0 + 4 * k, desc.sigma2[k] & 'hFFFFF);
-    env.write(REG_LLR, (desc.llr_scale & 'hFFFF) | ((desc.llr_clip & 'h7F) << 16));
-    env.write(REG_LATENCY, desc.latency_d & 'hFFFF);
-    env.write(REG_CADENCE, (desc.cadence_c & 'hFF) | ((desc.n_vec & 'h7FF) << 16));
-    env.apb.write(REG_COMMIT, (apply_idx & 'hFFFF) | (int'(new_channel) << 16), slverr);
-    if (slverr) env.sb.fail($sformatf("commit with the default budget refused: %s", desc.describe()));
-  endtask
 
   task body();
     int          vectors = int'(env.cfg.NUM_SUBCARRIERS);
@@ -720,7 +730,7 @@ endclass
 // the recommended one included, and at the recommended clip with MMSE
 // against their own unstopped search. Their figures come from the model
 // alone and are printed as such.
-class test_graceful_target extends sit_budget_test;
+class test_graceful_target extends sit_graceful_test;
   string             target_name;
   real               snr_points        [$];
   int                symbols_per_point;
@@ -734,8 +744,6 @@ class test_graceful_target extends sit_budget_test;
 
   int                point_of[int];
   sit_symbol         sent[int];
-  bit        [ 31:0] seen_user         [$];
-  bit        [383:0] seen_data         [$];
   int                bits              [$];
   int                errors            [$];
   int                ref_errors        [$];
@@ -759,16 +767,6 @@ class test_graceful_target extends sit_budget_test;
     model_clip = '{127, 127, 127, 100, 127};
     model_mmse = '{0, 0, 0, 0, 1};
   endfunction
-
-  task watch();
-    forever begin
-      @(posedge env.ctl.clk);
-      if (env.ctl.live() && env.out_vif.tvalid && env.out_vif.tready) begin
-        seen_user.push_back(env.out_vif.tuser);
-        seen_data.push_back(env.out_vif.tdata);
-      end
-    end
-  endtask
 
   function real nats(int scale, int clip);
     return real'(clip) * 256.0 / real'(scale);
@@ -827,23 +825,6 @@ class test_graceful_target extends sit_budget_test;
   endfunction
 
   // CFG keeps its reset budget field, and CAP and POOL are never written
-  task program_descriptor(sit_desc desc, int cfg_reset, int apply_idx, bit new_channel);
-    int mod_word = 0;
-    bit slverr;
-    for (int k = 0; k < 4; k++) mod_word |= (desc.modulation[k] & 7) << (4 * k);
-    env.write(REG_CFG,
-              (desc.n_streams & 7) | ((desc.n_antennas & 'hF) << 4)
-              | (int'(desc.mmse_en) << 8) | (int'(desc.soft_en) << 9) | (cfg_reset & 'h3000));
-    env.write(REG_MOD, mod_word);
-    for (int k = 0; k < 4; k++) env.write(REG_SIGMA2_0 + 4 * k, desc.sigma2[k] & 'hFFFFF);
-    env.write(REG_LLR, (desc.llr_scale & 'hFFFF) | ((desc.llr_clip & 'h7F) << 16));
-    env.write(REG_LATENCY, desc.latency_d & 'hFFFF);
-    env.write(REG_CADENCE, (desc.cadence_c & 'hFF) | ((desc.n_vec & 'h7FF) << 16));
-    env.apb.write(REG_COMMIT, (apply_idx & 'hFFFF) | (int'(new_channel) << 16), slverr);
-    if (slverr)
-      env.sb.fail($sformatf("commit with the default budget refused: %s", desc.describe()));
-  endtask
-
   task body();
     int          vectors = int'(env.cfg.NUM_SUBCARRIERS);
     sit_desc     base = plain(4, 4, MOD_QAM64, 2000, 6, vectors);
