@@ -42,6 +42,11 @@ ifeq ($(UNIT),sit_llr)
 export CORE_UTILIZATION         = 4
 endif
 
+# RAM macros of the reorder unit in one aligned array, pins clear of M5 tracks
+ifeq ($(UNIT),sit_reorder)
+export MACRO_PLACEMENT_TCL      = $(abspath $(LAYOUT_DIR)/macro_array.tcl)
+endif
+
 # Routability-driven placement is left off to keep the largest units within
 # the run time. At half utilization the router has room without it.
 export GPL_ROUTABILITY_DRIVEN  ?= 0
