@@ -48,7 +48,7 @@ DATA = re.compile(r"[-+*]|<<|>>")
 SKIP = re.compile(
     r"^\s*(//|`|localparam|parameter|logic|input|output|typedef|import|module|"
     r"endmodule|function|endfunction|task|for \(|assert|assume|cover|a_|c_|"
-    r"if \(!rst_n\) begin$)"
+    r"if \(!rst_n\)( begin$| .*<=))"
 )
 
 
