@@ -142,6 +142,10 @@ int sit_model_admit_cycle_ok(int cycle, int tuser) {
                                 static_cast<uint32_t>(tuser) & 0xffffu);
 }
 
+int sit_model_data_ready(int cycle) {
+  return g_model.data_ready(static_cast<uint32_t>(cycle));
+}
+
 void sit_model_out_cycle(int cycle, int tvalid, int tready) {
   if (g_shadow_on) {
     g_shadow.out_cycle(static_cast<uint32_t>(cycle), tvalid != 0, tready != 0);

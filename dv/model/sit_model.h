@@ -81,6 +81,11 @@ void sit_model_in_beat(int cycle, const svBitVecVal* tdata, int tuser);
 // 1 if a symbol-start beat offered in this cycle passes the admission rules
 int sit_model_admit_cycle_ok(int cycle, int tuser);
 
+// 1 if a data beat without sos offered in this cycle would transfer, for a
+// bench that drives the model without the design. It is the model's reading
+// of the input rule, which no test compares with the design.
+int sit_model_data_ready(int cycle);
+
 // ============================================================================
 // Output stream
 // ============================================================================

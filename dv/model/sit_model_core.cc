@@ -535,6 +535,12 @@ int Model::admit_cycle_ok(uint32_t cycle, uint32_t tuser) {
   return ok ? 1 : 0;
 }
 
+// s_axis_tready for a data beat without sos, for a bench that has no design
+int Model::data_ready(uint32_t cycle) {
+  advance(cycle);
+  return held_.size() < static_cast<size_t>(config_.data_fifo) ? 1 : 0;
+}
+
 // ============================================================================
 // Ingress: beats
 // ============================================================================

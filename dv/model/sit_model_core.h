@@ -242,6 +242,7 @@ class Model {
   int  apb_read(uint32_t cycle, uint32_t addr, uint32_t* data);
   void in_beat(uint32_t cycle, const uint32_t* tdata, uint32_t tuser);
   int  admit_cycle_ok(uint32_t cycle, uint32_t tuser);
+  int  data_ready(uint32_t cycle);
   void out_cycle(uint32_t cycle, int tvalid, int tready);
   bool out_pop(OutBeat* beat);
   int  pending() const;
