@@ -51,11 +51,13 @@ passes: $(BUILD)/sit_model_passes
 GRACEFUL_SEEDS   ?= $(shell seq 1 96)
 GRACEFUL_SYMBOLS ?= 8
 GRACEFUL_JOBS    ?= 3
+GRACEFUL_ARGS    ?=
 GRACEFUL_DIR     := $(BUILD)/graceful
 graceful: $(BUILD)/sit_model_graceful
 	rm -rf $(GRACEFUL_DIR) && mkdir -p $(GRACEFUL_DIR)
 	echo $(GRACEFUL_SEEDS) | tr ' ' '\n' | xargs -P $(GRACEFUL_JOBS) -I{} sh -c \
-	  '$(BUILD)/sit_model_graceful --seed {} --symbols $(GRACEFUL_SYMBOLS) > $(GRACEFUL_DIR)/seed_{}.txt'
+	  '$(BUILD)/sit_model_graceful --seed {} --symbols $(GRACEFUL_SYMBOLS) $(GRACEFUL_ARGS) \
+	  > $(GRACEFUL_DIR)/seed_{}.txt'
 	python3 graceful/graceful_summary.py $(GRACEFUL_DIR)/seed_*.txt
 
 $(BUILD):

@@ -22,8 +22,9 @@ namespace {
 // ============================================================================
 
 struct Options {
-  uint64_t seed    = 1;
-  int      symbols = 2;
+  uint64_t seed        = 1;
+  int      symbols     = 2;
+  int      data_period = 1;
   std::vector<double> snr = {22.0, 24.0, 26.0};
 };
 
@@ -37,7 +38,8 @@ constexpr int kLlrClip    = 127;
 constexpr int kQam64      = 3;
 
 void usage() {
-  std::fprintf(stderr, "usage: sit_model_graceful [--seed S] [--symbols N] [--snr A,B,..]\n");
+  std::fprintf(stderr, "usage: sit_model_graceful [--seed S] [--symbols N] [--snr A,B,..]\n"
+                       "       [--data-period CYCLES]\n");
   std::exit(2);
 }
 
@@ -51,6 +53,8 @@ Options parse(int argc, char** argv) {
       options.seed = std::strtoull(value.c_str(), nullptr, 10);
     } else if (name == "--symbols") {
       options.symbols = std::atoi(value.c_str());
+    } else if (name == "--data-period") {
+      options.data_period = std::atoi(value.c_str());
     } else if (name == "--snr") {
       options.snr.clear();
       size_t start = 0;
@@ -64,7 +68,7 @@ Options parse(int argc, char** argv) {
       usage();
     }
   }
-  if (options.symbols < 1 || options.snr.empty()) usage();
+  if (options.symbols < 1 || options.data_period < 1 || options.snr.empty()) usage();
   return options;
 }
 
@@ -181,6 +185,7 @@ class Bench {
   std::vector<Tally> by_symbol;
   std::deque<Beat> queue;
   uint32_t offer_from = 0;      // first cycle the queue head may be offered
+  uint32_t data_period = 1;     // data beats without sos only in multiples
   long unreferenced = 0;
   long unknown      = 0;
   long late_starts  = 0;
@@ -233,7 +238,7 @@ class Bench {
     } else if (sos) {
       ready = sit_model_admit_cycle_ok(static_cast<int>(cycle), beat.tuser) != 0;
     } else {
-      ready = sit_model_data_ready(static_cast<int>(cycle)) != 0;
+      ready = cycle % data_period == 0 && sit_model_data_ready(static_cast<int>(cycle)) != 0;
     }
     if (!ready) return;
     sit_model_in_beat(static_cast<int>(cycle), beat.tdata, beat.tuser);
@@ -285,6 +290,7 @@ int main(int argc, char** argv) {
   Options options = parse(argc, argv);
   Stimulus stimulus(options.seed);
   Bench bench;
+  bench.data_period = static_cast<uint32_t>(options.data_period);
 
   // Product configuration, reference search kept from the reset on
   sit_model_init(16, 1024, 1024, 256, 16);
@@ -314,9 +320,9 @@ int main(int argc, char** argv) {
 
   std::printf("sit_model_graceful: seed %llu, %d symbols per point, 4x4 64-QAM soft, "
               "llr_scale %d clip %d, MMSE off, D %d C %d, offers %d cycles apart, "
-              "CFG 0x%08x CAP %u POOL %u\n",
+              "CFG 0x%08x CAP %u POOL %u, data period %d\n",
               static_cast<unsigned long long>(options.seed), options.symbols, kLlrScale,
-              kLlrClip, kLatency, kCadence, kPeriod, cfg_reset, cap, pool);
+              kLlrClip, kLatency, kCadence, kPeriod, cfg_reset, cap, pool, options.data_period);
 
   std::vector<Matrix> channel;
   int next_sym = 0;
