@@ -287,9 +287,12 @@ stimulus, and every beat equals the model's. The coverage build of
 generator draws other channels and noise from the same seed. On that
 stimulus the ratios were 1.038 at 22 dB, 1.045 at 24 dB and 1.212 at 26 dB
 (532 block errors against 439), so the 26 dB point missed the limit. Two
-symbols per point give only about 400 reference errors at 26 dB, and the
-target is marginal there. The test is therefore marked ``known_failure``,
-and a run that misses only the target is reported and counted apart. Without them it missed at 24 and 26 dB, because
+symbols per point give only about 400 reference errors at 26 dB, too few
+to decide the target there, and the larger sample below was measured for
+it. The test is marked ``known_failure``, and a run that misses only the
+target is reported and counted apart.
+
+Without yield stops the test missed at 24 and 26 dB, because
 searches in phase 2 held their contexts up to the deadline and shortened
 the windows of the later vectors, so that 341 searches were stopped in
 phase 1. A yield gives such a context to the waiting vector, and only 52
@@ -351,6 +354,85 @@ clip of 100 so that all eight contexts fill with phase-2 searches. Its run
 with ``bash dv/run_tests.sh SIMULATOR pool_yield`` gave 168 yields over the
 three pooled symbols, of which one exhausted its pool, none in the symbol
 under the cap policy, and every beat and counter equal to the model's.
+
+Larger sample on the model
+--------------------------
+
+The ratio was also measured with the model alone on a larger sample, by
+the following command. It runs ``sit_model_graceful`` once for each of the
+seeds 1 to 96, three processes at a time, and pools the runs. Two runs
+gave the same figures and took 9.5 and 17.5 minutes on a shared machine.
+
+``make -C dv/model graceful``
+
+The runner makes the calls of the target test to the model and takes the
+model's output beats in place of the block's. The register values, the
+operating point, the single upload of one Rayleigh channel per subcarrier,
+the starts exactly 6,400 cycles apart and the reference are those of the
+test, and the sink is always ready. Each seed draws its own channel and 8
+symbols of 1,024 vectors at each of 22, 24 and 26 dB, so every point rests
+on 768 symbols. The channels and the noise have the distributions of the
+bench but come from another random generator, so no seed repeats the
+stimulus of a simulator run.
+
+The model is the one that every top-level test compares with the block
+beat by beat, LLRs, flags and output cycles included, and in the run of
+``graceful_target_qam64_4x4`` above every beat of the block equaled the
+model's. Without the block, the runner decides when an input beat
+transfers. A symbol start transfers when the model's admission rules hold,
+and the top-level tests check these rules against ``s_axis_tready`` in
+every cycle in which a start is offered. A data beat without sos transfers when fewer than V vectors
+are held in ingress, by the model's reading of the rule in the input
+section of the specification, which the top-level tests do not compare
+with the block. Channel beats are sent at one matrix per 30 cycles, slower
+than the QRD takes them, which shifts only the first start.
+
+The input timing matters little. On seeds 1 to 3 with 4 symbols per point,
+data beats offered only in every fifth cycle changed the errors under the
+default budget by at most 7 per seed and point (2,911 against 2,913 over
+the three seeds at 26 dB) and left the reference errors unchanged. The two runs were made
+by the following command, once with and once without ``GRACEFUL_ARGS``.
+
+``make -C dv/model graceful GRACEFUL_SEEDS="1 2 3" GRACEFUL_SYMBOLS=4 GRACEFUL_ARGS="--data-period 5"``
+
+Each seed is one batch of the interval, because the symbols of a seed
+share its channel. The interval is the 95 % t interval of the ratio of
+the summed errors over the 96 batches. The figures are listed in the
+following table, each point with 18,874,368 bits.
+
+======  =======  =====================  =====================  =====  ==============  ==========  =====
+SNR     Symbols  BER, unstopped search  BER, default budget    Ratio  95 % interval   Seeds over  Limit
+                                                                                      the limit
+======  =======  =====================  =====================  =====  ==============  ==========  =====
+22 dB   768      0.05334 (1,006,843)    0.05554 (1,048,237)    1.041  1.039 to 1.043  0 of 96     1.2
+24 dB   768      0.02365 (446,378)      0.02538 (479,046)      1.073  1.070 to 1.077  0 of 96     1.2
+26 dB   768      0.00784 (147,903)      0.00908 (171,415)      1.159  1.150 to 1.168  20 of 96    1.2
+======  =======  =====================  =====================  =====  ==============  ==========  =====
+
+On the model the target holds at all three points, and at 26 dB the upper
+end of the interval lies 0.032 below the limit. The ratio at 26 dB depends
+on the channel, however. Twenty of the 96 seeds exceed 1.2 on their own
+channel, and so do 92 of the 384 batches of two consecutive symbols, the
+sample of the target test. A run of that test therefore misses the 26 dB
+point about one time in four, as it did on the coverage build's stimulus,
+while the BER ratio over many channels stays within the target. No run
+was made on the block with more than two symbols per point.
+
+The search ends are in the same proportions as in the block's run of the
+test. Of the 2,359,296 vectors of the sample, 33.0 % finished, 1.7 % were
+stopped at the deadline and 65.3 % by a yield, and 0.81 % were stopped in
+phase 1, against 32.4 %, 1.8 %, 65.8 % and 0.85 % there. No pool was
+exhausted and no symbol was dropped.
+
+A second sample with longer runs per channel, seeds 101 to 112 with 32
+symbols per point, was measured by the following command in 6.3 minutes.
+
+``make -C dv/model graceful GRACEFUL_SEEDS="$(seq -s ' ' 101 112)" GRACEFUL_SYMBOLS=32``
+
+It gave ratios of 1.038, 1.065 and 1.139 at 22, 24 and 26 dB on 384
+symbols per point, with 95 % intervals of 1.035 to 1.041, 1.057 to 1.072
+and 1.113 to 1.164 over its 12 seeds, so longer runs on one channel do not
+move the ratio.
 
 Equal deadlines
 ---------------
