@@ -51,6 +51,11 @@ export HOLD_SLACK_MARGIN       ?= 10
 export SETUP_SLACK_MARGIN      ?= 0
 export SKIP_LAST_GASP          ?= 1
 
+# Dispatch queue macros in aligned columns, pins clear of M5 tracks
+ifeq ($(UNIT),sit_sched)
+export MACRO_PLACEMENT_TCL      = $(abspath $(LAYOUT_DIR)/queue_macros.tcl)
+endif
+
 # Hooks
 export PRE_CTS_TCL              = $(abspath $(LAYOUT_DIR)/reset_delay.tcl)
 export POST_FINAL_REPORT_TCL    = $(abspath $(LAYOUT_DIR)/signoff.tcl)
