@@ -301,9 +301,12 @@ module sit_rot
       .count    (tag_count)
   );
 
+  // The head leaves a flop because the dispatch unit writes it straight
+  // into its queue macros.
   sit_fifo #(
-      .WIDTH(RSP_W),
-      .DEPTH(OUT_DEPTH)
+      .WIDTH          (RSP_W),
+      .DEPTH          (OUT_DEPTH),
+      .REGISTERED_HEAD(1'b1)
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -3,8 +3,9 @@
 // ============================================================================
 
 module sit_fifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4
+    parameter int unsigned WIDTH           = 8,
+    parameter int unsigned DEPTH           = 4,
+    parameter bit          REGISTERED_HEAD = 1'b0
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -27,7 +28,6 @@ module sit_fifo #(
 
   assign in_ready  = (count != DEPTH[$clog2(DEPTH+1)-1:0]);
   assign out_valid = (count != '0);
-  assign out_data  = entries[read_ptr];
   assign push      = in_valid && in_ready;
   assign pop       = out_valid && out_ready;
 
@@ -59,6 +59,29 @@ module sit_fifo #(
     if (push) entries[write_ptr] <= in_data;
   end
 
+  // Head output
+  if (REGISTERED_HEAD) begin : g_head_register
+
+    logic [WIDTH-1:0] head;
+    logic             load_input;
+
+    // Load the next head ahead of time, to keep the read pointer select off
+    // the consumer's path. While the FIFO is empty the head holds a stale
+    // word, which a consumer must never take without out_valid.
+    assign load_input = push && ((count == '0) || ((count == ($clog2(DEPTH + 1))'(1)) && pop));
+    assign out_data   = head;
+
+    always_ff @(posedge clk) begin
+      if (load_input) head <= in_data;
+      else if (pop) head <= entries[next_ptr(read_ptr)];
+    end
+
+  end else begin : g_head_select
+
+    assign out_data = entries[read_ptr];
+
+  end
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -71,6 +94,8 @@ module sit_fifo #(
                    out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ));
+  a_head_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_data == entries[read_ptr]);
 `endif
 
 endmodule
