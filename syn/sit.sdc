@@ -12,8 +12,14 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # Data ports only; the reset is not buffered before placement
-set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
+set data_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_property $port name] ne "rst_n"} {
+    lappend data_inputs $port
+  }
+}
+
+set_input_delay  -max $input_max  -clock clk $data_inputs
+set_input_delay  -min $input_min  -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
