@@ -368,8 +368,12 @@ stage, a stage that forms the real and imaginary parts, three adder tree
 stages and a rounding stage. A vector accepted in cycle a issues its reads
 in cycles a+1 to a+4, and its result is written into a four-entry output
 FIFO at the end of cycle a+11, so it is offered on ``rsp_o`` from cycle
-a+12 when that FIFO was empty. ``req_ready_o`` is high again in cycle a+4,
-so vectors are accepted at most once every four cycles. A vector is
+a+12 when that FIFO was empty. The FIFO keeps its head in a register, which
+is loaded at the clock edge at which a vector becomes the head, and
+``rsp_o`` is driven straight from that register. While ``rsp_valid_o`` is
+low, ``rsp_o`` holds an earlier vector or an unknown value and must not be
+taken. ``req_ready_o`` is high again in cycle a+4, so vectors are accepted
+at most once every four cycles. A vector is
 accepted only while the vectors in flight and those in the output FIFO
 number fewer than four.
 
