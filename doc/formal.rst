@@ -8,8 +8,8 @@ Method
 ======
 
 The dispatch unit with its node pools, the tree search engine, the reorder
-buffer and the admission rule of the input are proved
-with SymbiYosys on reduced configurations. Each unit is instantiated in a
+buffer, the admission rule of the input and the registered head of the
+shared FIFO are proved with SymbiYosys on reduced configurations. Each unit is instantiated in a
 small wrapper under ``dv/formal`` that drives its inputs from free values,
 restricts them to the behaviour that the interface specification allows of
 the neighbouring units, and holds the properties as immediate assertions.
@@ -414,6 +414,42 @@ reference module. It binds itself into ``sit_ingress``. The room rule of
 the reference counts vectors from the unit's accept event and its output
 handshake.
 
+FIFO head
+=========
+
+The rotation unit's output buffer is a ``sit_fifo`` with ``REGISTERED_HEAD``
+set, which presents its head from a register instead of the read pointer
+select. The wrapper ``sit_fv_fifo`` drives one copy of each form from the
+same free inputs and compares them, the plain select serving as the
+reference. The data width is 4 bits, and every bit of the head follows the
+same logic. The proofs run at depth 4, that of the output buffer, and at
+depth 3, where the pointer wrap is not a power of two.
+
+Both tasks are full proofs by ``abc pdr``. The properties are listed in the
+following table.
+
+=============  ================================================  ==========  ======
+Property       Statement                                         Kind        Result
+=============  ================================================  ==========  ======
+a_fifo_ready   ``in_ready`` of both forms is equal               full        pass
+a_fifo_valid   ``out_valid`` of both forms is equal              full        pass
+a_fifo_count   ``count`` of both forms is equal                  full        pass
+a_fifo_head    while ``out_valid`` is high, ``out_data`` of      full        pass
+               both forms is equal
+=============  ================================================  ==========  ======
+
+The cover task reaches a push and a pop with one word held, where the
+written word becomes the head at once (step 3), a push and a pop with two
+words held (step 4) and a pop from the full FIFO (step 6). Two copies of
+``sit_fifo`` were run once by hand against the proof task, one loading the
+head from the input only into an empty FIFO and one reloading the old head
+on a pop. Both failed a_fifo_head. They are deliberate test bugs on copies
+and not part of ``make formal``.
+
+In the bench the concurrent assertion a_head_matches of ``sit_fifo`` checks
+that an offered head equals the entry at the read pointer, which holds by
+construction where the head is not registered.
+
 Results
 =======
 
@@ -449,7 +485,14 @@ ingress_cover     covers (2)    48     88          51         pass
 sched_cover       covers (3)    24     69          34         pass
 reorder_cover     covers (3)    20     51          31         pass
 flip_cover        covers (2)    48     15          7          pass
+fifo_head         full proof    ---    5           1          pass
+fifo_head_odd     full proof    ---    3           1          pass
+fifo_cover        covers (3)    12     2           0          pass
 ================  ============  =====  ==========  =========  ======
+
+The three FIFO head proofs were added after that run and were run alone,
+with ``bash dv/formal/run.sh fifo_head fifo_head_odd fifo_cover``. Their
+times are not part of the totals above.
 
 Bench assertions
 ================

@@ -45,6 +45,9 @@ proofs=(
   "sched_cover     sit_fv_sched.sby    order_cover     cover    1"
   "reorder_cover   sit_fv_reorder.sby  cover           cover    1"
   "flip_cover      sit_fv_ingress.sby  flip_cover      cover    1"
+  "fifo_head       sit_fv_fifo.sby     prove           full     1"
+  "fifo_head_odd   sit_fv_fifo.sby     odd_prove       full     1"
+  "fifo_cover      sit_fv_fifo.sby     cover           cover    1"
 )
 
 only=("$@")
