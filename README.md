@@ -110,7 +110,7 @@ make target that measured it, and `doc/results.rst` gives the conditions.
 | Accuracy, hard decisions | ≥ 99.9 % equal to float exhaustive ML, 20,000 Rayleigh 4x4 16-QAM vectors | 100.000 % (20,480 of 20,480) in soft mode at 20 dB, test `accuracy_qam16_4x4_soft`; 99.946 % in hard mode at 17 dB, test `accuracy_qam16_4x4` | `make test` |
 | Accuracy, LLRs | within 1 LSB of float max-log on 99 % of unclipped bits | 100.000 % (192,365 of 192,365), test `accuracy_qam16_4x4_soft` | `make test` |
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test` |
-| Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.064, 1.087 and 1.119 times the BER of the search that nothing stops, at 22, 24 and 26 dB, default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, test `graceful_target_qam64_4x4`; on the stimulus that the coverage build draws, 1.038, 1.045 and 1.212, so 26 dB is missed on that sample | `make test`, `make coverage` |
+| Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.064, 1.087 and 1.119 times the BER of the search that nothing stops, at 22, 24 and 26 dB, default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, test `graceful_target_qam64_4x4`; on the stimulus that the coverage build draws, 1.038, 1.045 and 1.212, so 26 dB is missed on that sample; on the model alone over 768 symbols per point, 1.041, 1.073 and 1.159 (1.150 to 1.168 at 26 dB) | `make test`, `make coverage`, `make -C dv/model graceful` |
 | Clock | 533 MHz (1,876 ps) in ASAP7 | the whole design meets the synthesis estimate by 30 ps (4,274,018 cells), and every unit alone meets it | `make synth` |
 | Clock after layout | 533 MHz (1,876 ps) in ASAP7 | 6 of 10 units pass at both corners with no DRC violation and an equivalence proof; the engine meets +80.5 ps setup at WC and +7.9 ps hold at BC, without a proof (no answer); the reorder unit misses on DRC; QR and dispatch units not laid out | `make pnr` |
 
@@ -120,9 +120,9 @@ The verification figures are listed below.
 |---|---|---|
 | Engine bench, QR bench, top-level tests | engine bench 41,520 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, QR bench 9 runs, 90 top-level tests | `make test` |
 | Formal | 18 proofs: the engine's stack and stop bounds, its first leaf before any on-time deadline, the dispatch deadline margin and the input admission rule fully proved; dispatch order (depth 25), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded | `make formal` |
-| Mutants | 43 of 44 rows killed, row 41 proved equivalent with eqy at a reduced size, none waived (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`) | `make mutants` |
+| Mutants | 48 of 49 rows killed, row 41 proved equivalent with eqy at a reduced size, none waived (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`) | `make mutants` |
 | Coverage | 99.6 % of lines and 96.7 % of branches against 90 %, 68 of 70 cover bins with 2 missed bins listed with their reasons (`doc/coverage.rst`) | `make coverage` |
-| Gate level | `identity_hard` passes on the netlist of the reduced configuration (1,063,143 cells), started from X, with every control output known after reset | `make gls` |
+| Gate level | `identity_hard` passes on the netlist of the reduced configuration (1,070,666 cells), started from X, with every control output known after reset | `make gls` |
 
 ## Known issues
 
@@ -148,21 +148,28 @@ The verification figures are listed below.
 - The attempts of `make pnr` took about 127 minutes on the shared machine,
   the engine alone 66, so the budget of well under an hour is not met. The
   macro libraries have a single corner, which both layout corners use.
-- `syn/sit.sdc`, which `make synth` reads, also puts port delays on `clk`
-  and `rst_n`, because its port filter matches no port. The layout
-  constraints filter the ports by name.
-- The rotation unit's output buffer shows its head without a register, and
-  synthesis joins its read pointer with the write pointer of the dispatch
-  queue, so one select net reaches the write data of every queue macro.
-  The synthesis estimate counts that net as buffered.
-- The graceful-limits target is marginal at 26 dB. Two symbols per point
-  give about 400 reference errors there, and the ratio was 1.119 on the
+- The whole design has not been synthesized since the rotation unit's
+  output buffer got a registered head, so the effect on the write data of
+  the dispatch queue macros (−1,452 ps before repair in the last whole-design
+  path report) is not measured. The run was stopped by the machine's memory
+  limit at 11.6 GB.
+- The rotation unit has no unit bench. Its registered output head is
+  checked by the top-level tests, the proof `fifo_head` and a bench
+  assertion, and the mutant table has no rows on FIFO lines.
+- `graceful_target_qam64_4x4` runs two symbols per point, and at 26 dB
+  such a sample misses the limit of 1.2 about one time in four (92 of 384
+  two-symbol batches of the model-only run). It gave 1.119 on the
   simulator's stimulus and 1.212 on the stimulus that the Verilator build
-  draws from the same seed, where 22 and 24 dB stay at 1.038 and 1.045.
-  The extra errors come from vectors whose hard-mode search needs more
-  passes than the dispatch window gives (mostly near-singular channels).
-  `graceful_target_qam64_4x4` is marked `known_failure`, so a missed
-  target is reported and counted apart.
+  draws from the same seed, so it stays marked `known_failure` and a miss
+  is counted apart. On the model alone (`make -C dv/model graceful`, 768
+  symbols per point over 96 channels) the ratio is 1.041, 1.073 and 1.159
+  at 22, 24 and 26 dB, with a 95 % interval of 1.150 to 1.168 at 26 dB,
+  while 20 of the 96 channels exceed 1.2 on their own. The extra errors
+  come from vectors whose hard-mode search needs more passes than the
+  dispatch window gives (mostly near-singular channels). No run of the
+  block used more than two symbols per point, and the model-only runner
+  decides when data beats transfer by the model's reading of the input
+  rule, which no test compares with the block.
 - Most soft searches of the graceful-limits test are stopped in their second
   phase by yields (4,104 of 6,144), so their LLR magnitudes are those found
   by then. Every soft search of the 4096-QAM throughput test ends at its
@@ -192,8 +199,8 @@ The verification figures are listed below.
   as registers that reset to free. Row 3 (σ one LSB high for seven noise
   variance codes) is killed by `mut_sigma_scale`, in which 10 of 512 beats
   differ. Row 38 repeats the line and fault of row 27. Rows 30 and 49 left
-  the table because the timing changes rewrote their lines, and no rows
-  were drawn yet for the lines that replaced them.
+  the table because the timing changes rewrote their lines. Rows 52 to 56
+  were drawn from the lines those changes added, and all five are killed.
 - The coverage run leaves out the two accuracy targets and the index wrap
   test (`dv/coverage/skipped.list`), which run in `make test`. The cover bins "erasure with early stop" and
   "one 64-QAM stream" are never hit (`doc/coverage.rst`). The earlier crash
