@@ -5,7 +5,7 @@
 LAYPNR       ?= laypnr
 EQCHECK      ?= eqcheck
 
-PNR_UNITS    ?= sit_tse sit_sched sit_llr sit_qrd_row sit_regs sit_rot sit_reorder sit_ingress sit_chmem sit_mon
+PNR_UNITS    ?= sit_tse sit_sched sit_llr sit_qrd sit_regs sit_rot sit_reorder sit_ingress sit_chmem sit_mon
 PNR_THREADS  ?= 4
 PNR_DIR      := $(abspath $(BUILD))/pnr
 PNR_CONFIG   := $(abspath syn/pnr/config.mk)
