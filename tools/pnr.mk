@@ -57,7 +57,7 @@ $(PNR_DIR)/%/netlist.v:
 	  echo "$*: waiting for $(PNR_MEMORY) GB of free memory"; sleep 30; done
 	@date +%s > $(@D)/start
 	$(GATESYN) --top $* $(foreach l,$(SYNTH_LIBS) $(MACRO_LIBS),--lib $(l)) --threads $(PNR_THREADS) \
-	  $(SYNTH_DONT_USE) --sdc syn/pnr/sit_pnr.sdc --same-polarity --stages $(@D)/eq/in/stages \
+	  $(foreach p,$(SYNTH_DONT_USE),--dont-use '$(p)') --sdc syn/pnr/sit_pnr.sdc --same-polarity --stages $(@D)/eq/in/stages \
 	  -o $@ $$(cat $(RTL_F)) > $(@D)/synth.log 2>&1
 
 # Reference of the equivalence check, the RTL with the macros as boxes
