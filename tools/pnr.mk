@@ -12,6 +12,10 @@ PNR_CONFIG   := $(abspath syn/pnr/config.mk)
 PNR_CHECK    := python3 syn/pnr/check_layout.py
 PNR_EQ_WALL  ?= 1800
 
+# The proof of the search engine has needed 1,400 to 2,400 s of CPU time,
+# which a loaded machine stretches past the common budget.
+PNR_EQ_WALL_sit_tse ?= 2700
+
 # Free memory wanted before a layout starts, in GB
 PNR_MEMORY   ?= 4
 
@@ -86,7 +90,7 @@ $(PNR_DIR)/%/equivalence.log: $(PNR_DIR)/%/layout.done $(PNR_DIR)/%/eq/in/ref.v
 	   echo "clock: ['clk']"; \
 	   echo "hints: ['in/stages']"; \
 	   echo "threads: $(PNR_THREADS)"; \
-	   echo "budget_wall_s: $(PNR_EQ_WALL)"; \
+	   echo "budget_wall_s: $(or $(PNR_EQ_WALL_$*),$(PNR_EQ_WALL))"; \
 	   echo "report_json: 'report.json'"; \
 	 } > $(PNR_DIR)/$*/eq/job.yaml
 	cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml > $(PNR_DIR)/$*/equivalence.run 2>&1; \
