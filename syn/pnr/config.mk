@@ -42,8 +42,8 @@ ifeq ($(UNIT),sit_llr)
 export CORE_UTILIZATION         = 4
 endif
 
-# RAM macros of the reorder unit in one aligned array, pins clear of M5 tracks
-ifeq ($(UNIT),sit_reorder)
+# RAM macros in one aligned array, pins clear of M5 tracks
+ifneq ($(filter $(UNIT),sit_reorder sit_sched),)
 export MACRO_PLACEMENT_TCL      = $(abspath $(LAYOUT_DIR)/macro_array.tcl)
 endif
 
@@ -55,11 +55,6 @@ export GPL_ROUTABILITY_DRIVEN  ?= 0
 export HOLD_SLACK_MARGIN       ?= 10
 export SETUP_SLACK_MARGIN      ?= 0
 export SKIP_LAST_GASP          ?= 1
-
-# Dispatch queue macros in aligned columns, pins clear of M5 tracks
-ifeq ($(UNIT),sit_sched)
-export MACRO_PLACEMENT_TCL      = $(abspath $(LAYOUT_DIR)/queue_macros.tcl)
-endif
 
 # Hooks
 export PRE_CTS_TCL              = $(abspath $(LAYOUT_DIR)/reset_delay.tcl)
