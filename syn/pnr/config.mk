@@ -56,6 +56,14 @@ export HOLD_SLACK_MARGIN       ?= 10
 export SETUP_SLACK_MARGIN      ?= 0
 export SKIP_LAST_GASP          ?= 1
 
+# The dispatch event output events_o[7] is combinational from ctx_free_i,
+# and its port clock takes the early tree of BC and the late tree of WC. On
+# estimated wires that spread leaves repair no setup slack to pad the hold
+# of this path, so hold is repaired again on the extracted routed wires.
+ifeq ($(UNIT),sit_sched)
+export POST_DETAIL_ROUTE_TCL    = $(abspath $(LAYOUT_DIR)/route_hold.tcl)
+endif
+
 # Hooks
 export PRE_CTS_TCL              = $(abspath $(LAYOUT_DIR)/reset_delay.tcl)
 export POST_FINAL_REPORT_TCL    = $(abspath $(LAYOUT_DIR)/signoff.tcl)
