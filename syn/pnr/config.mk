@@ -42,8 +42,8 @@ ifeq ($(UNIT),sit_llr)
 export CORE_UTILIZATION         = 4
 endif
 
-# RAM macros of the reorder unit in one aligned array, pins clear of M5 tracks
-ifeq ($(UNIT),sit_reorder)
+# RAM macros in one aligned array, pins clear of M5 tracks
+ifneq ($(filter $(UNIT),sit_reorder sit_sched),)
 export MACRO_PLACEMENT_TCL      = $(abspath $(LAYOUT_DIR)/macro_array.tcl)
 endif
 
@@ -56,9 +56,12 @@ export HOLD_SLACK_MARGIN       ?= 10
 export SETUP_SLACK_MARGIN      ?= 0
 export SKIP_LAST_GASP          ?= 1
 
-# Dispatch queue macros in aligned columns, pins clear of M5 tracks
+# The dispatch event output events_o[7] is combinational from ctx_free_i,
+# and its port clock takes the early tree of BC and the late tree of WC. On
+# estimated wires that spread leaves repair no setup slack to pad the hold
+# of this path, so hold is repaired again on the extracted routed wires.
 ifeq ($(UNIT),sit_sched)
-export MACRO_PLACEMENT_TCL      = $(abspath $(LAYOUT_DIR)/queue_macros.tcl)
+export POST_DETAIL_ROUTE_TCL    = $(abspath $(LAYOUT_DIR)/route_hold.tcl)
 endif
 
 # Hooks
