@@ -25,7 +25,9 @@ empty        :=
 space        := $(empty) $(empty)
 PNR_EQ_LIBS   = $(subst $(space),$(comma)$(space),$(foreach l,$(SYNTH_LIBS) $(MACRO_LIBS),'$(l)'))
 
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow's stages run one after another. Under a parallel make the flow
+# stopped before its floorplan with no rule for the floorplan constraints.
+PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_DIR)/$* UNIT=$* \
   OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) \
   POST_FLOORPLAN_TCL=$(abspath tools/pnr_align.tcl) \
