@@ -39,7 +39,9 @@ Accuracy, LLRs              within 1 LSB of float max-log on      100.000 % (192
                             99 % of unclipped bits                unclipped LLRs)
 Graceful limits             BER under the default budget within   ratio 1.064 at 22 dB, 1.087 at 24 dB    ``graceful_target_qam64_4x4``
                             1.2x of the unlimited budget,         and 1.119 at 26 dB; on another
-                            4x4 64-QAM                            stimulus 1.212 at 26 dB, missed
+                            4x4 64-QAM                            stimulus 1.212 at 26 dB, missed;
+                                                                  on the model over 768 symbols per
+                                                                  point 1.041, 1.073 and 1.159
                                                                   (section 4)
 ==========================  ====================================  =====================================  ========================================
 

@@ -119,7 +119,7 @@ The verification figures are listed below.
 | Check | Result | Make target |
 |---|---|---|
 | Engine bench, QR bench, top-level tests | engine bench 41,520 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, QR bench 9 runs, 90 top-level tests | `make test` |
-| Formal | 18 proofs: the engine's stack and stop bounds, its first leaf before any on-time deadline, the dispatch deadline margin and the input admission rule fully proved; dispatch order (depth 25), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded | `make formal` |
+| Formal | 21 proofs: the engine's stack and stop bounds, its first leaf before any on-time deadline, the dispatch deadline margin, the input admission rule and the registered FIFO head fully proved; dispatch order (depth 25), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded | `make formal` |
 | Mutants | 48 of 49 rows killed, row 41 proved equivalent with eqy at a reduced size, none waived (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`) | `make mutants` |
 | Coverage | 99.6 % of lines and 96.7 % of branches against 90 %, 68 of 70 cover bins with 2 missed bins listed with their reasons (`doc/coverage.rst`) | `make coverage` |
 | Gate level | `identity_hard` passes on the netlist of the reduced configuration (1,070,666 cells), started from X, with every control output known after reset | `make gls` |
