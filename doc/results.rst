@@ -533,6 +533,8 @@ Run  Slack (ps)  Cells       Registers  Area (um²)  Run time      Change agains
 4    +30         4,274,018   731,002    740,157.3   31 min        slot phase of the engine held in 11
                                                                   kept register copies, one per group of
                                                                   context arrays
+5    +34         4,279,377   731,295    740,812.7   16 min        head of the rotation unit's output
+                                                                  buffer held in a register
 ===  ==========  ==========  =========  ==========  ============  ========================================
 
 .. [#n] To the netlist. The unit reports of runs 2 and 3 were stopped.
@@ -607,6 +609,18 @@ picoseconds.
 In run 3 the path report again began with the queue's write data
 (−1,080 ps before repair). Before repair the QR row products came to
 −182 ps (−344 ps in run 2) and the ingress span product to −22 ps (−137 ps).
+
+In run 5 the latest path of the estimate runs through the full adders of
+an engine's expand stages (+34 ps). The queue macros of the scheduler now
+take their write data from the head register of the rotation unit. The
+path report still begins at the same joined pointer register, which now
+selects the next head among the four entries of the rotation unit's buffer.
+Before repair its inverter drives 44 pins and 221 fF ahead of the select
+decode, and the path ends on the head register at −909 ps (−1,452 ps on
+the queue macros in run 1). The estimate counts the buffer tree of that
+net as built, as it does for the cycle count that reaches 177 slot phase
+registers of the engines. The register unit's divider (−94 ps) and its
+address decode (−58 ps) follow in the path report, before repair.
 
 Changes
 -------
