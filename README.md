@@ -111,7 +111,7 @@ make target that measured it, and `doc/results.rst` gives the conditions.
 | Accuracy, LLRs | within 1 LSB of float max-log on 99 % of unclipped bits | 100.000 % (192,365 of 192,365), test `accuracy_qam16_4x4_soft` | `make test` |
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test` |
 | Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.064, 1.087 and 1.119 times the BER of the search that nothing stops, at 22, 24 and 26 dB, default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, test `graceful_target_qam64_4x4`; on the stimulus that the coverage build draws, 1.038, 1.045 and 1.212, so 26 dB is missed on that sample; on the model alone over 768 symbols per point, 1.041, 1.073 and 1.159 (1.150 to 1.168 at 26 dB) | `make test`, `make coverage`, `make -C dv/model graceful` |
-| Clock | 533 MHz (1,876 ps) in ASAP7 | the whole design meets the synthesis estimate by 30 ps (4,274,018 cells), and every unit alone meets it | `make synth` |
+| Clock | 533 MHz (1,876 ps) in ASAP7 | the whole design meets the synthesis estimate by 34 ps (4,279,377 cells), and every unit alone meets it | `make synth` |
 | Clock after layout | 533 MHz (1,876 ps) in ASAP7 | 6 of 10 units pass at both corners with no DRC violation and an equivalence proof; the engine meets +80.5 ps setup at WC and +7.9 ps hold at BC, without a proof (no answer); the reorder unit misses on DRC; QR and dispatch units not laid out | `make pnr` |
 
 The verification figures are listed below.
@@ -127,9 +127,12 @@ The verification figures are listed below.
 ## Known issues
 
 - The whole-design clock of 533 MHz is met in the synthesis estimate only
-  (`make synth SYNTH_UNITS=sit_top`, +30 ps). The whole design is not laid
-  out, and the net from the cycle counter to the slot phase copies of the
-  engines (177 register inputs) is left to layout to buffer.
+  (`make synth SYNTH_UNITS=sit_top`, +34 ps). The whole design is not laid
+  out. Two nets are left to layout to buffer: the cycle count to the slot
+  phase copies of the engines (177 register inputs), and the read pointer
+  of the rotation unit's output buffer, which synthesis joins with the
+  dispatch queue's write pointer and which selects the next head (−909 ps
+  in the path report before repair).
 - `make pnr` (not in continuous integration) has laid out eight of the ten
   units, one at a time with their port delays standing for the
   neighbouring units, and the whole design is not laid out. The channel
@@ -148,11 +151,6 @@ The verification figures are listed below.
 - The attempts of `make pnr` took about 127 minutes on the shared machine,
   the engine alone 66, so the budget of well under an hour is not met. The
   macro libraries have a single corner, which both layout corners use.
-- The whole design has not been synthesized since the rotation unit's
-  output buffer got a registered head, so the effect on the write data of
-  the dispatch queue macros (−1,452 ps before repair in the last whole-design
-  path report) is not measured. The run was stopped by the machine's memory
-  limit at 11.6 GB.
 - The rotation unit has no unit bench. Its registered output head is
   checked by the top-level tests, the proof `fifo_head` and a bench
   assertion, and the mutant table has no rows on FIFO lines.
