@@ -28,12 +28,13 @@ $(BUILD)/libsit_model.a: $(OBJECTS)
 $(BUILD)/sit_model_selftest: sit_model_selftest.cc $(BUILD)/libsit_model.a
 	$(CXX) $(CXXFLAGS) $< $(BUILD)/libsit_model.a -o $@
 
-$(BUILD)/sit_model_passes: sit_model_passes.cc $(BUILD)/libsit_model.a
+$(BUILD)/sit_model_passes: sit_model_passes.cc sit_model_runner.h $(BUILD)/libsit_model.a
 	$(CXX) $(CXXFLAGS) $< $(BUILD)/libsit_model.a -o $@
 
 # Its source sits in a subfolder, because the simulator builds compile
 # every source of this one
-$(BUILD)/sit_model_graceful: graceful/sit_model_graceful.cc $(BUILD)/libsit_model.a
+$(BUILD)/sit_model_graceful: graceful/sit_model_graceful.cc sit_model_runner.h \
+                             $(BUILD)/libsit_model.a
 	$(CXX) $(CXXFLAGS) -I. -I$(ROOT)/include $< $(BUILD)/libsit_model.a -o $@
 
 selftest: $(BUILD)/sit_model_selftest

@@ -13,9 +13,12 @@
 #include <vector>
 
 #include "sit_model_arith.h"
+#include "sit_model_runner.h"
 #include "sit_model_search.h"
 
 namespace {
+
+namespace runner = sit::runner;
 
 // ============================================================================
 // Options
@@ -45,24 +48,9 @@ void usage() {
   std::exit(2);
 }
 
-std::vector<std::string> split(const std::string& text) {
-  std::vector<std::string> parts;
-  size_t start = 0;
-  while (start <= text.size()) {
-    size_t comma = text.find(',', start);
-    if (comma == std::string::npos) comma = text.size();
-    parts.push_back(text.substr(start, comma - start));
-    start = comma + 1;
-  }
-  return parts;
-}
-
 Options parse(int argc, char** argv) {
   Options options;
-  for (int i = 1; i < argc; ++i) {
-    std::string name = argv[i];
-    if (i + 1 >= argc) usage();
-    std::string value = argv[++i];
+  for (const auto& [name, value] : runner::option_pairs(argc, argv, usage)) {
     if (name == "--vectors") {
       options.vectors = std::atol(value.c_str());
     } else if (name == "--seed") {
@@ -74,14 +62,15 @@ Options parse(int argc, char** argv) {
     } else if (name == "--antennas") {
       options.antennas = std::atoi(value.c_str());
     } else if (name == "--snr") {
-      options.snr.clear();
-      for (const auto& part : split(value)) options.snr.push_back(std::atof(part.c_str()));
+      options.snr = runner::numbers(value);
     } else if (name == "--mmse") {
       options.mmse.clear();
-      for (const auto& part : split(value)) options.mmse.push_back(std::atoi(part.c_str()));
+      for (const auto& part : runner::split(value)) {
+        options.mmse.push_back(std::atoi(part.c_str()));
+      }
     } else if (name == "--clips") {
       options.clips.clear();
-      for (const auto& part : split(value)) {
+      for (const auto& part : runner::split(value)) {
         size_t colon = part.find(':');
         if (colon == std::string::npos) usage();
         ClipPoint point;
@@ -104,76 +93,21 @@ Options parse(int argc, char** argv) {
 // Stimulus as the testbench draws it
 // ============================================================================
 
-int32_t sat16(double value) {
-  double rounded = value >= 0.0 ? std::floor(value + 0.5) : -std::floor(-value + 0.5);
-  if (rounded > 32767.0) return 32767;
-  if (rounded < -32768.0) return -32768;
-  return static_cast<int32_t>(rounded);
-}
-
-uint32_t gray(uint32_t index) { return index ^ (index >> 1); }
-
-sit::Labels gray_labels() {
-  static const int offsets[7] = {0, 0, 2, 10, 34, 98, 258};
-  sit::Labels labels;
-  for (int bits = 1; bits <= 6; ++bits) {
-    for (uint32_t i = 0; i < (1u << bits); ++i) {
-      for (int b = 0; b < bits; ++b) {
-        int pos = offsets[bits] + bits * static_cast<int>(i) + b;
-        if ((gray(i) >> b) & 1u) {
-          labels.label_i[pos >> 5] |= 1u << (pos & 31);
-          labels.label_q[pos >> 5] |= 1u << (pos & 31);
-        }
-      }
-    }
-  }
-  return labels;
-}
-
 struct Draw {
-  int32_t h[8][4][2] = {};
-  int32_t y[8][2]    = {};
-  int     tx_i[4]    = {};
-  int     tx_q[4]    = {};
+  runner::Matrix  channel;
+  int32_t         y[8][2] = {};
+  runner::Symbols symbols;
 };
 
-Draw draw(std::mt19937_64& rng, const Options& options, double noise) {
-  std::normal_distribution<double> gauss(0.0, 1.0);
+Draw draw(runner::Random& rng, const Options& options, double noise) {
+  // The distribution is made afresh for every vector. libstdc++ keeps the
+  // second normal of each pair, so one kept across vectors changes the draws.
+  runner::Normal gauss(0.0, 1.0);
   Draw out;
-  int p_i = sit::pam_bits_i(options.code);
-  int p_q = sit::pam_bits_q(options.code);
-  double k = sit::k_mod(options.code) / 65536.0;
-
-  // Entries CN(0, 0.25), as the bench's random matrices
-  for (int i = 0; i < 8; ++i) {
-    for (int j = 0; j < 4; ++j) {
-      out.h[i][j][0] = sat16(gauss(rng) * 0.5 * 4096.0 * 0.7071);
-      out.h[i][j][1] = sat16(gauss(rng) * 0.5 * 4096.0 * 0.7071);
-    }
-  }
-
-  double x_re[4] = {};
-  double x_im[4] = {};
-  for (int s = 0; s < options.streams; ++s) {
-    out.tx_i[s] = static_cast<int>(rng() % (1u << p_i));
-    out.tx_q[s] = p_q == 0 ? 0 : static_cast<int>(rng() % (1u << p_q));
-    x_re[s] = k * (2 * out.tx_i[s] - ((1 << p_i) - 1));
-    x_im[s] = p_q == 0 ? 0.0 : k * (2 * out.tx_q[s] - ((1 << p_q) - 1));
-  }
-  for (int i = 0; i < options.antennas; ++i) {
-    double y_re = 0.0;
-    double y_im = 0.0;
-    for (int s = 0; s < options.streams; ++s) {
-      double a = out.h[i][s][0] / 4096.0;
-      double b = out.h[i][s][1] / 4096.0;
-      y_re += a * x_re[s] - b * x_im[s];
-      y_im += a * x_im[s] + b * x_re[s];
-    }
-    y_re += noise * gauss(rng);
-    y_im += noise * gauss(rng);
-    out.y[i][0] = sat16(y_re * 4096.0);
-    out.y[i][1] = sat16(y_im * 4096.0);
-  }
+  out.channel = runner::draw_matrix(rng, gauss);
+  out.symbols = runner::draw_symbols(rng, options.code, options.streams);
+  runner::receive(out.channel, out.symbols, options.streams, options.antennas, noise, rng, gauss,
+                  out.y);
   return out;
 }
 
@@ -186,8 +120,10 @@ int bit_errors(const sit::CtxLoad& load, const int* ml_idx, const Draw& sent) {
   int errors = 0;
   for (int p = 0; p < load.n_levels / 2; ++p) {
     int k = load.perm[p];
-    errors += __builtin_popcount(gray(ml_idx[2 * p + 1]) ^ gray(sent.tx_i[k]));
-    errors += __builtin_popcount(gray(ml_idx[2 * p]) ^ gray(sent.tx_q[k]));
+    uint32_t sent_i = runner::gray(sent.symbols.index_i[k]);
+    uint32_t sent_q = runner::gray(sent.symbols.index_q[k]);
+    errors += __builtin_popcount(runner::gray(ml_idx[2 * p + 1]) ^ sent_i);
+    errors += __builtin_popcount(runner::gray(ml_idx[2 * p]) ^ sent_q);
   }
   return errors;
 }
@@ -254,7 +190,9 @@ void print_column(const Column& column, long bits) {
 
 int main(int argc, char** argv) {
   Options options = parse(argc, argv);
-  sit::Labels labels = gray_labels();
+  sit::Labels labels;
+  runner::gray_labels(labels.label_i);
+  runner::gray_labels(labels.label_q);
   int bits_per_vector =
       options.streams * (sit::pam_bits_i(options.code) + sit::pam_bits_q(options.code));
 
@@ -263,9 +201,9 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(options.seed));
   for (double snr : options.snr) {
     for (int mmse : options.mmse) {
-      std::mt19937_64 rng(options.seed * 1000003u + static_cast<uint64_t>(snr * 10.0));
-      double noise_power = 1.0 / std::pow(10.0, snr / 10.0);
-      double noise = std::sqrt(noise_power / 2.0);
+      runner::Random rng(options.seed * 1000003u + static_cast<uint64_t>(snr * 10.0));
+      double noise_power = runner::noise_power(snr);
+      double noise = runner::axis_noise(noise_power);
       uint32_t sigma2 = static_cast<uint32_t>(noise_power * 65536.0 + 0.5);
       uint32_t sigma2s[4] = {sigma2, sigma2, sigma2, sigma2};
       uint32_t sigmas[4];
@@ -282,7 +220,7 @@ int main(int argc, char** argv) {
 
       for (long v = 0; v < options.vectors; ++v) {
         Draw sent = draw(rng, options, noise);
-        sit::QrdResult channel = sit::qrd_matrix(sent.h, options.antennas, options.streams,
+        sit::QrdResult channel = sit::qrd_matrix(sent.channel.h, options.antennas, options.streams,
                                                  mmse, sigma2s, sigmas);
         int64_t ytilde[4][2];
         sit::rotate(channel, sent.y, ytilde);

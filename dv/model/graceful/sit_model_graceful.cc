@@ -13,9 +13,12 @@
 #include <vector>
 
 #include "sit_model.h"
+#include "sit_model_runner.h"
 #include "sit_regs.h"
 
 namespace {
+
+namespace runner = sit::runner;
 
 // ============================================================================
 // Options
@@ -45,10 +48,7 @@ void usage() {
 
 Options parse(int argc, char** argv) {
   Options options;
-  for (int i = 1; i < argc; ++i) {
-    std::string name = argv[i];
-    if (i + 1 >= argc) usage();
-    std::string value = argv[++i];
+  for (const auto& [name, value] : runner::option_pairs(argc, argv, usage)) {
     if (name == "--seed") {
       options.seed = std::strtoull(value.c_str(), nullptr, 10);
     } else if (name == "--symbols") {
@@ -56,14 +56,7 @@ Options parse(int argc, char** argv) {
     } else if (name == "--data-period") {
       options.data_period = std::atoi(value.c_str());
     } else if (name == "--snr") {
-      options.snr.clear();
-      size_t start = 0;
-      while (start <= value.size()) {
-        size_t comma = value.find(',', start);
-        if (comma == std::string::npos) comma = value.size();
-        options.snr.push_back(std::atof(value.substr(start, comma - start).c_str()));
-        start = comma + 1;
-      }
+      options.snr = runner::numbers(value);
     } else {
       usage();
     }
@@ -75,20 +68,6 @@ Options parse(int argc, char** argv) {
 // ============================================================================
 // Stimulus, drawn as the bench draws it
 // ============================================================================
-
-int32_t sat16(double value) {
-  double rounded = value >= 0.0 ? std::floor(value + 0.5) : -std::floor(-value + 0.5);
-  if (rounded > 32767.0) return 32767;
-  if (rounded < -32768.0) return -32768;
-  return static_cast<int32_t>(rounded);
-}
-
-int gray(int index) { return index ^ (index >> 1); }
-
-struct Matrix {
-  int32_t re[8][4] = {};
-  int32_t im[8][4] = {};
-};
 
 struct Beat {
   uint32_t tdata[8] = {};
@@ -108,61 +87,33 @@ class Stimulus {
  public:
   explicit Stimulus(uint64_t seed) : rng_(seed) {}
 
-  double gauss() { return normal_(rng_); }
-
-  // Entries CN(0, 0.25), all eight rows as the bench fills them
-  Matrix matrix() {
-    Matrix h;
-    for (int i = 0; i < 8; ++i) {
-      for (int j = 0; j < 4; ++j) {
-        h.re[i][j] = sat16(gauss() * 0.5 * 4096.0 * 0.7071);
-        h.im[i][j] = sat16(gauss() * 0.5 * 4096.0 * 0.7071);
-      }
-    }
-    return h;
-  }
+  runner::Matrix matrix() { return runner::draw_matrix(rng_, normal_); }
 
   // y = H K s + n on four antennas, random words on the other four
-  Beat vector(const Matrix& h, double noise, std::vector<int>* tx_bit) {
+  Beat vector(const runner::Matrix& h, double noise, std::vector<int>* tx_bit) {
     Beat beat;
-    const double k = 10112.0 / 65536.0;
-    double x_re[4];
-    double x_im[4];
+    runner::Symbols x = runner::draw_symbols(rng_, kQam64, 4);
     tx_bit->assign(48, -1);
     for (int s = 0; s < 4; ++s) {
-      int index_i = static_cast<int>(rng_() % 8);
-      int index_q = static_cast<int>(rng_() % 8);
-      x_re[s] = k * (2 * index_i - 7);
-      x_im[s] = k * (2 * index_q - 7);
       for (int b = 0; b < 3; ++b) {
-        (*tx_bit)[12 * s + b]     = (gray(index_i) >> b) & 1;
-        (*tx_bit)[12 * s + 3 + b] = (gray(index_q) >> b) & 1;
+        (*tx_bit)[12 * s + b]     = (runner::gray(x.index_i[s]) >> b) & 1;
+        (*tx_bit)[12 * s + 3 + b] = (runner::gray(x.index_q[s]) >> b) & 1;
       }
     }
-    for (int i = 0; i < 8; ++i) {
-      if (i >= 4) {
-        beat.tdata[i] = static_cast<uint32_t>(rng_());
-        continue;
-      }
-      double y_re = 0.0;
-      double y_im = 0.0;
-      for (int s = 0; s < 4; ++s) {
-        double a = h.re[i][s] / 4096.0;
-        double b = h.im[i][s] / 4096.0;
-        y_re += a * x_re[s] - b * x_im[s];
-        y_im += a * x_im[s] + b * x_re[s];
-      }
-      y_re += noise * gauss();
-      y_im += noise * gauss();
-      beat.tdata[i] = (static_cast<uint32_t>(sat16(y_re * 4096.0)) & 0xFFFFu) |
-                      (static_cast<uint32_t>(sat16(y_im * 4096.0)) << 16);
+
+    int32_t y[8][2] = {};
+    runner::receive(h, x, 4, 4, noise, rng_, normal_, y);
+    for (int i = 0; i < 4; ++i) {
+      beat.tdata[i] = (static_cast<uint32_t>(y[i][0]) & 0xFFFFu) |
+                      (static_cast<uint32_t>(y[i][1]) << 16);
     }
+    for (int i = 4; i < 8; ++i) beat.tdata[i] = static_cast<uint32_t>(rng_());
     return beat;
   }
 
  private:
-  std::mt19937_64 rng_;
-  std::normal_distribution<double> normal_{0.0, 1.0};
+  runner::Random rng_;
+  runner::Normal normal_{0.0, 1.0};
 };
 
 // ============================================================================
@@ -299,15 +250,7 @@ int main(int argc, char** argv) {
 
   // Gray labels on both tables
   uint32_t table[SIT_LABEL_WORDS] = {};
-  static const int offsets[7] = {0, 0, 2, 10, 34, 98, 258};
-  for (int p = 1; p <= 6; ++p) {
-    for (int i = 0; i < (1 << p); ++i) {
-      for (int b = 0; b < p; ++b) {
-        int pos = offsets[p] + p * i + b;
-        if ((gray(i) >> b) & 1) table[pos / 32] |= 1u << (pos % 32);
-      }
-    }
-  }
+  runner::gray_labels(table);
   for (unsigned w = 0; w < SIT_LABEL_WORDS; ++w) {
     bench.write(SIT_REG_LABEL_I(w), table[w]);
     bench.write(SIT_REG_LABEL_Q(w), table[w]);
@@ -324,12 +267,12 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(options.seed), options.symbols, kLlrScale,
               kLlrClip, kLatency, kCadence, kPeriod, cfg_reset, cap, pool, options.data_period);
 
-  std::vector<Matrix> channel;
+  std::vector<runner::Matrix> channel;
   int next_sym = 0;
   int previous = -1;
   for (size_t p = 0; p < options.snr.size(); ++p) {
-    double noise_power = 1.0 / std::pow(10.0, options.snr[p] / 10.0);
-    double noise = std::sqrt(noise_power / 2.0);
+    double noise_power = runner::noise_power(options.snr[p]);
+    double noise = runner::axis_noise(noise_power);
     uint32_t sigma2 = static_cast<uint32_t>(std::lround(noise_power * 65536.0 + 0.5));
 
     // Descriptor, committed for the next symbol
@@ -355,8 +298,8 @@ int main(int argc, char** argv) {
         for (int j = 0; j < 4; ++j) {
           Beat beat;
           for (int i = 0; i < 8; ++i) {
-            beat.tdata[i] = (static_cast<uint32_t>(channel[sc].re[i][j]) & 0xFFFFu) |
-                            (static_cast<uint32_t>(channel[sc].im[i][j]) << 16);
+            beat.tdata[i] = (static_cast<uint32_t>(channel[sc].h[i][j][0]) & 0xFFFFu) |
+                            (static_cast<uint32_t>(channel[sc].h[i][j][1]) << 16);
           }
           beat.tuser = 1 | (j << 4) | (sc << 6);
           if (j == 0 && sc == 0) beat.tuser |= 1 << 2;
