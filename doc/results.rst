@@ -481,37 +481,39 @@ the delays at the ports of ``syn/sit.sdc``. The slack of record is the
 synthesis estimate printed at the end of each log, which includes wires,
 the clock tree and buffers at the ports. Each run also writes its worst
 endpoints, the paths behind the estimate and the worst endpoints of each
-unit to ``build/synth``. The runs below took place on a machine shared with
-other jobs (a load of about 30 on 8 cores), so their run times are upper
-figures.
+unit to ``build/synth``. Runs 1 to 4 of the whole design took place on a
+machine shared with other jobs (a load of about 30 on 8 cores), run 5 and
+the units under a load of about 5, so the run times are upper figures.
 
 Units alone
 -----------
 
-Each unit was synthesized alone with ``make synth SYNTH_UNITS=unit
-SYNTH_THREADS=2``, on the tree that carries this document except for the
-engine. Its inputs arrive at 30 % of the period, as the constraints set for
-the ports of the top. The figures are listed in the following table.
+Each unit was synthesized alone by one call of ``make synth
+SYNTH_THREADS=2``, which takes the ten units one after another, on the
+tree that carries this document. The call took 3.7 minutes on a lightly
+loaded machine. Each unit's inputs arrive at 30 % of the period, as the
+constraints set for the ports of the top. The figures are listed in the
+following table.
 
 =============  ==========  ========  ===========  ==========  ========  ==========================================
 Unit           Slack (ps)  Cells     Registers    Area (um²)  Run time  Latest path
 =============  ==========  ========  ===========  ==========  ========  ==========================================
-sit_qrd        +20         389,238   65,613       56,925.8    550 s     a half product of the QR row unit
-sit_sched      +19         106,803   16,917       26,646.1    143 s     a product of the prepare pipeline
-sit_llr        +38         51,065    5,285        6,976.4     62 s      the metric difference of the LLR unit
-sit_regs       +5          27,928    8,050        4,775.5     14 s      the divider of the derivation
-sit_rot        +5          26,034    4,772        4,039.7     22 s      a product of the rotation unit
-sit_reorder    +5          22,036    6,288        7,386.3     30 s      the late check of an input beat
-sit_ingress    +14         22,901    6,318        3,401.1     7 s       the apply decision, from its input
-sit_chmem      +72         19,842    3,568        135,112.3   24 s      a bank's vector count, from its input
-sit_mon        +224        2,479     512          354.3       2 s       the margin minimum, from its input
+sit_qrd        +20         389,238   65,613       56,925.8    93 s      a half product of the QR row unit
+sit_tse        +2          221,890   38,533       30,897.8    59 s      an adder chain of the expand stages
+sit_sched      +26         107,331   16,925       26,742.9    30 s      a product of the prepare pipeline
+sit_llr        +38         51,065    5,285        6,976.4     13 s      the metric difference of the LLR unit
+sit_regs       +5          27,928    8,050        4,775.5     5 s       the divider of the derivation
+sit_rot        +30         27,023    5,066        4,180.9     8 s       the partial sums after the products
+sit_reorder    +5          22,036    6,288        7,386.3     4 s       the late check of an input beat
+sit_ingress    +10         22,888    6,318        3,401.7     4 s       a span end, from its input
+sit_chmem      +72         19,842    3,568        135,112.3   8 s       a bank's vector count, from its input
+sit_mon        +224        2,479     512          354.3       1 s       the margin minimum, from its input
 =============  ==========  ========  ===========  ==========  ========  ==========================================
 
-The engine (``sit_tse``) alone meets the estimate by 2 ps on 221,890
-cells and 38,533 registers (area 30,897.8 um²), with its latest path in an
-adder chain of the expand stages. The engine estimate was +32 ps before its
-slot phase was copied (below), and the tool's log notes that it trades the
-spare time of a loose clock for area.
+The engine estimate was +32 ps before its slot phase was copied (below),
+and the tool's log notes that it trades the spare time of a loose clock
+for area. The rotation unit holds 294 more registers than before, the head
+of its output buffer.
 
 Whole design
 ------------
