@@ -519,7 +519,7 @@ Whole design
 ------------
 
 The whole design was synthesized with ``make synth SYNTH_UNITS=sit_top
-SYNTH_THREADS=4``, which takes 9 GB of memory. The runs are listed in the
+SYNTH_THREADS=4``, which takes about 12 GB of memory. The runs are listed in the
 following table, the first on the tree of the previous release.
 
 ===  ==========  ==========  =========  ==========  ============  ========================================
