@@ -683,7 +683,10 @@ Layout
 ``make pnr`` synthesizes each unit again and lays it out with the
 OpenROAD flow for ASAP7, from the synthesis netlist to GDS, with the
 settings of ``syn/pnr/config.mk`` and the constraints of
-``syn/pnr/sit_pnr.sdc``. The conditions are listed in the following table.
+``syn/pnr/sit_pnr.sdc``. Every unit is laid out at full size and alone, the
+engine as one engine of the sixteen, so the port delays stand for the
+neighbouring units. The whole design is not laid out. The conditions are
+listed in the following table.
 
 ==================  ==========================================================
 Condition           Value
@@ -696,78 +699,93 @@ Port delays         maximum 30 % of the period, minimum 20 ps, on a virtual
 Corners             WC (slow libraries) and BC (fast libraries), regular
                     threshold voltage, with the one macro library in both
 Floorplan           50 % initial utilization (register unit 35 %, reorder
-                    unit 30 %, LLR unit 4 %), square core, macros placed by
-                    the flow with a 2 um halo
-Threads             4 for every tool run, one unit at a time
+                    unit 30 %, LLR unit 4 %), square core
+Macros              the queue macros of the dispatch unit and the buffer
+                    macros of the reorder unit in an aligned array
+                    (``syn/pnr/macro_array.tcl``), those of the other units
+                    placed by the flow with a 2 um halo
+Hold repair         after clock tree synthesis and global routing, and for
+                    the dispatch unit once more on extracted wires after
+                    detailed routing (``syn/pnr/route_hold.tcl``)
+Proof budget        1,800 s of wall time, 2,700 s for the engine
 ==================  ==========================================================
 
 A unit passes when no net is left unrouted, the router reports no DRC
 violation, the setup slack at WC and the hold slack at BC are not negative
 and the equivalence checker proves the routed netlist equal to the RTL. A
-proof that runs out of its 30 minutes fails the unit. The units are laid
-out alone, so the port delays stand for the neighbouring units.
-
-The QR unit (371,610 cells in synthesis) is listed in a reduced
-configuration, as one of its row processors (``sit_qrd_row``), because the
-engine at 216,302 cells took 35 minutes of layout on the shared machine and
-the whole QR unit would have taken about an hour alone. The row processor
-did not synthesize alone, because its tag type parameter defaults to a
-single bit that has none of the fields the row reads, and a type parameter
-cannot be set from the synthesis command line. The QR unit is therefore not
-laid out. The other units are laid out at full size, the engine as one
-engine of the sixteen.
+proof that runs out of its budget fails the unit.
 
 The results are listed in the following table. Slacks are in ps, the area
 is that of the cells without fillers and taps in square microns, the
 utilization is that share of the core in percent, and the run time in
-minutes covers synthesis, layout and the proof of the unit. Each row is
-the best attempt of its unit.
+minutes covers synthesis, layout and the proof of the unit.
 
-===========  =======  ==========  =====  ========  =======  ========  =======  =====  ===========  =====  ======
-Unit         Cells    Area (um2)  Util.  WC setup  WC hold  BC setup  BC hold  DRC    Equivalence  Min.   Result
-===========  =======  ==========  =====  ========  =======  ========  =======  =====  ===========  =====  ======
-sit_tse      307,047  37,955      62.3   +80.5     +28.4    +566.8    +7.9     0      no answer    65.5   miss
-sit_chmem    48,837   139,646     50.9   +134.3    +51.0    +546.3    +14.3    0      equal        15.2   pass
-sit_ingress  29,336   3,981       58.9   +29.2     +37.1    +328.1    +17.6    0      equal        4.8    pass
-sit_rot      31,136   4,480       55.6   +132.1    +36.8    +861.8    +14.3    0      equal        5.8    pass
-sit_regs     43,404   6,052       44.4   +195.4    +24.6    +732.7    +15.0    0      equal        4.8    pass
-sit_mon      3,183    408         58.8   +335.4    +18.5    +777.2    +28.8    0      equal        5.9    pass
-sit_reorder  n/a      n/a         n/a    n/a       n/a      n/a       n/a      1,029  not run      6.7    miss
-sit_llr      83,179   9,547       5.5    +151.2    +43.6    +580.6    +17.9    0      equal        10.1   pass
-sit_qrd_row  n/a      n/a         n/a    n/a       n/a      n/a       n/a      n/a    not run      n/a    miss
-sit_sched    n/a      n/a         n/a    n/a       n/a      n/a       n/a      n/a    not run      n/a    not run
-===========  =======  ==========  =====  ========  =======  ========  =======  =====  ===========  =====  ======
+===========  =======  ==========  =====  ========  =======  ========  =======  ===  ===========  =====  ======
+Unit         Cells    Area (um2)  Util.  WC setup  WC hold  BC setup  BC hold  DRC  Equivalence  Min.   Result
+===========  =======  ==========  =====  ========  =======  ========  =======  ===  ===========  =====  ======
+sit_qrd      479,909  64,271.7    56.4   +62.8     +34.4    +304.5    +16.8    0    equal        55.8   pass
+sit_tse      258,638  34,061.6    55.3   +53.5     +47.7    +552.1    +17.9    0    equal        44.6   pass
+sit_sched    145,716  29,989.1    55.7   +48.2     +54.4    +310.9    +1.3     0    equal        16.0   pass
+sit_llr      83,179   9,546.9     5.5    +151.2    +43.6    +580.6    +17.9    0    equal        6.0    pass
+sit_chmem    48,837   139,645.9   50.9   +134.3    +51.0    +546.3    +14.3    0    equal        8.9    pass
+sit_regs     43,404   6,051.9     44.4   +195.4    +24.6    +732.7    +15.0    0    equal        2.7    pass
+sit_ingress  29,336   3,981.2     58.9   +29.2     +37.1    +328.1    +17.6    0    equal        2.2    pass
+sit_rot      31,753   4,573.5     55.4   +104.0    +34.5    +892.3    +12.4    0    equal        4.2    pass
+sit_reorder  31,387   8,211.7     33.1   +128.4    +43.2    +611.0    +12.1    0    equal        4.4    pass
+sit_mon      3,183    408.2       58.8   +335.4    +18.5    +777.2    +28.8    0    equal        1.2    pass
+===========  =======  ==========  =====  ========  =======  ========  =======  ===  ===========  =====  ======
 
-Six units pass: the channel memory, ingress, rotation, register, LLR and
-monitor units meet setup at WC and hold at BC, route without a DRC
-violation and are proved equal to their RTL. The register and LLR units
-passed on their second attempts. Their first stopped at pin placement,
-with 4,607 port bits on the edge of a die at 50 % utilization (room for
-4,184) and 15,921 (room for 5,028). The LLR unit is pin-bound, so its core
-is about 420 um square for 9,547 um2 of cells. The misses are listed in
-the following table.
+All ten units pass. The LLR, channel memory, register, input and monitor
+units were laid out on the tree that carries this document, and the
+rotation unit with its registered output head. The engine, the QR unit and
+the dispatch and reorder units were laid out before the FIFO gained the
+option of a registered head, whose default leaves every other buffer as it
+was. The netlists of the input, dispatch, reorder and LLR units were
+compared before and after that change and are the same, and those of the
+engine and the QR unit were not compared.
 
-=============  ================================================================
-Unit           Miss
-=============  ================================================================
-sit_tse        Timing and routing close, but the equivalence checker gave no
-               answer within its 30 minutes (exit 2). This run still had
-               50 ps of hold uncertainty, which added 49,459 hold buffers
-               (307,047 cells, 216,302 in synthesis). One attempt.
-sit_reorder    First attempt at 50 % utilization: the router left 1,029 DRC
-               violations and unrouted nets, so the flow stopped before
-               sign-off. Second attempt at 30 %: 2,079 violations, nearly
-               all spacing, end-of-line and shorts on M4, and extraction
-               refused the layout, so no slack was reported.
-sit_qrd_row    Synthesis refused the row processor alone (see above).
-sit_sched      Not laid out, because the run was stopped for lack of time.
-=============  ================================================================
+The register and LLR units need large dies for their ports, 4,607 and
+15,921 port bits, so they start at 35 % and 4 % utilization. The LLR unit
+is pin-bound, with a core about 420 um square for about 9,500 um2 of cells.
 
-No single ``make pnr`` covered all ten units. The engine ran first, and the
-other units in later calls of ``make pnr`` with ``PNR_UNITS`` set, after the
-hold uncertainty was changed from 50 ps to 10 ps. The run times were
-measured while the machine ran several other jobs, and that of the monitor
-includes about a minute of waiting for free memory. The attempts listed
-took about 127 minutes together, of which the engine took 66 (35 of layout
-and 30 for the proof without an answer), so the budget of well under an
-hour is not met.
+The units were laid out by separate calls of ``make pnr-unit``, up to four
+at once on a machine of 8 cores that also ran proofs and a whole-design
+synthesis, so the run times are upper figures. Together they took 146
+minutes, of which the QR unit took 56 and the engine 45. ``make pnr`` takes
+the units one after another.
+
+Attempts
+--------
+
+The dispatch and reorder units routed only once their macros stood in an
+aligned array. Each macro has its signal pins on M4 along one edge, closer
+to its own M4 supply rails than the wide-metal spacing allows. Where an M5
+track crossed a pin, the router dropped a via on it and extended the M4
+end for minimum area into the macro, against the rails. The flow's macro
+placer had put the macros at unaligned places in four orientations, and
+the router left 1,029 violations on the reorder unit at 50 % utilization,
+2,079 at 30 % and 3,460 on the dispatch unit. The array holds every macro
+in R0, its columns four M5 strap pitches apart and its rows on cell-row
+boundaries, so every pin lies on an M4 track midway between two M5 tracks.
+The same array shifted by 24 nm, so that an M5 track crosses each pin,
+left 5,204 violations on the reorder unit.
+
+The dispatch unit then missed hold at BC by 10.4 ps at the output
+``events_o[7]`` (the deadline-stop event), whose path from the input
+``ctx_free_i`` holds no register. The virtual clock of the ports takes one
+latency for both corners, 152 ps from the BC tree and 321 ps from the WC
+tree, so a path from an input port to an output port loses about 170 ps at
+BC hold and as much at WC setup. The hold repair after global routing had
+no setup slack left on the shared output net and gave up. A second hold
+repair on the extracted wires after detailed routing pads the short input
+branches instead, with 34 hold buffers, and the unit meets hold by 1.3 ps.
+The event is high in the cycle of the stop, as the specification states,
+so no register was added in the RTL.
+
+The engine's proof gave no answer in an earlier run on older RTL. The
+routed netlist of that run was proved equal afterwards in 866 s on a
+lightly loaded machine, with 2,427 s of processor time, so the earlier
+miss came from a loaded machine and not from the layout's changes to the
+netlist. The proof of the present engine took 840 s (1,409 s of processor
+time), and that of the synthesized netlist 793 s, so the timing repair does
+not slow it. Its budget is 2,700 s.
