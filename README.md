@@ -112,7 +112,7 @@ make target that measured it, and `doc/results.rst` gives the conditions.
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test` |
 | Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.064, 1.087 and 1.119 times the BER of the search that nothing stops, at 22, 24 and 26 dB, default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, test `graceful_target_qam64_4x4`; on the stimulus that the coverage build draws, 1.038, 1.045 and 1.212, so 26 dB is missed on that sample; on the model alone over 768 symbols per point, 1.041, 1.073 and 1.159 (1.150 to 1.168 at 26 dB) | `make test`, `make coverage`, `make -C dv/model graceful` |
 | Clock | 533 MHz (1,876 ps) in ASAP7 | the whole design meets the synthesis estimate by 34 ps (4,279,377 cells), and every unit alone meets it | `make synth` |
-| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | 6 of 10 units pass at both corners with no DRC violation and an equivalence proof; the engine meets +80.5 ps setup at WC and +7.9 ps hold at BC, without a proof (no answer); the reorder unit misses on DRC; QR and dispatch units not laid out | `make pnr` |
+| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | all 10 units laid out alone at full size pass at WC and BC with no DRC violation and an equivalence proof; the worst setup slack is +29.2 ps (input unit) and the worst hold slack +1.3 ps (dispatch unit); the whole design is not laid out | `make pnr` |
 
 The verification figures are listed below.
 
@@ -133,24 +133,31 @@ The verification figures are listed below.
   of the rotation unit's output buffer, which synthesis joins with the
   dispatch queue's write pointer and which selects the next head (−909 ps
   in the path report before repair).
-- `make pnr` (not in continuous integration) has laid out eight of the ten
-  units, one at a time with their port delays standing for the
-  neighbouring units, and the whole design is not laid out. The channel
-  memory, ingress, rotation, register, LLR and monitor units pass at both
-  corners with no DRC violation and an equivalence proof
-  (`doc/results.rst`, Layout).
-- The engine (`sit_tse`) closes timing and routing after layout, but the
-  equivalence checker gave no answer on it within 30 minutes, so it fails.
-  That run still had 50 ps of hold uncertainty and 49,459 hold buffers.
-- The reorder unit misses layout after two attempts. The router left 1,029
-  DRC violations at 50 % utilization and 2,079 at 30 %, nearly all on M4.
+- `make pnr` (not in continuous integration) lays out the ten units one
+  at a time, at full size, with their port delays standing for the
+  neighbouring units, and the engine as one of the sixteen. The whole
+  design and a reduced configuration of it are not laid out. All ten units
+  pass (`doc/results.rst`, Layout), and together they took 146 minutes,
+  the QR unit 56 and the engine 45, on a shared machine.
+- The dispatch unit meets hold at BC by only 1.3 ps at `events_o[7]` (the
+  deadline-stop event), whose path from the input `ctx_free_i` holds no
+  register because the event is specified in the cycle of the stop. It is
+  held by a second hold repair after detailed routing, which aims at zero
+  slack. The virtual clock of the ports takes one latency for both corners
+  (152 ps from the BC tree, 321 ps from the WC tree), so every path from an
+  input port to an output port loses about 170 ps at BC hold and at WC
+  setup.
+- The dispatch and reorder units route only with their macros in the
+  aligned array of `syn/pnr/macro_array.tcl`. The macros' M4 pins lie
+  closer to their own supply rails than the spacing rule allows, and the
+  same array shifted by 24 nm left 5,204 router violations.
+- The routed proofs of the engine and the QR unit need about 1,400 to
+  2,400 s and 800 to 900 s of processor time. On a heavily loaded machine
+  they can run out of their wall-clock budgets (2,700 s and 1,800 s) with no
+  answer, which fails the unit, as the engine's did once on older RTL.
 - The LLR unit is pin-bound alone (15,921 port bits) and is laid out at 4 %
-  utilization. The QR unit is not laid out, because its stand-in, one row
-  processor, does not synthesize alone (its tag type parameter defaults to
-  one bit). The dispatch unit was not laid out for lack of time.
-- The attempts of `make pnr` took about 127 minutes on the shared machine,
-  the engine alone 66, so the budget of well under an hour is not met. The
-  macro libraries have a single corner, which both layout corners use.
+  utilization. The macro libraries have a single corner, which both layout
+  corners use.
 - The rotation unit has no unit bench. Its registered output head is
   checked by the top-level tests, the proof `fifo_head` and a bench
   assertion, and the mutant table has no rows on FIFO lines.
