@@ -735,14 +735,12 @@ sit_reorder  31,387   8,211.7     33.1   +128.4    +43.2    +611.0    +12.1    0
 sit_mon      3,183    408.2       58.8   +335.4    +18.5    +777.2    +28.8    0    equal        1.2    pass
 ===========  =======  ==========  =====  ========  =======  ========  =======  ===  ===========  =====  ======
 
-All ten units pass. The LLR, channel memory, register, input and monitor
-units were laid out on the tree that carries this document, and the
-rotation unit with its registered output head. The engine, the QR unit and
-the dispatch and reorder units were laid out before the FIFO gained the
-option of a registered head, whose default leaves every other buffer as it
-was. The netlists of the input, dispatch, reorder and LLR units were
-compared before and after that change and are the same, and those of the
-engine and the QR unit were not compared.
+All ten units pass. The LLR, channel memory, register, input, monitor and
+rotation units were laid out on the tree that carries this document. The
+engine, the QR unit and the dispatch and reorder units were laid out
+before the FIFO gained the option of a registered head, whose default
+leaves every other buffer as it was. Their layout synthesis on the present
+tree gives netlists equal byte for byte to those laid out.
 
 The register and LLR units need large dies for their ports, 4,607 and
 15,921 port bits, so they start at 35 % and 4 % utilization. The LLR unit
