@@ -79,8 +79,8 @@ This is the command that continuous integration runs (`.ci/run`, which
 first installs its distribution packages and checks every tool). It runs
 `make lint elab`, then `make test` beside `make formal`, then `make
 mutants` and `make coverage`. A run of `.ci/run` in a clean clone with an
-empty HOME took 1,640 s (27 minutes) on 8 cores and passed: 90 top-level
-tests, the engine and QR benches, 18 proofs, 44 mutant rows and the
+empty HOME took 1,845 s (31 minutes) on 8 cores and passed: 90 top-level
+tests, the engine and QR benches, 21 proofs, 49 mutant rows and the
 coverage report. `make
 lint` runs Verilator with `-Wall` and slang on the RTL. `make test` runs the
 unit benches of the search engine and the QR decomposition beside the
