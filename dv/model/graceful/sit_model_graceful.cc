@@ -76,10 +76,10 @@ struct Beat {
 };
 
 struct Sent {
-  int point  = 0;
-  int sym_idx = 0;
-  uint32_t t0 = 0;
-  bool started = false;
+  int                           point   = 0;
+  int                           sym_idx = 0;
+  uint32_t                      t0      = 0;
+  bool                          started = false;
   std::vector<std::vector<int>> tx_bit;
 };
 
