@@ -21,9 +21,9 @@ cover: smtbmc yices
 [script]
 # Depth 4 is that of the rotation unit's output buffer. Depth 3 also takes
 # the pointer wrap that a power of two hides.
-prove: read_slang -D FORMAL --top sit_fv_fifo -G DEPTH=4 sit_fifo.sv sit_fv_fifo.sv
-odd_prove: read_slang -D FORMAL --top sit_fv_fifo -G DEPTH=3 sit_fifo.sv sit_fv_fifo.sv
-cover: read_slang -D FORMAL --top sit_fv_fifo -G DEPTH=4 sit_fifo.sv sit_fv_fifo.sv
+prove: read_slang -D FORMAL --top sit_fv_fifo -G DEPTH=4 sit_fifo.sv sit_fv_start.sv sit_fv_fifo.sv
+odd_prove: read_slang -D FORMAL --top sit_fv_fifo -G DEPTH=3 sit_fifo.sv sit_fv_start.sv sit_fv_fifo.sv
+cover: read_slang -D FORMAL --top sit_fv_fifo -G DEPTH=4 sit_fifo.sv sit_fv_start.sv sit_fv_fifo.sv
 prep -top sit_fv_fifo
 flatten
 memory_map
@@ -31,4 +31,5 @@ opt -full
 
 [files]
 ../../rtl/common/sit_fifo.sv
+sit_fv_start.sv
 sit_fv_fifo.sv

@@ -15,17 +15,12 @@ module sit_fv_fifo #(
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   logic rst_n;
-  // The derived reset drives the asynchronous reset of both copies
-  /* verilator lint_off SYNCASYNCNET */
-  logic started_q;
-  /* verilator lint_on SYNCASYNCNET */
 
   // One reset cycle from the initial value
-  /* verilator lint_off MULTIDRIVEN */
-  initial started_q = 1'b0;
-  always_ff @(posedge clk) started_q <= 1'b1;
-  assign rst_n = started_q;
-  /* verilator lint_on MULTIDRIVEN */
+  sit_fv_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // ==========================================================================
   // Both forms of the head on the same inputs

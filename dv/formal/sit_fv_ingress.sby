@@ -21,10 +21,10 @@ cover: smtbmc yices
 [script]
 # The proofs use an 8-bit cycle counter, which wraps every 256 cycles. The
 # covers use 5 bits so that a wrap lies within their depth.
-admit_prove: read_slang -D FORMAL --top sit_fv_ingress -G CYCLE_W=8 -G CHANNEL=0 sit_pkg.sv sit_fifo.sv sit_ingress_chan.sv sit_ingress.sv sit_fv_ingress_ref.sv sit_fv_ingress.sv
-flip_prove: read_slang -D FORMAL --top sit_fv_ingress -G CYCLE_W=8 -G CHANNEL=1 sit_pkg.sv sit_fifo.sv sit_ingress_chan.sv sit_ingress.sv sit_fv_ingress_ref.sv sit_fv_ingress.sv
-admit_cover: read_slang -D FORMAL --top sit_fv_ingress -G CYCLE_W=5 -G CHANNEL=0 sit_pkg.sv sit_fifo.sv sit_ingress_chan.sv sit_ingress.sv sit_fv_ingress_ref.sv sit_fv_ingress.sv
-flip_cover: read_slang -D FORMAL --top sit_fv_ingress -G CYCLE_W=5 -G CHANNEL=1 sit_pkg.sv sit_fifo.sv sit_ingress_chan.sv sit_ingress.sv sit_fv_ingress_ref.sv sit_fv_ingress.sv
+admit_prove: read_slang -D FORMAL --top sit_fv_ingress -G CYCLE_W=8 -G CHANNEL=0 sit_pkg.sv sit_fifo.sv sit_ingress_chan.sv sit_ingress.sv sit_fv_ingress_ref.sv sit_fv_start.sv sit_fv_ingress.sv
+flip_prove: read_slang -D FORMAL --top sit_fv_ingress -G CYCLE_W=8 -G CHANNEL=1 sit_pkg.sv sit_fifo.sv sit_ingress_chan.sv sit_ingress.sv sit_fv_ingress_ref.sv sit_fv_start.sv sit_fv_ingress.sv
+admit_cover: read_slang -D FORMAL --top sit_fv_ingress -G CYCLE_W=5 -G CHANNEL=0 sit_pkg.sv sit_fifo.sv sit_ingress_chan.sv sit_ingress.sv sit_fv_ingress_ref.sv sit_fv_start.sv sit_fv_ingress.sv
+flip_cover: read_slang -D FORMAL --top sit_fv_ingress -G CYCLE_W=5 -G CHANNEL=1 sit_pkg.sv sit_fifo.sv sit_ingress_chan.sv sit_ingress.sv sit_fv_ingress_ref.sv sit_fv_start.sv sit_fv_ingress.sv
 prep -top sit_fv_ingress
 # Map to single-bit cells before the cleanup, so that the unread bits of
 # wide registers and memories leave the model instead of the whole word
@@ -42,4 +42,5 @@ opt_clean -purge
 ../../rtl/sit_ingress_chan.sv
 ../../rtl/sit_ingress.sv
 sit_fv_ingress_ref.sv
+sit_fv_start.sv
 sit_fv_ingress.sv

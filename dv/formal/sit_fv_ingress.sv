@@ -45,17 +45,12 @@ module sit_fv_ingress
   localparam int unsigned WIDE_W = NVEC_W + C_W + 1;
 
   logic rst_n;
-  // The derived reset drives the asynchronous reset of the unit
-  /* verilator lint_off SYNCASYNCNET */
-  logic started_q;
-  /* verilator lint_on SYNCASYNCNET */
 
   // One reset cycle from the initial value, then free running
-  /* verilator lint_off MULTIDRIVEN */
-  initial started_q = 1'b0;
-  always_ff @(posedge clk) started_q <= 1'b1;
-  assign rst_n = started_q;
-  /* verilator lint_on MULTIDRIVEN */
+  sit_fv_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // ==========================================================================
   // Unit under proof

@@ -31,10 +31,10 @@ cover: smtbmc yices
 drop_cover: smtbmc yices
 
 [script]
-~drop_env: read_slang -D FORMAL --top sit_fv_reorder sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_reorder.sv sit_fv_reorder.sv
+~drop_env: read_slang -D FORMAL --top sit_fv_reorder sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_reorder.sv sit_fv_start.sv sit_fv_reorder.sv
 # The drop tasks use a slack of one, the shortest cadence and lead, and the
 # result of W only, so that a drop and the beat after it fall within depth 27
-drop_env: read_slang -D FORMAL --top sit_fv_reorder -G ROB_SLACK=1 -G DROP_ENV=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_reorder.sv sit_fv_reorder.sv
+drop_env: read_slang -D FORMAL --top sit_fv_reorder -G ROB_SLACK=1 -G DROP_ENV=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_reorder.sv sit_fv_start.sv sit_fv_reorder.sv
 prep -top sit_fv_reorder
 # Map to single-bit cells before the cleanup, so that the unread bits of
 # wide registers and memories leave the model instead of the whole word
@@ -51,4 +51,5 @@ opt_clean -purge
 ../../rtl/common/sit_fifo.sv
 ../../rtl/common/sit_ram_1r1w.sv
 ../../rtl/sit_reorder.sv
+sit_fv_start.sv
 sit_fv_reorder.sv

@@ -45,18 +45,13 @@ module sit_fv_reorder
   localparam int unsigned GATE_WINDOW = ROB_DEPTH - ROB_SLACK;
 
   logic              rst_n;
-  // The derived reset drives the asynchronous reset of the unit
-  /* verilator lint_off SYNCASYNCNET */
-  logic              started_q;
-  /* verilator lint_on SYNCASYNCNET */
   logic [TIME_W-1:0] cycle_q;
 
   // One reset cycle from the initial value, then the counter runs from zero
-  /* verilator lint_off MULTIDRIVEN */
-  initial started_q = 1'b0;
-  always_ff @(posedge clk) started_q <= 1'b1;
-  assign rst_n = started_q;
-  /* verilator lint_on MULTIDRIVEN */
+  sit_fv_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) cycle_q <= '0;

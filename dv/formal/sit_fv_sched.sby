@@ -34,19 +34,19 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-order: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_sched.sv
-progress: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_sched.sv
+order: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
+progress: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
 # The late test, the slot gate and the stop-time compare are replaced by
 # free values, so ordering and ownership hold whatever the times are.
 order: cutpoint w:u_sched.late w:u_sched.gate_open w:u_sched.stop_hit
 progress: cutpoint w:u_sched.late w:u_sched.stop_hit
 # The pool proof runs two engines of two contexts with the engine contract
 # of the wrapper.
-pool: read_slang -D FORMAL --top sit_fv_sched -G ENGINES=2 -G FRIENDLY=1 -G POOL_ENV=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_sched.sv
+pool: read_slang -D FORMAL --top sit_fv_sched -G ENGINES=2 -G FRIENDLY=1 -G POOL_ENV=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
 pool: cutpoint w:u_sched.late w:u_sched.stop_hit
 # The deadline proof keeps the late test and the stop compare exact and
 # leaves only the slot gate free.
-deadline: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 -G DEADLINE=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_sched.sv
+deadline: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 -G DEADLINE=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
 deadline: cutpoint w:u_sched.gate_open
 # The prepare products carry no control and are cut to keep the model small
 cutpoint w:u_sched.u_prepare.s4_g_prod w:u_sched.u_prepare.s4_a_prod w:u_sched.u_prepare.s4_scale
@@ -68,4 +68,5 @@ opt_clean -purge
 ../../rtl/common/sit_ram_1r1w.sv
 ../../rtl/sit_sched_prepare.sv
 ../../rtl/sit_sched.sv
+sit_fv_start.sv
 sit_fv_sched.sv

@@ -51,21 +51,16 @@ module sit_fv_sched
   localparam bit ORDER = !DEADLINE;
 
   logic                   rst_n;
-  // The derived reset drives the asynchronous reset of the unit
-  /* verilator lint_off SYNCASYNCNET */
-  logic                   started_q;
-  /* verilator lint_on SYNCASYNCNET */
   logic      [TIME_W-1:0] cycle_q;
   sit_rvec_t              vec;
   logic      [SLOT_W-1:0] slot_ptr;
   logic                   ers_ready;
 
   // One reset cycle from the initial value, then free running
-  /* verilator lint_off MULTIDRIVEN */
-  initial started_q = 1'b0;
-  always_ff @(posedge clk) started_q <= 1'b1;
-  assign rst_n = started_q;
-  /* verilator lint_on MULTIDRIVEN */
+  sit_fv_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // The counter starts from any value
   always_ff @(posedge clk) cycle_q <= cycle_q + 1'b1;

@@ -37,18 +37,13 @@ module sit_fv_tse
   localparam bit STACK = !LEAF;
 
   logic              rst_n;
-  // The derived reset drives the asynchronous reset of the unit
-  /* verilator lint_off SYNCASYNCNET */
-  logic              started_q;
-  /* verilator lint_on SYNCASYNCNET */
   logic [TIME_W-1:0] cycle_q;
 
   // One reset cycle from the initial value, then free running from any counter value
-  /* verilator lint_off MULTIDRIVEN */
-  initial started_q = 1'b0;
-  always_ff @(posedge clk) started_q <= 1'b1;
-  assign rst_n = started_q;
-  /* verilator lint_on MULTIDRIVEN */
+  sit_fv_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   always_ff @(posedge clk) cycle_q <= cycle_q + 1'b1;
 
@@ -170,7 +165,7 @@ module sit_fv_tse
     end
 
     always_ff @(posedge clk) begin
-      if (STACK && rst_n && started_q) begin
+      if (STACK && rst_n) begin
         a_valid_by_write : assert ((u_tse.buffer_valid_q[c] & ~valid_q & ~written_q) == '0);
       end
     end
