@@ -52,17 +52,32 @@ package sit_pkg;
   // Sizes fixed by the ports
   // ==========================================================================
 
-  localparam int unsigned STREAMS = 4;
+  localparam int unsigned STREAMS = 8;
   localparam int unsigned ANTENNAS = 8;
   localparam int unsigned LEVELS = 2 * STREAMS;
+  localparam int unsigned STREAM_W = 4;
+  localparam int unsigned LEVEL_W = 5;
+  localparam int unsigned PERM_W = 3;
+  localparam int unsigned OFF_DIAG = STREAMS * (STREAMS - 1) / 2;
   localparam int unsigned LLR_COUNT = 48;
   localparam int unsigned LLR_W = 8;
-  localparam int unsigned BITS_PER_STR = 12;
   localparam int unsigned MAX_PAM_BITS = 6;
   localparam int unsigned LABEL_BITS = 642;
 
+  // Byte layout of the output beat: 12 bytes per stream up to four streams,
+  // 6 bytes per stream from five to eight
+  localparam int unsigned NARROW_STREAMS = 4;
+  localparam int unsigned BITS_PER_STR = 12;
+  localparam int unsigned BITS_PER_STR_WIDE = 6;
+  localparam int unsigned WIDE_MAX_MOD_BITS = 3;
+
+  // Tree bit mapping: 6 bits per level up to 8 levels, 3 bits up to 16
+  localparam int unsigned NARROW_LEVELS = 2 * NARROW_STREAMS;
+  localparam int unsigned LEVEL_BITS = 6;
+  localparam int unsigned LEVEL_BITS_WIDE = 3;
+
   localparam int unsigned S_DATA_W = 256;
-  localparam int unsigned S_USER_W = 16;
+  localparam int unsigned S_USER_W = 17;
   localparam int unsigned M_DATA_W = LLR_COUNT * LLR_W;
   localparam int unsigned M_USER_W = 32;
   localparam int unsigned APB_ADDR_W = 12;
@@ -148,8 +163,9 @@ package sit_pkg;
   localparam int unsigned C_MIN = 4;
   localparam int unsigned ROT_INTERVAL = 4;
   localparam int unsigned QRD_INTERVAL = 25;
+  localparam int unsigned QRD_INTERVAL_WIDE = 50;
 
-  function automatic logic [TIME_W-1:0] l_leaf(input logic [3:0] levels);
+  function automatic logic [TIME_W-1:0] l_leaf(input logic [LEVEL_W-1:0] levels);
     return TIME_W'(LEAF_BASE) + TIME_W'(PASS_STAGES) * TIME_W'(levels);
   endfunction
 
@@ -239,7 +255,7 @@ package sit_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic [2:0]                       n_streams;
+    logic [STREAM_W-1:0]              n_streams;
     logic [3:0]                       n_antennas;
     sit_mod_e [STREAMS-1:0]           modulation;
     logic [STREAMS-1:0][SIGMA2_W-1:0] sigma2;
@@ -280,7 +296,7 @@ package sit_pkg;
 
   // Channel-path parameters latched at the first beat of an upload
   typedef struct packed {
-    logic [2:0]                       n_streams;
+    logic [STREAM_W-1:0]              n_streams;
     logic [3:0]                       n_antennas;
     logic                             mmse_en;
     logic [STREAMS-1:0][SIGMA2_W-1:0] sigma2;
@@ -308,7 +324,10 @@ package sit_pkg;
   localparam int unsigned TU_COL = 4;
   localparam int unsigned TU_SC = 6;
 
+  localparam int unsigned TU_COL_HI = 16;
+
   typedef struct packed {
+    logic            column_hi;
     logic [SC_W-1:0] subcarrier;
     logic [1:0]      column;
     logic            upload_last;
@@ -348,7 +367,7 @@ package sit_pkg;
   // ingress -> qrd: one column beat of a well-formed matrix, or an end token
   typedef struct packed {
     logic [ANTENNAS-1:0][1:0][SAMPLE_W-1:0] column;
-    logic [1:0]                             col_idx;
+    logic [2:0]                             col_idx;
     logic [SC_W-1:0]                        subcarrier;
     logic                                   bank;
     logic                                   end_only;
@@ -360,8 +379,8 @@ package sit_pkg;
   typedef struct packed {
     logic [STREAMS-1:0][R_W-1:0]     r_diag;
     logic [STREAMS-1:0][INV_R_W-1:0] inv_r;
-    logic [5:0][1:0][R_W-1:0]        r_off;
-    logic [STREAMS-1:0][1:0]         perm;
+    logic [OFF_DIAG-1:0][1:0][R_W-1:0] r_off;
+    logic [STREAMS-1:0][PERM_W-1:0]  perm;
   } sit_rrec_t;
 
   // qrd -> chmem: one matrix result, or an end token
@@ -401,18 +420,18 @@ package sit_pkg;
 
   // sched -> tse: context load
   typedef struct packed {
-    logic [3:0]                   n_levels;
+    logic [LEVEL_W-1:0]           n_levels;
     logic [LEVELS-1:0][2:0]       pam_bits;
     logic [STREAMS-1:0][G_W-1:0]  g;
-    logic [5:0][1:0][A_W-1:0]     a;
-    logic [5:0][1:0][AN_W-1:0]    a_norm;
+    logic [OFF_DIAG-1:0][1:0][A_W-1:0]  a;
+    logic [OFF_DIAG-1:0][1:0][AN_W-1:0] a_norm;
     logic [LEVELS-1:0][CTR_W-1:0] center;
     logic [LEVELS-1:0][Z_W-1:0]   resid;
     logic                         soft_en;
     logic [STREAMS-1:0][PED_W-1:0] clip_metric;
     logic [CAP_W-1:0]             cap;
     logic                         cap_en;
-    logic [STREAMS-1:0][1:0]      perm;
+    logic [STREAMS-1:0][PERM_W-1:0] perm;
     sit_tag_t                     tag;
   } sit_ctx_load_t;
 
@@ -425,7 +444,7 @@ package sit_pkg;
   // Result header, repeated on every beat
   typedef struct packed {
     sit_tag_t                        tag;
-    logic [STREAMS-1:0][1:0]         perm;
+    logic [STREAMS-1:0][PERM_W-1:0]  perm;
     logic [LEVELS-1:0][PT_IDX_W-1:0] ml_idx;
     logic [PED_W-1:0]                lambda_ml;
     logic [PASS_W-1:0]               passes;
