@@ -303,9 +303,16 @@ package sit_pkg;
     logic [STREAMS-1:0][SIGMA_W-1:0]  sigma;
   } sit_qrd_params_t;
 
+  // Stream and antenna counts of a descriptor or of a bank's upload
+  typedef struct packed {
+    logic [STREAM_W-1:0] n_streams;
+    logic [3:0]          n_antennas;
+  } sit_shape_t;
+
   // Descriptor handoff between sit_regs and sit_ingress
   typedef struct packed {
     logic              pending;
+    sit_shape_t        shape;
     logic [SYM_W-1:0]  apply_idx;
     logic              new_channel;
     logic [D_W-1:0]    latency_d;

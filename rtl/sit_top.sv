@@ -91,6 +91,8 @@ module sit_top
   logic                                                  qrd_busy;
 
   logic                                                  upload_start;
+  sit_shape_t                                            upload_shape;
+  sit_shape_t                                            active_shape;
   logic                                                  target_bank;
   sit_bank_e                                             target_state;
   logic                                                  flip;
@@ -112,7 +114,7 @@ module sit_top
   logic                                                  qh_rd_bank;
   logic            [             SC_W-1:0]               qh_rd_sc;
   logic            [                  1:0]               qh_rd_row;
-  logic            [         S_DATA_W-1:0]               qh_rd_data;
+  logic            [       2*S_DATA_W-1:0]               qh_rd_data;
   logic                                                  qh_rd_sc_valid;
 
   logic                                                  rvec_valid;
@@ -203,6 +205,8 @@ module sit_top
       .apply_o          (apply),
       .apply_slot_o     (apply_slot),
       .upload_start_o   (upload_start),
+      .upload_shape_o   (upload_shape),
+      .active_shape_i   (active_shape),
       .target_bank_i    (target_bank),
       .target_state_i   (target_state),
       .flip_o           (flip),
@@ -263,6 +267,8 @@ module sit_top
       .rrec_rd_data_o    (rrec_rd_data),
       .rrec_rd_sc_valid_o(rrec_rd_sc_valid),
       .upload_start_i    (upload_start),
+      .upload_shape_i    (upload_shape),
+      .active_shape_o    (active_shape),
       .target_bank_o     (target_bank),
       .target_state_o    (target_state),
       .flip_i            (flip),
