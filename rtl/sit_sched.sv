@@ -65,12 +65,12 @@ module sit_sched
 
   localparam int unsigned POOLS = 2;
   localparam int unsigned REMAINDER_W = POOL_W + 2;
-  localparam int unsigned RESERVE_W = 14;
+  localparam int unsigned RESERVE_W = 15;
   localparam int unsigned GROUPS = (ENGINES + 3) / 4;
   localparam int unsigned GROUP_SUM_W = 3;
   localparam int unsigned CHARGE_W = $clog2(ENGINES + 1);
-  localparam int unsigned WEIGHT_W = 5;
-  localparam int unsigned RELEASE_W = $clog2(ENGINES * 16 + 5);
+  localparam int unsigned WEIGHT_W = $clog2(CONTEXTS * STREAMS + 1);
+  localparam int unsigned RELEASE_W = $clog2(ENGINES * CONTEXTS * STREAMS + STREAMS + 1);
   localparam logic [1:0] LAST_BEAT = 2'(RESULT_BEATS - 1);
 
   typedef struct packed {
@@ -297,7 +297,7 @@ module sit_sched
       ers_head.chan_bad <= erase_chan;
       ers_head.late     <= erase_late;
       for (int stream = 0; stream < STREAMS; stream++) begin
-        ers_head.perm[stream] <= 2'(stream);
+        ers_head.perm[stream] <= PERM_W'(stream);
       end
     end
   end
@@ -435,7 +435,7 @@ module sit_sched
   logic [POOLS-1:0][    RELEASE_W-1:0]                  release_c;
 
   logic [POOLS-1:0]                                     pool_active;
-  logic [POOLS-1:0][              2:0]                  pool_streams;
+  logic [POOLS-1:0][     STREAM_W-1:0]                  pool_streams;
   logic [POOLS-1:0][        SYM_W-1:0]                  pool_symbol;
   logic [POOLS-1:0][  REMAINDER_W-1:0]                  remainder;
   logic [POOLS-1:0][    RESERVE_W-1:0]                  reserve;

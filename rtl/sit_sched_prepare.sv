@@ -29,7 +29,7 @@ module sit_sched_prepare
   // Widths and shifts
   // ==========================================================================
 
-  localparam int unsigned PAIRS = 6;
+  localparam int unsigned PAIRS = OFF_DIAG;
   localparam int unsigned S_W = INV_R_W + INV_K_W;
   localparam int unsigned S_FRAC = INV_R_FRAC + INV_K_FRAC;
   localparam int unsigned G_PROD_W = R_W + K_W;
@@ -46,9 +46,22 @@ module sit_sched_prepare
   localparam int unsigned STOP_EARLY_OFFSET = L_TAIL + 1;
   localparam int unsigned DISP_OFFSET = L_TAIL + LEAF_BASE;
 
-  // Pair p = (k, j) in the order (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
-  localparam int unsigned PAIR_ROW[PAIRS] = '{0, 0, 0, 1, 1, 2};
-  localparam int unsigned PAIR_COL[PAIRS] = '{1, 2, 3, 2, 3, 3};
+  // Pair p = (k, j): the six pairs of four streams row by row, then
+  // columns 4 to 7 from the top row down
+  localparam int unsigned PAIR_ROW[PAIRS] = '{
+      0, 0, 0, 1, 1, 2,
+      0, 1, 2, 3,
+      0, 1, 2, 3, 4,
+      0, 1, 2, 3, 4, 5,
+      0, 1, 2, 3, 4, 5, 6
+  };
+  localparam int unsigned PAIR_COL[PAIRS] = '{
+      1, 2, 3, 2, 3, 3,
+      4, 4, 4, 4,
+      5, 5, 5, 5, 5,
+      6, 6, 6, 6, 6, 6,
+      7, 7, 7, 7, 7, 7, 7
+  };
 
   // Round to nearest, ties away from zero, then clamp to a signed width
   function automatic logic signed [WIDE_W-1:0] round_sat(
@@ -71,9 +84,9 @@ module sit_sched_prepare
   // Fields that ride along unchanged once the R record has been read
   typedef struct packed {
     logic                          chan_bad;
-    logic [STREAMS-1:0][1:0]       perm;
+    logic [STREAMS-1:0][PERM_W-1:0] perm;
     logic [LEVELS-1:0][2:0]        pam_bits;
-    logic [3:0]                    levels;
+    logic [LEVEL_W-1:0]            levels;
     logic [LEVELS-1:0][Z_W-1:0]    resid;
     sit_tag_t                      tag;
     logic                          soft_en;
@@ -110,7 +123,7 @@ module sit_sched_prepare
   typedef struct packed {
     logic                          read;
     vec_t                          vec;
-    logic [2:0]                    streams;
+    logic [STREAM_W-1:0]           streams;
     sit_mod_e [STREAMS-1:0]        modulation;
     logic                          soft_en;
     logic                          cap_en;
@@ -135,7 +148,7 @@ module sit_sched_prepare
   // Clip metric of used input streams
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
-      clip_used[stream] = (3'(stream) < desc.desc.n_streams) ? desc.derived.clip_metric[stream] : '0;
+      clip_used[stream] = (STREAM_W'(stream) < desc.desc.n_streams) ? desc.derived.clip_metric[stream] : '0;
     end
   end
 
@@ -182,7 +195,7 @@ module sit_sched_prepare
   logic      [STREAMS-1:0][    K_W-1:0]          k_used;
 
   // One copy of K per product. Synthesis joins equal registers, so the
-  // copies carry keep, or one K would drive seven products.
+  // copies carry keep, or one K would drive fifteen products.
   (* keep *)
   logic      [  PAIRS-1:0][        1:0][K_W-1:0] s3_k_pair;
 
@@ -192,7 +205,7 @@ module sit_sched_prepare
 
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
-      stream_used[stream] = (3'(stream) < s2.streams);
+      stream_used[stream] = (STREAM_W'(stream) < s2.streams);
       sorted_mod[stream]  = s2.modulation[rrec.perm[stream]];
       k_used[stream]      = stream_used[stream] ? k_mod(sorted_mod[stream]) : '0;
     end
@@ -384,7 +397,7 @@ module sit_sched_prepare
       rrec_rd_sc_valid_i
   ));
   a_streams_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> s2.streams <= 3'(STREAMS));
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> s2.streams <= STREAM_W'(STREAMS));
 `endif
 
 endmodule

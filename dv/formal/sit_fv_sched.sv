@@ -224,8 +224,8 @@ module sit_fv_sched
   // pulse once it holds a leaf. Deadline stops are free: a context may stop
   // passing at any time.
   logic [TOTAL-1:0]      pass_hot;
-  logic [TOTAL-1:0][3:0] levels_q;
-  logic [TOTAL-1:0][3:0] passes_q;
+  logic [TOTAL-1:0][LEVEL_W-1:0] levels_q;
+  logic [TOTAL-1:0][LEVEL_W-1:0] passes_q;
   logic [TOTAL-1:0][3:0] due_q;
   logic [TOTAL-1:0][3:0] quiet_q;
   logic [TOTAL-1:0]      leaf_q;
@@ -240,7 +240,7 @@ module sit_fv_sched
     assign first_leaf[index/CONTEXTS][index%CONTEXTS] = due_q[index][3];
     assign budget_pulse[index] = stop[index/CONTEXTS][index%CONTEXTS].budget;
     assign leaf_now[index] = leaf_q[index] || due_q[index][3];
-    assign leaf_pass[index] = pass_hot[index] && (passes_q[index] + 4'd1 == levels_q[index]);
+    assign leaf_pass[index] = pass_hot[index] && (passes_q[index] + LEVEL_W'(1) == levels_q[index]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -302,8 +302,8 @@ module sit_fv_sched
         assume (vec_valid);
         assume (vec_any == vec_q);
       end
-      assume (applied_desc[0].desc.n_streams inside {3'd1, 3'd2, 3'd3, 3'd4});
-      assume (applied_desc[1].desc.n_streams inside {3'd1, 3'd2, 3'd3, 3'd4});
+      assume (applied_desc[0].desc.n_streams inside {[STREAM_W'(1) : STREAM_W'(STREAMS)]});
+      assume (applied_desc[1].desc.n_streams inside {[STREAM_W'(1) : STREAM_W'(STREAMS)]});
 
       // A is taken once, B once and after A
       if (accept) begin
@@ -416,7 +416,7 @@ module sit_fv_sched
   } head_t;
 
   function automatic logic [TIME_W-1:0] disp_time(input logic [TIME_W-1:0] t_slot,
-                                                  input logic [3:0] levels);
+                                                  input logic [LEVEL_W-1:0] levels);
     return t_slot - TIME_W'(DISP_LEAD) - TIME_W'(4 * levels);
   endfunction
 
@@ -439,8 +439,8 @@ module sit_fv_sched
     logic              loaded_q;
     logic [TIME_W-1:0] slot_time_q;
     logic [TIME_W-1:0] load_time_q;
-    logic [       3:0] levels_q;
-    logic [TIME_W-1:0] margin;
+    logic [LEVEL_W-1:0] levels_q;
+    logic [ TIME_W-1:0] margin;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

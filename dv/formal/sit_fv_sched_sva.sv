@@ -19,7 +19,7 @@ module sit_fv_sched_sva
     input logic      [$clog2(ENGINES+1)-1:0]               load_engine_o,
     input logic      [                  1:0]               load_ctx_o,
     input sit_tag_t                                        load_tag,
-    input logic      [                  3:0]               load_levels,
+    input logic      [            LEVEL_W-1:0]               load_levels,
     input logic                                            ers_valid_o,
     input logic                                            ers_ready_i,
     input sit_tag_t                                        ers_tag,
@@ -31,7 +31,7 @@ module sit_fv_sched_sva
     input logic                                            gate_open,
     input logic      [                  1:0]               pool_active,
     input logic      [                  1:0][  POOL_W+1:0] remainder,
-    input logic      [                  1:0][        13:0] reserve
+    input logic      [                  1:0][        14:0] reserve
 );
 
   localparam int unsigned TOTAL = ENGINES * CONTEXTS;
@@ -103,7 +103,7 @@ module sit_fv_sched_sva
 
   // Latest dispatch time of the load, from its own slot time
   function automatic logic [TIME_W-1:0] disp_time(input logic [TIME_W-1:0] t_slot,
-                                                  input logic [3:0] levels);
+                                                  input logic [LEVEL_W-1:0] levels);
     return t_slot - TIME_W'(DISP_LEAD) - TIME_W'(4 * levels);
   endfunction
 
@@ -116,7 +116,7 @@ module sit_fv_sched_sva
     logic              loaded_q;
     logic [TIME_W-1:0] slot_time_q;
     logic [TIME_W-1:0] load_time_q;
-    logic [       3:0] levels_q;
+    logic [LEVEL_W-1:0] levels_q;
     logic [TIME_W-1:0] margin;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -153,7 +153,7 @@ module sit_fv_sched_sva
     assert property (@(posedge clk) disable iff (!rst_n) pool_active[pool] |-> ($signed(
         {{6{remainder[pool][POOL_W+1]}}, remainder[pool]}
     ) - $signed(
-        {18'd0, reserve[pool]}
+        {17'd0, reserve[pool]}
     )) >= -FLOOR);
   end
 
