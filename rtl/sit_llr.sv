@@ -26,6 +26,9 @@ module sit_llr
   localparam int unsigned CREDIT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned OUT_W = $bits(out_t);
   localparam int unsigned LANE_W = BITS_PER_STR * LLR_W;
+  localparam int unsigned WIDE_LANE_W = BITS_PER_STR_WIDE * LLR_W;
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned HALF_BITS = BITS_PER_STR / HALVES;
 
   // Metric difference times multiplier, split into 16-bit slices
   localparam int unsigned ROUND_POS = PED_FRAC + MULT_FRAC;
@@ -38,7 +41,8 @@ module sit_llr
   localparam int unsigned HIGH_W = SUM_W - 2 * SLICE_W;
   localparam logic [SUM_W-1:0] ROUND_HALF = SUM_W'(1) << (ROUND_POS - 1);
 
-  typedef logic [1:0] stream_t;
+  typedef logic [1:0] beat_t;
+  typedef logic [PERM_W-1:0] stream_t;
 
   // ==========================================================================
   // Arbitration
@@ -140,7 +144,7 @@ module sit_llr
 
   typedef struct packed {
     sit_tag_t                        tag;
-    logic [STREAMS-1:0][1:0]         perm;
+    logic [STREAMS-1:0][PERM_W-1:0]  perm;
     logic [LEVELS-1:0][PT_IDX_W-1:0] ml_idx;
     logic [PED_W-1:0]                lambda_ml;
     logic                            erasure;
@@ -149,22 +153,29 @@ module sit_llr
     logic                            budget_stop;
   } head_t;
 
-  // Sorted stream of a beat and the input stream whose lane it fills
+  // Input stream whose lane a half of the beat fills. Up to four streams
+  // both halves carry the beat's one sorted stream.
   typedef struct packed {
-    stream_t    sorted;
     stream_t    target;
     logic       write;
     logic [2:0] bits_i;
+    logic [2:0] bits_q;
+  } half_ctrl_t;
+
+  typedef struct packed {
+    beat_t                   beat;
+    logic                    wide;
+    half_ctrl_t [HALVES-1:0] half;
   } lane_ctrl_t;
 
   // passes, chan_bad and late are not used here
   // verilator lint_off UNUSEDSIGNAL
-  res_t                                  taken_beat;
+  res_t                                taken_beat;
   // verilator lint_on UNUSEDSIGNAL
-  head_t                                 head_q;
-  logic    [BITS_PER_STR-1:0][PED_W-1:0] cbar0_q;
-  logic                                  valid0_q;
-  stream_t                               stream0_q;
+  head_t                               head_q;
+  logic  [BITS_PER_STR-1:0][PED_W-1:0] cbar0_q;
+  logic                                valid0_q;
+  beat_t                               stream0_q;
 
   always_comb begin
     taken_beat = '0;
@@ -205,37 +216,46 @@ module sit_llr
   // Stage 1: input stream, point indices, bits per axis, metric differences
   // ==========================================================================
 
-  sit_desc_full_t                              desc1;
-  stream_t                                     target1;
-  logic                                        repeated1;
-  logic                                        write1;
-  sit_mod_e                                    modulation1;
-  logic           [      MULT_W-1:0]           mult1;
-  logic           [       PED_W-1:0]           radius1;
-  logic                                        keep1;
-  logic           [BITS_PER_STR-1:0][HALF_W:0] low1;
-  logic           [BITS_PER_STR-1:0][HALF_W:0] high1;
-  logic           [BITS_PER_STR-1:0][HALF_W:0] high_borrow1;
+  sit_desc_full_t                                  desc1;
+  logic                                            wide1;
+  logic           [      HALVES-1:0][  PERM_W-1:0] sorted1;
+  stream_t        [      HALVES-1:0]               target1;
+  logic           [      HALVES-1:0]               repeated1;
+  logic           [      HALVES-1:0]               write1;
+  sit_mod_e       [      HALVES-1:0]               modulation1;
+  logic           [      HALVES-1:0][  MULT_W-1:0] mult1;
+  logic           [      HALVES-1:0][   PED_W-1:0] radius1;
+  logic                                            keep1;
+  logic           [BITS_PER_STR-1:0][    HALF_W:0] low1;
+  logic           [BITS_PER_STR-1:0][    HALF_W:0] high1;
+  logic           [BITS_PER_STR-1:0][    HALF_W:0] high_borrow1;
 
-  logic                                        valid1_q;
-  lane_ctrl_t                                  ctrl1_q;
-  logic                                        desc_slot1_q;
-  logic           [    PT_IDX_W-1:0]           index_i1_q;
-  logic           [    PT_IDX_W-1:0]           index_q1_q;
-  logic           [             2:0]           bits_q1_q;
-  logic           [      MULT_W-1:0]           mult1_q;
-  logic           [BITS_PER_STR-1:0][HALF_W:0] low1_q;
-  logic           [BITS_PER_STR-1:0][HALF_W:0] high1_q;
-  logic           [BITS_PER_STR-1:0][HALF_W:0] high_borrow1_q;
-  logic           [       PED_W-1:0]           radius1_q;
-  logic                                        keep1_q;
-  logic           [      CLIP_W-1:0]           clip1_q;
+  logic                                            valid1_q;
+  lane_ctrl_t                                      ctrl1_q;
+  logic                                            desc_slot1_q;
+  logic           [      HALVES-1:0][PT_IDX_W-1:0] index_i1_q;
+  logic           [      HALVES-1:0][PT_IDX_W-1:0] index_q1_q;
+  logic           [      HALVES-1:0][  MULT_W-1:0] mult1_q;
+  logic           [BITS_PER_STR-1:0][    HALF_W:0] low1_q;
+  logic           [BITS_PER_STR-1:0][    HALF_W:0] high1_q;
+  logic           [BITS_PER_STR-1:0][    HALF_W:0] high_borrow1_q;
+  logic           [      HALVES-1:0][   PED_W-1:0] radius1_q;
+  logic                                            keep1_q;
+  logic           [      CLIP_W-1:0]               clip1_q;
 
   assign desc1 = applied_desc_i[head_q.tag.desc_slot];
-  assign target1 = head_q.perm[stream0_q];
-  assign modulation1 = desc1.desc.modulation[target1];
-  assign mult1 = desc1.derived.llr_mult[target1];
-  assign radius1 = desc1.derived.clip_metric[target1];
+  assign wide1 = desc1.desc.n_streams > STREAM_W'(NARROW_STREAMS);
+
+  // Sorted streams of the beat: one up to four streams, two beyond
+  always_comb begin
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      sorted1[h]     = wide1 ? {stream0_q, 1'(h)} : PERM_W'(stream0_q);
+      target1[h]     = head_q.perm[sorted1[h]];
+      modulation1[h] = desc1.desc.modulation[target1[h]];
+      mult1[h]       = desc1.derived.llr_mult[target1[h]];
+      radius1[h]     = desc1.derived.clip_metric[target1[h]];
+    end
+  end
 
   // A stopped search keeps its metrics only in the keep mode
   assign keep1 = desc1.desc.soft_en &&
@@ -243,14 +263,16 @@ module sit_llr
 
   // The lowest sorted stream of an input stream fills its lane
   always_comb begin
-    repeated1 = 1'b0;
-    for (int unsigned p = 0; p < STREAMS - 1; p++) begin
-      if ((2'(p) < stream0_q) && (head_q.perm[p] == target1)) repeated1 = 1'b1;
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      repeated1[h] = 1'b0;
+      for (int unsigned p = 0; p < STREAMS - 1; p++) begin
+        if ((PERM_W'(p) < sorted1[h]) && (head_q.perm[p] == target1[h])) repeated1[h] = 1'b1;
+      end
+      write1[h] = !head_q.erasure && !head_q.no_leaf && !repeated1[h] &&
+                  (STREAM_W'(sorted1[h]) < desc1.desc.n_streams) &&
+                  (STREAM_W'(target1[h]) < desc1.desc.n_streams);
     end
   end
-
-  assign write1 = !head_q.erasure && !head_q.no_leaf && !repeated1 &&
-                  (3'(stream0_q) < desc1.desc.n_streams) && (3'(target1) < desc1.desc.n_streams);
 
   // The metric difference is split into two halves, each formed with and
   // without the borrow of the lower half, so that no 40-bit carry chain sits
@@ -279,14 +301,17 @@ module sit_llr
 
   always_ff @(posedge clk) begin
     if (valid0_q) begin
-      ctrl1_q.sorted <= stream0_q;
-      ctrl1_q.target <= target1;
-      ctrl1_q.write  <= write1;
-      ctrl1_q.bits_i <= pam_bits_i(modulation1);
+      ctrl1_q.beat <= stream0_q;
+      ctrl1_q.wide <= wide1;
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        ctrl1_q.half[h].target <= target1[h];
+        ctrl1_q.half[h].write  <= write1[h];
+        ctrl1_q.half[h].bits_i <= pam_bits_i(modulation1[h]);
+        ctrl1_q.half[h].bits_q <= pam_bits_q(modulation1[h]);
+        index_i1_q[h]          <= head_q.ml_idx[2*sorted1[h]+1];
+        index_q1_q[h]          <= head_q.ml_idx[2*sorted1[h]];
+      end
       desc_slot1_q   <= head_q.tag.desc_slot;
-      index_i1_q     <= head_q.ml_idx[2*stream0_q+1];
-      index_q1_q     <= head_q.ml_idx[2*stream0_q];
-      bits_q1_q      <= pam_bits_q(modulation1);
       mult1_q        <= mult1;
       low1_q         <= low1;
       high1_q        <= high1;
@@ -333,42 +358,71 @@ module sit_llr
     return label;
   endfunction
 
-  // Entries 0 to 5 are the I-axis bits and 6 to 11 the Q-axis bits
-  logic       [  LABEL_BITS-1:0]                table_i2;
-  logic       [  LABEL_BITS-1:0]                table_q2;
-  logic       [MAX_PAM_BITS-1:0]                label_i2;
-  logic       [MAX_PAM_BITS-1:0]                label_q2;
-  logic       [BITS_PER_STR-1:0]                used2;
-  logic       [BITS_PER_STR-1:0][PRODUCT_W-1:0] low2;
-  logic       [BITS_PER_STR-1:0][    MID_W-1:0] cross_a2;
-  logic       [BITS_PER_STR-1:0][    MID_W-1:0] cross_b2;
-  logic       [BITS_PER_STR-1:0][   HIGH_W-1:0] high2;
+  // Up to four streams entries 0 to 5 are the I-axis bits and 6 to 11 the
+  // Q-axis bits of the beat's stream. Beyond four, each half of six entries
+  // holds three I-axis and three Q-axis bits of its own stream.
+  function automatic logic entry_is_q(input logic wide, input int unsigned entry);
+    return wide ? ((entry % HALF_BITS) >= BITS_PER_STR_WIDE / 2) : (entry >= MAX_PAM_BITS);
+  endfunction
 
-  logic                                         valid2_q;
-  lane_ctrl_t                                   ctrl2_q;
-  logic       [BITS_PER_STR-1:0]                label2_q;
-  logic       [BITS_PER_STR-1:0]                used2_q;
-  logic       [BITS_PER_STR-1:0][PRODUCT_W-1:0] low2_q;
-  logic       [BITS_PER_STR-1:0][    MID_W-1:0] cross_a2_q;
-  logic       [BITS_PER_STR-1:0][    MID_W-1:0] cross_b2_q;
-  logic       [BITS_PER_STR-1:0][   HIGH_W-1:0] high2_q;
-  logic       [BITS_PER_STR-1:0]                clipped2;
-  logic       [BITS_PER_STR-1:0][  DELTA_W-1:0] delta2;
-  logic       [BITS_PER_STR-1:0]                beyond2;
-  logic       [BITS_PER_STR-1:0]                below2;
-  logic       [BITS_PER_STR-1:0]                clipped2_q;
-  logic                                         keep2_q;
-  logic       [      CLIP_W-1:0]                clip2_q;
+  function automatic logic [2:0] entry_bit(input logic wide, input int unsigned entry);
+    return wide ? 3'(entry % (BITS_PER_STR_WIDE / 2)) : 3'(entry % MAX_PAM_BITS);
+  endfunction
+
+  logic       [  LABEL_BITS-1:0]                   table_i2;
+  logic       [  LABEL_BITS-1:0]                   table_q2;
+  logic       [      HALVES-1:0][MAX_PAM_BITS-1:0] label_i2;
+  logic       [      HALVES-1:0][MAX_PAM_BITS-1:0] label_q2;
+  logic       [BITS_PER_STR-1:0]                   label2;
+  logic       [BITS_PER_STR-1:0]                   used2;
+  logic       [BITS_PER_STR-1:0][      MULT_W-1:0] entry_mult2;
+  logic       [BITS_PER_STR-1:0][       PED_W-1:0] entry_radius2;
+  logic       [BITS_PER_STR-1:0][   PRODUCT_W-1:0] low2;
+  logic       [BITS_PER_STR-1:0][       MID_W-1:0] cross_a2;
+  logic       [BITS_PER_STR-1:0][       MID_W-1:0] cross_b2;
+  logic       [BITS_PER_STR-1:0][      HIGH_W-1:0] high2;
+
+  logic                                            valid2_q;
+  lane_ctrl_t                                      ctrl2_q;
+  logic       [BITS_PER_STR-1:0]                   label2_q;
+  logic       [BITS_PER_STR-1:0]                   used2_q;
+  logic       [BITS_PER_STR-1:0][   PRODUCT_W-1:0] low2_q;
+  logic       [BITS_PER_STR-1:0][       MID_W-1:0] cross_a2_q;
+  logic       [BITS_PER_STR-1:0][       MID_W-1:0] cross_b2_q;
+  logic       [BITS_PER_STR-1:0][      HIGH_W-1:0] high2_q;
+  logic       [BITS_PER_STR-1:0]                   clipped2;
+  logic       [BITS_PER_STR-1:0][     DELTA_W-1:0] delta2;
+  logic       [BITS_PER_STR-1:0]                   beyond2;
+  logic       [BITS_PER_STR-1:0]                   below2;
+  logic       [BITS_PER_STR-1:0]                   clipped2_q;
+  logic                                            keep2_q;
+  logic       [      CLIP_W-1:0]                   clip2_q;
 
   assign table_i2 = applied_desc_i[desc_slot1_q].desc.label_i;
   assign table_q2 = applied_desc_i[desc_slot1_q].desc.label_q;
-  assign label_i2 = label_of(table_i2, ctrl1_q.bits_i, index_i1_q);
-  assign label_q2 = label_of(table_q2, bits_q1_q, index_q1_q);
 
   always_comb begin
-    for (int unsigned entry = 0; entry < MAX_PAM_BITS; entry++) begin
-      used2[entry]              = ctrl1_q.write && (3'(entry) < ctrl1_q.bits_i);
-      used2[MAX_PAM_BITS+entry] = ctrl1_q.write && (3'(entry) < bits_q1_q);
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      label_i2[h] = label_of(table_i2, ctrl1_q.half[h].bits_i, index_i1_q[h]);
+      label_q2[h] = label_of(table_q2, ctrl1_q.half[h].bits_q, index_q1_q[h]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < BITS_PER_STR; entry++) begin
+      logic       write;
+      logic [2:0] bits;
+      logic       is_q;
+      logic [2:0] position;
+      is_q = entry_is_q(ctrl1_q.wide, entry);
+      position = entry_bit(ctrl1_q.wide, entry);
+      write = ctrl1_q.half[entry/HALF_BITS].write;
+      bits = is_q ? ctrl1_q.half[entry/HALF_BITS].bits_q : ctrl1_q.half[entry/HALF_BITS].bits_i;
+      used2[entry] = write && (position < bits);
+      label2[entry]        = is_q ? label_q2[entry/HALF_BITS][position] :
+                                    label_i2[entry/HALF_BITS][position];
+      entry_mult2[entry] = mult1_q[entry/HALF_BITS];
+      entry_radius2[entry] = radius1_q[entry/HALF_BITS];
     end
   end
 
@@ -387,8 +441,8 @@ module sit_llr
       below2[entry] = high[HALF_W];
       beyond2[entry] = !below2[entry] && (difference[PED_W-1:DELTA_W] != '0);
       delta2[entry] = below2[entry] ? '0 : DELTA_W'(difference);
-      clipped2[entry] = !below2[entry] && (mult1_q != '0) &&
-                        (beyond2[entry] || (PED_W'(delta2[entry]) >= radius1_q));
+      clipped2[entry] = !below2[entry] && (entry_mult2[entry] != '0) &&
+                        (beyond2[entry] || (PED_W'(delta2[entry]) >= entry_radius2[entry]));
     end
   end
 
@@ -403,8 +457,8 @@ module sit_llr
       delta_low = delta2[entry][SLICE_W-1:0];
       delta_mid = delta2[entry][2*SLICE_W-1:SLICE_W];
       delta_top = delta2[entry][DELTA_W-1:2*SLICE_W];
-      mult_low = mult1_q[SLICE_W-1:0];
-      mult_high = mult1_q[2*SLICE_W-1:SLICE_W];
+      mult_low = entry_mult2[entry][SLICE_W-1:0];
+      mult_high = entry_mult2[entry][2*SLICE_W-1:SLICE_W];
       low2[entry] = PRODUCT_W'(delta_low) * PRODUCT_W'(mult_low);
       cross_a2[entry] = MID_W'(PRODUCT_W'(delta_mid) * PRODUCT_W'(mult_low));
       cross_b2[entry] = MID_W'(PRODUCT_W'(delta_low) * PRODUCT_W'(mult_high));
@@ -424,7 +478,7 @@ module sit_llr
   always_ff @(posedge clk) begin
     if (valid1_q) begin
       ctrl2_q    <= ctrl1_q;
-      label2_q   <= {label_q2, label_i2};
+      label2_q   <= label2;
       used2_q    <= used2;
       low2_q     <= low2;
       cross_a2_q <= cross_a2;
@@ -529,15 +583,16 @@ module sit_llr
   // Stage 5: LLR bytes and beat assembly
   // ==========================================================================
 
-  logic [BITS_PER_STR-1:0][ LLR_W-1:0] value5;
-  logic [      LANE_W-1:0]             lane5;
-  logic [     STREAMS-1:0][LANE_W-1:0] lanes5;
-  logic [     STREAMS-1:0][LANE_W-1:0] lanes_q;
-  out_t                                beat5;
-  logic                                push;
-  logic                                push_ready;
-  logic [    CREDIT_W-1:0]             queue_count;
-  logic [       OUT_W-1:0]             queue_data;
+  logic [BITS_PER_STR-1:0][      LLR_W-1:0] value5;
+  logic [      LANE_W-1:0]                  lane5;
+  logic [      HALVES-1:0][WIDE_LANE_W-1:0] wide_lane5;
+  logic [   LLR_COUNT-1:0][      LLR_W-1:0] lanes5;
+  logic [   LLR_COUNT-1:0][      LLR_W-1:0] lanes_q;
+  out_t                                     beat5;
+  logic                                     push;
+  logic                                     push_ready;
+  logic [    CREDIT_W-1:0]                  queue_count;
+  logic [       OUT_W-1:0]                  queue_data;
 
   always_comb begin
     for (int unsigned entry = 0; entry < BITS_PER_STR; entry++) begin
@@ -553,12 +608,39 @@ module sit_llr
 
   // Q-axis bytes follow the I-axis bytes of the stream
   assign lane5 = LANE_W'(value5[MAX_PAM_BITS-1:0]) |
-                 (LANE_W'(value5[BITS_PER_STR-1:MAX_PAM_BITS]) << (LLR_W * ctrl4_q.bits_i));
+                 (LANE_W'(value5[BITS_PER_STR-1:MAX_PAM_BITS]) << (LLR_W * ctrl4_q.half[0].bits_i));
 
-  // Sorted stream 0 starts a new beat with every lane zero
   always_comb begin
-    lanes5 = (ctrl4_q.sorted == 2'd0) ? '0 : lanes_q;
-    if (ctrl4_q.write) lanes5[ctrl4_q.target] = lane5;
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      logic [BITS_PER_STR_WIDE/2-1:0][LLR_W-1:0] value_i;
+      logic [BITS_PER_STR_WIDE/2-1:0][LLR_W-1:0] value_q;
+      value_i = value5[h*HALF_BITS+:BITS_PER_STR_WIDE/2];
+      value_q = value5[h*HALF_BITS+BITS_PER_STR_WIDE/2+:BITS_PER_STR_WIDE/2];
+      wide_lane5[h] = WIDE_LANE_W'(value_i) |
+                      (WIDE_LANE_W'(value_q) << (LLR_W * ctrl4_q.half[h].bits_i));
+    end
+  end
+
+  // Beat 0 starts a new output beat with every byte zero
+  always_comb begin
+    lanes5 = (ctrl4_q.beat == 2'd0) ? '0 : lanes_q;
+    if (!ctrl4_q.wide) begin
+      if (ctrl4_q.half[0].write) begin
+        for (int unsigned k = 0; k < NARROW_STREAMS; k++) begin
+          if (ctrl4_q.half[0].target == PERM_W'(k)) begin
+            lanes5[k*BITS_PER_STR+:BITS_PER_STR] = lane5;
+          end
+        end
+      end
+    end else begin
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        for (int unsigned k = 0; k < STREAMS; k++) begin
+          if (ctrl4_q.half[h].write && (ctrl4_q.half[h].target == PERM_W'(k))) begin
+            lanes5[k*BITS_PER_STR_WIDE+:BITS_PER_STR_WIDE] = wide_lane5[h];
+          end
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -573,7 +655,7 @@ module sit_llr
     beat5.llr        = lanes5;
   end
 
-  assign push = valid4_q && (ctrl4_q.sorted == 2'd3);
+  assign push = valid4_q && (ctrl4_q.beat == 2'd3);
 
   sit_fifo #(
       .WIDTH(OUT_W),

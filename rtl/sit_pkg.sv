@@ -384,10 +384,10 @@ package sit_pkg;
 
   // R record, one per bank and subcarrier
   typedef struct packed {
-    logic [STREAMS-1:0][R_W-1:0]     r_diag;
-    logic [STREAMS-1:0][INV_R_W-1:0] inv_r;
+    logic [STREAMS-1:0][R_W-1:0]       r_diag;
+    logic [STREAMS-1:0][INV_R_W-1:0]   inv_r;
     logic [OFF_DIAG-1:0][1:0][R_W-1:0] r_off;
-    logic [STREAMS-1:0][PERM_W-1:0]  perm;
+    logic [STREAMS-1:0][PERM_W-1:0]    perm;
   } sit_rrec_t;
 
   // qrd -> chmem: one matrix result, or an end token
@@ -427,19 +427,19 @@ package sit_pkg;
 
   // sched -> tse: context load
   typedef struct packed {
-    logic [LEVEL_W-1:0]           n_levels;
-    logic [LEVELS-1:0][2:0]       pam_bits;
-    logic [STREAMS-1:0][G_W-1:0]  g;
+    logic [LEVEL_W-1:0]                 n_levels;
+    logic [LEVELS-1:0][2:0]             pam_bits;
+    logic [STREAMS-1:0][G_W-1:0]        g;
     logic [OFF_DIAG-1:0][1:0][A_W-1:0]  a;
     logic [OFF_DIAG-1:0][1:0][AN_W-1:0] a_norm;
-    logic [LEVELS-1:0][CTR_W-1:0] center;
-    logic [LEVELS-1:0][Z_W-1:0]   resid;
-    logic                         soft_en;
-    logic [STREAMS-1:0][PED_W-1:0] clip_metric;
-    logic [CAP_W-1:0]             cap;
-    logic                         cap_en;
-    logic [STREAMS-1:0][PERM_W-1:0] perm;
-    sit_tag_t                     tag;
+    logic [LEVELS-1:0][CTR_W-1:0]       center;
+    logic [LEVELS-1:0][Z_W-1:0]         resid;
+    logic                               soft_en;
+    logic [STREAMS-1:0][PED_W-1:0]      clip_metric;
+    logic [CAP_W-1:0]                   cap;
+    logic                               cap_en;
+    logic [STREAMS-1:0][PERM_W-1:0]     perm;
+    sit_tag_t                           tag;
   } sit_ctx_load_t;
 
   // Stop causes
@@ -489,10 +489,10 @@ package sit_pkg;
     logic                last_up;
   } sit_order_t;
 
-  typedef logic [LEVELS-1:0][PT_IDX_W-1:0]     sit_path_t;
+  typedef logic [LEVELS-1:0][PT_IDX_W-1:0] sit_path_t;
   typedef logic [LEVELS-1:0][MAX_PAM_BITS-1:0] sit_path_labels_t;
-  typedef logic [LEVELS-1:0][Z_W-1:0]          sit_resid_t;
-  typedef logic [LEVELS-1:0][CTR_W-1:0]        sit_center_t;
+  typedef logic [LEVELS-1:0][Z_W-1:0] sit_resid_t;
+  typedef logic [LEVELS-1:0][CTR_W-1:0] sit_center_t;
 
   // Child or next sibling formed by a pass
   typedef struct packed {
