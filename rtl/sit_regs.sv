@@ -199,13 +199,12 @@ module sit_regs
     shadow.soft_en,
     shadow.mmse_en,
     shadow.n_antennas,
-    1'b0,
     shadow.n_streams
   };
 
   always_comb begin
     mod_word = '0;
-    for (int k = 0; k < STREAMS; k++) begin
+    for (int k = 0; k < NARROW_STREAMS; k++) begin
       mod_word[4*k+:3] = shadow.modulation[k];
     end
   end
@@ -290,22 +289,22 @@ module sit_regs
   // Commit checks
   // ==========================================================================
 
-  logic [CODE_W-1:0] check_code;
-  logic [       3:0] levels;
-  logic [      14:0] first_leaf_passes;
-  logic              mod_bad;
-  logic              noise_bad;
-  logic [ SYM_W-1:0] apply_distance;
+  logic [ CODE_W-1:0] check_code;
+  logic [LEVEL_W-1:0] levels;
+  logic [       15:0] first_leaf_passes;
+  logic               mod_bad;
+  logic               noise_bad;
+  logic [  SYM_W-1:0] apply_distance;
 
   assign levels            = {shadow.n_streams, 1'b0};
-  assign first_leaf_passes = 15'(shadow.n_vec) * 15'(levels);
+  assign first_leaf_passes = 16'(shadow.n_vec) * 16'(levels);
   assign apply_distance    = commit_apply - cur_sym_i;
 
   always_comb begin
     mod_bad   = 1'b0;
     noise_bad = 1'b0;
     for (int k = 0; k < STREAMS; k++) begin
-      if (3'(k) < shadow.n_streams) begin
+      if (STREAM_W'(k) < shadow.n_streams) begin
         if (shadow.modulation[k] == sit_mod_e'(MOD_RESERVED)) mod_bad = 1'b1;
         if (shadow.sigma2[k] == '0) noise_bad = 1'b1;
       end
@@ -360,7 +359,7 @@ module sit_regs
         .clk          (clk),
         .rst_n        (rst_n),
         .start_i      (derive_start),
-        .used_i       (3'(k) < shadow.n_streams),
+        .used_i       (STREAM_W'(k) < shadow.n_streams),
         .sigma2_i     (shadow.sigma2[k]),
         .scale_i      (shadow.llr_scale),
         .clip_i       (shadow.llr_clip),
@@ -466,7 +465,7 @@ module sit_regs
       if (in_label_q) shadow.label_q <= label_q_next[LABEL_BITS-1:0];
       case (word_addr)
         ADDR_CFG: begin
-          shadow.n_streams     <= write_word[2:0];
+          shadow.n_streams     <= STREAM_W'(write_word[2:0]);
           shadow.n_antennas    <= write_word[7:4];
           shadow.mmse_en       <= write_word[8];
           shadow.soft_en       <= write_word[9];
@@ -474,7 +473,7 @@ module sit_regs
           shadow.budget_policy <= sit_budget_e'(write_word[13:12]);
         end
         ADDR_MOD: begin
-          for (int k = 0; k < STREAMS; k++) begin
+          for (int k = 0; k < NARROW_STREAMS; k++) begin
             shadow.modulation[k] <= sit_mod_e'(write_word[4*k+:3]);
           end
         end
@@ -542,14 +541,16 @@ module sit_regs
     end
   end
 
-  assign applied_desc_o        = applied;
-  assign qrd_params_o          = qrd_params;
-  assign pending_o.pending     = pending_flag;
-  assign pending_o.apply_idx   = pending_desc.apply_idx;
-  assign pending_o.new_channel = pending_desc.new_channel;
-  assign pending_o.latency_d   = pending_desc.latency_d;
-  assign pending_o.cadence_c   = pending_desc.cadence_c;
-  assign pending_o.n_vec       = pending_desc.n_vec;
+  assign applied_desc_o             = applied;
+  assign qrd_params_o               = qrd_params;
+  assign pending_o.pending          = pending_flag;
+  assign pending_o.shape.n_streams  = pending_desc.n_streams;
+  assign pending_o.shape.n_antennas = pending_desc.n_antennas;
+  assign pending_o.apply_idx        = pending_desc.apply_idx;
+  assign pending_o.new_channel      = pending_desc.new_channel;
+  assign pending_o.latency_d        = pending_desc.latency_d;
+  assign pending_o.cadence_c        = pending_desc.cadence_c;
+  assign pending_o.n_vec            = pending_desc.n_vec;
 
   // ==========================================================================
   // Interrupts and counter clear
