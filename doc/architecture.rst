@@ -7,7 +7,7 @@ Situla-SD Architecture
 Design
 ======
 
-Situla-SD is a depth-first sphere detector with soft output for up to four
+Situla-SD is a depth-first sphere detector with soft output for up to eight
 spatial streams and eight receive antennas. It detects every subcarrier
 vector of an OFDM symbol with its own tree search and hands the LLRs to the
 decoder on a fixed schedule. The detection itself follows the partial
@@ -53,10 +53,12 @@ sit_regs        APB4 slave, descriptor shadow, commit       one APB access per 2
                 checks and derivation, interrupt
 sit_ingress     framing, cycle and symbol counters,         one beat per cycle           channel FIFO (2 matrices),
                 admission, timestamps, tags                                              data FIFO (8 vectors)
-sit_qrd         sorted MMSE QR, Q^H, R, 1/r_kk              one matrix per 25 cycles     flops
-sit_chmem       two banks of channel records, valid bits,   one Q^H row per cycle        SRAM macros
-                bank states
-sit_rot         Q^H y with eight complex multipliers        one vector per 4 cycles      none
+sit_qrd         sorted MMSE QR, Q^H, R, 1/r_kk              one matrix of at most four   flops
+                                                            streams per 25 cycles, one
+                                                            8x8 matrix per 50 cycles
+sit_chmem       two banks of channel records, valid bits,   two Q^H rows per cycle       SRAM macros
+                bank states and upload shapes
+sit_rot         Q^H y with sixteen complex multipliers      one vector per 4 cycles      none
 sit_sched       vector queue, prepare, dispatch, node       one dispatch per 2 cycles    SRAM (1,024 vectors)
                 pools, deadline and budget stops, erasure
                 results
@@ -74,9 +76,11 @@ Throughput
 A symbol of 1,024 vectors arrives every 6,400 cycles, one vector every 6.25
 cycles. Sixteen engines complete one pass each per cycle, so a symbol has a
 budget of 102,400 passes, 100 per vector. A 4x4 tree has eight real-valued
-levels, and the first leaf costs eight passes. The QRD accepts one matrix
-every 25 cycles, so a full channel of 1,024 subcarriers is decomposed in four
-symbol periods while the other bank serves detection.
+levels, and the first leaf costs eight passes. An 8x8 tree has sixteen, and
+its first leaf costs sixteen. The QRD accepts one matrix of at most four
+streams every 25 cycles, so a full channel of 1,024 subcarriers is
+decomposed in four symbol periods while the other bank serves detection. An
+8x8 channel takes eight symbol periods.
 
 Timing model
 ============
@@ -102,7 +106,7 @@ Search engine
 =============
 
 Each engine searches a real-valued tree of two levels per stream (the I and
-Q axes), up to eight levels, with a modulation per level. A pass expands one
+Q axes), up to sixteen levels, with a modulation per level. A pass expands one
 node. It slices the best child around the interference-cancelled center,
 forms the next child in Schnorr-Euchner order, forwards the best child into
 the context's next pass when it lies inside the radius, and stores the other
@@ -199,9 +203,97 @@ following table.
 ==============  ==================================  ======================================
 Memory          Organization                        Access
 ==============  ==================================  ======================================
-Q^H banks       2 x 4,096 words x 256 bits          rotation reads, QRD writes the other bank
-R record banks  2 x 1,024 records                   scheduler reads, QRD writes the other bank
-vector queue    1,024 rotated vectors with tags     one write per 4 cycles, one read per
-                                                    dispatch
+Q^H banks       2 x 4,096 words x 512 bits          rotation reads a row pair per cycle,
+                (4 Mbit)                            QRD writes the other bank
+R record banks  2 x 1,024 records of about          scheduler reads one record per
+                1,700 bits                          dispatch, QRD writes the other bank
+vector queue    1,024 rotated vectors of about      one write per 4 cycles, one read per
+                480 bits with tags                  dispatch
 ROB             256 beats                           one write per LLR beat, one read per slot
 ==============  ==================================  ======================================
+
+Eight streams
+=============
+
+The block detects up to eight streams in one build. Every invariant and
+rate of the four-stream block holds for every stream count, and traffic and
+descriptors of at most four streams keep the formats, timing constants and
+figures of release 1.0.
+
+Output and tree bits
+--------------------
+
+The output beat keeps its 48 LLRs. Up to four streams, stream k owns bytes
+12k to 12k + 11 and every modulation is allowed. From five to eight streams
+it owns bytes 6k to 6k + 5, and the commit check allows at most 64-QAM.
+Eight streams of 64-QAM carry exactly 48 bits, so the beat, the reorder
+buffer, the LLR unit and the 48 counter-hypothesis metrics of a context
+keep their size. An engine indexes its metrics by level and label bit, six
+bits per level up to eight levels and three bits per level up to sixteen,
+and its threshold unit masks follow the same mapping. A result beat then
+carries the metrics of two streams instead of one.
+
+Changes per unit
+----------------
+
+The changes per unit are listed in the following table. ``sit_reorder`` and
+``sit_mon`` do not change.
+
+============  ==========================================================  ===========================
+Unit          Change                                                      Rate
+============  ==========================================================  ===========================
+sit_ingress   17-bit ``s_axis_tuser`` with the high column bit in bit     one beat per cycle
+              16, matrices of four or eight columns after the stream
+              count taken at the upload's first beat, a channel FIFO of
+              two eight-column matrices, the bank shape check
+sit_qrd       sorted MMSE QR of 8x8 H (the augmented system is 16x8),     a matrix of at most four
+              eight Q^H rows, 8x8 R, eight reciprocals, a permutation     streams per 25 cycles, an
+              of eight                                                    8x8 matrix per 50 cycles
+sit_chmem     Q^H read as a row pair of 512 bits, 8x8 R records, the      two Q^H rows per cycle
+              shape of each bank's upload
+sit_rot       sixteen complex multipliers                                 one vector per 4 cycles
+sit_sched     prepare for 16 levels and 28 complex coefficients, a        one dispatch per 2 cycles
+              first-leaf reserve of 2 N_s passes per vector
+sit_tse       16 levels with their buffers and stores, both bit           one pass per cycle
+              mappings, still four stages and four contexts
+sit_llr       eight multipliers, both byte layouts, the permutation       one vector per 4 cycles
+              undo over eight streams
+sit_regs      a 4-bit stream count, modulation and noise variance of      one APB access per 2 cycles
+              eight streams in new registers, eight derivation units,
+              the new commit check
+============  ==========================================================  ===========================
+
+Every count sized for the release-1.0 maxima is widened for sixteen levels,
+eight streams and a first-leaf reserve of 16,384 passes (15 bits). With
+L = 2 N_s = 16 the latest dispatch lies L_leaf(16) = 80 cycles before the
+stop deadline. L_tail stays 40, because a result keeps its four beats and
+its path to the reorder buffer. The new registers sit at offsets that
+release 1.0 leaves unmapped, so every release-1.0 register keeps its
+offset and format.
+
+Bank shape
+----------
+
+The records of a bank are meaningful only for the stream and antenna
+counts they were decomposed with. Each bank therefore records both at the
+first beat of its upload, and every vector of a symbol whose descriptor has
+other counts than its bank gets an erasure with the channel-not-ready
+error. This also closes the release-1.0 case of a descriptor that changes
+the stream count without a new channel.
+
+Size and closure
+----------------
+
+The engines hold most of the area, and their level stores grow with the
+square of the level count. One context holds about 21,000 bits of state at
+16 levels against 8,100 at 8, so an engine has about 94,000 registers and
+540,000 cells, and the design about 10 million cells. The engine budget is
+2.5 times the cells of the release-1.0 engine. A flat synthesis of that
+design would need more memory than the project's machines have, so the
+flow is hierarchical: the engine is synthesized once at 1,876 ps and kept
+as one block when the whole design is synthesized and timed. The sixteen
+levels widen exactly the engine paths that limited release 1.0 (the node
+select, the store reads, the coefficient choice, the lowest-valid-level
+encoder and the threshold maxima). A fifth stage would break one pass per
+cycle with four contexts, so the node choice leaves stage 1 and each
+level's coefficients are arranged at load.

@@ -13,7 +13,8 @@ fault below comes with its failing case. A second reading of the plan and the
 requirements added the cases of the second table, and a reading of the
 channel path added row 19. The two-phase soft search was reviewed in the
 same way after it was specified, which added rows 20 and 21, and so were
-yield stops, which added rows 22 to 24. Every fix is in the
+yield stops, which added rows 22 to 24. The eight-stream extension
+(Architecture, section Eight streams) added rows 25 and 26. Every fix is in the
 specification, and every row names the test or run that covers it, or says
 that none does. Test names are those of ``dv/tests/tests.list`` (``make
 test``) unless another target is named.
@@ -212,12 +213,12 @@ rule itself.
 ====  ==================================================  ========  ==================================================  ==========================================
 No.   Failing case                                        Severity  Fix                                                 Covered by
 ====  ==================================================  ========  ==================================================  ==========================================
-20    A soft load whose phase 1 has no node at            minor     Fixed: Pass timing lets a context issue a  engine bench, every switch (phase 1
+20    A soft load whose phase 1 has no node at            minor     Fixed: Pass timing lets a context issue a           engine bench, every switch (phase 1
       :math:`t_s` and no stop. Pass timing says that a              pass when it has a node or is in phase 1 of a soft  checked against the hard search, the root
       context issues a pass only if it has a node, so               search, so the root pass of Search phases is the    pass against its slot cycle)
       the search ends naturally at :math:`t_s`, while               only reading.
       Search phases issues the root pass there.
-21    A soft load whose first leaf pass leaves an entry   minor     Fixed: Soft mode says that both            engine bench, every soft load (phase 1
+21    A soft load whose first leaf pass leaves an entry   minor     Fixed: Soft mode says that both                     engine bench, every soft load (phase 1
       with a key above the new radius. Soft mode says               statements hold for phase 2. Phase 1 prunes         against the hard search, unlimited loads
       that nothing is pruned before the first round                 against the radius, and phase 2 visits again what   against exhaustive max-log)
       takes effect and that a pass always compares                  it pruned.
@@ -334,23 +335,98 @@ exceptions table now carry.
 ====  ==================================================  ========  ==================================================  ==========================================
 No.   Failing case                                        Severity  Fix                                                 Covered by
 ====  ==================================================  ========  ==================================================  ==========================================
-22    Reset values of the registers (pooled, pool         minor     Fixed: the exceptions table, counter 8     none. A top-level test that reads BUDGET
+22    Reset values of the registers (pooled, pool         minor     Fixed: the exceptions table, counter 8              none. A top-level test that reads BUDGET
       102,400, cap 65,535), 4x4 64-QAM soft at 1,024                and interrupt bit 8 name a yield beside the cap     and POOL_EXHAUSTED under yields is
       vectors per 6,400 cycles. No pool is exhausted                and the pool, and Yield stops says that             needed.
       and no cap reached, yet every yield ends with                 POOL_EXHAUSTED tells an undersized pool. A
       ``budget_stop``, so counter 8 and interrupt bit 8             separate flag and counter would need RTL.
       count it. The exceptions table counts only cap
       and pool stops there.
-23    Head H1 yields in u, another context frees in       minor     Fixed: every head gives rise to at most    none (a statement only)
+23    Head H1 yields in u, another context frees in       minor     Fixed: every head gives rise to at most             none (a statement only)
       u + 3 and takes H1, Y is cleared, and head H2                 one yield, and a freed context serves the head
       yields again in u + 5 while the first yielded                 that waits when it frees.
       context frees in u + 9 at the earliest. Yield
       stops says that at most one yield waits for its
       context at a time and that the head takes the
       context the yield frees.
-24    A search in phase 2 that ends naturally in u or     minor     Fixed: a search that ends naturally in     engine bench yield runs (yields that end
+24    A search in phase 2 that ends naturally in u or     minor     Fixed: a search that ends naturally in              engine bench yield runs (yields that end
       u + 1. Yield stops says that it ends after the                the cycle of the yield or of the pulse keeps        naturally are counted and checked)
       pulse with ``budget_stop`` set, while Pass timing             ``budget_stop`` clear. The sentence on a yield
       ignores a pulse in :math:`t_F` or later, so it                and a budget stop of one cycle can go, because
       ends naturally with ``budget_stop`` clear.                    the two cannot meet.
 ====  ==================================================  ========  ==================================================  ==========================================
+
+Eight streams
+=============
+
+The eight-stream extension was reviewed by one reviewer who had only the
+requirements, the plan and the release-1.0 specification. The reviewer
+worked an 8x8 symbol end to end, switches between four and eight streams
+with an upload in flight and a bank draining, and the budget and register
+limits at eight streams. The faults found are listed in the following
+table.
+
+====  ==================================================  ========  ==================================================  ==========================================
+No.   Failing case                                        Severity  Fix                                                 Covered by
+====  ==================================================  ========  ==================================================  ==========================================
+25    The eight-stream build is synthesized at 1,876 ps   serious   The engine budget is 2.5 times the release-1.0      ``make synth`` of the sixteen-level engine
+      and then as a whole on a machine of 24 GiB. One               engine. The flow is hierarchical, with the engine   alone and of the whole design
+      context holds about 21,400 bits at 16 levels                  synthesized once and kept as one block in the       (hierarchical), both at 1,876 ps, with
+      against 8,100 at 8, so an engine has about 94,000             whole-design run. The sixteen-level engine is       cells and memory in the results
+      registers and 540,000 cells and the design about              synthesized alone at 1,876 ps before the other
+      9.9 million cells, which needs about 28 GB for a              units are built on it, with the node choice moved
+      flat synthesis. Release 1.0 met the clock by 30 ps            out of stage 1 and each level's coefficients
+      on engine paths that sixteen levels widen (node               arranged at load.
+      select from 10 to 18 sources, store reads 2.4
+      times, coefficient choice from 3 pairs to 7, a
+      16-level encoder and threshold maxima), and a
+      fifth stage would break one pass per cycle with
+      four contexts.
+26    Commit of eight streams of 64-QAM with N_vec =      minor     STREAMS widens to 4 bits (bit 3 of CFG was free).   ``eight_pool_reserve`` (commit and apply
+      1,024 and the pooled budget. A 3-bit STREAMS field            Every count is sized for 16 levels, 8 streams and   of an eight-stream, 1,024-vector
+      stores 8 as 0 and the commit fails with code 3.               a first-leaf reserve of 15 bits. PARAMS2, MOD_HI    descriptor with the pooled budget, reserve
+      Widened alone, each next count of release 1.0                 and SIGMA2_4 to SIGMA2_7 sit at offsets that        against the model),
+      wraps in turn: a 4-bit level count (16 becomes 0),            release 1.0 leaves unmapped, so every register of   ``eight_commit_errors``,
+      a 3-bit pool stream count and a 14-bit first-leaf             release 1.0 keeps its offset and format.            ``regs_eight_map``
+      reserve (16,384 becomes 0, so the reserve
+      vanishes). PARAMS has no free bits, and SIGMA2
+      registers of streams 4 to 7 cannot follow that of
+      stream 3, because the next offset is taken.
+====  ==================================================  ========  ==================================================  ==========================================
+
+Each top-level test of the eight-stream rules checks every output beat, its
+cycle and every APB response against the reference model. The tests are
+listed in the following table. Whether each passes is recorded in the
+README and in the measured results.
+
+==========================  ==========================================================================
+Test                        Stimulus and check
+==========================  ==========================================================================
+``eight_identity_hard``     8x8 identity channel, hard output
+``eight_qam64_throughput``  8x8 64-QAM soft at 1,024 vectors per 6,400 cycles with the default budget:
+                            no erased, missing or leafless beat, and zero variation of D and C
+``eight_qpsk_accuracy``     8x8 QPSK with unlimited budget on at least 4,096 vectors: hard decisions
+                            equal to floating-point exhaustive ML on at least 99.9 %, LLRs within 1
+                            LSB of floating-point max-log on at least 99 % of unclipped bits
+``eight_mixed_mod``         eight streams of mixed modulation from BPSK to 64-QAM, BPSK beside 64-QAM
+``eight_near_singular``     8x8 near-singular channel with a tiny R diagonal
+``eight_ties``              exact metric ties at eight streams
+``eight_mode_switch``       four streams to eight at a programmed symbol, with the eight-column upload
+                            written while the four-stream bank serves vectors in the engines, and back
+                            to four
+``eight_shape_mismatch``    a descriptor that changes the stream or antenna count without a new
+                            channel: every vector erased with channel-not-ready and counted
+``eight_commit_errors``     commits of five to eight streams with a stream above 64-QAM (code 10) and
+                            of more than eight streams (code 3)
+``eight_framing_errors``    an eight-column matrix without column 7, columns out of order, and a
+                            column of 4 or more in a four-column upload: each a framing error with the
+                            subcarrier left invalid
+``eight_pool_reserve``      pooled budget at eight streams and 1,024 vectors, with the reserve of
+                            16,384 passes and the pool commit check
+``eight_reset_mid``         reset in mid-traffic of an eight-stream symbol, then an APB access and an
+                            input beat in the first cycle after it
+``eight_ber_qam64``         8x8 64-QAM with the default budget: BER against the search that nothing
+                            stops, reported without a limit
+``regs_eight_map``          PARAMS2, MOD_HI and SIGMA2_4 to SIGMA2_7: reset values, access types and
+                            byte strobes
+==========================  ==========================================================================

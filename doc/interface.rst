@@ -12,7 +12,7 @@ Situla-SD Interface Specification
 Overview
 ========
 
-Situla-SD detects up to four spatial streams received on up to eight antennas.
+Situla-SD detects up to eight spatial streams received on up to eight antennas.
 Channel matrices and data vectors enter on one 256-bit AXI4-Stream port, and
 one 384-bit beat of 48 max-log LLRs leaves for every data vector, in
 subcarrier order. Every output beat leaves at a time fixed by the input and
@@ -61,7 +61,7 @@ rst_n              1      in         asynchronous reset, active low
 s_axis_tvalid      1      in         input beat valid
 s_axis_tready      1      out        input beat ready
 s_axis_tdata       256    in         channel column or data vector
-s_axis_tuser       16     in         beat kind, markers and indices
+s_axis_tuser       17     in         beat kind, markers and indices
 m_axis_tvalid      1      out        output beat valid
 m_axis_tready      1      in         output beat ready
 m_axis_tdata       384    out        48 LLRs
@@ -96,11 +96,15 @@ Bits       Name     Meaning
 1          sos      data beats: first vector of a new symbol
 2          first    channel beats: first matrix of an upload
 3          last     channel beats: last matrix of an upload
-5:4        column   channel beats: column index 0 to 3
+5:4        column   channel beats: bits 1:0 of the column index
 15:6       index    subcarrier index 0 to 1,023
+16         column   channel beats: bit 2 of the column index
 =========  =======  ========================================================
 
-Bits that do not apply to the beat kind are ignored. The first and last
+The column index of a channel beat is thus ``{tuser[16], tuser[5:4]}``, 0
+to 7. A matrix has four columns (0 to 3) when the stream count of its upload
+is at most 4, and eight columns (0 to 7) otherwise. Bits that do not apply
+to the beat kind are ignored. The first and last
 markers are read from the column 0 beat of a matrix, and an upload of a
 single matrix carries both.
 
@@ -115,9 +119,12 @@ ignored.
 Output beats
 ------------
 
-Byte :math:`12k + b` of ``m_axis_tdata`` (bits :math:`8(12k+b)+7 :
-8(12k+b)`) holds the LLR of bit b of stream k, in the stream order of the
-input. Bits :math:`0` to :math:`p_I - 1` are the bits of the I-axis label,
+With :math:`N_s` streams, stream k owns :math:`W` bytes of ``m_axis_tdata``,
+where :math:`W = 12` for :math:`N_s \le 4` and :math:`W = 6` for
+:math:`N_s` from 5 to 8. Byte :math:`Wk + b` (bits :math:`8(Wk+b)+7 :
+8(Wk+b)`) holds the LLR of bit b of stream k, in the stream order of the
+input. With more than four streams every used stream is at most 64-QAM, so
+its bits fit the six bytes. Bits :math:`0` to :math:`p_I - 1` are the bits of the I-axis label,
 least significant first, and bits :math:`p_I` to :math:`p_I + p_Q - 1` are
 those of the Q-axis label, where :math:`p_I` and :math:`p_Q` are the bits
 per axis of the stream's modulation. LLRs are two's complement. A positive
@@ -227,8 +234,10 @@ latest dispatch       :math:`t_{disp} = t_{stop} - L_{leaf}(L)`
 ====================  ==========================================
 
 :math:`L = 2 N_s` is the number of tree levels for a descriptor with
-:math:`N_s` streams. The constants are :math:`L_{tail} = 40` and
-:math:`L_{leaf}(L) = 16 + 4L`.
+:math:`N_s` streams, 2 to 16. The constants are :math:`L_{tail} = 40` and
+:math:`L_{leaf}(L) = 16 + 4L`, so :math:`L_{leaf}(16) = 80`. L_tail does not
+depend on the stream count, because every result has four beats and takes
+the same path to the reorder buffer.
 
 The beat of slot :math:`t_{slot}` is shown on ``m_axis`` (tvalid high) in the
 cycle in which ``cycle`` equals :math:`t_{slot}`, unless earlier beats are
@@ -301,7 +310,8 @@ Channel banks
 
 Two banks hold the QR-decomposed channel for every subcarrier. Each bank is
 in one of the states free, loading, loaded, active and draining, and has a
-complete flag and a valid bit per subcarrier.
+complete flag, a valid bit per subcarrier and the shape of its upload, that
+is the stream and antenna counts that its matrices were decomposed with.
 
 An upload starts with a matrix that carries the first marker and targets the
 bank that is not active. If that bank is free, the upload starts there, its
@@ -325,6 +335,14 @@ bank are written while nothing reads the bank, and symbols admitted after
 its end are detected. A vector whose subcarrier is not valid in a complete
 bank gets an erasure result with the channel-not-ready error.
 
+An upload takes its shape at its first beat from the most recently
+accepted commit, the same values that its QR decomposition uses. Every
+vector of a symbol whose descriptor has a stream or antenna count different
+from the shape of the active bank gets an erasure result with the
+channel-not-ready error, counted like those of an incomplete bank. A
+descriptor that changes either count must therefore carry a new channel
+uploaded under it.
+
 Errors
 ======
 
@@ -337,11 +355,15 @@ Case                                                Response
 data index not above the previous of its symbol     beat discarded, framing error
 data index skips ahead                              skipped vectors are missing at their slots
 data beat with no open symbol, or index ≥ N         beat discarded, framing error
-channel column out of order or matrix incomplete    matrix discarded, framing error
+channel column missing, repeated or out of order    matrix discarded, framing error
+channel column of 4 or more in a four-column        matrix discarded, framing error
+upload
 channel beat outside an open upload                 beat discarded, framing error
 upload while the target bank is loading, loaded     upload discarded, bank error
 or active
 symbol starts on an active bank that is incomplete  every vector erased, channel-not-ready error
+symbol whose stream or antenna count differs from   every vector erased, channel-not-ready error
+the shape of the active bank
 symbol start before the admission rules hold        first beat held, hold cycles counted
 vector arrives after its slot                       result discarded, late counter, missing beat
 vector not dispatched by its latest dispatch time   erasure result, late counter

@@ -11,17 +11,17 @@ keeps the pass budget of every symbol that uses the pooled policy.
 
 The unit holds the following storage.
 
-==========================  ================================  ====================
-Store                       Size                              Implementation
-==========================  ================================  ====================
-vector queue                QUEUE_DEPTH rotated vectors       1R1W RAM
-prepare pipeline            6 register stages                 flops
-head buffer                 4 prepared contexts               flop FIFO
-stop times                  one per engine context            flops
-budget pools                2 pools, 4-stage adder trees      flops
-pool state per context      pool, member, no-leaf, stop sent  flops
-yield state                 flag Y, pending pulse and context flops
-==========================  ================================  ====================
+==========================  ==================================  ====================
+Store                       Size                                Implementation
+==========================  ==================================  ====================
+vector queue                QUEUE_DEPTH rotated vectors         1R1W RAM
+prepare pipeline            6 register stages                   flops
+head buffer                 4 prepared contexts                 flop FIFO
+stop times                  one per engine context              flops
+budget pools                2 pools, 4-stage adder trees        flops
+pool state per context      pool, member, no-leaf, stop sent    flops
+yield state                 flag Y, pending pulse and context   flops
+==========================  ==================================  ====================
 
 Ports
 ~~~~~
@@ -79,9 +79,9 @@ Let :math:`N_s` be ``n_streams`` of the vector's applied descriptor
 R record. Sorted stream k uses
 the modulation :math:`m_k` of input stream :math:`\pi_k`, with the package
 constants :math:`K_k` = ``k_mod`` (Q0.16) and :math:`V_k` = ``inv_k_mod``
-(Q6.10). Sorted stream k is used when :math:`k < N_s`, and pair p = (k, j),
-taken in the order (0,1), (0,2), (0,3), (1,2), (1,3), (2,3), is used when
-:math:`j < N_s`. The load fields of a used stream or pair are computed as in
+(Q6.10). Sorted stream k is used when :math:`k < N_s`, and pair p = (k, j), with p
+the pair index of the R record (Sorted MMSE QR decomposition, section
+Result record), is used when :math:`j < N_s`. The load fields of a used stream or pair are computed as in
 the following table, and those of an unused stream, pair or level are zero.
 
 ===================  ================================================================  ========
@@ -97,7 +97,7 @@ center[l]            :math:`\mathrm{sat}_{20}(\mathrm{rnd}_{28}(\mathit{resid}[l
                      s_{\lfloor l/2 \rfloor}))`                                         CTR
 pam_bits[2k+1]       ``pam_bits_i`` of :math:`m_k`                                     3 bits
 pam_bits[2k]         ``pam_bits_q`` of :math:`m_k`                                     3 bits
-n_levels             :math:`2 N_s`                                                     4 bits
+n_levels             :math:`2 N_s`                                                     5 bits
 ===================  ================================================================  ========
 
 Here c is 0 for the real part and 1 for the imaginary part, and
@@ -299,10 +299,10 @@ after reset.
 Register     Width  Contents
 ===========  =====  =============================================================
 active       1      the symbol of the pool uses the pooled policy
-streams      3      :math:`N_s` of that symbol
+streams      4      :math:`N_s` of that symbol
 symbol       16     index of that symbol
 R            26     remainder, passes left, two's complement
-V            14     reserve, :math:`L` passes for every vector without a first leaf
+V            15     reserve, :math:`L` passes for every vector without a first leaf
 E            1      the pool is exhausted
 ===========  =====  =============================================================
 
@@ -331,6 +331,9 @@ R          ``pool_size``
 V          :math:`2 N_s \cdot` ``sym_i.n_vec``
 E          0
 =========  ===================================================================
+
+The largest reserve is 16,384 passes (eight streams and 1,024 vectors), and
+V holds it in 15 bits.
 
 At the same edge ``member[x]`` and ``noleaf[x]`` are cleared for every
 context x with ``pool[x]`` = p that is not loaded in cycle s, and every charge
@@ -400,12 +403,12 @@ After exhaustion a pool is charged only by passes already in flight and by
 contexts without a leaf. The first leaf of a search takes exactly L passes,
 the share that its release returns, so such a context lowers R − V only
 until its release is counted. R − V of an active pool therefore never falls
-below :math:`-(7 n_e - 1 + 8 n_e n_c)`, with :math:`n_e` = ``NUM_ENGINES``
-and :math:`n_c` = ``NUM_CONTEXTS`` (−623 in the default build). The terms
+below :math:`-(7 n_e - 1 + 16 n_e n_c)`, with :math:`n_e` = ``NUM_ENGINES``
+and :math:`n_c` = ``NUM_CONTEXTS`` (−1,135 in the default build). The terms
 are the overshoot of the update that exhausts the pool (:math:`n_e - 1`), six
 cycles of passes from the
-compare to the first slot cycle that obeys the pulse, and up to L passes of
-every context still on its way to its first leaf.
+compare to the first slot cycle that obeys the pulse, and up to L ≤ 16
+passes of every context still on its way to its first leaf.
 
 Under the cap and unlimited policies the pool of the symbol is inactive, it
 is never exhausted and no budget pulse is issued for its vectors.

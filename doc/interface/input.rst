@@ -25,11 +25,14 @@ qrd_params_i        sit_qrd_params_t  in         channel parameters of the last 
 apply_o             1                 out        pending descriptor applies, one cycle
 apply_slot_o        1                 out        applied slot to write
 upload_start_o      1                 out        upload starts in the target bank
+upload_shape_o      sit_shape_t       out        stream and antenna counts of that
+                                                 upload, with ``upload_start_o``
 target_bank_i       1                 in         bank that is not active
 target_state_i      sit_bank_e        in         state of that bank
 flip_o              1                 out        active bank flips, one cycle
 active_bank_i       1                 in         active bank
 active_complete_i   1                 in         complete flag of the active bank
+active_shape_i      sit_shape_t       in         upload shape of the active bank
 chan_wr_busy_i      1                 in         chmem writes a matrix
 qrd_busy_i          1                 in         a matrix or token is in sit_qrd
 vec_inc_valid_o     1                 out        a vector was tagged with a bank
@@ -59,8 +62,9 @@ wr_i                 wr_t          in         matrix result or end token
 qh_rd_en_i           1             in         Q^H row read
 qh_rd_bank_i         1             in         bank to read
 qh_rd_sc_i           10            in         subcarrier to read
-qh_rd_row_i          2             in         row to read
-qh_rd_data_o         256           out        row, one cycle after the read
+qh_rd_row_i          2             in         row pair to read
+qh_rd_data_o         512           out        rows 2r and 2r + 1 of pair r, one
+                                              cycle after the read
 qh_rd_sc_valid_o     1             out        valid bit, one cycle after the read
 rrec_rd_en_i         1             in         R record read
 rrec_rd_bank_i       1             in         bank to read
@@ -68,11 +72,14 @@ rrec_rd_sc_i         10            in         subcarrier to read
 rrec_rd_data_o       sit_rrec_t    out        record, one cycle after the read
 rrec_rd_sc_valid_o   1             out        valid bit, one cycle after the read
 upload_start_i       1             in         upload starts in the target bank
+upload_shape_i       sit_shape_t   in         stream and antenna counts of that
+                                              upload
 target_bank_o        1             out        bank that is not active
 target_state_o       sit_bank_e    out        state of that bank
 flip_i               1             in         active bank flips
 active_bank_o        1             out        active bank
 active_complete_o    1             out        complete flag of the active bank
+active_shape_o       sit_shape_t   out        upload shape of the active bank
 wr_busy_o            1             out        a matrix result is being written
 bank_state_o         2 sit_bank_e  out        state of banks 0 and 1
 vec_inc_valid_i      1             in         a vector was tagged with a bank
@@ -96,8 +103,9 @@ req_i               req_t         in         data vector and tag
 qh_rd_en_o          1             out        Q^H row read
 qh_rd_bank_o        1             out        bank to read
 qh_rd_sc_o          10            out        subcarrier to read
-qh_rd_row_o         2             out        row to read
-qh_rd_data_i        256           in         row read in the previous cycle
+qh_rd_row_o         2             out        row pair to read
+qh_rd_data_i        512           in         row pair read in the previous
+                                               cycle
 qh_rd_sc_valid_i    1             in         its valid bit
 rsp_valid_o         1             out        rotated vector valid
 rsp_ready_i         1             in         rotated vector ready
@@ -171,13 +179,19 @@ Channel framing
 ~~~~~~~~~~~~~~~
 
 Channel beats are checked as uploads of matrices. Data beats may be placed
-between the columns of a matrix and do not disturb it. A matrix starts at
-its column 0 beat, which carries the first and last markers, and is complete
-when columns 1, 2 and 3 have followed in that order. Its subcarrier index
-is taken from the column 0 beat. A channel beat that is
-not the next column of the matrix being assembled discards that matrix with
-a framing error. If the discarded matrix carried the last marker, its upload
-ends there. The response to a channel beat is given in the following table.
+between the columns of a matrix and do not disturb it. Every upload, started
+or discarded, takes its stream count from ``qrd_params_i.n_streams`` at its
+first beat, and its matrices have C columns, where C = 4 for a stream count
+of at most 4 and C = 8 otherwise. The column index of a beat is
+``{column_hi, column}`` of TUSER. A matrix starts at its column 0 beat, which
+carries the first and last markers, and is complete when columns 1 to C − 1
+have followed in rising order. Its subcarrier index is taken from the column
+0 beat. A channel beat that is not the next column of the matrix being
+assembled discards that matrix with a framing error. A missing, repeated or
+out-of-order column is such a beat, and so is a column of 4 or more in an
+upload of four-column matrices. If the discarded matrix carried the last
+marker, its upload ends there. The response to a channel beat is given in
+the following table.
 
 ====================================  =========================================
 Channel beat                          Response
@@ -190,8 +204,9 @@ column 0, no first marker, upload     a new matrix starts
 open
 column 0, no first marker, no         discarded, framing error
 upload open
-next column of the matrix             stored; column 3 completes the matrix,
-                                      and a last marker ends the upload
+next column of the matrix             stored; column C − 1 completes the
+                                      matrix, and a last marker ends the
+                                      upload
 any other column                      discarded with the partial matrix,
                                       framing error
 ====================================  =========================================
@@ -202,9 +217,12 @@ same way, and its matrices are dropped instead of stored. It opens no bank,
 so it needs no end token.
 
 A started upload latches ``qrd_params_i`` and the target bank at its first
-beat, and ``upload_start_o`` pulses in cycle t. Complete matrices of a
-started upload are stored in the channel FIFO and forwarded as four column
-beats, with ``upload_last`` on every beat of the last matrix. An upload that
+beat, and ``upload_start_o`` pulses in cycle t with ``upload_shape_o``
+holding the stream and antenna counts of ``qrd_params_i``. Complete matrices
+of a started upload are stored in the channel FIFO, which holds two
+eight-column matrices, and are forwarded as C column beats with
+``col_idx`` 0 to C − 1 and ``upload_last`` on every beat of the last
+matrix. An upload that
 ends in any other way, because its last matrix was discarded or a first
 marker arrived while it was open, queues an end token (``end_only`` and
 ``upload_last`` set) behind the matrices already stored. Tokens wait in a
@@ -283,8 +301,13 @@ cadence_c   C of the applying descriptor
 desc_slot   ``apply_slot_o`` if a descriptor applies, else that of symbol k-1
 bank        ``active_bank_i`` in cycle t+1
 pool_sel    0 for the first symbol after reset, toggled at every admission
-chan_bad    ``active_complete_i`` low in cycle t+1
+chan_bad    ``active_complete_i`` low in cycle t+1, or the stream or antenna
+            count of the symbol's descriptor different from
+            ``active_shape_i`` in cycle t+1
 ==========  ==================================================================
+
+The symbol's descriptor is the one that applies at its admission, or the
+one applied to symbol k − 1 when none applies.
 
 An accepted vector with index n carries the tag in the following table.
 
@@ -310,18 +333,21 @@ cycle t+3 when the FIFO was empty. Events ``framing_err``, ``bank_err``,
 Channel banks
 ~~~~~~~~~~~~~
 
-Each bank holds ``CFG.NUM_SUBCARRIERS`` x 4 words of :math:`Q_1^H` rows, one
-R record per subcarrier, a valid bit per subcarrier, a complete flag and a
-count of vectors that ingress has tagged with it and the scheduler has not
-yet dispatched or erased. After reset both banks are free, bank 1 is active
-and the counts are zero. The transitions are given in the following table,
+Each bank holds ``CFG.NUM_SUBCARRIERS`` x 4 words of two :math:`Q_1^H`
+rows each (row pair r holds rows 2r and 2r + 1, row 2r in the lower 256
+bits), one R record per subcarrier, a valid bit per subcarrier, a complete
+flag, the shape of its upload and a count of vectors that ingress has tagged
+with it and the scheduler has not yet dispatched or erased. After reset
+both banks are free, bank 1 is active, and the counts and shapes are
+zero. The transitions are given in the following table,
 each taking effect at the end of the cycle named.
 
 =========================================  ====================================
 Event in cycle x                           Effect from cycle x+1
 =========================================  ====================================
 ``upload_start_i``                         target bank loading, valid bits and
-                                           complete flag cleared
+                                           complete flag cleared, shape set to
+                                           ``upload_shape_i``
 ``flip_i``                                 target bank active, the old active
                                            bank draining if it was active,
                                            active pointer flipped
@@ -331,8 +357,9 @@ draining bank with a count of zero         free, valid bits and complete flag
                                            cleared
 =========================================  ====================================
 
-A matrix result that transfers in cycle w is written as Q^H rows 0 to 3 in
-cycles w+1 to w+4 and its R record in cycle w+1. At the end of cycle w+4
+A matrix result that transfers in cycle w is written as Q^H row pairs 0 to
+3 in cycles w+1 to w+4 and its R record in cycle w+1, whatever its stream
+count. The rows of a four-stream result above row 3 are zero. At the end of cycle w+4
 its valid bit is set and, when it carries ``upload_last``, the complete flag
 is set and loading becomes loaded. ``wr_busy_o`` is high in cycles w+1 to
 w+4 and ``wr_ready_o`` is low in them. A bank is never written in a cycle in
@@ -349,10 +376,11 @@ return undefined data with the valid bit clear.
 Rotation
 ~~~~~~~~
 
-For every vector ``sit_rot`` reads rows 0 to 3 of :math:`Q_1^H` at
-subcarrier ``vec_idx`` of the vector's bank in four consecutive cycles and
-forms, for each row k, the sum of eight complex products
-:math:`\sum_i q_{ki} y_i`. A product of a Q1.14 entry and a Q3.12 sample has
+For every vector ``sit_rot`` reads row pairs 0 to 3 of :math:`Q_1^H` at
+subcarrier ``vec_idx`` of the vector's bank in four consecutive cycles,
+whatever the stream count, and forms, for each row k from 0 to 7, the sum of
+eight complex products :math:`\sum_i q_{ki} y_i`. Sixteen complex
+multipliers form the two rows of a pair in one cycle. A product of a Q1.14 entry and a Q3.12 sample has
 26 fraction bits, and the sums are exact. Each real and imaginary sum x is
 rounded to 16 fraction bits as :math:`\lfloor (x + 2^9) / 2^{10} \rfloor`
 for :math:`x \ge 0` and :math:`\lfloor (x + 2^9 - 1) / 2^{10} \rfloor` for
@@ -360,7 +388,7 @@ for :math:`x \ge 0` and :math:`\lfloor (x + 2^9 - 1) / 2^{10} \rfloor` for
 The result is placed in ``ytilde[k]`` in sorted stream order.
 
 A vector with ``chan_bad`` set issues no read and leaves with every
-``ytilde`` zero. A vector whose valid bit, read with row 0, is clear leaves
+``ytilde`` zero. A vector whose valid bit, read with pair 0, is clear leaves
 with ``chan_bad`` set and every ``ytilde`` zero.
 
 The pipeline has a read stage, a register for the read data, a multiply
@@ -392,7 +420,7 @@ first beat of a started upload in cycle t      ``upload_start_o``    t
 data beat transfers in cycle t                 ``vec_inc_valid_o``   t+1
 sos beat transfers in cycle t                  ``sym_valid_o``       t+1
 data beat in cycle t, data FIFO empty          ``vec_valid_o``       t+3
-column 3 or token queued in t, FIFO head       ``chan_valid_o``      t+1
+last column or token queued in t, FIFO head    ``chan_valid_o``      t+1
 rot accepts a vector in cycle a                ``rsp_valid_o``       a+12
 read request in cycle x                        read data             x+1
 matrix result transfers in cycle w             valid bit             w+5

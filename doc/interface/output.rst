@@ -97,10 +97,11 @@ LLR computation
 
 Every result gives one LLR beat. Its descriptor is the one in applied slot
 ``tag.desc_slot`` of ``applied_desc_i``, read while the result is in the
-pipeline. Byte :math:`12k + b` of the beat is the LLR of bit b of input
-stream k. Input stream k is sorted stream p, where p is the lowest index
-below ``n_streams`` with ``perm[p]`` = k. Its I-axis point index is
-``ml_idx[2p+1]`` and its Q-axis point index is ``ml_idx[2p]``. With
+pipeline. Byte :math:`Wk + b` of the beat is the LLR of bit b of input
+stream k, where W is 12 when ``n_streams`` is at most 4 and 6 otherwise
+(section Output beats). Input stream k is sorted stream p, where p is the
+lowest index below ``n_streams`` with ``perm[p]`` = k. Its I-axis point
+index is ``ml_idx[2p+1]`` and its Q-axis point index is ``ml_idx[2p]``. With
 :math:`p_I` and :math:`p_Q` the bits per axis of ``modulation[k]``, bit b is
 bit b of the I-axis label for :math:`b < p_I`, and bit :math:`b - p_I` of the
 Q-axis label for :math:`p_I \le b < p_I + p_Q`. The labels are read from
@@ -111,8 +112,7 @@ and negative when it is 1, in two's complement. The magnitude a is
 ``llr_clip`` (c below) in hard mode (``soft_en`` clear) and for a result
 stopped early (``deadline_stop`` or ``budget_stop``) when ``early_keep`` is
 clear. In every other case it is formed from the counter-hypothesis metric
-:math:`\bar\lambda` of the bit, taken from ``cbar`` of beat p (entry b for an
-I-axis bit b, entry :math:`6 + b - p_I` for a Q-axis bit), and from
+:math:`\bar\lambda` of the bit and from
 :math:`\lambda` = ``lambda_ml`` and the derived multiplier :math:`m_k` =
 ``llr_mult[k]`` of input stream k:
 
@@ -122,7 +122,18 @@ I-axis bit b, entry :math:`6 + b - p_I` for a Q-axis bit), and from
    a = \min\bigl(c,\ \max(1,\ \lfloor (\delta\, m_k + 2^{31}) / 2^{32}
    \rfloor)\bigr)
 
-with the product exact. δ has 20 fraction bits and :math:`m_k` 12, so the
+with the product exact. The metric is taken from ``cbar`` as listed in the
+following table (Tree search, section Result), where h is p modulo 2.
+
+=============  ============================  ===================  =====================
+``n_streams``  Beat                          Entry of I-axis      Entry of Q-axis
+                                             bit b                bit b
+=============  ============================  ===================  =====================
+1 to 4         p                             b                    :math:`6 + b - p_I`
+5 to 8         :math:`\lfloor p/2 \rfloor`   :math:`6h + b`       :math:`6h + 3 + b - p_I`
+=============  ============================  ===================  =====================
+
+δ has 20 fraction bits and :math:`m_k` 12, so the
 quotient rounds the metric difference in LLR units to the nearest integer,
 halves up. A magnitude of 0 is raised to 1 so that every LLR carries the
 sign of the ML decision. A bit without a counter-hypothesis has
@@ -132,7 +143,8 @@ magnitude is c because the clip radius is rounded up. With
 
 A byte is zero when its bit is at or above :math:`p_I + p_Q`, when k is at
 or above ``n_streams``, and when no p below ``n_streams`` has ``perm[p]`` =
-k.
+k. With more than four streams :math:`p_I + p_Q` is at most 6, so the bytes
+of a stream never reach those of the next.
 
 The flags of the beat are set as follows. ``erasure`` is ``head.erasure`` or
 ``head.no_leaf``, and an erasure beat has all 48 bytes zero. ``early_stop``
@@ -178,8 +190,9 @@ differs from L by at most 1. Clipped bits are only checked for their sign.
 LLR pipeline
 ~~~~~~~~~~~~
 
-The pipeline has six stages, and stream j of a result passes through them
-one cycle behind stream j − 1. The stages are listed in the following table
+The pipeline has six stages, and beat j of a result passes through them
+one cycle behind beat j − 1. A beat holds one stream for at most four
+streams and two streams otherwise, and both take the same stages. The stages are listed in the following table
 for a result whose beat j transfers in cycle :math:`a_j`.
 
 ======  ==========================  ==============================================
@@ -192,7 +205,7 @@ Stage   Cycle                       Work
                                     partial products of :math:`\delta\, m_k`
 3       :math:`a_j + 3`             products summed
 4       :math:`a_j + 4`             rounding, raise to one, clip
-5       :math:`a_j + 5`             12 LLR bytes of stream j, written into
+5       :math:`a_j + 5`             12 LLR bytes of beat j, written into
                                     the beat
 ======  ==========================  ==============================================
 

@@ -7,10 +7,10 @@ columns are first put in order of ascending augmented norm. The matrix is then
 decomposed by a row-wise complex Givens update, in which the rows of
 :math:`H`, each extended by a row of the 8 by 8 identity, are rotated one by
 one into an upper-triangular R that starts as the diagonal of the noise
-deviations. Four row processors, one per row k of R, form a systolic chain.
-Each processor keeps the state of five matrices at once, because the
-reciprocal square root in the diagonal cell takes longer than the interval
-between two rows.
+deviations. The arithmetic below is written for eight columns. A matrix of
+at most four streams has four columns, and the rules give exactly the
+values of a four-column decomposition, because its streams 4 to 7 are zero
+and their rows of R are skipped.
 
 Ports
 ~~~~~
@@ -36,7 +36,8 @@ Column order
 
 Samples of antennas at or above ``n_antennas`` (:math:`N_a`) and of streams
 at or above ``n_streams`` (:math:`N_s`) are replaced by zero when the beat is
-accepted. Counts above 8 antennas or 4 streams act as 8 and 4. For stream
+accepted, and the columns that a four-column matrix does not carry are zero.
+Counts above 8 act as 8. For stream
 :math:`j < N_s` the augmented norm is the exact integer
 
 .. math::
@@ -74,22 +75,22 @@ scaled operand         yes     23       22      r, x_re, x_im times :math:`2^{-e
 Rotation schedule
 ~~~~~~~~~~~~~~~~~
 
-The state of row processor k (k = 0 to 3) is a diagonal value :math:`r_k` and
-twelve complex lane values :math:`R_{k,p}`, p = 0 to 11. Positions 0 to 3 are
-the columns of R in sorted order, and position 4 + i is column i of
+The state of row k of R (k = 0 to 7) is a diagonal value :math:`r_k` and
+sixteen complex lane values :math:`R_{k,p}`, p = 0 to 15. Positions 0 to 7
+are the columns of R in sorted order, and position 8 + i is column i of
 :math:`Q_1^H`. At the start of a matrix, :math:`r_k = \sigma_{perm[k]}` (the
 Q4.16 deviation read as a value with 16 fraction bits) when MMSE is enabled
 and zero otherwise, and every :math:`R_{k,p}` is zero.
 
-Rows i = 0 to 7 are processed in order. The input row x of row i has
-:math:`x_k = h_{i,perm[k]} \cdot 2^4` for k = 0 to 3, :math:`x_{4+i} =
-2^{16}` and zero elsewhere. It passes through processors k = 0, 1, 2, 3 in
-turn, and each processor hands on its output row x'. Processor k skips row i
-when :math:`i \ge N_a` or :math:`k \ge N_s`. A skipped row leaves the state
-unchanged, and the processor still computes the reciprocal below with
-:math:`x_k` taken as zero.
+Rows i = 0 to 7 of H are processed in order. The input row x of row i has
+:math:`x_k = h_{i,perm[k]} \cdot 2^4` for k = 0 to 7, :math:`x_{8+i} =
+2^{16}` and zero elsewhere. It passes through rows k = 0 to 7 of R in turn,
+and each hands on its output row x'. Row k skips row i of H when :math:`i
+\ge N_a` or :math:`k \ge N_s`. A skipped row leaves the state
+unchanged, and the reciprocal below is still computed with :math:`x_k`
+taken as zero.
 
-The diagonal cell of processor k computes, from :math:`r = r_k` and
+The diagonal cell of row k computes, from :math:`r = r_k` and
 :math:`x_k = (x_{re}, x_{im})`:
 
 1. :math:`v = r^2 + x_{re}^2 + x_{im}^2`, exact. If :math:`v = 0`, then
@@ -152,28 +153,50 @@ followed by saturation.
 =================  ========================================================
 Field              Value
 =================  ========================================================
-qh[k][i]           :math:`R_{k,4+i}`, saturated to 16 bits (Q1.14)
+qh[k][i]           :math:`R_{k,8+i}`, saturated to 16 bits (Q1.14)
 r_diag[k]          :math:`r_k`, saturated to 20 bits unsigned (Q6.14)
 r_off[p]           :math:`R_{k,j}` of pair p, saturated to 20 bits (Q5.14)
 inv_r[k]           the reciprocal from the diagonal cell at row 7
 perm[k]            the input stream at sorted position k
-subcarrier, bank   copied from the column 3 beat
-upload_last        copied from the column 3 beat
+subcarrier, bank   copied from the last column beat
+upload_last        copied from the last column beat
 end_only           0
 =================  ========================================================
 
-The pairs p = 0 to 5 are (k, j) = (0,1), (0,2), (0,3), (1,2), (1,3) and
-(2,3). For sorted positions :math:`k \ge N_s`, the Q^H row, r_diag and inv_r
-are zero, and every pair whose j is at or above :math:`N_s` is zero. The
+The off-diagonal entry :math:`R_{k,j}` (k < j) is pair p of the record.
+Pairs 0 to 5 are those of release 1.0, row by row in the four-stream
+triangle, and the pairs of columns 4 to 7 follow column by column, top row
+first, so :math:`p = j(j-1)/2 + k` for :math:`j \ge 4`. The order is listed
+in the following table, and the dispatch unit and the search engine use the
+same pair index.
+
+====  ========================================================================
+j     p of (0, j), (1, j), ..., (j − 1, j)
+====  ========================================================================
+1     0
+2     1, 3
+3     2, 4, 5
+4     6, 7, 8, 9
+5     10, 11, 12, 13, 14
+6     15, 16, 17, 18, 19, 20
+7     21, 22, 23, 24, 25, 26, 27
+====  ========================================================================
+
+For sorted positions :math:`k \ge N_s`, the Q^H row, r_diag and inv_r are
+zero, and every pair whose j is at or above :math:`N_s` is zero, so a record
+of at most four streams holds zero in pairs 6 to 27. The
 Q^H entries of antennas at or above :math:`N_a` are zero. An end token
 produces a result with end_only set, subcarrier, bank and upload_last
 copied, and every other field zero. Results and tokens leave in the order
 in which they were accepted.
 
-For unit-variance Rayleigh channels whose sorted R has a condition number of
-at most 10, with MMSE on or off, every Q^H and R entry lies within 2 LSB of a
-floating-point sorted QR of the same input, and the check fails above 3 LSB
-(float accuracy check of the unit testbench, ``make test``). The error grows
+For unit-variance Rayleigh channels of at most four streams whose sorted R
+has a condition number of at most 10, with MMSE on or off, every Q^H and R
+entry lies within 2 LSB of a floating-point sorted QR of the same input, and
+the check fails above 3 LSB (float accuracy check of the unit testbench,
+``make test``). The testbench also compares 8x8 matrices with a
+floating-point sorted QR and reports the largest difference without a
+limit. The error grows
 with the condition number and with the size of the R entries. For a
 near-singular channel the decomposition itself is ill-conditioned, so the
 entries can differ widely from the floating-point result while staying
@@ -184,9 +207,16 @@ Timing
 
 The beats of a matrix carry the same parameters, subcarrier, bank and
 upload_last. The parameters are stored from the column 0 beat, and every
-beat is masked with its own. ``req_ready_o`` is low while ``req_valid_i``
-is low, and the acceptance of a beat depends on its kind as listed in the
-following table.
+beat is masked with its own. A matrix has four columns when
+``params.n_streams`` is at most 4 and eight otherwise. The rules of this
+section up to the throughput figure are those of four-column matrices, and
+they are exactly those of release 1.0. A four-column matrix passes through
+four row processors, one per row k of R, in a systolic chain, and each
+processor keeps the state of five matrices at once, because the reciprocal
+square root in the diagonal cell takes longer than the interval between two
+rows. ``req_ready_o`` is low while ``req_valid_i`` is low, and the
+acceptance of a beat depends on its kind as listed in the following
+table.
 
 ============  ==============================================================
 Beat          Accepted when
@@ -242,3 +272,12 @@ cycle after that if nothing else is inside.
 With a full-rate input and ``rsp_ready_i`` held high, 1,024 matrices take
 24,702 cycles from the first accepted beat to the last result, against the
 required 25,600 (throughput run of the unit testbench, ``make test``).
+
+Eight-column matrices share the order queue and the result entries with
+four-column matrices, and results of both sizes leave in the order in which
+their matrices were accepted. The column 7 beat of an eight-column matrix
+takes an order queue entry as the column 3 beat of a four-column matrix
+does. With a full-rate input of eight-column matrices and ``rsp_ready_i``
+held high the unit sustains one matrix every 50 cycles, so 1,024 matrices
+take at most 51,200 cycles, eight symbol periods, from the first accepted
+beat to the last result.

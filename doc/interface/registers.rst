@@ -67,6 +67,7 @@ Offset   Name              Access  Reset        Description
 0x000    ID                RO      0x53495453   block identifier
 0x004    VERSION           RO      0x00010000   major version [31:16], minor [15:0], release 1.0
 0x008    PARAMS            RO      see below    build configuration
+0x034    PARAMS2           RO      0x00000088   largest stream and antenna counts
 0x010    STATUS            RO      0x00000000   descriptor state
 0x014    IRQ_STATUS        W1C     0x00000000   interrupt sources
 0x018    IRQ_ENABLE        RW      0x00000000   interrupt enables
@@ -87,6 +88,11 @@ Offset   Name              Access  Reset        Description
 0x064    CAP               RW      0x0000FFFF   passes per vector
 0x068    POOL              RW      0x00019000   passes per symbol
 0x080    LABEL_I_0 to 20   RW      0x00000000   I-axis label table, 21 words
+0x0E0    MOD_HI            RW      0x00000000   modulation of streams 4 to 7
+0x0E4    SIGMA2_4          RW      0x00000000   noise variance of stream 4
+0x0E8    SIGMA2_5          RW      0x00000000   noise variance of stream 5
+0x0EC    SIGMA2_6          RW      0x00000000   noise variance of stream 6
+0x0F0    SIGMA2_7          RW      0x00000000   noise variance of stream 7
 0x100    LABEL_Q_0 to 20   RW      0x00000000   Q-axis label table, 21 words
 0x200    COUNTER_0 to 15   RO      see below    event counters, 16 words
 =======  ================  ======  ===========  ==================================
@@ -94,6 +100,11 @@ Offset   Name              Access  Reset        Description
 Word w of a label table (offset 0x080 + 4w or 0x100 + 4w) holds bits
 32w + 31 to 32w of the 642-bit table, so word 20 holds only bits 641 and 640
 in its bits 1:0. Counter i is at offset 0x200 + 4i.
+
+PARAMS2 and the registers of streams 4 to 7 were added for eight streams.
+They sit at offsets that release 1.0 leaves unmapped, so every register of
+release 1.0 keeps its offset and format, and the offsets 0x00C, 0x030,
+0x03C, 0x06C, 0x07C, 0x0D4 and 0x0FC stay unmapped.
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -107,6 +118,8 @@ Register        Bits    Field        Meaning
 PARAMS          7:0     ENGINES      number of search engines
 PARAMS          15:8    CONTEXTS     contexts per engine
 PARAMS          31:16   SUBCARRIERS  largest vector count N_vec
+PARAMS2         3:0     STREAMS      largest stream count N_s
+PARAMS2         7:4     ANTENNAS     largest antenna count
 STATUS          0       PENDING      a derived descriptor is pending
 STATUS          1       APPLIED      a descriptor was applied since reset
 STATUS          2       SLOT         applied slot written by the last apply
@@ -122,7 +135,8 @@ COUNTER_CLEAR   0       CLEAR        1 clears every counter
 ==============  ======  ===========  =========================================
 
 PARAMS reads 0x04000410 in the default build (16 engines, 4 contexts, 1,024
-subcarriers) and 0x00400402 in the reduced build. The bank states are coded
+subcarriers) and 0x00400402 in the reduced build. PARAMS2 reads 0x00000088
+(8 streams, 8 antennas) in both builds. The bank states are coded
 as free 0, loading 1, loaded 2, active 3 and draining 4. BANK shows the live
 state of the channel memory, which after reset is both banks free with
 bank 1 active.
@@ -133,7 +147,7 @@ Reserved codes are accepted by the write and rejected by the commit check.
 ==========  ======  ===========  ============================================
 Register    Bits    Field        Meaning
 ==========  ======  ===========  ============================================
-CFG         2:0     STREAMS      stream count N_s, 1 to 4
+CFG         3:0     STREAMS      stream count N_s, 1 to 8
 CFG         7:4     ANTENNAS     antenna count, 1 to 8
 CFG         8       MMSE         MMSE-augmented QR decomposition
 CFG         9       SOFT         soft output (0 is hard output)
@@ -144,6 +158,10 @@ MOD         2:0     MOD0         modulation code of stream 0
 MOD         6:4     MOD1         modulation code of stream 1
 MOD         10:8    MOD2         modulation code of stream 2
 MOD         14:12   MOD3         modulation code of stream 3
+MOD_HI      2:0     MOD4         modulation code of stream 4
+MOD_HI      6:4     MOD5         modulation code of stream 5
+MOD_HI      10:8    MOD6         modulation code of stream 6
+MOD_HI      14:12   MOD7         modulation code of stream 7
 SIGMA2_k    19:0    SIGMA2       noise variance σ²_k, unsigned Q4.16
 LLR         15:0    SCALE        LLR scale, unsigned Q8.8
 LLR         22:16   CLIP         LLR clip, 1 to 127
@@ -155,14 +173,14 @@ POOL        23:0    POOL         passes per symbol
 ==========  ======  ===========  ============================================
 
 The modulation codes are those of the constellation table, 0 (BPSK) to 6
-(4096-QAM). Code 7 is reserved.
+(4096-QAM). Code 7 is reserved. SIGMA2_k stands for SIGMA2_0 to SIGMA2_7.
 
 The budget fields reset to the pooled policy with a pool of 102,400 passes
 and a cap of 65,535 passes. The pool is the number of passes that the 16
 engines can issue in one symbol period of 6,400 cycles at one pass per engine
 and cycle, so the default pool never limits a symbol below the engines'
 capacity at the throughput target, and it exceeds the largest first-leaf
-reserve (8 levels × 1,024 vectors = 8,192 passes). The cap is the largest
+reserve (16 levels × 1,024 vectors = 16,384 passes). The cap is the largest
 value of the field, so that a descriptor with the default budget passes the
 commit check for any stream count.
 
@@ -173,7 +191,8 @@ A write to COMMIT commits the shadow registers, with the apply index and the
 new-channel flag taken from the written data. The commit is checked in the
 cycle after the setup cycle. The checks are made in the order of the
 following table, and the first that fails sets its status code. A used
-stream is a stream k below the stream count.
+stream is a stream k below the stream count. Code 10 was added for eight
+streams and is checked after code 4.
 
 ====  ==========  ===========================================================
 Code  Name        Commit fails if
@@ -181,9 +200,11 @@ Code  Name        Commit fails if
 0     OK          (no check failed)
 1     STROBE      PSTRB[2:0] of the commit write is not all set
 2     PENDING     a descriptor is already pending
-3     SHAPE       streams is 0 or above 4, antennas is 0 or above 8, or
+3     SHAPE       streams is 0 or above 8, antennas is 0 or above 8, or
                   streams is above antennas
 4     MODULATION  a used stream has modulation code 7
+10    WIDE_MOD    streams is above 4 and a used stream has a modulation
+                  code above 3 (above 64-QAM)
 5     NOISE       SOFT or MMSE is set and a used stream has σ² = 0
 6     TIMING      D < 160, C < 4, N_vec = 0 or N_vec above SUBCARRIERS
 7     CLIP        the clip is 0
@@ -244,14 +265,14 @@ Two divisions by zero are defined. A stream with σ²_k = 0 gets
 gets :math:`clip_k = 2^{40} - 1`. Apart from these, only m_k can saturate,
 because σ_k is at most :math:`2^{18}` and clip_k is below :math:`2^{39}`.
 
-The four streams are derived in parallel by four units. Each unit has a
+The eight streams are derived in parallel by eight units. Each unit has a
 restoring divider that produces one quotient bit per cycle and a square-root
 unit that produces one root bit per cycle. The divider has a 40-bit
 dividend. The multiplier takes 40 divider cycles and one rounding cycle, and
 the clip radius takes another 40 and one, while the square root runs beside
 the first division. The derivation therefore takes 82 cycles whatever the
-values, from the edge that ends cycle s + 2 to the edge that ends cycle
-s + 84.
+values and the stream count, from the edge that ends cycle s + 2 to the
+edge that ends cycle s + 84.
 
 Applied descriptors
 ~~~~~~~~~~~~~~~~~~~

@@ -2,7 +2,8 @@ Tree search (sit_tse)
 ---------------------
 
 Each search engine runs a depth-first single-tree search with Schnorr-Euchner
-enumeration for up to four vectors at a time, one per context. The contexts
+enumeration of up to 16 levels for up to four vectors at a time, one per
+context. The contexts
 share a four-stage pass pipeline and take turns, so the engine completes one
 pass per cycle and each context one pass every four cycles. In hard mode the
 engine returns the leaf of smallest metric. In soft mode (``soft_en`` of the
@@ -49,8 +50,8 @@ res_o             res_t    out        result beat
 Tree and metric
 ~~~~~~~~~~~~~~~
 
-The tree has :math:`L` = ``n_levels`` :math:`= 2 N_s` levels, numbered 0 to
-:math:`L-1`. Level :math:`2k+1` is the I axis and level :math:`2k` the Q axis
+The tree has :math:`L` = ``n_levels`` :math:`= 2 N_s` levels, 2 to 16,
+numbered 0 to :math:`L-1`. Level :math:`2k+1` is the I axis and level :math:`2k` the Q axis
 of sorted stream k, and :math:`k(l) = \lfloor l/2 \rfloor` is the stream of
 level l. The search starts above level :math:`L-1` and ends at level 0,
 whose nodes are the leaves.
@@ -82,15 +83,8 @@ have 20 fraction bits.
 A node at level j with point :math:`s_j` passes to its children the parent's
 vector with every level m of a lower stream, :math:`k(m) < k(j)`, updated.
 Levels of the same or a higher stream are copied unchanged. The pair index
-p of streams :math:`(k(m), k(j))` is listed in the following table.
-
-========  =====  =====  =====  =====  =====  =====
-Pair      (0,1)  (0,2)  (0,3)  (1,2)  (1,3)  (2,3)
-========  =====  =====  =====  =====  =====  =====
-p         0      1      2      3      4      5
-========  =====  =====  =====  =====  =====  =====
-
-With a taken from ``a[p]`` (16 fraction bits) and ã from
+p of streams :math:`(k(m), k(j))` is that of the R record (Sorted MMSE QR
+decomposition, section Result record). With a taken from ``a[p]`` (16 fraction bits) and ã from
 ``a_norm[p]`` (10 fraction bits), index 0 being the real and index 1 the
 imaginary part, the coefficients u (for z) and v (for c) are given in the
 following table.
@@ -116,8 +110,20 @@ point index i at level m is the :math:`p_m`-bit label of point i in the table
 of the context's descriptor slot (``labels_i[tag.desc_slot]``), taken from
 ``label_i`` for an odd m (I axis) and from ``label_q`` for an even m (Q
 axis), as described under Bit labels. It is zero for :math:`p_m = 0`. The
-tree has 48 bits (m, j), level m from 0 to 7 and bit j from 0 to 5 of the
-level's label. Bit (m, j) exists when :math:`m < L` and :math:`j < p_m`.
+tree has 48 bits (m, j), where j is bit j of the label of level m. Two
+mappings of the 48 bits are used, as listed in the following table. Bit
+(m, j) exists when :math:`m < L` and :math:`j < p_m`. The commit check
+keeps every used stream at or below 64-QAM when L is above 8, so every
+label bit of a tree has its (m, j).
+
+==========  ===========  ===========  ==========================
+Levels L    Level m      Bit j        Flat index of (m, j)
+==========  ===========  ===========  ==========================
+2 to 8      0 to 7       0 to 5       6m + j
+10 to 16    0 to 15      0 to 2       3m + j
+==========  ===========  ===========  ==========================
+
+The flat index is the place of the metric among the 48 of a context.
 
 Enumeration
 ~~~~~~~~~~~
@@ -402,18 +408,23 @@ newer result on the port would keep the older one behind it from the
 oldest-first arbiter of the LLR unit.
 
 The result head fields are listed in the following table. Every beat carries
-the same head, and ``beat`` counts 0 to 3. Beat j carries the
-counter-hypothesis metrics of sorted stream j in ``cbar``, entry b being
+the same head, and ``beat`` counts 0 to 3. Beat j carries counter-hypothesis
+metrics in ``cbar`` as held when the beat is offered. For L up to 8 it
+carries those of sorted stream j, entry b being
 :math:`\bar\lambda[2j+1][b]` for b < 6 (I axis) and
-:math:`\bar\lambda[2j][b-6]` for :math:`6 \le b < 12` (Q axis), as held
-when the beat is offered. In hard mode ``cbar`` is zero.
+:math:`\bar\lambda[2j][b-6]` for :math:`6 \le b < 12` (Q axis). For L
+above 8 it carries those of sorted streams 2j and 2j + 1. Entries 6h to
+6h + 5 belong to stream :math:`k = 2j + h` (h = 0 or 1), entry 6h + b being
+:math:`\bar\lambda[2k+1][b]` for b < 3 (I axis) and entry 6h + 3 + b being
+:math:`\bar\lambda[2k][b]` for b < 3 (Q axis). In hard mode ``cbar`` is
+zero.
 
 ===============  ===========================================================
 Field            Value
 ===============  ===========================================================
 tag, perm        copied from the load
-ml_idx           point index per level of the best leaf, zero above L − 1
-                 and zero without a leaf
+ml_idx           point index per level of the best leaf (16 levels), zero
+                 above L − 1 and zero without a leaf
 lambda_ml        radius λ, PED_MAX without a leaf
 passes           pass count
 no_leaf          no leaf was recorded
