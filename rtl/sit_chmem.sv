@@ -8,35 +8,37 @@ module sit_chmem
     parameter sit_cfg_t CFG  = SIT_CFG_DEFAULT,
     parameter type      wr_t = sit_qrd_rsp_t
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       wr_valid_i,
-    output logic                       wr_ready_o,
-    input  wr_t                        wr_i,
-    input  logic                       qh_rd_en_i,
-    input  logic                       qh_rd_bank_i,
-    input  logic        [    SC_W-1:0] qh_rd_sc_i,
-    input  logic        [         1:0] qh_rd_row_i,
-    output logic        [S_DATA_W-1:0] qh_rd_data_o,
-    output logic                       qh_rd_sc_valid_o,
-    input  logic                       rrec_rd_en_i,
-    input  logic                       rrec_rd_bank_i,
-    input  logic        [    SC_W-1:0] rrec_rd_sc_i,
-    output sit_rrec_t                  rrec_rd_data_o,
-    output logic                       rrec_rd_sc_valid_o,
-    input  logic                       upload_start_i,
-    output logic                       target_bank_o,
-    output sit_bank_e                  target_state_o,
-    input  logic                       flip_i,
-    output logic                       active_bank_o,
-    output logic                       active_complete_o,
-    output logic                       wr_busy_o,
-    output sit_bank_e   [         1:0] bank_state_o,
-    input  logic                       vec_inc_valid_i,
-    input  logic                       vec_inc_bank_i,
-    input  logic                       vec_dec_valid_i,
-    input  logic                       vec_dec_bank_i,
-    output sit_events_t                events_o
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         wr_valid_i,
+    output logic                         wr_ready_o,
+    input  wr_t                          wr_i,
+    input  logic                         qh_rd_en_i,
+    input  logic                         qh_rd_bank_i,
+    input  logic        [      SC_W-1:0] qh_rd_sc_i,
+    input  logic        [           1:0] qh_rd_row_i,
+    output logic        [2*S_DATA_W-1:0] qh_rd_data_o,
+    output logic                         qh_rd_sc_valid_o,
+    input  logic                         rrec_rd_en_i,
+    input  logic                         rrec_rd_bank_i,
+    input  logic        [      SC_W-1:0] rrec_rd_sc_i,
+    output sit_rrec_t                    rrec_rd_data_o,
+    output logic                         rrec_rd_sc_valid_o,
+    input  logic                         upload_start_i,
+    input  sit_shape_t                   upload_shape_i,
+    output sit_shape_t                   active_shape_o,
+    output logic                         target_bank_o,
+    output sit_bank_e                    target_state_o,
+    input  logic                         flip_i,
+    output logic                         active_bank_o,
+    output logic                         active_complete_o,
+    output logic                         wr_busy_o,
+    output sit_bank_e   [           1:0] bank_state_o,
+    input  logic                         vec_inc_valid_i,
+    input  logic                         vec_inc_bank_i,
+    input  logic                         vec_dec_valid_i,
+    input  logic                         vec_dec_bank_i,
+    output sit_events_t                  events_o
 );
 
   // ==========================================================================
@@ -45,11 +47,15 @@ module sit_chmem
 
   localparam int unsigned SUBCARRIERS = CFG.NUM_SUBCARRIERS;
   localparam int unsigned SC_ADDR_W = $clog2(SUBCARRIERS);
-  localparam int unsigned QH_DEPTH = SUBCARRIERS * STREAMS;
+  localparam int unsigned ROWS_PER_WORD = 2;
+  localparam int unsigned PAIRS = STREAMS / ROWS_PER_WORD;
+  localparam int unsigned PAIR_W = $clog2(PAIRS);
+  localparam int unsigned QH_WORD_W = ROWS_PER_WORD * S_DATA_W;
+  localparam int unsigned QH_DEPTH = SUBCARRIERS * PAIRS;
   localparam int unsigned QH_ADDR_W = $clog2(QH_DEPTH);
   localparam int unsigned RREC_W = $bits(sit_rrec_t);
   localparam int unsigned COUNT_W = 16;
-  localparam int unsigned ROW_LAST = STREAMS - 1;
+  localparam int unsigned PAIR_LAST = PAIRS - 1;
 
   // ==========================================================================
   // Write sequencer
@@ -57,36 +63,36 @@ module sit_chmem
 
   // The end_only bit of a stored result is always clear
   /* verilator lint_off UNUSEDSIGNAL */
-  wr_t             write_buffer;
+  wr_t               write_buffer;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            write_busy;
-  logic [     1:0] write_row;
-  logic            write_take;
-  logic            token_take;
-  logic            write_done;
-  logic [SC_W-1:0] write_sc;
-  logic            write_bank;
+  logic              write_busy;
+  logic [PAIR_W-1:0] write_pair;
+  logic              write_take;
+  logic              token_take;
+  logic              write_done;
+  logic [  SC_W-1:0] write_sc;
+  logic              write_bank;
 
   assign wr_ready_o = !write_busy;
   assign wr_busy_o  = write_busy;
   assign write_take = wr_valid_i && wr_ready_o && !wr_i.end_only;
   assign token_take = wr_valid_i && wr_ready_o && wr_i.end_only;
-  assign write_done = write_busy && (write_row == 2'(ROW_LAST));
+  assign write_done = write_busy && (write_pair == PAIR_W'(PAIR_LAST));
   assign write_sc   = write_buffer.subcarrier;
   assign write_bank = write_buffer.bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_busy <= 1'b0;
-      write_row  <= '0;
+      write_pair <= '0;
     end else begin
       if (write_take) begin
         write_busy <= 1'b1;
-        write_row  <= '0;
+        write_pair <= '0;
       end else if (write_done) begin
         write_busy <= 1'b0;
       end else if (write_busy) begin
-        write_row <= write_row + 1'b1;
+        write_pair <= write_pair + 1'b1;
       end
     end
   end
@@ -100,20 +106,22 @@ module sit_chmem
   // Bank control
   // ==========================================================================
 
-  sit_bank_e [1:0]                  state;
-  logic                             active;
-  logic      [1:0]                  complete;
-  logic      [1:0][SUBCARRIERS-1:0] sc_valid;
-  logic      [1:0][    COUNT_W-1:0] outstanding;
-  logic                             target;
-  logic      [1:0]                  end_seen;
-  logic      [1:0]                  drained;
+  sit_bank_e  [1:0]                  state;
+  sit_shape_t [1:0]                  shape;
+  logic                              active;
+  logic       [1:0]                  complete;
+  logic       [1:0][SUBCARRIERS-1:0] sc_valid;
+  logic       [1:0][    COUNT_W-1:0] outstanding;
+  logic                              target;
+  logic       [1:0]                  end_seen;
+  logic       [1:0]                  drained;
 
   assign target            = !active;
   assign target_bank_o     = target;
   assign target_state_o    = state[target];
   assign active_bank_o     = active;
   assign active_complete_o = complete[active];
+  assign active_shape_o    = shape[active];
   assign bank_state_o      = state;
   assign events_o          = '0;
 
@@ -150,6 +158,15 @@ module sit_chmem
         end
       end
       if (flip_i) active <= target;
+    end
+  end
+
+  // Stream and antenna counts of each bank's upload
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shape <= '0;
+    end else if (upload_start_i) begin
+      shape[target] <= upload_shape_i;
     end
   end
 
@@ -190,35 +207,36 @@ module sit_chmem
   // Storage
   // ==========================================================================
 
-  logic [          1:0]               qh_write;
-  logic [          1:0]               qh_read;
-  logic [          1:0]               rrec_write;
-  logic [          1:0]               rrec_read;
-  logic [          1:0][S_DATA_W-1:0] qh_data;
-  logic [          1:0][  RREC_W-1:0] rrec_data;
-  logic [QH_ADDR_W-1:0]               qh_write_addr;
-  logic [QH_ADDR_W-1:0]               qh_read_addr;
-  logic                               qh_read_bank_q;
-  logic                               rrec_read_bank_q;
+  logic [          1:0]                qh_write;
+  logic [          1:0]                qh_read;
+  logic [          1:0]                rrec_write;
+  logic [          1:0]                rrec_read;
+  logic [          1:0][QH_WORD_W-1:0] qh_data;
+  logic [          1:0][   RREC_W-1:0] rrec_data;
+  logic [QH_ADDR_W-1:0]                qh_write_addr;
+  logic [QH_ADDR_W-1:0]                qh_read_addr;
+  logic                                qh_read_bank_q;
+  logic                                rrec_read_bank_q;
 
-  assign qh_write_addr = {SC_ADDR_W'(write_sc), write_row};
+  assign qh_write_addr = {SC_ADDR_W'(write_sc), write_pair};
   assign qh_read_addr  = {SC_ADDR_W'(qh_rd_sc_i), qh_rd_row_i};
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     assign qh_write[bank]   = write_busy && (write_bank == 1'(bank));
     assign qh_read[bank]    = qh_rd_en_i && (qh_rd_bank_i == 1'(bank));
-    assign rrec_write[bank] = qh_write[bank] && (write_row == '0);
+    assign rrec_write[bank] = qh_write[bank] && (write_pair == '0);
     assign rrec_read[bank]  = rrec_rd_en_i && (rrec_rd_bank_i == 1'(bank));
 
+    // Rows 2p and 2p+1 share a word, the even row in the low half
     sit_ram_sp #(
         .DEPTH(QH_DEPTH),
-        .WIDTH(S_DATA_W)
+        .WIDTH(QH_WORD_W)
     ) u_qh_ram (
         .clk  (clk),
         .en   (qh_write[bank] || qh_read[bank]),
         .we   (qh_write[bank]),
         .addr (qh_write[bank] ? qh_write_addr : qh_read_addr),
-        .wdata(write_buffer.qh[write_row]),
+        .wdata(write_buffer.qh[ROWS_PER_WORD*write_pair+:ROWS_PER_WORD]),
         .rdata(qh_data[bank])
     );
 
