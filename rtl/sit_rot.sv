@@ -8,20 +8,20 @@ module sit_rot
     parameter type req_t = sit_vec_req_t,
     parameter type rsp_t = sit_rvec_t
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic                req_valid_i,
-    output logic                req_ready_o,
-    input  req_t                req_i,
-    output logic                qh_rd_en_o,
-    output logic                qh_rd_bank_o,
-    output logic [    SC_W-1:0] qh_rd_sc_o,
-    output logic [         1:0] qh_rd_row_o,
-    input  logic [S_DATA_W-1:0] qh_rd_data_i,
-    input  logic                qh_rd_sc_valid_i,
-    output logic                rsp_valid_o,
-    input  logic                rsp_ready_i,
-    output rsp_t                rsp_o
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  req_valid_i,
+    output logic                  req_ready_o,
+    input  req_t                  req_i,
+    output logic                  qh_rd_en_o,
+    output logic                  qh_rd_bank_o,
+    output logic [      SC_W-1:0] qh_rd_sc_o,
+    output logic [           1:0] qh_rd_row_o,
+    input  logic [2*S_DATA_W-1:0] qh_rd_data_i,
+    input  logic                  qh_rd_sc_valid_i,
+    output logic                  rsp_valid_o,
+    input  logic                  rsp_ready_i,
+    output rsp_t                  rsp_o
 );
 
   // ==========================================================================
@@ -39,7 +39,10 @@ module sit_rot
   localparam int unsigned SUM_W = PART_W + 3;
   localparam int unsigned SHIFT = QH_FRAC + IN_FRAC - Z_FRAC;
   localparam int unsigned ROUNDED_W = SUM_W - SHIFT + 1;
-  localparam int unsigned ROW_LAST = STREAMS - 1;
+  localparam int unsigned LANES = 2;
+  localparam int unsigned PAIRS = STREAMS / LANES;
+  localparam int unsigned PAIR_W = $clog2(PAIRS);
+  localparam int unsigned PAIR_LAST = PAIRS - 1;
 
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -47,6 +50,15 @@ module sit_rot
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [Z_W-1:0] z_t;
   typedef logic [ANTENNAS-1:0][1:0][SAMPLE_W-1:0] samples_t;
+  typedef logic [LANES-1:0][1:0][Z_W-1:0] pair_result_t;
+
+  // Fields of an accepted vector that the reads need
+  typedef struct packed {
+    samples_t        y;
+    logic            bank;
+    logic [SC_W-1:0] subcarrier;
+    logic            bad;
+  } issue_t;
 
   localparam int unsigned WIDE_W = ((ROUNDED_W > Z_W) ? ROUNDED_W : Z_W) + 1;
   localparam logic signed [SUM_W:0] BIAS_POS = (SUM_W + 1)'(1 << (SHIFT - 1));
@@ -70,43 +82,41 @@ module sit_rot
   // Issue stage
   // ==========================================================================
 
-  logic                   vec_valid;
-  samples_t               vec_y;
-  logic                   vec_bank;
-  logic     [   SC_W-1:0] vec_sc;
-  logic                   vec_bad;
-  logic     [        1:0] vec_row;
-  logic                   take;
-  logic                   push;
-  logic     [COUNT_W-1:0] in_flight;
-  logic     [COUNT_W-1:0] out_count;
+  logic                 vec_valid;
+  issue_t               vec;
+  logic   [ PAIR_W-1:0] vec_pair;
+  logic                 take;
+  logic                 push;
+  logic   [COUNT_W-1:0] in_flight;
+  logic   [COUNT_W-1:0] out_count;
 
-  assign req_ready_o = (!vec_valid || (vec_row == 2'(ROW_LAST)))
+  assign req_ready_o = (!vec_valid || (vec_pair == PAIR_W'(PAIR_LAST)))
       && ((in_flight + out_count) < COUNT_W'(OUT_DEPTH));
   assign take = req_valid_i && req_ready_o;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vec_valid <= 1'b0;
-      vec_row   <= '0;
+      vec_pair  <= '0;
     end else begin
       if (take) begin
         vec_valid <= 1'b1;
-        vec_row   <= '0;
+        vec_pair  <= '0;
       end else if (vec_valid) begin
-        vec_valid <= (vec_row != 2'(ROW_LAST));
-        vec_row   <= vec_row + 1'b1;
+        vec_valid <= (vec_pair != PAIR_W'(PAIR_LAST));
+        vec_pair  <= vec_pair + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take) begin
-      vec_y    <= req_i.y;
-      vec_bank <= req_i.tag.bank;
-      vec_sc   <= req_i.tag.vec_idx;
-      vec_bad  <= req_i.tag.chan_bad;
-    end
+    if (take)
+      vec <= '{
+          y: req_i.y,
+          bank: req_i.tag.bank,
+          subcarrier: req_i.tag.vec_idx,
+          bad: req_i.tag.chan_bad
+      };
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -123,29 +133,29 @@ module sit_rot
     end
   end
 
-  assign qh_rd_en_o   = vec_valid && !vec_bad;
-  assign qh_rd_bank_o = vec_bank;
-  assign qh_rd_sc_o   = vec_sc;
-  assign qh_rd_row_o  = vec_row;
+  assign qh_rd_en_o   = vec_valid && !vec.bad;
+  assign qh_rd_bank_o = vec.bank;
+  assign qh_rd_sc_o   = vec.subcarrier;
+  assign qh_rd_row_o  = vec_pair;
 
   // ==========================================================================
   // Read data stages
   // ==========================================================================
 
-  logic           read_valid;
-  logic     [1:0] read_row;
-  logic           read_bad;
-  samples_t       read_y;
-  logic           row_zero;
-  logic           vec_invalid;
+  logic                  read_valid;
+  logic     [PAIR_W-1:0] read_pair;
+  logic                  read_bad;
+  samples_t              read_y;
+  logic                  row_zero;
+  logic                  vec_invalid;
 
-  logic           data_valid;
-  logic     [1:0] data_row;
-  logic           data_zero;
-  samples_t       data_y;
-  samples_t       data_q;
+  logic                  data_valid;
+  logic     [PAIR_W-1:0] data_pair;
+  logic                  data_zero;
+  samples_t              data_y;
+  samples_t [ LANES-1:0] data_q;
 
-  assign row_zero = read_bad || ((read_row == '0) ? !qh_rd_sc_valid_i : vec_invalid);
+  assign row_zero = read_bad || ((read_pair == '0) ? !qh_rd_sc_valid_i : vec_invalid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,15 +165,15 @@ module sit_rot
     end else begin
       read_valid <= vec_valid;
       data_valid <= read_valid;
-      if (read_valid && (read_row == '0)) vec_invalid <= !read_bad && !qh_rd_sc_valid_i;
+      if (read_valid && (read_pair == '0)) vec_invalid <= !read_bad && !qh_rd_sc_valid_i;
     end
   end
 
   always_ff @(posedge clk) begin
-    read_row  <= vec_row;
-    read_bad  <= vec_bad;
-    read_y    <= vec_y;
-    data_row  <= read_row;
+    read_pair <= vec_pair;
+    read_bad  <= vec.bad;
+    read_y    <= vec.y;
+    data_pair <= read_pair;
     data_zero <= row_zero;
     data_y    <= read_y;
     data_q    <= qh_rd_data_i;
@@ -173,64 +183,76 @@ module sit_rot
   // Multiply and sum
   // ==========================================================================
 
-  logic [ANTENNAS-1:0][      3:0][PROD_W-1:0] product;
-  logic                                       product_valid;
-  logic [         1:0]                        product_row;
-  logic                                       product_zero;
+  logic                                  product_valid;
+  logic         [PAIR_W-1:0]             product_pair;
+  logic                                  product_zero;
+  logic                                  part_valid;
+  logic         [PAIR_W-1:0]             part_pair;
+  logic                                  part_zero;
+  logic         [       2:0]             tree_valid;
+  logic         [       2:0][PAIR_W-1:0] tree_pair;
+  logic         [       2:0]             tree_zero;
+  pair_result_t                          row_result;
+  logic                                  row_is_zero;
 
-  logic [ANTENNAS-1:0][      1:0][PART_W-1:0] part;
-  logic                                       part_valid;
-  logic [         1:0]                        part_row;
-  logic                                       part_zero;
+  // Lane 0 takes the even row of the pair, lane 1 the odd row
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [ANTENNAS-1:0][      3:0][PROD_W-1:0] product;
+    logic [ANTENNAS-1:0][      1:0][PART_W-1:0] part;
+    logic [         3:0][      1:0][SUM4_W-1:0] sum4;
+    logic [         1:0][      1:0][SUM2_W-1:0] sum2;
+    logic [         1:0][SUM_W-1:0]             sum1;
 
-  logic [         3:0][      1:0][SUM4_W-1:0] sum4;
-  logic [         1:0][      1:0][SUM2_W-1:0] sum2;
-  logic [         1:0][SUM_W-1:0]             sum1;
-  logic [         2:0]                        tree_valid;
-  logic [         2:0][      1:0]             tree_row;
-  logic [         2:0]                        tree_zero;
-
-  // Four real products per entry
-  always_ff @(posedge clk) begin
-    for (int ant = 0; ant < ANTENNAS; ant++) begin
-      product[ant][0] <= sample_t'(data_q[ant][0]) * sample_t'(data_y[ant][0]);
-      product[ant][1] <= sample_t'(data_q[ant][1]) * sample_t'(data_y[ant][1]);
-      product[ant][2] <= sample_t'(data_q[ant][0]) * sample_t'(data_y[ant][1]);
-      product[ant][3] <= sample_t'(data_q[ant][1]) * sample_t'(data_y[ant][0]);
+    // Four real products per entry
+    always_ff @(posedge clk) begin
+      for (int ant = 0; ant < ANTENNAS; ant++) begin
+        product[ant][0] <= sample_t'(data_q[lane][ant][0]) * sample_t'(data_y[ant][0]);
+        product[ant][1] <= sample_t'(data_q[lane][ant][1]) * sample_t'(data_y[ant][1]);
+        product[ant][2] <= sample_t'(data_q[lane][ant][0]) * sample_t'(data_y[ant][1]);
+        product[ant][3] <= sample_t'(data_q[lane][ant][1]) * sample_t'(data_y[ant][0]);
+      end
     end
-    product_row  <= data_row;
+
+    // Real and imaginary parts
+    always_ff @(posedge clk) begin
+      for (int ant = 0; ant < ANTENNAS; ant++) begin
+        part[ant][0] <= part_t'(prod_t'(product[ant][0])) - part_t'(prod_t'(product[ant][1]));
+        part[ant][1] <= part_t'(prod_t'(product[ant][2])) + part_t'(prod_t'(product[ant][3]));
+      end
+    end
+
+    // Adder tree, one level per stage
+    always_ff @(posedge clk) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        for (int axis = 0; axis < 2; axis++) begin
+          sum4[pair][axis] <= SUM4_W'($signed(part[2*pair][axis])) +
+              SUM4_W'($signed(part[2*pair+1][axis]));
+        end
+      end
+      for (int pair = 0; pair < 2; pair++) begin
+        for (int axis = 0; axis < 2; axis++) begin
+          sum2[pair][axis] <= SUM2_W'($signed(sum4[2*pair][axis])) +
+              SUM2_W'($signed(sum4[2*pair+1][axis]));
+        end
+      end
+      for (int axis = 0; axis < 2; axis++) begin
+        sum1[axis] <= SUM_W'($signed(sum2[0][axis])) + SUM_W'($signed(sum2[1][axis]));
+      end
+    end
+
+    for (genvar axis = 0; axis < 2; axis++) begin : g_round
+      assign row_result[lane][axis] = row_is_zero ? '0 : round_sat(sum_t'(sum1[axis]));
+    end
+  end
+
+  // Pair index and zero flag beside the data
+  always_ff @(posedge clk) begin
+    product_pair <= data_pair;
     product_zero <= data_zero;
-  end
-
-  // Real and imaginary parts
-  always_ff @(posedge clk) begin
-    for (int ant = 0; ant < ANTENNAS; ant++) begin
-      part[ant][0] <= part_t'(prod_t'(product[ant][0])) - part_t'(prod_t'(product[ant][1]));
-      part[ant][1] <= part_t'(prod_t'(product[ant][2])) + part_t'(prod_t'(product[ant][3]));
-    end
-    part_row  <= product_row;
-    part_zero <= product_zero;
-  end
-
-  // Adder tree, one level per stage
-  always_ff @(posedge clk) begin
-    for (int pair = 0; pair < 4; pair++) begin
-      for (int axis = 0; axis < 2; axis++) begin
-        sum4[pair][axis] <= SUM4_W'($signed(part[2*pair][axis])) +
-            SUM4_W'($signed(part[2*pair+1][axis]));
-      end
-    end
-    for (int pair = 0; pair < 2; pair++) begin
-      for (int axis = 0; axis < 2; axis++) begin
-        sum2[pair][axis] <= SUM2_W'($signed(sum4[2*pair][axis])) +
-            SUM2_W'($signed(sum4[2*pair+1][axis]));
-      end
-    end
-    for (int axis = 0; axis < 2; axis++) begin
-      sum1[axis] <= SUM_W'($signed(sum2[0][axis])) + SUM_W'($signed(sum2[1][axis]));
-    end
-    tree_row  <= {tree_row[1:0], part_row};
-    tree_zero <= {tree_zero[1:0], part_zero};
+    part_pair    <= product_pair;
+    part_zero    <= product_zero;
+    tree_pair    <= {tree_pair[1:0], part_pair};
+    tree_zero    <= {tree_zero[1:0], part_zero};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,41 +271,41 @@ module sit_rot
   // Rounding and collection
   // ==========================================================================
 
-  logic     [        1:0][Z_W-1:0]          row_result;
-  logic     [STREAMS-2:0][    1:0][Z_W-1:0] collected;
-  logic                                     collected_bad;
-  logic                                     row_valid;
-  logic     [        1:0]                   row_index;
-  logic                                     row_is_zero;
-  sit_tag_t                                 out_tag;
-  logic                                     tag_valid;
-  rsp_t                                     result;
-  logic                                     tag_room;
-  logic                                     out_room;
-  logic     [COUNT_W-1:0]                   tag_count;
-  logic     [  RSP_W-1:0]                   out_data;
+  pair_result_t [  PAIRS-2:0] collected;
+  logic                       collected_bad;
+  logic                       row_valid;
+  logic         [ PAIR_W-1:0] pair_index;
+  sit_tag_t                   out_tag;
+  logic                       tag_valid;
+  rsp_t                       result;
+  logic                       tag_room;
+  logic                       out_room;
+  logic         [COUNT_W-1:0] tag_count;
+  logic         [  RSP_W-1:0] out_data;
 
   assign row_valid   = tree_valid[2];
-  assign row_index   = tree_row[2];
+  assign pair_index  = tree_pair[2];
   assign row_is_zero = tree_zero[2];
-  assign push        = row_valid && (row_index == 2'(ROW_LAST));
+  assign push        = row_valid && (pair_index == PAIR_W'(PAIR_LAST));
 
-  for (genvar axis = 0; axis < 2; axis++) begin : g_round
-    assign row_result[axis] = row_is_zero ? '0 : round_sat(sum_t'(sum1[axis]));
-  end
-
-  // Rows 0 to 2 wait for row 3, and row 0 sets the channel flag
+  // Pairs 0 to 2 wait for pair 3, and pair 0 sets the channel flag
   always_ff @(posedge clk) begin
-    if (row_valid && (row_index != 2'(ROW_LAST))) collected[row_index] <= row_result;
-    if (row_valid && (row_index == '0)) collected_bad <= row_is_zero;
+    if (row_valid && (pair_index != PAIR_W'(PAIR_LAST))) collected[pair_index] <= row_result;
+    if (row_valid && (pair_index == '0)) collected_bad <= row_is_zero;
   end
 
   always_comb begin
     result = '0;
-    for (int row = 0; row < STREAMS - 1; row++) result.ytilde[row] = collected[row];
-    result.ytilde[ROW_LAST] = row_result;
-    result.tag              = out_tag;
-    result.tag.chan_bad     = out_tag.chan_bad || collected_bad;
+    for (int pair = 0; pair < PAIRS - 1; pair++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        result.ytilde[LANES*pair+lane] = collected[pair][lane];
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      result.ytilde[LANES*PAIR_LAST+lane] = row_result[lane];
+    end
+    result.tag          = out_tag;
+    result.tag.chan_bad = out_tag.chan_bad || collected_bad;
   end
 
   sit_fifo #(
@@ -350,7 +372,7 @@ module sit_rot
   a_interval :
   assert property (@(posedge clk) disable iff (!rst_n) take |=> !take [* 3]);
   a_no_read_for_bad :
-  assert property (@(posedge clk) disable iff (!rst_n) vec_valid && vec_bad |-> !qh_rd_en_o);
+  assert property (@(posedge clk) disable iff (!rst_n) vec_valid && vec.bad |-> !qh_rd_en_o);
 `endif
 
 endmodule
