@@ -127,19 +127,19 @@ int sit_model_apb_read(int cycle, int addr, int* data) {
 void sit_model_in_beat(int cycle, const svBitVecVal* tdata, int tuser) {
   if (g_shadow_on) {
     g_shadow.in_beat(static_cast<uint32_t>(cycle), tdata,
-                     static_cast<uint32_t>(tuser) & 0xffffu);
+                     static_cast<uint32_t>(tuser) & 0x1ffffu);
   }
   for (auto& variant : g_variants) {
     variant->model.in_beat(static_cast<uint32_t>(cycle), tdata,
-                           static_cast<uint32_t>(tuser) & 0xffffu);
+                           static_cast<uint32_t>(tuser) & 0x1ffffu);
   }
   g_model.in_beat(static_cast<uint32_t>(cycle), tdata,
-                  static_cast<uint32_t>(tuser) & 0xffffu);
+                  static_cast<uint32_t>(tuser) & 0x1ffffu);
 }
 
 int sit_model_admit_cycle_ok(int cycle, int tuser) {
   return g_model.admit_cycle_ok(static_cast<uint32_t>(cycle),
-                                static_cast<uint32_t>(tuser) & 0xffffu);
+                                static_cast<uint32_t>(tuser) & 0x1ffffu);
 }
 
 int sit_model_data_ready(int cycle) {
@@ -293,7 +293,7 @@ void sit_model_qrd_one(const svBitVecVal* h, int n_streams, int n_antennas,
                        int mmse_en, const svBitVecVal* sigma2,
                        const svBitVecVal* sigma, svBitVecVal* qh,
                        svBitVecVal* rrec) {
-  int32_t matrix[8][4][2];
+  int32_t matrix[8][sit::kStreams][2] = {};
   for (int j = 0; j < 4; ++j) {
     for (int i = 0; i < 8; ++i) {
       uint32_t word = h[8 * j + i];
@@ -301,8 +301,8 @@ void sit_model_qrd_one(const svBitVecVal* h, int n_streams, int n_antennas,
       matrix[i][j][1] = static_cast<int16_t>(word >> 16);
     }
   }
-  uint32_t var[4];
-  uint32_t dev[4];
+  uint32_t var[sit::kStreams] = {};
+  uint32_t dev[sit::kStreams] = {};
   for (int k = 0; k < 4; ++k) {
     var[k] = sigma2[k];
     dev[k] = sigma[k];
@@ -316,6 +316,35 @@ void sit_model_qrd_one(const svBitVecVal* h, int n_streams, int n_antennas,
     }
   }
   sit::pack_rrec(out.rrec, rrec);
+}
+
+void sit_model_qrd_wide(const svBitVecVal* h, int n_streams, int n_antennas,
+                        int mmse_en, const svBitVecVal* sigma2,
+                        const svBitVecVal* sigma, svBitVecVal* qh,
+                        svBitVecVal* rrec) {
+  int32_t matrix[8][sit::kStreams][2];
+  for (int j = 0; j < sit::kStreams; ++j) {
+    for (int i = 0; i < 8; ++i) {
+      uint32_t word = h[8 * j + i];
+      matrix[i][j][0] = static_cast<int16_t>(word & 0xffffu);
+      matrix[i][j][1] = static_cast<int16_t>(word >> 16);
+    }
+  }
+  uint32_t var[sit::kStreams];
+  uint32_t dev[sit::kStreams];
+  for (int k = 0; k < sit::kStreams; ++k) {
+    var[k] = sigma2[k];
+    dev[k] = sigma[k];
+  }
+  sit::QrdResult out =
+      sit::qrd_matrix(matrix, n_antennas, n_streams, mmse_en, var, dev);
+  for (int r = 0; r < sit::kStreams; ++r) {
+    for (int i = 0; i < 8; ++i) {
+      qh[8 * r + i] = (static_cast<uint32_t>(out.qh[r][i][0]) & 0xffffu) |
+                      (static_cast<uint32_t>(out.qh[r][i][1]) << 16);
+    }
+  }
+  sit::pack_rrec_wide(out.rrec, rrec);
 }
 
 }  // extern "C"

@@ -199,6 +199,14 @@ void sit_model_qrd_one(const svBitVecVal* h, int n_streams, int n_antennas,
                        const svBitVecVal* sigma, svBitVecVal* qh,
                        svBitVecVal* rrec);
 
+// QRD of one matrix of up to eight streams. h holds 64 words of the eight
+// column beats, qh gets 8 x 8 words, rrec gets the packed sit_rrec_t of
+// eight streams (1,496 bits, 47 words). sigma2 and sigma hold eight values.
+void sit_model_qrd_wide(const svBitVecVal* h, int n_streams, int n_antennas,
+                        int mmse_en, const svBitVecVal* sigma2,
+                        const svBitVecVal* sigma, svBitVecVal* qh,
+                        svBitVecVal* rrec);
+
 #ifdef __cplusplus
 }
 #endif

@@ -110,14 +110,18 @@ Diag diag_cell(int64_t r, int64_t x_re, int64_t x_im, bool skip) {
 // Sorted QR decomposition
 // ============================================================================
 
-QrdResult qrd_matrix(const int32_t h_in[8][4][2], int n_antennas,
-                     int n_streams, int mmse_en, const uint32_t sigma2[4],
-                     const uint32_t sigma[4]) {
-  // Counts above the port sizes act as 8 antennas and 4 streams
+QrdResult qrd_matrix(const int32_t h_in[8][kStreams][2], int n_antennas,
+                     int n_streams, int mmse_en,
+                     const uint32_t sigma2[kStreams],
+                     const uint32_t sigma[kStreams]) {
+  // Counts above the port sizes act as 8 antennas and 8 streams
   n_antennas = std::max(0, std::min(n_antennas, 8));
-  n_streams  = std::max(0, std::min(n_streams, 4));
+  n_streams  = std::max(0, std::min(n_streams, kStreams));
 
-  int64_t h[8][4][2] = {};
+  // Processors past the stream count pass every value through unchanged, so
+  // a matrix of four streams gives exactly the four-processor result
+  constexpr int kWidth = kStreams + 8;
+  int64_t h[8][kStreams][2] = {};
   for (int i = 0; i < n_antennas; ++i) {
     for (int j = 0; j < n_streams; ++j) {
       h[i][j][0] = h_in[i][j][0];
@@ -126,7 +130,7 @@ QrdResult qrd_matrix(const int32_t h_in[8][4][2], int n_antennas,
   }
 
   // Column order by augmented norm
-  int64_t norm[4] = {};
+  int64_t norm[kStreams] = {};
   for (int j = 0; j < n_streams; ++j) {
     for (int i = 0; i < n_antennas; ++i) {
       norm[j] += h[i][j][0] * h[i][j][0] + h[i][j][1] * h[i][j][1];
@@ -134,7 +138,7 @@ QrdResult qrd_matrix(const int32_t h_in[8][4][2], int n_antennas,
     if (mmse_en) norm[j] += static_cast<int64_t>(sigma2[j]) << 8;
   }
   // Stable insertion sort keeps ties in index order
-  int perm[4] = {0, 1, 2, 3};
+  int perm[kStreams] = {0, 1, 2, 3, 4, 5, 6, 7};
   for (int a = 1; a < n_streams; ++a) {
     int key = perm[a];
     int b = a - 1;
@@ -146,27 +150,27 @@ QrdResult qrd_matrix(const int32_t h_in[8][4][2], int n_antennas,
   }
 
   // Row processors
-  int64_t r_diag[4];
-  int64_t inv[4];
-  int64_t state[4][12][2] = {};
-  for (int k = 0; k < 4; ++k) {
+  int64_t r_diag[kStreams];
+  int64_t inv[kStreams];
+  int64_t state[kStreams][kWidth][2] = {};
+  for (int k = 0; k < kStreams; ++k) {
     r_diag[k] = mmse_en ? sigma[perm[k]] : 0;
     inv[k] = kInvMax;
   }
   for (int i = 0; i < 8; ++i) {
-    int64_t x[12][2] = {};
-    for (int k = 0; k < 4; ++k) {
+    int64_t x[kWidth][2] = {};
+    for (int k = 0; k < kStreams; ++k) {
       x[k][0] = h[i][perm[k]][0] * 16;
       x[k][1] = h[i][perm[k]][1] * 16;
     }
-    x[4 + i][0] = kOne;
-    for (int k = 0; k < 4; ++k) {
+    x[kStreams + i][0] = kOne;
+    for (int k = 0; k < kStreams; ++k) {
       bool skip = i >= n_antennas || k >= n_streams;
       Diag d = diag_cell(r_diag[k], x[k][0], x[k][1], skip);
       r_diag[k] = d.r;
       inv[k] = d.inv;
-      int64_t next[12][2] = {};
-      for (int p = k + 1; p < 12; ++p) {
+      int64_t next[kWidth][2] = {};
+      for (int p = k + 1; p < kWidth; ++p) {
         int64_t rr = state[k][p][0];
         int64_t ri = state[k][p][1];
         int64_t xr = x[p][0];
@@ -183,7 +187,7 @@ QrdResult qrd_matrix(const int32_t h_in[8][4][2], int n_antennas,
 
   // Result record
   QrdResult out;
-  for (int k = 0; k < 4; ++k) out.rrec.perm[k] = perm[k];
+  for (int k = 0; k < kStreams; ++k) out.rrec.perm[k] = perm[k];
   for (int k = 0; k < n_streams; ++k) {
     out.rrec.r_diag[k] =
         static_cast<uint32_t>(sat_unsigned(round_up_shift(r_diag[k], 2), 20));
@@ -191,18 +195,17 @@ QrdResult qrd_matrix(const int32_t h_in[8][4][2], int n_antennas,
     for (int i = 0; i < 8; ++i) {
       for (int part = 0; part < 2; ++part) {
         out.qh[k][i][part] = static_cast<int32_t>(
-            sat_signed(round_up_shift(state[k][4 + i][part], 2), 16));
+            sat_signed(round_up_shift(state[k][kStreams + i][part], 2), 16));
       }
     }
   }
-  static const int pairs[6][2] = {{0, 1}, {0, 2}, {0, 3}, {1, 2}, {1, 3}, {2, 3}};
-  for (int p = 0; p < 6; ++p) {
-    int k = pairs[p][0];
-    int j = pairs[p][1];
-    if (j >= n_streams) continue;
-    for (int part = 0; part < 2; ++part) {
-      out.rrec.r_off[p][part] = static_cast<int32_t>(
-          sat_signed(round_up_shift(state[k][j][part], 2), 20));
+  for (int j = 1; j < n_streams; ++j) {
+    for (int k = 0; k < j; ++k) {
+      int p = pair_index(k, j);
+      for (int part = 0; part < 2; ++part) {
+        out.rrec.r_off[p][part] = static_cast<int32_t>(
+            sat_signed(round_up_shift(state[k][j][part], 2), 20));
+      }
     }
   }
   return out;
@@ -221,13 +224,29 @@ void pack_rrec(const RRecord& rrec, uint32_t* words) {
   for (int k = 0; k < 4; ++k) set_bits(words, 344 + 20 * k, 20, rrec.r_diag[k]);
 }
 
+void pack_rrec_wide(const RRecord& rrec, uint32_t* words) {
+  constexpr int kOffLsb  = 3 * kStreams;
+  constexpr int kInvLsb  = kOffLsb + 2 * 20 * kOffDiag;
+  constexpr int kDiagLsb = kInvLsb + 24 * kStreams;
+  for (int w = 0; w < 47; ++w) words[w] = 0;
+  for (int k = 0; k < kStreams; ++k) set_bits(words, 3 * k, 3, rrec.perm[k] & 7);
+  for (int p = 0; p < kOffDiag; ++p) {
+    for (int c = 0; c < 2; ++c) {
+      set_bits(words, kOffLsb + (2 * p + c) * 20, 20,
+               static_cast<uint32_t>(rrec.r_off[p][c]) & 0xfffffu);
+    }
+  }
+  for (int k = 0; k < kStreams; ++k) set_bits(words, kInvLsb + 24 * k, 24, rrec.inv_r[k]);
+  for (int k = 0; k < kStreams; ++k) set_bits(words, kDiagLsb + 20 * k, 20, rrec.r_diag[k]);
+}
+
 // ============================================================================
 // Rotation
 // ============================================================================
 
 void rotate(const QrdResult& channel, const int32_t y[8][2],
-            int64_t ytilde[4][2]) {
-  for (int k = 0; k < 4; ++k) {
+            int64_t ytilde[kStreams][2]) {
+  for (int k = 0; k < kStreams; ++k) {
     int64_t sum_re = 0;
     int64_t sum_im = 0;
     for (int i = 0; i < 8; ++i) {
@@ -292,7 +311,8 @@ void llr_beat(const LlrDesc& desc, const ResultHead& head, uint8_t llr[48]) {
   bool stopped = head.deadline_stop || head.budget_stop;
   bool soft = desc.soft_en && (!stopped || desc.early_keep);
   uint32_t clip = desc.llr_clip & 0x7f;
-  int n_s = std::max(0, std::min(desc.n_streams, 4));
+  int n_s = std::max(0, std::min(desc.n_streams, kStreams));
+  int bytes = n_s <= kNarrowStreams ? 12 : 6;
   for (int k = 0; k < n_s; ++k) {
     int p = -1;
     for (int q = 0; q < n_s; ++q) {
@@ -315,7 +335,7 @@ void llr_beat(const LlrDesc& desc, const ResultHead& head, uint8_t llr[48]) {
         uint64_t cbar = i_axis ? head.cbar[2 * p + 1][b] : head.cbar[2 * p][b - bits_i];
         magnitude = soft_magnitude(cbar, head.lambda_ml, desc.llr_mult[k], clip);
       }
-      llr[12 * k + b] = static_cast<uint8_t>(bit ? -static_cast<int>(magnitude)
+      llr[bytes * k + b] = static_cast<uint8_t>(bit ? -static_cast<int>(magnitude)
                                                  : static_cast<int>(magnitude));
     }
   }

@@ -16,21 +16,26 @@ namespace sit {
 // ============================================================================
 
 struct QrdResult {
-  int32_t qh[4][8][2] = {};
+  int32_t qh[kStreams][8][2] = {};
   RRecord rrec;
 };
 
 // h[i][j][part]: antenna i, stream j, Q3.12
-QrdResult qrd_matrix(const int32_t h[8][4][2], int n_antennas, int n_streams,
-                     int mmse_en, const uint32_t sigma2[4],
-                     const uint32_t sigma[4]);
+QrdResult qrd_matrix(const int32_t h[8][kStreams][2], int n_antennas,
+                     int n_streams, int mmse_en,
+                     const uint32_t sigma2[kStreams],
+                     const uint32_t sigma[kStreams]);
 
 // ytilde[k][part] in Z format from Q^H rows and y[i][part] in Q3.12
 void rotate(const QrdResult& channel, const int32_t y[8][2],
-            int64_t ytilde[4][2]);
+            int64_t ytilde[kStreams][2]);
 
-// Packed sit_rrec_t, 424 bits in 14 words
+// Packed R record of four streams as release 1.0 laid it out, 424 bits in
+// 14 words
 void pack_rrec(const RRecord& rrec, uint32_t* words);
+
+// Packed sit_rrec_t of eight streams, 1,496 bits in 47 words
+void pack_rrec_wide(const RRecord& rrec, uint32_t* words);
 
 // ============================================================================
 // Derivation
@@ -45,12 +50,12 @@ uint64_t derive_clip(uint32_t clip, uint32_t mult);
 // ============================================================================
 
 struct LlrDesc {
-  int      n_streams     = 1;
-  int      modulation[4] = {};
-  int      soft_en       = 0;
-  int      early_keep    = 0;
-  uint32_t llr_clip      = 0;
-  uint32_t llr_mult[4]   = {};
+  int      n_streams            = 1;
+  int      modulation[kStreams] = {};
+  int      soft_en              = 0;
+  int      early_keep           = 0;
+  uint32_t llr_clip             = 0;
+  uint32_t llr_mult[kStreams]   = {};
   uint32_t label_i[21]   = {};
   uint32_t label_q[21]   = {};
 };

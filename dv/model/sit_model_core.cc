@@ -46,6 +46,7 @@ constexpr uint32_t kRegBank = 0x020;
 constexpr uint32_t kRegCommit = 0x024;
 constexpr uint32_t kRegCommitStatus = 0x028;
 constexpr uint32_t kRegCounterClear = 0x02C;
+constexpr uint32_t kRegStreams = 0x00C;
 constexpr uint32_t kRegCfg = 0x040;
 constexpr uint32_t kRegMod = 0x044;
 constexpr uint32_t kRegSigma2 = 0x048;
@@ -54,11 +55,15 @@ constexpr uint32_t kRegLatency = 0x05C;
 constexpr uint32_t kRegCadence = 0x060;
 constexpr uint32_t kRegCap = 0x064;
 constexpr uint32_t kRegPool = 0x068;
+constexpr uint32_t kRegModHi = 0x06C;
+constexpr uint32_t kRegSigma2Hi = 0x070;
 constexpr uint32_t kRegLabelI = 0x080;
 constexpr uint32_t kRegLabelQ = 0x100;
 constexpr uint32_t kRegCounter = 0x200;
 
 constexpr int kActiveState = 3;
+
+constexpr int kCommitWideModulation = 10;
 
 // Register reset values of the budget fields
 constexpr uint32_t kCfgReset  = 0x00002000u;
@@ -71,12 +76,14 @@ constexpr uint32_t kIrqCommitError = 17;
 
 constexpr int kCommitChecked = 1;   // check in s + 1
 constexpr int kCommitDone = 84;     // derived at the edge ending s + 84
+constexpr int kCommitDoneWide = 84; // five to eight streams
 
 // Writable bits of the shadow registers
 uint32_t rw_mask(uint32_t addr) {
-  if (addr == kRegCfg) return 0x000037F7u;
-  if (addr == kRegMod) return 0x00007777u;
+  if (addr == kRegCfg) return 0x000037FFu;
+  if (addr == kRegMod || addr == kRegModHi) return 0x00007777u;
   if (addr >= kRegSigma2 && addr < kRegSigma2 + 16) return 0x000FFFFFu;
+  if (addr >= kRegSigma2Hi && addr < kRegSigma2Hi + 16) return 0x000FFFFFu;
   if (addr == kRegLlr) return 0x007FFFFFu;
   if (addr == kRegLatency) return 0x0000FFFFu;
   if (addr == kRegCadence) return 0x07FF00FFu;
@@ -212,7 +219,11 @@ void Model::end_cycle() {
   // Symbol fields sampled in t + 1 are those after this edge
   if (cur_info_.bank < 0 && admit_now_) {
     cur_info_.bank = active_;
-    cur_info_.chan_bad = complete_[active_] ? 0 : 1;
+    // A bank decomposed for another stream or antenna count is not ready
+    const Desc& desc = apply_now_ ? pending_desc_ : applied_[cur_info_.desc_slot];
+    bool same_shape = shape_[active_].n_streams == desc.n_streams &&
+                      shape_[active_].n_antennas == desc.n_antennas;
+    cur_info_.chan_bad = (complete_[active_] && same_shape) ? 0 : 1;
     rob_syms_.push_back(cur_info_);
   }
   for (auto& vec : held_) {
@@ -251,7 +262,7 @@ void Model::end_cycle() {
     qrd_params_.n_streams = commit_desc_.n_streams;
     qrd_params_.n_antennas = commit_desc_.n_antennas;
     qrd_params_.mmse_en = commit_desc_.mmse_en;
-    for (int k = 0; k < 4; ++k) {
+    for (int k = 0; k < kStreams; ++k) {
       qrd_params_.sigma2[k] = commit_desc_.sigma2[k];
       qrd_params_.sigma[k] = commit_desc_.sigma[k];
     }
@@ -310,15 +321,20 @@ Desc Model::desc_from_shadow(uint16_t apply_idx, int new_channel) const {
   };
   Desc desc;
   uint32_t cfg = reg(kRegCfg);
-  desc.n_streams = cfg & 7;
+  desc.n_streams = cfg & 15;
   desc.n_antennas = (cfg >> 4) & 15;
   desc.mmse_en = (cfg >> 8) & 1;
   desc.soft_en = (cfg >> 9) & 1;
   desc.early_keep = (cfg >> 10) & 1;
   desc.budget_policy = (cfg >> 12) & 3;
   uint32_t mod = reg(kRegMod);
-  for (int k = 0; k < 4; ++k) desc.modulation[k] = (mod >> (4 * k)) & 7;
-  for (int k = 0; k < 4; ++k) desc.sigma2[k] = reg(kRegSigma2 + 4 * k) & 0xFFFFFu;
+  uint32_t mod_hi = reg(kRegModHi);
+  for (int k = 0; k < 4; ++k) {
+    desc.modulation[k] = (mod >> (4 * k)) & 7;
+    desc.modulation[4 + k] = (mod_hi >> (4 * k)) & 7;
+    desc.sigma2[k] = reg(kRegSigma2 + 4 * k) & 0xFFFFFu;
+    desc.sigma2[4 + k] = reg(kRegSigma2Hi + 4 * k) & 0xFFFFFu;
+  }
   uint32_t llr = reg(kRegLlr);
   desc.llr_scale = llr & 0xFFFFu;
   desc.llr_clip = (llr >> 16) & 0x7Fu;
@@ -334,7 +350,7 @@ Desc Model::desc_from_shadow(uint16_t apply_idx, int new_channel) const {
   }
   desc.apply_idx = apply_idx;
   desc.new_channel = new_channel;
-  for (int k = 0; k < 4; ++k) {
+  for (int k = 0; k < kStreams; ++k) {
     if (k < desc.n_streams) {
       desc.sigma[k] = derive_sigma(desc.sigma2[k]);
       desc.llr_mult[k] = derive_mult(desc.llr_scale, desc.sigma2[k]);
@@ -350,12 +366,17 @@ int Model::commit_check(uint32_t strb, uint16_t apply_idx, bool pending,
   int n_s = desc.n_streams;
   if ((strb & 7u) != 7u) return 1;
   if (pending) return 2;
-  if (n_s == 0 || n_s > 4 || desc.n_antennas == 0 || desc.n_antennas > 8 ||
-      n_s > desc.n_antennas) {
+  if (n_s == 0 || n_s > kStreams || desc.n_antennas == 0 ||
+      desc.n_antennas > 8 || n_s > desc.n_antennas) {
     return 3;
   }
   for (int k = 0; k < n_s; ++k) {
     if (desc.modulation[k] == 7) return 4;
+  }
+  if (n_s > kNarrowStreams) {
+    for (int k = 0; k < n_s; ++k) {
+      if (desc.modulation[k] > 3) return kCommitWideModulation;
+    }
   }
   if (desc.soft_en || desc.mmse_en) {
     for (int k = 0; k < n_s; ++k) {
@@ -400,8 +421,10 @@ int Model::apb_write(uint32_t cycle, uint32_t addr, uint32_t data,
     commit_check_apply_ = apply_idx;
     if (code == 0) {
       commit_busy_ = true;
-      commit_done_ = cycle + kCommitDone;
       commit_desc_ = desc_from_shadow(apply_idx, new_channel);
+      commit_done_ = cycle + (commit_desc_.n_streams > kNarrowStreams
+                                  ? kCommitDoneWide
+                                  : kCommitDone);
     }
     return code != 0 ? 1 : 0;
   }
@@ -436,6 +459,7 @@ int Model::apb_read(uint32_t cycle, uint32_t addr, uint32_t* data) {
   *data = 0;
   switch (addr) {
     case kRegId: *data = 0x53495453u; return 0;
+    case kRegStreams: *data = kStreams; return 0;
     case kRegVersion: *data = 0x00010000u; return 0;
     case kRegParams:
       *data = (config_.num_engines & 0xFF) | ((config_.num_contexts & 0xFF) << 8) |

@@ -45,8 +45,8 @@ struct OutBeat {
 struct Desc {
   int      n_streams      = 0;
   int      n_antennas     = 0;
-  int      modulation[4]  = {};
-  uint32_t sigma2[4]      = {};
+  int      modulation[kStreams] = {};
+  uint32_t sigma2[kStreams]     = {};
   int      mmse_en        = 0;
   int      soft_en        = 0;
   int      early_keep     = 0;
@@ -62,17 +62,23 @@ struct Desc {
   uint32_t n_vec          = 0;
   uint16_t apply_idx      = 0;
   int      new_channel    = 0;
-  uint32_t sigma[4]       = {};
-  uint32_t llr_mult[4]    = {};
-  uint64_t clip_metric[4] = {};
+  uint32_t sigma[kStreams]       = {};
+  uint32_t llr_mult[kStreams]    = {};
+  uint64_t clip_metric[kStreams] = {};
 };
 
 struct QrdParams {
   int      n_streams  = 0;
   int      n_antennas = 0;
   int      mmse_en    = 0;
-  uint32_t sigma2[4]  = {};
-  uint32_t sigma[4]   = {};
+  uint32_t sigma2[kStreams] = {};
+  uint32_t sigma[kStreams]  = {};
+};
+
+// Stream and antenna counts a bank was decomposed with
+struct Shape {
+  int n_streams  = 0;
+  int n_antennas = 0;
 };
 
 struct Window {
@@ -87,13 +93,14 @@ struct ChanItem {
   int       sc        = 0;
   int       bank      = 0;
   bool      last      = false;
-  int32_t   h[8][4][2] = {};
+  int32_t   h[8][kStreams][2] = {};
   QrdParams params;
   uint32_t  ready     = 0;   // first cycle offered to the QRD
   uint32_t  upload    = 0;   // upload number of its bank, for the stale check
+  int       columns   = 4;   // column beats of the matrix
   int       beats_out = 0;   // column beats accepted by the QRD
   uint32_t  first_beat = 0;  // cycle of the first accepted beat
-  uint32_t  col3      = 0;   // cycle the last beat was accepted
+  uint32_t  col3      = 0;   // cycle the last column beat was accepted
   bool      started   = false;
   uint32_t  start     = 0;
   bool      has_entry = false;
@@ -112,12 +119,12 @@ struct RotJob {
   Vector   vec;
   uint32_t accept = 0;
   bool     done   = false;
-  int64_t  ytilde[4][2] = {};
+  int64_t  ytilde[kStreams][2] = {};
 };
 
 struct SchedItem {
   Tag      tag;
-  int64_t  ytilde[4][2] = {};
+  int64_t  ytilde[kStreams][2] = {};
   uint32_t write  = 0;
   uint32_t read   = 0;
   bool     prepared = false;
@@ -363,7 +370,8 @@ class Model {
   int       asm_next_ = 0;
   int       asm_sc_ = 0;
   bool      asm_last_ = false;
-  int32_t   asm_h_[8][4][2] = {};
+  int       asm_columns_ = 4;
+  int32_t   asm_h_[8][kStreams][2] = {};
   std::deque<ChanItem> chan_fifo_;
   bool      upload_start_now_ = false;
   int       upload_start_bank_ = 0;
@@ -382,6 +390,7 @@ class Model {
   int       active_ = 1;
   int       count_[2] = {0, 0};
   uint32_t  uploads_[2] = {0, 0};
+  Shape     shape_[2];
   std::vector<std::vector<bool>> valid_;
   std::vector<std::vector<QrdResult>> data_;
   struct Write {

@@ -205,8 +205,8 @@ int main(int argc, char** argv) {
       double noise_power = runner::noise_power(snr);
       double noise = runner::axis_noise(noise_power);
       uint32_t sigma2 = static_cast<uint32_t>(noise_power * 65536.0 + 0.5);
-      uint32_t sigma2s[4] = {sigma2, sigma2, sigma2, sigma2};
-      uint32_t sigmas[4];
+      uint32_t sigma2s[sit::kStreams] = {sigma2, sigma2, sigma2, sigma2};
+      uint32_t sigmas[sit::kStreams];
       for (auto& value : sigmas) value = sit::derive_sigma(sigma2);
 
       std::vector<Column> columns(1 + options.clips.size());
@@ -222,7 +222,7 @@ int main(int argc, char** argv) {
         Draw sent = draw(rng, options, noise);
         sit::QrdResult channel = sit::qrd_matrix(sent.channel.h, options.antennas, options.streams,
                                                  mmse, sigma2s, sigmas);
-        int64_t ytilde[4][2];
+        int64_t ytilde[sit::kStreams][2];
         sit::rotate(channel, sent.y, ytilde);
 
         sit::PrepareDesc desc;

@@ -90,7 +90,7 @@ inline double axis_noise(double power) { return std::sqrt(power / 2.0); }
 
 // h[i][j][part]: antenna i, stream j, Q3.12
 struct Matrix {
-  int32_t h[8][4][2] = {};
+  int32_t h[8][sit::kStreams][2] = {};
 };
 
 struct Symbols {

@@ -15,8 +15,10 @@ namespace sit {
 // ============================================================================
 
 int pair_index(int k, int j) {
-  static const int table[4][4] = {
-      {-1, 0, 1, 2}, {0, -1, 3, 4}, {1, 3, -1, 5}, {2, 4, 5, -1}};
+  if (k > j) std::swap(k, j);
+  if (k == j) return -1;
+  if (j >= kNarrowStreams) return j * (j - 1) / 2 + k;
+  static const int table[3][4] = {{-1, 0, 1, 2}, {-1, -1, 3, 4}, {-1, -1, -1, 5}};
   return table[k][j];
 }
 
@@ -51,15 +53,15 @@ uint32_t inv_k_mod(int code) {
 // ============================================================================
 
 CtxLoad prepare(const PrepareDesc& desc, const RRecord& rrec,
-                const int64_t ytilde[4][2], const Tag& tag) {
+                const int64_t ytilde[kStreams][2], const Tag& tag) {
   CtxLoad load;
-  int n_s = std::max(0, std::min(desc.n_streams, 4));
+  int n_s = std::max(0, std::min(desc.n_streams, kStreams));
   load.n_levels = 2 * n_s;
-  i128 s_k[4] = {};
-  for (int k = 0; k < 4; ++k) load.perm[k] = rrec.perm[k];
+  i128 s_k[kStreams] = {};
+  for (int k = 0; k < kStreams; ++k) load.perm[k] = rrec.perm[k];
 
   for (int k = 0; k < n_s; ++k) {
-    int code = desc.modulation[rrec.perm[k] & 3];
+    int code = desc.modulation[rrec.perm[k] & 7];
     load.g[k] = static_cast<uint32_t>(
         sat_unsigned(rnd(static_cast<i128>(rrec.r_diag[k]) * k_mod(code), 14),
                      22));
@@ -73,7 +75,7 @@ CtxLoad prepare(const PrepareDesc& desc, const RRecord& rrec,
   for (int k = 0; k < n_s; ++k) {
     for (int j = k + 1; j < n_s; ++j) {
       int p = pair_index(k, j);
-      int code_j = desc.modulation[rrec.perm[j] & 3];
+      int code_j = desc.modulation[rrec.perm[j] & 7];
       for (int c = 0; c < 2; ++c) {
         load.a[p][c] = sat_signed(
             rnd(static_cast<i128>(rrec.r_off[p][c]) * k_mod(code_j), 14), 24);
@@ -90,7 +92,7 @@ CtxLoad prepare(const PrepareDesc& desc, const RRecord& rrec,
 
   load.soft_en = desc.soft_en;
   for (int k = 0; k < n_s; ++k) {
-    load.clip_metric[k] = desc.clip_metric[rrec.perm[k] & 3];
+    load.clip_metric[k] = desc.clip_metric[rrec.perm[k] & 7];
   }
   load.cap_en = (desc.budget_policy == 1 || desc.budget_policy == 2) ? 1 : 0;
   load.cap    = desc.budget_cap;
@@ -135,7 +137,7 @@ bool Search::bit_exists(int level, int bit) const {
 }
 
 bool Search::path_less(const int* a, const int* b) const {
-  for (int l = 7; l >= 0; --l) {
+  for (int l = kLevels - 1; l >= 0; --l) {
     if (a[l] != b[l]) return a[l] < b[l];
   }
   return false;
@@ -251,7 +253,7 @@ Search::Node Search::root() const {
   node.valid = true;
   node.level = load_.n_levels;
   node.ped   = 0;
-  for (int l = 0; l < 8; ++l) {
+  for (int l = 0; l < kLevels; ++l) {
     node.own_vec.z[l] = load_.resid[l];
     node.own_vec.c[l] = load_.center[l];
   }
@@ -294,7 +296,7 @@ void Search::pass() {
     forward_.valid = false;
   } else {
     int lowest = -1;
-    for (int l = 0; l < 8; ++l) {
+    for (int l = 0; l < kLevels; ++l) {
       if (buffer_[l].valid) {
         lowest = l;
         break;
@@ -315,7 +317,7 @@ void Search::pass() {
   bool soft_bound = soft && phase_ == 2;
   uint64_t lambda = radius_;
   uint64_t beta = soft_bound ? bound_ : lambda;
-  bool written[8] = {};
+  bool written[kLevels] = {};
 
   // Children of X
   Node best_child;
@@ -338,7 +340,7 @@ void Search::pass() {
       leaf_   = true;
       radius_ = leaf->ped;
       std::memcpy(best_, leaf->path, sizeof(best_));
-      for (int m = 0; m < 8; ++m) ml_label_[m] = label(m, best_[m]);
+      for (int m = 0; m < kLevels; ++m) ml_label_[m] = label(m, best_[m]);
     }
   }
   uint64_t beta_new = soft_bound ? bound_ : radius_;
@@ -377,7 +379,7 @@ void Search::pass() {
 
   // Radius prune of hard mode and phase 1
   if (!soft_bound) {
-    for (int m = 0; m < 8; ++m) {
+    for (int m = 0; m < kLevels; ++m) {
       if (!written[m] && buffer_[m].valid && key(buffer_[m]) > radius_) {
         buffer_[m].valid = false;
       }
@@ -389,7 +391,7 @@ void Search::pass() {
   // writes, so entries written now are not pruned by it.
   if (round_.pending) {
     bound_ = round_.bound;
-    for (int m = 0; m < 8; ++m) {
+    for (int m = 0; m < kLevels; ++m) {
       if (!written[m] && buffer_[m].valid && key(buffer_[m]) > round_.theta[m]) {
         buffer_[m].valid = false;
       }
@@ -404,7 +406,7 @@ void Search::pass() {
 // ============================================================================
 
 void Search::soft_leaf(const Node& leaf, bool accept, uint64_t lambda) {
-  for (int m = 0; m < 8; ++m) {
+  for (int m = 0; m < kLevels; ++m) {
     uint32_t differ = label(m, leaf.path[m]) ^ ml_label_[m];
     for (int j = 0; j < 6; ++j) {
       if (!bit_exists(m, j) || !((differ >> j) & 1u)) continue;
@@ -416,7 +418,7 @@ void Search::soft_leaf(const Node& leaf, bool accept, uint64_t lambda) {
     }
   }
   if (!accept) return;
-  for (int m = 0; m < 8; ++m) {
+  for (int m = 0; m < kLevels; ++m) {
     uint64_t clamp = ped_add(leaf.ped, load_.clip_metric[m / 2]);
     for (int j = 0; j < 6; ++j) {
       if (bit_exists(m, j)) cbar_[m][j] = std::min(cbar_[m][j], clamp);
@@ -426,9 +428,9 @@ void Search::soft_leaf(const Node& leaf, bool accept, uint64_t lambda) {
 
 // Bound and entry thresholds from the state after this pass
 void Search::start_round() {
-  uint64_t level_max[8] = {};
+  uint64_t level_max[kLevels] = {};
   uint64_t bound = radius_;
-  for (int m = 0; m < 8; ++m) {
+  for (int m = 0; m < kLevels; ++m) {
     for (int j = 0; j < 6; ++j) {
       if (bit_exists(m, j)) level_max[m] = std::max(level_max[m], cbar_[m][j]);
     }
@@ -436,11 +438,11 @@ void Search::start_round() {
   }
   round_.pending = true;
   round_.bound   = bound;
-  for (int level = 0; level < 8; ++level) {
+  for (int level = 0; level < kLevels; ++level) {
     const Node& entry = buffer_[level];
     uint64_t theta = radius_;
     if (entry.valid) {
-      for (int m = 0; m < 8; ++m) {
+      for (int m = 0; m < kLevels; ++m) {
         if (m <= level) {
           theta = std::max(theta, level_max[m]);
           continue;
@@ -464,15 +466,15 @@ uint32_t search_unlimited(const CtxLoad& load, ResultHead* head,
   while (search.has_node()) search.pass();
   if (head != nullptr) {
     head->tag = load.tag;
-    for (int k = 0; k < 4; ++k) head->perm[k] = load.perm[k];
-    for (int l = 0; l < 8; ++l) {
+    for (int k = 0; k < kStreams; ++k) head->perm[k] = load.perm[k];
+    for (int l = 0; l < kLevels; ++l) {
       head->ml_idx[l] = search.has_leaf() ? search.best()[l] : 0;
     }
     head->lambda_ml = search.radius();
     head->passes    = search.passes();
     head->no_leaf   = !search.has_leaf();
     head->erasure   = head->no_leaf;
-    for (int m = 0; m < 8; ++m) {
+    for (int m = 0; m < kLevels; ++m) {
       for (int j = 0; j < 6; ++j) {
         head->cbar[m][j] = load.soft_en ? search.cbar(m, j) : 0;
       }
@@ -488,14 +490,14 @@ uint32_t search_unlimited(const CtxLoad& load, ResultHead* head,
 namespace {
 
 struct Leaf {
-  int      path[8];
+  int      path[kLevels];
   uint64_t ped;
 };
 
 struct Exhaustive {
   const CtxLoad* load;
-  int path[8];
-  int best[8];
+  int path[kLevels];
+  int best[kLevels];
   uint64_t best_ped;
   bool found;
   std::vector<Leaf>* leaves = nullptr;
@@ -521,7 +523,7 @@ struct Exhaustive {
     for (int index = 0; index < size; ++index) {
       int s = 2 * index - (size - 1);
       uint64_t next = ped_add(ped, increment(z[level], load->g[k], s));
-      int64_t child[8];
+      int64_t child[kLevels];
       std::memcpy(child, z, sizeof(child));
       for (int m = 0; m < 2 * k; ++m) {
         int p = pair_index(m / 2, k);
@@ -562,13 +564,13 @@ bool exhaustive_ml(const CtxLoad& load, long max_leaves, int* ml_idx,
   run.best_ped = PED_MAX;
   run.found = false;
   run.descend(load.n_levels - 1, 0, load.resid);
-  for (int l = 0; l < 8; ++l) ml_idx[l] = run.best[l];
+  for (int l = 0; l < kLevels; ++l) ml_idx[l] = run.best[l];
   *lambda = run.best_ped;
   return true;
 }
 
 bool exhaustive_cbar(const CtxLoad& load, const Labels& labels,
-                     long max_leaves, uint64_t cbar[8][6]) {
+                     long max_leaves, uint64_t cbar[kLevels][6]) {
   long count = 1;
   for (int l = 0; l < load.n_levels; ++l) {
     count <<= load.pam_bits[l];
@@ -588,7 +590,7 @@ bool exhaustive_cbar(const CtxLoad& load, const Labels& labels,
     const uint32_t* table = (m & 1) ? labels.label_i : labels.label_q;
     return point_label(table, load.pam_bits[m], index);
   };
-  for (int m = 0; m < 8; ++m) {
+  for (int m = 0; m < kLevels; ++m) {
     for (int j = 0; j < 6; ++j) {
       cbar[m][j] = PED_MAX;
       if (m >= load.n_levels || j >= load.pam_bits[m]) continue;

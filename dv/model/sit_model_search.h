@@ -12,6 +12,15 @@
 namespace sit {
 
 // ============================================================================
+// Sizes
+// ============================================================================
+
+constexpr int kStreams = 8;
+constexpr int kLevels  = 16;
+constexpr int kOffDiag = 28;
+constexpr int kNarrowStreams = 4;
+
+// ============================================================================
 // Records
 // ============================================================================
 
@@ -27,32 +36,32 @@ struct Tag {
 };
 
 struct RRecord {
-  uint32_t r_diag[4]   = {};
-  uint32_t inv_r[4]    = {};
-  int32_t  r_off[6][2] = {};
-  int      perm[4]     = {0, 1, 2, 3};
+  uint32_t r_diag[kStreams]     = {};
+  uint32_t inv_r[kStreams]      = {};
+  int32_t  r_off[kOffDiag][2]   = {};
+  int      perm[kStreams]       = {0, 1, 2, 3, 4, 5, 6, 7};
 };
 
 struct CtxLoad {
-  int      n_levels        = 0;
-  int      pam_bits[8]     = {};
-  uint32_t g[4]            = {};
-  int64_t  a[6][2]         = {};
-  int64_t  a_norm[6][2]    = {};
-  int64_t  center[8]       = {};
-  int64_t  resid[8]        = {};
-  int      soft_en         = 0;
-  uint64_t clip_metric[4]  = {};
-  uint32_t cap             = 0;
-  int      cap_en          = 0;
-  int      perm[4]         = {0, 1, 2, 3};
+  int      n_levels              = 0;
+  int      pam_bits[kLevels]     = {};
+  uint32_t g[kStreams]           = {};
+  int64_t  a[kOffDiag][2]        = {};
+  int64_t  a_norm[kOffDiag][2]   = {};
+  int64_t  center[kLevels]       = {};
+  int64_t  resid[kLevels]        = {};
+  int      soft_en               = 0;
+  uint64_t clip_metric[kStreams] = {};
+  uint32_t cap                   = 0;
+  int      cap_en                = 0;
+  int      perm[kStreams]        = {0, 1, 2, 3, 4, 5, 6, 7};
   Tag      tag;
 };
 
 struct ResultHead {
   Tag      tag;
-  int      perm[4]       = {0, 1, 2, 3};
-  int      ml_idx[8]     = {};
+  int      perm[kStreams] = {0, 1, 2, 3, 4, 5, 6, 7};
+  int      ml_idx[kLevels] = {};
   uint64_t lambda_ml     = 0;
   uint32_t passes        = 0;
   bool     erasure       = false;
@@ -61,7 +70,7 @@ struct ResultHead {
   bool     late          = false;
   bool     deadline_stop = false;
   bool     budget_stop   = false;
-  uint64_t cbar[8][6]    = {};   // [level][bit], zero in hard mode
+  uint64_t cbar[kLevels][6] = {};   // [level][bit], zero in hard mode
 };
 
 // Label tables of one applied descriptor
@@ -75,15 +84,16 @@ uint32_t point_label(const uint32_t* table, int bits, int index);
 
 // Descriptor fields the prepare step reads
 struct PrepareDesc {
-  int      n_streams       = 1;
-  int      modulation[4]   = {};
-  int      soft_en         = 0;
-  int      budget_policy   = 0;
-  uint32_t budget_cap      = 0;
-  uint64_t clip_metric[4]  = {};
+  int      n_streams             = 1;
+  int      modulation[kStreams]  = {};
+  int      soft_en               = 0;
+  int      budget_policy         = 0;
+  uint32_t budget_cap            = 0;
+  uint64_t clip_metric[kStreams] = {};
 };
 
-// Pair index of sorted streams (k, j), k < j
+// Off-diagonal entry of sorted streams (k, j), k < j: the six pairs of
+// four streams first, then column by column from j = 4
 int pair_index(int k, int j);
 
 // Package constants per modulation code
@@ -97,7 +107,7 @@ uint32_t inv_k_mod(int code);
 // ============================================================================
 
 CtxLoad prepare(const PrepareDesc& desc, const RRecord& rrec,
-                const int64_t ytilde[4][2], const Tag& tag);
+                const int64_t ytilde[kStreams][2], const Tag& tag);
 
 // ============================================================================
 // Tree search, one context
@@ -120,8 +130,8 @@ class Search {
 
  private:
   struct Vec {
-    int64_t z[8];
-    int64_t c[8];
+    int64_t z[kLevels];
+    int64_t c[kLevels];
   };
   struct Node {
     bool     valid = false;
@@ -129,7 +139,7 @@ class Search {
     int      level = 0;
     uint64_t ped   = 0;
     uint64_t parent_ped = 0;
-    int      path[8] = {};
+    int      path[kLevels] = {};
     Vec      parent_vec{};
     Vec      own_vec{};
     int      hi = 0;
@@ -141,7 +151,7 @@ class Search {
   struct Round {
     bool     pending = false;
     uint64_t bound   = PED_MAX;
-    uint64_t theta[8] = {};
+    uint64_t theta[kLevels] = {};
   };
 
   Node root() const;
@@ -162,14 +172,14 @@ class Search {
   bool     leaf_   = false;
   uint64_t radius_ = PED_MAX;
   uint32_t passes_ = 0;
-  int      best_[8] = {};
-  uint32_t ml_label_[8] = {};
-  uint64_t cbar_[8][6] = {};
+  int      best_[kLevels] = {};
+  uint32_t ml_label_[kLevels] = {};
+  uint64_t cbar_[kLevels][6] = {};
   uint64_t bound_ = PED_MAX;
   int      phase_  = 1;
   Round    round_;
   Node     forward_;
-  Node     buffer_[8];
+  Node     buffer_[kLevels];
 };
 
 // Run a search without any stop; returns the pass count
@@ -185,7 +195,7 @@ bool exhaustive_ml(const CtxLoad& load, long max_leaves, int* ml_idx,
 // lambda + clip_k of each stream; PED_MAX for bits that do not exist.
 // Returns false when the tree has more than max_leaves leaves.
 bool exhaustive_cbar(const CtxLoad& load, const Labels& labels,
-                     long max_leaves, uint64_t cbar[8][6]);
+                     long max_leaves, uint64_t cbar[kLevels][6]);
 
 }  // namespace sit
 

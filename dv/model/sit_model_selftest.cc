@@ -427,7 +427,7 @@ uint64_t random_clip(std::mt19937_64& rng) {
 // counter-hypothesis metrics
 void compare_search(sit::CtxLoad load, const sit::Labels& labels,
                     SearchCounts* counts) {
-  int idx[8];
+  int idx[sit::kLevels];
   uint64_t lambda = 0;
   if (!sit::exhaustive_ml(load, 1L << 16, idx, &lambda)) return;
   ++counts->problems;
@@ -443,20 +443,20 @@ void compare_search(sit::CtxLoad load, const sit::Labels& labels,
   sit::ResultHead hard;
   counts->hard_passes += sit::search_unlimited(load, &hard, labels);
   bool same = !hard.no_leaf && hard.lambda_ml == lambda;
-  for (int l = 0; l < 8; ++l) same = same && hard.ml_idx[l] == idx[l];
+  for (int l = 0; l < sit::kLevels; ++l) same = same && hard.ml_idx[l] == idx[l];
   if (!same) ++counts->hard_differ;
 
   load.soft_en = 1;
   sit::ResultHead soft;
   counts->soft_passes += sit::search_unlimited(load, &soft, labels);
   same = !soft.no_leaf && soft.lambda_ml == lambda;
-  for (int l = 0; l < 8; ++l) same = same && soft.ml_idx[l] == idx[l];
+  for (int l = 0; l < sit::kLevels; ++l) same = same && soft.ml_idx[l] == idx[l];
   if (!same) ++counts->soft_ml_differ;
 
-  uint64_t cbar[8][6];
+  uint64_t cbar[sit::kLevels][6];
   sit::exhaustive_cbar(load, labels, 1L << 16, cbar);
   bool cbar_same = true;
-  for (int m = 0; m < 8; ++m) {
+  for (int m = 0; m < sit::kLevels; ++m) {
     for (int j = 0; j < 6; ++j) {
       if (m < load.n_levels && j < load.pam_bits[m]) {
         ++counts->cbar_bits;
@@ -471,16 +471,19 @@ void compare_search(sit::CtxLoad load, const sit::Labels& labels,
 
 // Problems through QRD, rotation and prepare: well-conditioned, nearly
 // singular channels and large receive samples that saturate the centers
-void search_chain(int problems, unsigned seed, SearchCounts* counts) {
+// With wide set, five to eight streams of BPSK and QPSK, whose trees keep
+// at most 65,536 leaves for the exhaustive search
+void search_chain(int problems, unsigned seed, SearchCounts* counts,
+                  bool wide = false) {
   std::mt19937 rng(seed);
   std::mt19937_64 rng64(seed);
   std::normal_distribution<double> normal(0.0, 1.0);
   for (int n = 0; n < problems; ++n) {
     int kind = static_cast<int>(rng() % 4);
-    int n_s = 1 + static_cast<int>(rng() % 4);
+    int n_s = wide ? 5 + static_cast<int>(rng() % 4) : 1 + static_cast<int>(rng() % 4);
     int n_a = n_s + static_cast<int>(rng() % (9 - n_s));
     if (kind == 1) n_a = n_s;
-    int32_t h[8][4][2] = {};
+    int32_t h[8][sit::kStreams][2] = {};
     int32_t y[8][2] = {};
     double level = (rng() % 4 == 0) ? 3.0 : 0.7;
     double y_level = kind == 2 ? 7.0 : 1.5;
@@ -507,28 +510,29 @@ void search_chain(int problems, unsigned seed, SearchCounts* counts) {
         }
       }
     }
-    uint32_t sigma2[4];
-    uint32_t sigma[4];
-    for (int k = 0; k < 4; ++k) {
+    uint32_t sigma2[sit::kStreams] = {};
+    uint32_t sigma[sit::kStreams] = {};
+    int drawn = wide ? sit::kStreams : 4;
+    for (int k = 0; k < drawn; ++k) {
       sigma2[k] = 1 + static_cast<uint32_t>(rng() % 30000);
       sigma[k] = sit::derive_sigma(sigma2[k]);
     }
     int mmse = kind == 1 ? 0 : static_cast<int>(rng() % 2);
     sit::QrdResult channel = sit::qrd_matrix(h, n_a, n_s, mmse, sigma2, sigma);
-    int64_t ytilde[4][2];
+    int64_t ytilde[sit::kStreams][2];
     sit::rotate(channel, y, ytilde);
     sit::PrepareDesc desc;
     desc.n_streams = n_s;
     long leaves = 1;
-    for (int k = 0; k < 4; ++k) {
-      desc.modulation[k] = static_cast<int>(rng() % 4);
+    for (int k = 0; k < drawn; ++k) {
+      desc.modulation[k] = static_cast<int>(rng() % (wide ? 2 : 4));
       desc.clip_metric[k] = random_clip(rng64);
     }
     for (int k = 0; k < n_s; ++k) {
       int code = desc.modulation[channel.rrec.perm[k]];
       leaves <<= sit::pam_bits_i(code) + sit::pam_bits_q(code);
     }
-    if (leaves > (1L << 14)) continue;
+    if (leaves > (wide ? (1L << 16) : (1L << 14))) continue;
     sit::Tag tag;
     sit::CtxLoad load = sit::prepare(desc, channel.rrec, ytilde, tag);
     compare_search(load, random_labels(rng), counts);
@@ -657,25 +661,27 @@ int llr_check(int results, unsigned seed, int* bytes_checked) {
   // Whole beats
   for (int n = 0; n < results; ++n) {
     sit::LlrDesc desc;
-    desc.n_streams = 1 + static_cast<int>(rng() % 4);
+    desc.n_streams = 1 + static_cast<int>(rng() % 8);
+    bool wide = desc.n_streams > 4;
     desc.soft_en = static_cast<int>(rng() % 4 != 0);
     desc.early_keep = static_cast<int>(rng() % 2);
     desc.llr_clip = 1 + rng() % 127;
     sit::Labels labels = random_labels(rng);
     std::memcpy(desc.label_i, labels.label_i, sizeof(desc.label_i));
     std::memcpy(desc.label_q, labels.label_q, sizeof(desc.label_q));
-    for (int k = 0; k < 4; ++k) {
-      desc.modulation[k] = static_cast<int>(rng() % 7);
+    for (int k = 0; k < sit::kStreams; ++k) {
+      desc.modulation[k] = static_cast<int>(rng() % (wide ? 4 : 7));
       desc.llr_mult[k] = static_cast<uint32_t>(rng() >> (rng() % 32));
     }
     sit::ResultHead head;
-    int order[4] = {0, 1, 2, 3};
-    std::shuffle(order, order + 4, rng);
-    for (int k = 0; k < 4; ++k) head.perm[k] = order[k];
-    if (rng() % 8 == 0) head.perm[rng() % 4] = static_cast<int>(rng() % 4);
+    int order[sit::kStreams] = {0, 1, 2, 3, 4, 5, 6, 7};
+    int used = wide ? sit::kStreams : 4;
+    std::shuffle(order, order + used, rng);
+    for (int k = 0; k < used; ++k) head.perm[k] = order[k];
+    if (rng() % 8 == 0) head.perm[rng() % used] = static_cast<int>(rng() % used);
     head.lambda_ml = rng64() % (1ull << 36);
-    for (int m = 0; m < 8; ++m) {
-      head.ml_idx[m] = static_cast<int>(rng() % 64);
+    for (int m = 0; m < 2 * used; ++m) {
+      head.ml_idx[m] = static_cast<int>(rng() % (wide ? 8 : 64));
       for (int j = 0; j < 6; ++j) {
         uint64_t span = 1ull << (rng() % 40);
         head.cbar[m][j] = std::min<uint64_t>(sit::PED_MAX, head.lambda_ml + rng64() % span);
@@ -690,10 +696,12 @@ int llr_check(int results, unsigned seed, int* bytes_checked) {
     uint8_t got[48];
     sit::llr_beat(desc, head, got);
 
-    // Byte 12k + b from the output section's rules
+    // Byte 12k + b, or 6k + b beyond four streams, from the output
+    // section's rules
+    int per_stream = wide ? 6 : 12;
     for (int byte = 0; byte < 48; ++byte) {
-      int k = byte / 12;
-      int b = byte % 12;
+      int k = byte / per_stream;
+      int b = byte % per_stream;
       int expected = 0;
       int p = -1;
       for (int q = desc.n_streams - 1; q >= 0; --q) {
@@ -753,33 +761,33 @@ int derive_check(int values, unsigned seed) {
 // Counts above the port sizes
 // ============================================================================
 
-// The QRD must treat 9 to 15 antennas and 5 to 7 streams as 8 and 4
+// The QRD must treat 9 to 15 antennas and streams as 8
 int over_range_check(unsigned seed) {
   std::mt19937 rng(seed);
   int differ = 0;
   for (int n = 0; n < 200; ++n) {
-    int32_t h[8][4][2];
+    int32_t h[8][sit::kStreams][2];
     for (auto& row : h) {
       for (auto& entry : row) {
         entry[0] = static_cast<int16_t>(rng() & 0x3FFF) - 0x2000;
         entry[1] = static_cast<int16_t>(rng() & 0x3FFF) - 0x2000;
       }
     }
-    uint32_t sigma2[4];
-    uint32_t sigma[4];
-    for (int k = 0; k < 4; ++k) {
+    uint32_t sigma2[sit::kStreams];
+    uint32_t sigma[sit::kStreams];
+    for (int k = 0; k < sit::kStreams; ++k) {
       sigma2[k] = 1 + static_cast<uint32_t>(rng() % 30000);
       sigma[k] = sit::derive_sigma(sigma2[k]);
     }
     int mmse = static_cast<int>(rng() % 2);
     int n_a = 9 + static_cast<int>(rng() % 7);
-    int n_s = 5 + static_cast<int>(rng() % 3);
+    int n_s = 9 + static_cast<int>(rng() % 7);
     sit::QrdResult over = sit::qrd_matrix(h, n_a, n_s, mmse, sigma2, sigma);
-    sit::QrdResult full = sit::qrd_matrix(h, 8, 4, mmse, sigma2, sigma);
-    uint32_t over_rec[14];
-    uint32_t full_rec[14];
-    sit::pack_rrec(over.rrec, over_rec);
-    sit::pack_rrec(full.rrec, full_rec);
+    sit::QrdResult full = sit::qrd_matrix(h, 8, 8, mmse, sigma2, sigma);
+    uint32_t over_rec[47];
+    uint32_t full_rec[47];
+    sit::pack_rrec_wide(over.rrec, over_rec);
+    sit::pack_rrec_wide(full.rrec, full_rec);
     if (std::memcmp(over.qh, full.qh, sizeof(over.qh)) != 0 ||
         std::memcmp(over_rec, full_rec, sizeof(over_rec)) != 0) {
       ++differ;
@@ -1212,6 +1220,13 @@ int main(int argc, char** argv) {
     expect(chain.hard_differ == 0, "unlimited hard search equals exhaustive ML");
     expect(chain.soft_ml_differ == 0, "unlimited soft search equals exhaustive ML");
     expect(chain.cbar_differ == 0, "soft metrics equal the clamped exhaustive ones");
+    SearchCounts wide;
+    search_chain(400, 12, &wide, true);
+    print_counts("search, QRD chain, 5 to 8", wide);
+    expect(wide.problems > 300, "enough random search problems of five to eight streams");
+    expect(wide.hard_differ == 0, "5 to 8 streams: hard search equals exhaustive ML");
+    expect(wide.soft_ml_differ == 0, "5 to 8 streams: soft search equals exhaustive ML");
+    expect(wide.cbar_differ == 0, "5 to 8 streams: soft metrics equal exhaustive ones");
     SearchCounts synthetic;
     search_synthetic(20000, 8, &synthetic);
     print_counts("search, random loads", synthetic);
@@ -1232,9 +1247,9 @@ int main(int argc, char** argv) {
   }
   {
     int differ = over_range_check(9);
-    std::printf("%-28s %d matrices compared, %d differ\n", "counts above 8 and 4", 200,
+    std::printf("%-28s %d matrices compared, %d differ\n", "counts above 8", 200,
                 differ);
-    expect(differ == 0, "counts above 8 antennas and 4 streams act as 8 and 4");
+    expect(differ == 0, "counts above 8 antennas and 8 streams act as 8");
   }
   for (int matrices : {1, 2, 7, 20, 40}) {
     int offset = chan_written_check(matrices);

@@ -35,6 +35,8 @@ enum BankState { kFree = 0, kLoading = 1, kLoaded = 2, kActive = 3, kDraining = 
 
 constexpr uint32_t kQrdResultDelay = 165;
 constexpr uint32_t kQrdSlotBusy    = 106;  // released in u + 105
+constexpr uint32_t kQrdResultDelayWide = 2 * kQrdResultDelay;
+constexpr uint32_t kQrdSlotBusyWide    = 2 * kQrdSlotBusy;
 constexpr int      kQrdBuffers     = 6;
 constexpr int      kQrdEntries     = 8;
 constexpr int      kQrdOrder       = 8;
@@ -77,7 +79,7 @@ void Model::end_upload(uint32_t t) {
 void Model::chan_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser) {
   bool first   = (tuser >> 2) & 1u;
   bool last    = (tuser >> 3) & 1u;
-  int  column  = (tuser >> 4) & 3;
+  int  column  = static_cast<int>(((tuser >> 4) & 3u) | (((tuser >> 16) & 1u) << 2));
   int  sc      = (tuser >> 6) & 0x3FF;
   bool framing = false;
 
@@ -90,6 +92,7 @@ void Model::chan_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser) {
     if (first) {
       end_upload(t);
       upload_open_ = true;
+      asm_columns_ = qrd_params_.n_streams > kNarrowStreams ? kStreams : 4;
       int target = 1 - active_;
       if (trace_ >= 1) {
         std::printf("model: cycle %u upload opens on bank %d (state %d)\n", t,
@@ -126,10 +129,11 @@ void Model::chan_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser) {
       asm_h_[i][column][1] = static_cast<int16_t>(tdata[i] >> 16);
     }
     ++asm_next_;
-    if (column == 3) {
+    if (column == asm_columns_ - 1) {
       asm_active_ = false;
       if (upload_started_) {
         ChanItem item;
+        item.columns = asm_columns_;
         item.sc     = asm_sc_;
         item.bank   = upload_bank_;
         item.last   = asm_last_;
@@ -148,7 +152,8 @@ void Model::chan_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser) {
       }
     }
   } else {
-    // Out of order: the partial matrix goes with the beat
+    // Out of order, or past the last column: the partial matrix goes with
+    // the beat
     framing = true;
     if (asm_active_) {
       asm_active_ = false;
@@ -237,9 +242,10 @@ void Model::step_qrd(uint32_t t) {
       if (idle && entries_used < kQrdEntries && !before(t, item.col3 + 5)) {
         item.started = true;
         item.start   = t;
-        item.offer   = t + kQrdResultDelay;
-        qrd_slot_idle_[slot] = t + kQrdSlotBusy;
-        qrd_buffer_release_.push_back(t + kQrdSlotBusy);
+        bool wide    = item.columns > 4;
+        item.offer   = t + (wide ? kQrdResultDelayWide : kQrdResultDelay);
+        qrd_slot_idle_[slot] = t + (wide ? kQrdSlotBusyWide : kQrdSlotBusy);
+        qrd_buffer_release_.push_back(t + (wide ? kQrdSlotBusyWide : kQrdSlotBusy));
         if (trace_ >= 2) {
           std::printf("model: cycle %u qrd start sc %d (column 3 in %u)\n", t,
                       item.sc, item.col3);
@@ -279,10 +285,10 @@ void Model::step_qrd(uint32_t t) {
           head.beats_out = 1;
           ++qrd_buffers_;
         }
-      } else if (head.beats_out < 3) {
+      } else if (head.beats_out < head.columns - 1) {
         ++head.beats_out;
       } else if (order_used < kQrdOrder) {
-        head.beats_out = 4;
+        head.beats_out = head.columns;
         head.col3 = t;
         qrd_items_.push_back(head);
         chan_fifo_.pop_front();
@@ -336,6 +342,8 @@ void Model::step_chmem(uint32_t t) {
     int bank = upload_start_bank_;
     bank_state_[bank] = kLoading;
     complete_[bank] = false;
+    shape_[bank].n_streams  = upload_params_.n_streams;
+    shape_[bank].n_antennas = upload_params_.n_antennas;
     std::fill(valid_[bank].begin(), valid_[bank].end(), false);
   }
   if (flip_now_) {
@@ -520,7 +528,7 @@ void Model::step_sched(uint32_t t) {
     }
     PrepareDesc pd;
     pd.n_streams = desc.n_streams;
-    for (int k = 0; k < 4; ++k) {
+    for (int k = 0; k < kStreams; ++k) {
       pd.modulation[k]  = desc.modulation[k];
       pd.clip_metric[k] = desc.clip_metric[k];
     }
@@ -536,7 +544,7 @@ void Model::step_sched(uint32_t t) {
       search_unlimited(item.load, &head, labels);
       LlrDesc ld;
       ld.n_streams = desc.n_streams;
-      for (int k = 0; k < 4; ++k) ld.modulation[k] = desc.modulation[k];
+      for (int k = 0; k < kStreams; ++k) ld.modulation[k] = desc.modulation[k];
       ld.llr_clip = 1;
       std::memcpy(ld.label_i, desc.label_i, sizeof(ld.label_i));
       std::memcpy(ld.label_q, desc.label_q, sizeof(ld.label_q));
@@ -612,13 +620,13 @@ void Model::finish_context(int index, uint32_t t, bool stopped) {
   ResultHead&    head   = ctx.head;
   head = ResultHead();
   head.tag = load.tag;
-  for (int k = 0; k < 4; ++k) head.perm[k] = load.perm[k];
+  for (int k = 0; k < kStreams; ++k) head.perm[k] = load.perm[k];
   if (search.has_leaf()) {
     for (int l = 0; l < load.n_levels; ++l) head.ml_idx[l] = search.best()[l];
   }
   head.lambda_ml     = search.has_leaf() ? search.radius() : PED_MAX;
   if (load.soft_en) {
-    for (int m = 0; m < 8; ++m) {
+    for (int m = 0; m < kLevels; ++m) {
       for (int j = 0; j < 6; ++j) head.cbar[m][j] = search.cbar(m, j);
     }
   }
@@ -650,7 +658,7 @@ void Model::finish_context(int index, uint32_t t, bool stopped) {
 
 void Model::check_ml(const Context& ctx) {
   const CtxLoad& load = ctx.search.problem();
-  int idx[8];
+  int idx[kLevels];
   uint64_t lambda = 0;
   if (!exhaustive_ml(load, 1L << 16, idx, &lambda)) return;
   ++ml_checked_;
@@ -659,9 +667,9 @@ void Model::check_ml(const Context& ctx) {
     if (idx[l] != ctx.search.best()[l]) same = false;
   }
   if (same && load.soft_en) {
-    uint64_t cbar[8][6];
+    uint64_t cbar[kLevels][6];
     exhaustive_cbar(load, ctx.labels, 1L << 16, cbar);
-    for (int m = 0; m < 8; ++m) {
+    for (int m = 0; m < kLevels; ++m) {
       for (int j = 0; j < 6; ++j) same = same && cbar[m][j] == ctx.search.cbar(m, j);
     }
   }
@@ -1056,7 +1064,7 @@ void Model::step_reorder(uint32_t t) {
     ld.n_streams  = desc.n_streams;
     ld.soft_en    = desc.soft_en;
     ld.early_keep = desc.early_keep;
-    for (int k = 0; k < 4; ++k) {
+    for (int k = 0; k < kStreams; ++k) {
       ld.modulation[k] = desc.modulation[k];
       ld.llr_mult[k]   = desc.llr_mult[k];
     }
