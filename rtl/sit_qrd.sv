@@ -29,6 +29,7 @@ module sit_qrd
   localparam int unsigned ORDER_DEPTH = 8;
   localparam int unsigned ROWS = ANTENNAS;
   localparam int unsigned LAST_ROW = ROWS - 1;
+  localparam int unsigned LANES = NARROW_STREAMS;
   localparam int unsigned PAIRS = 6;
 
   localparam int unsigned SLOT_IDX_W = $clog2(NUM_SLOTS);
@@ -53,7 +54,7 @@ module sit_qrd
     logic [SLOT_IDX_W-1:0] ctx;
     logic [RES_IDX_W-1:0]  res;
     logic [ROW_IDX_W-1:0]  row;
-    logic [2:0]            n_streams;
+    logic [STREAM_W-1:0]   n_streams;
     logic [3:0]            n_antennas;
   } row_tag_t;
 
@@ -66,7 +67,7 @@ module sit_qrd
   } order_t;
 
   typedef logic signed [LANE_W-1:0] lane_t;
-  typedef logic [STREAMS-1:0][1:0][LANE_W-1:0] group_t;
+  typedef logic [LANES-1:0][1:0][LANE_W-1:0] group_t;
 
   // ==========================================================================
   // Helpers
@@ -110,12 +111,12 @@ module sit_qrd
 
   logic [BUF_ENTRIES-1:0]                            buf_used;
   logic [BUF_ENTRIES-1:0]                            buf_sorted;
-  logic [    STREAMS-1:0][ NORM_W-1:0]               buf_norm         [BUF_ENTRIES];
-  logic [    STREAMS-1:0][        1:0]               buf_perm         [BUF_ENTRIES];
-  logic [            2:0]                            buf_n_streams    [BUF_ENTRIES];
+  logic [      LANES-1:0][ NORM_W-1:0]               buf_norm         [BUF_ENTRIES];
+  logic [      LANES-1:0][        1:0]               buf_perm         [BUF_ENTRIES];
+  logic [   STREAM_W-1:0]                            buf_n_streams    [BUF_ENTRIES];
   logic [            3:0]                            buf_n_antennas   [BUF_ENTRIES];
   logic                                              buf_mmse         [BUF_ENTRIES];
-  logic [    STREAMS-1:0][SIGMA_W-1:0]               buf_sigma        [BUF_ENTRIES];
+  logic [      LANES-1:0][SIGMA_W-1:0]               buf_sigma        [BUF_ENTRIES];
 
   logic                                              collecting;
   logic [  BUF_IDX_W-1:0]                            collect_buf;
@@ -165,17 +166,17 @@ module sit_qrd
   always_comb begin
     if (!req_valid_i) req_ready_o = 1'b0;
     else if (req_i.end_only) req_ready_o = order_in_ready;
-    else if (req_i.col_idx == 2'd0) req_ready_o = free_any;
-    else if (req_i.col_idx == 2'd3) req_ready_o = order_in_ready;
+    else if (req_i.col_idx == 3'd0) req_ready_o = free_any;
+    else if (req_i.col_idx == 3'd3) req_ready_o = order_in_ready;
     else req_ready_o = 1'b1;
   end
 
   assign accept               = req_valid_i && req_ready_o;
   assign accept_token         = accept && req_i.end_only;
   assign accept_col           = accept && !req_i.end_only;
-  assign write_buf            = (req_i.col_idx == 2'd0) ? free_idx : collect_buf;
+  assign write_buf            = (req_i.col_idx == 3'd0) ? free_idx : collect_buf;
 
-  assign order_in_valid       = accept_token || (accept_col && (req_i.col_idx == 2'd3));
+  assign order_in_valid       = accept_token || (accept_col && (req_i.col_idx == 3'd3));
   assign order_in.token       = req_i.end_only;
   assign order_in.buf_idx     = write_buf;
   assign order_in.subcarrier  = req_i.subcarrier;
@@ -213,7 +214,7 @@ module sit_qrd
   logic [   NORM_W-1:0]                           norm2_sigma;
   logic                                           sort_valid;
   logic [BUF_IDX_W-1:0]                           sort_buf;
-  logic [  STREAMS-1:0][       1:0]               sort_perm;
+  logic [    LANES-1:0][       1:0]               sort_perm;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,7 +232,7 @@ module sit_qrd
     // Squares
     if (accept_col) begin
       norm1_buf <= write_buf;
-      norm1_col <= req_i.col_idx;
+      norm1_col <= 2'(req_i.col_idx);
       for (int i = 0; i < ANTENNAS; i++) begin
         for (int part = 0; part < 2; part++) begin
           norm1_square[i][part] <=
@@ -266,33 +267,33 @@ module sit_qrd
 
   // Stable ascending sort, unused streams last in index order. Stream i goes
   // before stream j > i when its key is not larger.
-  logic                              rank_valid;
-  logic [BUF_IDX_W-1:0]              rank_buf;
-  logic [  STREAMS-1:0][STREAMS-1:0] rank_before;
-  logic [  STREAMS-1:0][STREAMS-1:0] sort_before;
+  logic                            rank_valid;
+  logic [BUF_IDX_W-1:0]            rank_buf;
+  logic [    LANES-1:0][LANES-1:0] rank_before;
+  logic [    LANES-1:0][LANES-1:0] sort_before;
 
   always_comb begin
-    logic [STREAMS-1:0][NORM_W:0] key;
-    for (int j = 0; j < STREAMS; j++) begin
+    logic [LANES-1:0][NORM_W:0] key;
+    for (int j = 0; j < LANES; j++) begin
       key[j] = {(32'(j) >= 32'(buf_n_streams[sort_buf])), buf_norm[sort_buf][j]};
     end
     sort_before = '0;
-    for (int i = 0; i < STREAMS; i++) begin
-      for (int j = i + 1; j < STREAMS; j++) sort_before[i][j] = (key[i] <= key[j]);
+    for (int i = 0; i < LANES; i++) begin
+      for (int j = i + 1; j < LANES; j++) sort_before[i][j] = (key[i] <= key[j]);
     end
   end
 
   always_comb begin
-    logic [STREAMS-1:0][1:0] rank;
-    for (int j = 0; j < STREAMS; j++) begin
+    logic [LANES-1:0][1:0] rank;
+    for (int j = 0; j < LANES; j++) begin
       rank[j] = '0;
-      for (int i = 0; i < STREAMS; i++) begin
+      for (int i = 0; i < LANES; i++) begin
         if (i < j && rank_before[i][j]) rank[j] = rank[j] + 1'b1;
         if (i > j && !rank_before[j][i]) rank[j] = rank[j] + 1'b1;
       end
     end
     sort_perm = '0;
-    for (int j = 0; j < STREAMS; j++) sort_perm[rank[j]] = 2'(j);
+    for (int j = 0; j < LANES; j++) sort_perm[rank[j]] = 2'(j);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -322,7 +323,7 @@ module sit_qrd
   logic     [   BUF_IDX_W-1:0]                           slot_buf      [SLOT_ENTRIES];
   logic     [   ROW_IDX_W-1:0]                           slot_row      [SLOT_ENTRIES];
   logic     [   RES_IDX_W-1:0]                           slot_res      [SLOT_ENTRIES];
-  logic     [     STREAMS-1:0][DIAG_W-1:0]               slot_init     [SLOT_ENTRIES];
+  logic     [       LANES-1:0][DIAG_W-1:0]               slot_init     [SLOT_ENTRIES];
 
   logic     [   RES_IDX_W-1:0]                           res_write_ptr;
   logic     [   RES_IDX_W-1:0]                           res_read_ptr;
@@ -343,13 +344,13 @@ module sit_qrd
   group_t                                                feed_x;
 
   // Samples, one store per column so that a beat writes one store
-  logic     [     STREAMS-1:0][       1:0][SAMPLE_W-1:0] feed_sample;
+  logic     [       LANES-1:0][       1:0][SAMPLE_W-1:0] feed_sample;
 
-  for (genvar j = 0; j < STREAMS; j++) begin : g_column
+  for (genvar j = 0; j < LANES; j++) begin : g_column
     logic [ANTENNAS-1:0][1:0][SAMPLE_W-1:0] samples[BUF_ENTRIES];
 
     always_ff @(posedge clk) begin
-      if (accept_col && (req_i.col_idx == 2'(j))) samples[write_buf] <= masked_col;
+      if (accept_col && (req_i.col_idx == 3'(j))) samples[write_buf] <= masked_col;
     end
 
     assign feed_sample[j] = samples[feed_buf][feed_row];
@@ -391,14 +392,14 @@ module sit_qrd
 
       // Collection
       if (accept_col) begin
-        collect_next_col <= req_i.col_idx + 1'b1;
-        if (req_i.col_idx == 2'd0) begin
+        collect_next_col <= 2'(req_i.col_idx) + 1'b1;
+        if (req_i.col_idx == 3'd0) begin
           buf_used[free_idx]   <= 1'b1;
           buf_sorted[free_idx] <= 1'b0;
           collect_buf          <= free_idx;
           collecting           <= 1'b1;
         end
-        if (req_i.col_idx == 2'd3) collecting <= 1'b0;
+        if (req_i.col_idx == 3'd3) collecting <= 1'b0;
       end
       if (rank_valid) buf_sorted[rank_buf] <= 1'b1;
 
@@ -430,11 +431,11 @@ module sit_qrd
   always_ff @(posedge clk) begin
     // Buffer contents
     if (accept_col) begin
-      if (req_i.col_idx == 2'd0) begin
+      if (req_i.col_idx == 3'd0) begin
         buf_n_streams[write_buf]  <= req_i.params.n_streams;
         buf_n_antennas[write_buf] <= req_i.params.n_antennas;
         buf_mmse[write_buf]       <= req_i.params.mmse_en;
-        buf_sigma[write_buf]      <= req_i.params.sigma;
+        buf_sigma[write_buf]      <= req_i.params.sigma[LANES-1:0];
       end
     end
     if (rank_valid) buf_perm[rank_buf] <= sort_perm;
@@ -443,7 +444,7 @@ module sit_qrd
     if (start_go) begin
       slot_buf[frame_slot] <= order_head.buf_idx;
       slot_res[frame_slot] <= res_write_ptr;
-      for (int k = 0; k < STREAMS; k++) begin
+      for (int k = 0; k < LANES; k++) begin
         if (buf_mmse[order_head.buf_idx]) begin
           slot_init[frame_slot][k] <= DIAG_W'(
               buf_sigma[order_head.buf_idx][buf_perm[order_head.buf_idx][k]]);
@@ -460,7 +461,7 @@ module sit_qrd
       feed_tag.row        <= feed_row;
       feed_tag.n_streams  <= buf_n_streams[feed_buf];
       feed_tag.n_antennas <= buf_n_antennas[feed_buf];
-      for (int k = 0; k < STREAMS; k++) begin
+      for (int k = 0; k < LANES; k++) begin
         for (int part = 0; part < 2; part++) begin
           feed_x[k][part] <= {
             {(LANE_W - SAMPLE_W - 4) {feed_sample[buf_perm[feed_buf][k]][part][SAMPLE_W-1]}},
@@ -470,7 +471,7 @@ module sit_qrd
         end
       end
     end else if (feed_valid && (feed_phase != 2'd2)) begin
-      for (int l = 0; l < STREAMS; l++) begin
+      for (int l = 0; l < LANES; l++) begin
         feed_x[l][0] <= (32'(feed_tag.row) == 4 * 32'(feed_phase) + 32'(l)) ? LANE_ONE : '0;
         feed_x[l][1] <= '0;
       end
@@ -481,15 +482,15 @@ module sit_qrd
   // Row processors
   // ==========================================================================
 
-  logic     [  STREAMS:0]              row_valid;
-  logic     [  STREAMS:0][        1:0] row_phase;
-  row_tag_t [  STREAMS:0]              row_tag;
-  group_t   [  STREAMS:0]              row_x;
-  group_t   [STREAMS-1:0]              row_state;
-  logic     [STREAMS-1:0]              diag_valid;
-  row_tag_t [STREAMS-1:0]              diag_tag;
-  logic     [STREAMS-1:0][ DIAG_W-1:0] diag_r;
-  logic     [STREAMS-1:0][INV_R_W-1:0] diag_inv;
+  logic     [  LANES:0]              row_valid;
+  logic     [  LANES:0][        1:0] row_phase;
+  row_tag_t [  LANES:0]              row_tag;
+  group_t   [  LANES:0]              row_x;
+  group_t   [LANES-1:0]              row_state;
+  logic     [LANES-1:0]              diag_valid;
+  row_tag_t [LANES-1:0]              diag_tag;
+  logic     [LANES-1:0][ DIAG_W-1:0] diag_r;
+  logic     [LANES-1:0][INV_R_W-1:0] diag_inv;
 
   assign row_valid[0] = feed_valid;
   assign row_phase[0] = feed_phase;
@@ -500,9 +501,9 @@ module sit_qrd
   // verilator lint_off UNUSEDSIGNAL
   group_t last_x;
   // verilator lint_on UNUSEDSIGNAL
-  assign last_x = row_x[STREAMS];
+  assign last_x = row_x[LANES];
 
-  for (genvar k = 0; k < STREAMS; k++) begin : g_row
+  for (genvar k = 0; k < LANES; k++) begin : g_row
     sit_qrd_row #(
         .ROW      (k),
         .NUM_SLOTS(NUM_SLOTS),
@@ -536,15 +537,15 @@ module sit_qrd
   logic [SC_W-1:0] res_subcarrier[NUM_RES];
   logic res_bank[NUM_RES];
   logic res_last[NUM_RES];
-  logic [STREAMS-1:0][1:0] res_perm[NUM_RES];
-  logic [STREAMS-1:0][R_W-1:0] res_r_diag[NUM_RES];
-  logic [STREAMS-1:0][INV_R_W-1:0] res_inv_r[NUM_RES];
+  logic [LANES-1:0][1:0] res_perm[NUM_RES];
+  logic [LANES-1:0][R_W-1:0] res_r_diag[NUM_RES];
+  logic [LANES-1:0][INV_R_W-1:0] res_inv_r[NUM_RES];
   logic [PAIRS-1:0][1:0][R_W-1:0] res_r_off[NUM_RES];
   logic res_complete;
 
   assign res_pop = rsp_valid_o && rsp_ready_i;
-  assign res_complete = row_valid[STREAMS] && (row_phase[STREAMS] == 2'd2)
-                        && (row_tag[STREAMS].row == ROW_IDX_W'(LAST_ROW));
+  assign res_complete = row_valid[LANES] && (row_phase[LANES] == 2'd2)
+                        && (row_tag[LANES].row == ROW_IDX_W'(LAST_ROW));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -557,7 +558,7 @@ module sit_qrd
         res_write_ptr           <= res_write_ptr + 1'b1;
         res_done[res_write_ptr] <= token_go;
       end
-      if (res_complete) res_done[row_tag[STREAMS].res] <= 1'b1;
+      if (res_complete) res_done[row_tag[LANES].res] <= 1'b1;
       if (res_pop) res_read_ptr <= res_read_ptr + 1'b1;
       case ({
         token_go || start_go, res_pop
@@ -580,7 +581,7 @@ module sit_qrd
     end
 
     // Row k of R and Q^H, formed from the state after the last row
-    for (int k = 0; k < STREAMS; k++) begin
+    for (int k = 0; k < LANES; k++) begin
       if (diag_valid[k] && (diag_tag[k].row == ROW_IDX_W'(LAST_ROW))) begin
         if (k < 32'(diag_tag[k].n_streams)) begin
           res_r_diag[diag_tag[k].res][k] <= round_diag(diag_r[k]);
@@ -592,7 +593,7 @@ module sit_qrd
       end
       if (row_valid[k+1] && (row_tag[k+1].row == ROW_IDX_W'(LAST_ROW))) begin
         if (row_phase[k+1] == 2'd0) begin
-          for (int j = k + 1; j < STREAMS; j++) begin
+          for (int j = k + 1; j < LANES; j++) begin
             for (int part = 0; part < 2; part++) begin
               if (j < 32'(row_tag[k+1].n_streams)) begin
                 res_r_off[row_tag[k+1].res][pair_index(k, j)][part] <=
@@ -608,21 +609,21 @@ module sit_qrd
   end
 
   // Q^H rows, one store per row processor
-  logic [STREAMS-1:0][ANTENNAS-1:0][1:0][QH_W-1:0] read_qh;
+  logic [LANES-1:0][ANTENNAS-1:0][1:0][QH_W-1:0] read_qh;
 
-  for (genvar k = 0; k < STREAMS; k++) begin : g_result_qh
+  for (genvar k = 0; k < LANES; k++) begin : g_result_qh
     logic [ANTENNAS-1:0][1:0][QH_W-1:0] qh_row[NUM_RES];
 
     always_ff @(posedge clk) begin
       if (row_valid[k+1] && (row_tag[k+1].row == ROW_IDX_W'(LAST_ROW))
           && (row_phase[k+1] != 2'd0)) begin
-        for (int l = 0; l < STREAMS; l++) begin
+        for (int l = 0; l < LANES; l++) begin
           for (int part = 0; part < 2; part++) begin
             if (k < 32'(row_tag[k+1].n_streams)) begin
-              qh_row[row_tag[k+1].res][(row_phase[k+1]==2'd1)?l : STREAMS+l][part] <=
+              qh_row[row_tag[k+1].res][(row_phase[k+1]==2'd1)?l : LANES+l][part] <=
                   round_qh(row_state[k][l][part]);
             end else begin
-              qh_row[row_tag[k+1].res][(row_phase[k+1]==2'd1)?l : STREAMS+l][part] <= '0;
+              qh_row[row_tag[k+1].res][(row_phase[k+1]==2'd1)?l : LANES+l][part] <= '0;
             end
           end
         end
@@ -646,11 +647,14 @@ module sit_qrd
     rsp_o.upload_last = res_last[res_read_ptr];
     rsp_o.end_only    = res_token[res_read_ptr];
     if (!res_token[res_read_ptr]) begin
-      rsp_o.qh          = read_qh;
-      rsp_o.rrec.r_diag = res_r_diag[res_read_ptr];
-      rsp_o.rrec.inv_r  = res_inv_r[res_read_ptr];
-      rsp_o.rrec.r_off  = res_r_off[res_read_ptr];
-      rsp_o.rrec.perm   = res_perm[res_read_ptr];
+      for (int k = 0; k < LANES; k++) begin
+        rsp_o.qh[k]          = read_qh[k];
+        rsp_o.rrec.r_diag[k] = res_r_diag[res_read_ptr][k];
+        rsp_o.rrec.inv_r[k]  = res_inv_r[res_read_ptr][k];
+        rsp_o.rrec.perm[k]   = PERM_W'(res_perm[res_read_ptr][k]);
+      end
+      for (int k = LANES; k < STREAMS; k++) rsp_o.rrec.perm[k] = PERM_W'(k);
+      for (int p = 0; p < PAIRS; p++) rsp_o.rrec.r_off[p] = res_r_off[res_read_ptr][p];
     end
   end
 
@@ -671,12 +675,12 @@ module sit_qrd
   ));
   a_column_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   accept_col |-> req_i.col_idx == (collecting ? collect_next_col : 2'd0));
+                   accept_col |-> req_i.col_idx == (collecting ? {1'b0, collect_next_col} : 3'd0));
   a_no_token_in_matrix :
   assert property (@(posedge clk) disable iff (!rst_n) accept_token |-> !collecting);
   a_buffer_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   accept_col && (req_i.col_idx == 2'd0) |-> !buf_used[free_idx]);
+                   accept_col && (req_i.col_idx == 3'd0) |-> !buf_used[free_idx]);
   a_result_room :
   assert property (@(posedge clk) disable iff (!rst_n) res_count <= (RES_IDX_W + 1)'(NUM_RES));
   a_slot_idle :
@@ -686,7 +690,7 @@ module sit_qrd
                    (row_go || start_go) |-> !feed_valid || (feed_phase == 2'd2));
   a_complete_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   res_complete |-> !res_done[row_tag[STREAMS].res]);
+                   res_complete |-> !res_done[row_tag[LANES].res]);
   a_busy :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_o |-> busy_o);
 `endif

@@ -12,24 +12,25 @@ module sit_qrd_row
     // Lane, diagonal and reciprocal words
     localparam int unsigned LANE_W = 24,
     localparam int unsigned DIAG_W = 23,
-    localparam int unsigned INV_W  = 24
+    localparam int unsigned INV_W  = 24,
+    localparam int unsigned LANES  = NARROW_STREAMS
 ) (
     input logic clk,
     input logic rst_n,
 
     // Row beats, one four-lane group per cycle
-    input logic                                in_valid_i,
-    input logic [        1:0]                  in_phase_i,
-    input tag_t                                in_tag_i,
-    input logic [STREAMS-1:0][1:0][LANE_W-1:0] in_x_i,
-    input logic [ DIAG_W-1:0]                  init_r_i,
+    input logic                               in_valid_i,
+    input logic [       1:0]                  in_phase_i,
+    input tag_t                               in_tag_i,
+    input logic [ LANES-1:0][1:0][LANE_W-1:0] in_x_i,
+    input logic [DIAG_W-1:0]                  init_r_i,
 
     // Rotated row towards the next processor, and the new lane state
-    output logic                                out_valid_o,
-    output logic [        1:0]                  out_phase_o,
-    output tag_t                                out_tag_o,
-    output logic [STREAMS-1:0][1:0][LANE_W-1:0] out_x_o,
-    output logic [STREAMS-1:0][1:0][LANE_W-1:0] out_state_o,
+    output logic                              out_valid_o,
+    output logic [      1:0]                  out_phase_o,
+    output tag_t                              out_tag_o,
+    output logic [LANES-1:0][1:0][LANE_W-1:0] out_x_o,
+    output logic [LANES-1:0][1:0][LANE_W-1:0] out_state_o,
 
     // New diagonal value and reciprocal of every row
     output logic              diag_valid_o,
@@ -57,7 +58,6 @@ module sit_qrd_row
   localparam int unsigned SUM_W = PROD_W + 2;
   localparam int unsigned ROOT_P_W = MANT_W + ROOT_W;
   localparam int unsigned X_DELAY = 11;
-  localparam int unsigned LANES = STREAMS;
   localparam int unsigned SLOT_IDX_W = $clog2(NUM_SLOTS);
 
   // Power-of-two state arrays, the spare entries are never written

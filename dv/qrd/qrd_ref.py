@@ -14,9 +14,9 @@ import numpy as np
 # Formats
 # ============================================================================
 
-STREAMS = 4
+STREAMS = 8
+NARROW = 4                # four-column matrices keep the release-1.0 unit
 ANTENNAS = 8
-POSITIONS = 12            # four R columns, then eight Q^H columns
 
 LANE_FRAC = 16            # R and Q^H working words
 LANE_W = 24
@@ -35,10 +35,15 @@ INV_R_W, INV_R_FRAC = 24, 12
 SAMPLE_W, IN_FRAC = 16, 12
 SIGMA_W, SIGMA_FRAC = 20, 16
 SC_W = 10
+STREAM_W = 4
+PERM_W = 3
 
 ONE_CS = 1 << CS_FRAC
 INV_MAX = (1 << INV_R_W) - 1
-PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
+# Off-diagonal order: the six pairs of four streams row by row, then the
+# pairs of columns 4 to 7 column by column, top row first
+PAIRS = ([(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
+         + [(k, j) for j in range(NARROW, STREAMS) for k in range(j)])
 COND_LIMIT = 10.0
 
 
@@ -165,9 +170,14 @@ def lane_cell(c, s_re, s_im, rr, ri, xr, xi):
 # Sorted decomposition
 # ============================================================================
 
+def columns_of(n_str):
+    """Four columns up to four streams, eight above."""
+    return NARROW if n_str <= NARROW else STREAMS
+
+
 def column_norms(h, n_ant, n_str, mmse, sigma2):
     norms = []
-    for j in range(STREAMS):
+    for j in range(columns_of(n_str)):
         total = 0
         if j < n_str:
             for i in range(n_ant):
@@ -179,42 +189,46 @@ def column_norms(h, n_ant, n_str, mmse, sigma2):
 
 
 def sort_columns(norms, n_str):
-    keys = [(0 if j < n_str else 1, norms[j], j) for j in range(STREAMS)]
-    return [key[2] for key in sorted(keys)]
+    keys = [(0, norms[j], j) if j < n_str else (1, 0, j) for j in range(len(norms))]
+    return [key[2] for key in sorted(keys)] + list(range(len(norms), STREAMS))
 
 
 def mask_input(h, n_ant, n_str):
     out = [[[0, 0] for _ in range(STREAMS)] for _ in range(ANTENNAS)]
-    for i in range(n_ant):
-        for j in range(n_str):
+    for i in range(min(n_ant, ANTENNAS)):
+        for j in range(min(n_str, STREAMS)):
             out[i][j] = [int(h[i][j][0]), int(h[i][j][1])]
     return out
 
 
 def qrd_fixed(h, n_ant, n_str, mmse, sigma2, sigma):
-    """h[i][j] = (re, im) ints in Q3.12. Returns a dict of output fields."""
+    """h[i][j] = (re, im) ints in Q3.12 for columns j up to 8. Returns a dict
+    of output fields. Up to four streams the unit decomposes the four columns
+    of a release-1.0 matrix, above four all eight."""
+    cols = columns_of(n_str)
+    positions = cols + ANTENNAS
     n_ant = min(n_ant, ANTENNAS)
-    n_str = min(n_str, STREAMS)
+    n_str = min(n_str, cols)
     h = mask_input(h, n_ant, n_str)
     norms = column_norms(h, n_ant, n_str, mmse, sigma2)
     perm = sort_columns(norms, n_str)
 
-    r_diag = [(sigma[perm[k]] if mmse else 0) for k in range(STREAMS)]
-    state = [[[0, 0] for _ in range(POSITIONS)] for _ in range(STREAMS)]
-    inv = [INV_MAX] * STREAMS
+    r_diag = [(sigma[perm[k]] if mmse else 0) for k in range(cols)]
+    state = [[[0, 0] for _ in range(positions)] for _ in range(cols)]
+    inv = [INV_MAX] * cols
 
     for i in range(ANTENNAS):
-        x = [[0, 0] for _ in range(POSITIONS)]
-        for k in range(STREAMS):
+        x = [[0, 0] for _ in range(positions)]
+        for k in range(cols):
             x[k] = [h[i][perm[k]][0] << (LANE_FRAC - IN_FRAC),
                     h[i][perm[k]][1] << (LANE_FRAC - IN_FRAC)]
-        x[STREAMS + i] = [1 << LANE_FRAC, 0]
-        for k in range(STREAMS):
+        x[cols + i] = [1 << LANE_FRAC, 0]
+        for k in range(cols):
             skip = i >= n_ant or k >= n_str
             c, s_re, s_im, rho, inv[k] = diag_cell(r_diag[k], x[k][0], x[k][1], skip)
             r_diag[k] = rho
-            x_next = [[0, 0] for _ in range(POSITIONS)]
-            for pos in range(k + 1, POSITIONS):
+            x_next = [[0, 0] for _ in range(positions)]
+            for pos in range(k + 1, positions):
                 rr, ri, xr, xi = lane_cell(c, s_re, s_im, state[k][pos][0],
                                            state[k][pos][1], x[pos][0], x[pos][1])
                 state[k][pos] = [rr, ri]
@@ -234,7 +248,7 @@ def qrd_fixed(h, n_ant, n_str, mmse, sigma2, sigma):
         out["inv_r"][k] = inv[k]
         for i in range(ANTENNAS):
             for part in range(2):
-                out["qh"][k][i][part] = sat_s(round_shift(state[k][STREAMS + i][part],
+                out["qh"][k][i][part] = sat_s(round_shift(state[k][cols + i][part],
                                                           LANE_FRAC - QH_FRAC), QH_W)
     for p, (k, j) in enumerate(PAIRS):
         if j < n_str:
@@ -250,7 +264,7 @@ def qrd_fixed(h, n_ant, n_str, mmse, sigma2, sigma):
 def qrd_float(h, n_ant, n_str, mmse, sigma2, sigma):
     """Sorted QR of [H; sigma I] with the same column order rule."""
     n_ant = min(n_ant, ANTENNAS)
-    n_str = min(n_str, STREAMS)
+    n_str = min(n_str, columns_of(n_str))
     hc = np.zeros((ANTENNAS, STREAMS), dtype=complex)
     hm = mask_input(h, n_ant, n_str)
     for i in range(ANTENNAS):
@@ -281,7 +295,7 @@ def qrd_float(h, n_ant, n_str, mmse, sigma2, sigma):
 def model_error(out, h, n_ant, n_str, mmse, sigma2, sigma):
     """Largest error in LSB of Q^H and R, order match, condition number of R."""
     perm, rf, qh = qrd_float(h, n_ant, n_str, mmse, sigma2, sigma)
-    n_str = min(n_str, STREAMS)
+    n_str = min(n_str, columns_of(n_str))
     sv = np.linalg.svd(rf[:n_str, :n_str], compute_uv=False)
     cond = sv[0] / sv[-1] if sv[-1] > 0 else math.inf
     worst_q = 0.0
@@ -313,9 +327,9 @@ class Packer:
         self.width += width
 
 
-REQ_W = ANTENNAS * 2 * SAMPLE_W + 2 + SC_W + 3 + 3 + 4 + 1 + 2 * STREAMS * SIGMA_W
+REQ_W = ANTENNAS * 2 * SAMPLE_W + 3 + SC_W + 3 + STREAM_W + 4 + 1 + 2 * STREAMS * SIGMA_W
 RSP_W = (STREAMS * ANTENNAS * 2 * QH_W + STREAMS * R_W + STREAMS * INV_R_W
-         + 6 * 2 * R_W + STREAMS * 2 + SC_W + 3)
+         + len(PAIRS) * 2 * R_W + STREAMS * PERM_W + SC_W + 3)
 
 
 def pack_req(col, col_idx, sc, bank, end_only, last, n_str, n_ant, mmse, sigma2, sigma):
@@ -323,12 +337,12 @@ def pack_req(col, col_idx, sc, bank, end_only, last, n_str, n_ant, mmse, sigma2,
     for i in reversed(range(ANTENNAS)):
         pk.put(col[i][1], SAMPLE_W)
         pk.put(col[i][0], SAMPLE_W)
-    pk.put(col_idx, 2)
+    pk.put(col_idx, 3)
     pk.put(sc, SC_W)
     pk.put(bank, 1)
     pk.put(end_only, 1)
     pk.put(last, 1)
-    pk.put(n_str, 3)
+    pk.put(n_str, STREAM_W)
     pk.put(n_ant, 4)
     pk.put(mmse, 1)
     for j in reversed(range(STREAMS)):
@@ -349,11 +363,11 @@ def pack_rsp(out, sc, bank, end_only, last):
         pk.put(out["r_diag"][k], R_W)
     for k in reversed(range(STREAMS)):
         pk.put(out["inv_r"][k], INV_R_W)
-    for p in reversed(range(6)):
+    for p in reversed(range(len(PAIRS))):
         pk.put(out["r_off"][p][1], R_W)
         pk.put(out["r_off"][p][0], R_W)
     for k in reversed(range(STREAMS)):
-        pk.put(out["perm"][k], 2)
+        pk.put(out["perm"][k], PERM_W)
     pk.put(sc, SC_W)
     pk.put(bank, 1)
     pk.put(end_only, 1)
@@ -365,7 +379,8 @@ def pack_rsp(out, sc, bank, end_only, last):
 def unpack_rsp(value):
     fields = []
     widths = ([QH_W] * (STREAMS * ANTENNAS * 2) + [R_W] * STREAMS
-              + [INV_R_W] * STREAMS + [R_W] * 12 + [2] * STREAMS + [SC_W, 1, 1, 1])
+              + [INV_R_W] * STREAMS + [R_W] * (2 * len(PAIRS)) + [PERM_W] * STREAMS
+              + [SC_W, 1, 1, 1])
     pos = RSP_W
     for width in widths:
         pos -= width
@@ -386,8 +401,8 @@ def unpack_rsp(value):
     inv_r = [0] * STREAMS
     for k in reversed(range(STREAMS)):
         inv_r[k] = next(it)
-    r_off = [[0, 0] for _ in range(6)]
-    for p in reversed(range(6)):
+    r_off = [[0, 0] for _ in PAIRS]
+    for p in reversed(range(len(PAIRS))):
         r_off[p][1] = signed(next(it), R_W)
         r_off[p][0] = signed(next(it), R_W)
     perm = [0] * STREAMS
@@ -404,15 +419,20 @@ def to_q312(value):
     return sat_s(int(round(value * (1 << IN_FRAC))), SAMPLE_W)
 
 
-def count_sweep():
-    """Every antenna count, stream count and MMSE setting once."""
-    return [(n_ant, n_str, mmse) for n_ant in range(1, ANTENNAS + 1)
-            for n_str in range(1, min(n_ant, STREAMS) + 1) for mmse in (0, 1)]
+def count_sweep(wide=False):
+    """Every antenna count, stream count and MMSE setting of one width once."""
+    low, high = (NARROW + 1, STREAMS) if wide else (1, NARROW)
+    return [(n_ant, n_str, mmse) for n_ant in range(low, ANTENNAS + 1)
+            for n_str in range(low, min(n_ant, high) + 1) for mmse in (0, 1)]
 
 
-def random_case(rng, kind, counts=None):
-    n_ant = int(rng.integers(1, ANTENNAS + 1))
-    n_str = int(rng.integers(1, min(n_ant, STREAMS) + 1))
+def random_case(rng, kind, counts=None, wide=False):
+    """A matrix of four columns, or of eight when wide. Columns beyond the
+    matrix are zero."""
+    cols = STREAMS if wide else NARROW
+    low = NARROW + 1 if wide else 1
+    n_ant = int(rng.integers(low if wide else 1, ANTENNAS + 1))
+    n_str = int(rng.integers(low, max(min(n_ant, cols), low) + 1))
     mmse = int(rng.integers(0, 2))
     if counts is not None:
         n_ant, n_str, mmse = counts
@@ -421,42 +441,44 @@ def random_case(rng, kind, counts=None):
     sigma2 = [sat_u(int(round(s2 * (1 << 16) * rng.uniform(0.8, 1.25))), SIGMA_W)
               for _ in range(STREAMS)]
     sigma = [sat_u(int(round(math.sqrt(v) * (1 << 8))), SIGMA_W) for v in sigma2]
-    h = np.zeros((ANTENNAS, STREAMS), dtype=complex)
+    h = np.zeros((ANTENNAS, cols), dtype=complex)
     if kind == "rayleigh":
-        h = (rng.standard_normal((ANTENNAS, STREAMS))
-             + 1j * rng.standard_normal((ANTENNAS, STREAMS))) / math.sqrt(2.0)
+        h = (rng.standard_normal((ANTENNAS, cols))
+             + 1j * rng.standard_normal((ANTENNAS, cols))) / math.sqrt(2.0)
     elif kind == "strong":
-        h = (rng.standard_normal((ANTENNAS, STREAMS))
-             + 1j * rng.standard_normal((ANTENNAS, STREAMS))) * 1.9
+        h = (rng.standard_normal((ANTENNAS, cols))
+             + 1j * rng.standard_normal((ANTENNAS, cols))) * 1.9
     elif kind == "identity":
-        n_ant = int(rng.integers(STREAMS, ANTENNAS + 1))
-        n_str = STREAMS
-        for j in range(STREAMS):
+        n_ant = int(rng.integers(cols, ANTENNAS + 1))
+        n_str = cols
+        for j in range(cols):
             h[j, j] = 1.0
     elif kind == "singular":
-        base = (rng.standard_normal((ANTENNAS, STREAMS))
-                + 1j * rng.standard_normal((ANTENNAS, STREAMS))) / math.sqrt(2.0)
-        j = int(rng.integers(1, STREAMS))
+        base = (rng.standard_normal((ANTENNAS, cols))
+                + 1j * rng.standard_normal((ANTENNAS, cols))) / math.sqrt(2.0)
+        j = int(rng.integers(1, cols))
         base[:, j] = base[:, 0] + 1e-3 * (rng.standard_normal(ANTENNAS))
         h = base
-        n_ant = int(rng.integers(STREAMS, ANTENNAS + 1))
-        n_str = STREAMS
+        n_ant = int(rng.integers(cols, ANTENNAS + 1))
+        n_str = cols
     elif kind == "zero":
         pass
     elif kind == "overcount":
-        # Counts beyond the ports act as 8 antennas and 4 streams
-        h = (rng.standard_normal((ANTENNAS, STREAMS))
-             + 1j * rng.standard_normal((ANTENNAS, STREAMS))) / math.sqrt(2.0)
+        # Counts beyond the ports act as 8 antennas, and as 8 streams above 8
+        h = (rng.standard_normal((ANTENNAS, cols))
+             + 1j * rng.standard_normal((ANTENNAS, cols))) / math.sqrt(2.0)
         n_ant = int(rng.integers(ANTENNAS + 1, 16))
-        n_str = int(rng.integers(STREAMS + 1, 8))
+        n_str = int(rng.integers(STREAMS + 1, 16)) if wide else NARROW
     elif kind == "extreme":
-        h = np.full((ANTENNAS, STREAMS), complex(-8.0, 7.9998))
-    garbage = (rng.integers(-32768, 32768, (ANTENNAS, STREAMS, 2)))
+        h = np.full((ANTENNAS, cols), complex(-8.0, 7.9998))
+    garbage = (rng.integers(-32768, 32768, (ANTENNAS, cols, 2)))
     hq = []
     for i in range(ANTENNAS):
         row = []
         for j in range(STREAMS):
-            if kind in ("rayleigh", "strong") and (i >= n_ant or j >= n_str):
+            if j >= cols:
+                row.append([0, 0])
+            elif kind in ("rayleigh", "strong") and (i >= n_ant or j >= n_str):
                 # Fields beyond the counts carry junk that must be ignored
                 row.append([int(garbage[i, j, 0]), int(garbage[i, j, 1])])
             else:
@@ -473,35 +495,42 @@ KINDS = ["rayleigh"] * 12 + ["strong", "identity", "singular", "singular", "zero
 BENCH_KINDS = KINDS + ["overcount"]
 
 
-def generate(out_dir, seed, count, token_rate):
+def generate(out_dir, seed, count, token_rate, wide_rate):
     rng = np.random.default_rng(seed)
     os.makedirs(out_dir, exist_ok=True)
     req_lines = []
     rsp_lines = []
     case_lines = []
-    sweep = count_sweep() if count >= 2 * len(count_sweep()) else []
+    sweep = []
+    if count >= 2 * len(count_sweep()):
+        if wide_rate < 1.0:
+            sweep += [(False, counts) for counts in count_sweep()]
+        if wide_rate > 0.0:
+            sweep += [(True, counts) for counts in count_sweep(True)]
     for n in range(count):
         sc = n % (1 << SC_W)
         bank = int(rng.integers(0, 2))
         if n < len(sweep):
             kind = "rayleigh"
-            h, n_ant, n_str, mmse, sigma2, sigma = random_case(rng, kind, sweep[n])
+            wide = sweep[n][0]
+            h, n_ant, n_str, mmse, sigma2, sigma = random_case(rng, kind, sweep[n][1], wide)
         elif rng.uniform() < token_rate:
             last = int(rng.integers(0, 2))
             zero_col = [[0, 0]] * ANTENNAS
             req_lines.append(pack_req(zero_col, 0, sc, bank, 1, last, 0, 0, 0,
-                                      [0] * 4, [0] * 4))
-            empty = {"perm": [0] * 4, "r_diag": [0] * 4, "inv_r": [0] * 4,
-                     "r_off": [[0, 0]] * 6,
+                                      [0] * STREAMS, [0] * STREAMS))
+            empty = {"perm": [0] * STREAMS, "r_diag": [0] * STREAMS, "inv_r": [0] * STREAMS,
+                     "r_off": [[0, 0]] * len(PAIRS),
                      "qh": [[[0, 0]] * ANTENNAS for _ in range(STREAMS)]}
             rsp_lines.append(pack_rsp(empty, sc, bank, 1, last))
             case_lines.append("token")
             continue
         else:
             kind = BENCH_KINDS[int(rng.integers(0, len(BENCH_KINDS)))]
-            h, n_ant, n_str, mmse, sigma2, sigma = random_case(rng, kind)
+            wide = bool(rng.uniform() < wide_rate)
+            h, n_ant, n_str, mmse, sigma2, sigma = random_case(rng, kind, wide=wide)
         last = int(rng.uniform() < 0.05)
-        for col in range(STREAMS):
+        for col in range(columns_of(n_str)):
             column = [h[i][col] for i in range(ANTENNAS)]
             req_lines.append(pack_req(column, col, sc, bank, 0, last, n_str, n_ant,
                                       mmse, sigma2, sigma))
@@ -524,8 +553,9 @@ def generate(out_dir, seed, count, token_rate):
         handle.write(f"{len(req_lines)} {len(rsp_lines)}\n")
 
 
-def check(out_dir, limit_q, limit_r):
-    """Error of the dumped design responses against the float QR."""
+def check(out_dir, limits):
+    """Error of the dumped design responses against the float QR. limits maps
+    the matrix width (4 or 8) to the Q^H and R limits in LSB."""
     with open(os.path.join(out_dir, "cases.txt"), encoding="ascii") as handle:
         cases = [line.split() for line in handle if line.strip()]
     with open(os.path.join(out_dir, "got.hex"), encoding="ascii") as handle:
@@ -534,49 +564,60 @@ def check(out_dir, limit_q, limit_r):
         print(f"check: {len(got)} responses dumped for {len(cases)} cases")
         return 1
     worst = {}
-    failures = 0
-    gated = 0
+    failures = {NARROW: 0, STREAMS: 0}
+    gated = {NARROW: 0, STREAMS: 0}
     for fields, value in zip(cases, got):
         if fields[0] == "token":
             continue
         kind = fields[0]
         n_ant, n_str, mmse = int(fields[1]), int(fields[2]), int(fields[3])
         nums = [int(v) for v in fields[4:]]
-        sigma2, sigma = nums[0:4], nums[4:8]
-        flat = nums[8:]
+        sigma2, sigma = nums[0:STREAMS], nums[STREAMS:2 * STREAMS]
+        flat = nums[2 * STREAMS:]
         h = [[[flat[(i * STREAMS + j) * 2], flat[(i * STREAMS + j) * 2 + 1]]
               for j in range(STREAMS)] for i in range(ANTENNAS)]
+        cols = columns_of(n_str)
         out = unpack_rsp(value)
         err_q, err_r, perm_ok, cond = model_error(out, h, n_ant, n_str, mmse, sigma2, sigma)
-        prev = worst.get(kind, (0.0, 0.0))
-        worst[kind] = (max(prev[0], err_q), max(prev[1], err_r))
+        name = f"{kind} {cols}x"
+        prev = worst.get(name, (0.0, 0.0))
+        worst[name] = (max(prev[0], err_q), max(prev[1], err_r))
         # Gate unit-variance channels whose R has a condition number of at most 10
         if kind in ("rayleigh", "identity", "overcount") and cond <= COND_LIMIT:
-            gated += 1
+            gated[cols] += 1
+            limit_q, limit_r = limits[cols]
             if err_q > limit_q or err_r > limit_r or not perm_ok:
-                failures += 1
-    for kind in sorted(worst):
-        print(f"float error {kind:9s}: Q^H {worst[kind][0]:8.2f} LSB, "
-              f"R {worst[kind][1]:8.2f} LSB")
-    print(f"float error check: {failures} of {gated} well-conditioned cases above "
-          f"{limit_q} / {limit_r} LSB")
-    if gated == 0:
+                failures[cols] += 1
+    for name in sorted(worst):
+        print(f"float error {name:12s}: Q^H {worst[name][0]:8.2f} LSB, "
+              f"R {worst[name][1]:8.2f} LSB")
+    status = 0
+    for cols in (NARROW, STREAMS):
+        if gated[cols] == 0:
+            continue
+        print(f"float error check, {cols} columns: {failures[cols]} of {gated[cols]} "
+              f"well-conditioned cases above {limits[cols][0]} / {limits[cols][1]} LSB")
+        if failures[cols]:
+            status = 1
+    if sum(gated.values()) == 0:
         print("float error check: no well-conditioned case")
         return 1
-    return 1 if failures else 0
+    return status
 
 
 def selftest(count):
     rng = np.random.default_rng(7)
-    worst_q = worst_r = 0.0
-    for _ in range(count):
-        h, n_ant, n_str, mmse, sigma2, sigma = random_case(rng, "rayleigh")
-        out = qrd_fixed(h, n_ant, n_str, mmse, sigma2, sigma)
-        err_q, err_r, perm_ok, _ = model_error(out, h, n_ant, n_str, mmse, sigma2, sigma)
-        assert perm_ok
-        worst_q = max(worst_q, err_q)
-        worst_r = max(worst_r, err_r)
-    print(f"selftest: worst Q^H error {worst_q:.2f} LSB, worst R error {worst_r:.2f} LSB")
+    for wide in (False, True):
+        worst_q = worst_r = 0.0
+        for _ in range(count):
+            h, n_ant, n_str, mmse, sigma2, sigma = random_case(rng, "rayleigh", wide=wide)
+            out = qrd_fixed(h, n_ant, n_str, mmse, sigma2, sigma)
+            err_q, err_r, perm_ok, _ = model_error(out, h, n_ant, n_str, mmse, sigma2, sigma)
+            assert perm_ok
+            worst_q = max(worst_q, err_q)
+            worst_r = max(worst_r, err_r)
+        print(f"selftest {STREAMS if wide else NARROW} columns: worst Q^H error "
+              f"{worst_q:.2f} LSB, worst R error {worst_r:.2f} LSB")
 
 
 def main():
@@ -588,15 +629,21 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=400)
     parser.add_argument("--token-rate", type=float, default=0.03)
+    parser.add_argument("--wide-rate", type=float, default=0.0,
+                        help="share of eight-column matrices")
     parser.add_argument("--limit-q", type=float, default=3.0)
     parser.add_argument("--limit-r", type=float, default=3.0)
+    parser.add_argument("--limit-q-wide", type=float, default=3.0)
+    parser.add_argument("--limit-r-wide", type=float, default=3.0)
     args = parser.parse_args()
     if args.command == "rom":
         write_rom(args.path)
     elif args.command == "gen":
-        generate(args.path, args.seed, args.count, args.token_rate)
+        generate(args.path, args.seed, args.count, args.token_rate, args.wide_rate)
     elif args.command == "check":
-        sys.exit(check(args.path, args.limit_q, args.limit_r))
+        limits = {NARROW: (args.limit_q, args.limit_r),
+                  STREAMS: (args.limit_q_wide, args.limit_r_wide)}
+        sys.exit(check(args.path, limits))
     else:
         selftest(args.count)
 

@@ -179,9 +179,9 @@ module tb_qrd;
 
       // Input transfer
       if (req_valid && req_ready) begin
-        if (req.end_only || (req.col_idx == 2'd0)) items_inside++;
+        if (req.end_only || (req.col_idx == 3'd0)) items_inside++;
         if (beat_idx == 0) first_accept = cycle;
-        if (!req.end_only && (req.col_idx == 2'd3)) begin
+        if (!req.end_only && (req.col_idx == 3'd3)) begin
           col3_cycle = cycle;
           if (mode == "latency") begin
             expected_cycle = isolated_result(cycle);
@@ -228,7 +228,7 @@ module tb_qrd;
           // One matrix at a time, released at a random frame offset
           sit_chan_req_t next_req;
           next_req = sit_chan_req_t'(beats[beat_idx]);
-          if (next_req.end_only || (next_req.col_idx == 2'd0)) begin
+          if (next_req.end_only || (next_req.col_idx == 3'd0)) begin
             go = !busy && !expect_timed && (cycle >= hold_until);
           end else begin
             go = 1'b1;
@@ -290,8 +290,8 @@ module tb_qrd;
       order_item_t item;
 
       // Acceptance and offer from the counts at the start of the cycle
-      if (req.end_only || (req.col_idx == 2'd3)) ready_rule = order_q.size() < ORDER_ENTRIES;
-      else if (req.col_idx == 2'd0) ready_rule = buffers_taken < BUFFERS;
+      if (req.end_only || (req.col_idx == 3'd3)) ready_rule = order_q.size() < ORDER_ENTRIES;
+      else if (req.col_idx == 3'd0) ready_rule = buffers_taken < BUFFERS;
       else ready_rule = 1'b1;
       valid_rule = (offer_q.size() != 0) && (offer_q[0] <= rule_cycle);
       if (req_valid && (req_ready != ready_rule)) begin
@@ -330,8 +330,8 @@ module tb_qrd;
       // Transfers and releases, counted from the next cycle
       if (rsp_valid && rsp_ready && (offer_q.size() != 0)) void'(offer_q.pop_front());
       if (req_valid && req_ready) begin
-        if (!req.end_only && (req.col_idx == 2'd0)) buffers_taken++;
-        if (req.end_only || (req.col_idx == 2'd3)) begin
+        if (!req.end_only && (req.col_idx == 3'd0)) buffers_taken++;
+        if (req.end_only || (req.col_idx == 3'd3)) begin
           item.token = req.end_only;
           item.col3  = rule_cycle;
           item.added = rule_cycle;
