@@ -46,7 +46,7 @@ constexpr uint32_t kRegBank = 0x020;
 constexpr uint32_t kRegCommit = 0x024;
 constexpr uint32_t kRegCommitStatus = 0x028;
 constexpr uint32_t kRegCounterClear = 0x02C;
-constexpr uint32_t kRegStreams = 0x00C;
+constexpr uint32_t kRegParams2 = 0x034;
 constexpr uint32_t kRegCfg = 0x040;
 constexpr uint32_t kRegMod = 0x044;
 constexpr uint32_t kRegSigma2 = 0x048;
@@ -55,8 +55,8 @@ constexpr uint32_t kRegLatency = 0x05C;
 constexpr uint32_t kRegCadence = 0x060;
 constexpr uint32_t kRegCap = 0x064;
 constexpr uint32_t kRegPool = 0x068;
-constexpr uint32_t kRegModHi = 0x06C;
-constexpr uint32_t kRegSigma2Hi = 0x070;
+constexpr uint32_t kRegModHi = 0x0E0;
+constexpr uint32_t kRegSigma2Hi = 0x0E4;
 constexpr uint32_t kRegLabelI = 0x080;
 constexpr uint32_t kRegLabelQ = 0x100;
 constexpr uint32_t kRegCounter = 0x200;
@@ -76,7 +76,6 @@ constexpr uint32_t kIrqCommitError = 17;
 
 constexpr int kCommitChecked = 1;   // check in s + 1
 constexpr int kCommitDone = 84;     // derived at the edge ending s + 84
-constexpr int kCommitDoneWide = 84; // five to eight streams
 
 // Writable bits of the shadow registers
 uint32_t rw_mask(uint32_t addr) {
@@ -172,6 +171,9 @@ std::string Model::limits() const {
       "NUM_SUBCARRIERS is kept at that index; the specification leaves it "
       "open\n"
       "qrd: an end token is taken to wait for wr_ready like a matrix result\n"
+      "qrd: an eight-column matrix is taken to hold its slot and to wait for "
+      "its result twice as long as a four-column one; the specification "
+      "gives only their rate\n"
       "regs: a commit whose setup cycle is the cycle of an apply is "
       "predicted before that beat is known (counted as assumed)\n";
 }
@@ -422,9 +424,7 @@ int Model::apb_write(uint32_t cycle, uint32_t addr, uint32_t data,
     if (code == 0) {
       commit_busy_ = true;
       commit_desc_ = desc_from_shadow(apply_idx, new_channel);
-      commit_done_ = cycle + (commit_desc_.n_streams > kNarrowStreams
-                                  ? kCommitDoneWide
-                                  : kCommitDone);
+      commit_done_ = cycle + kCommitDone;
     }
     return code != 0 ? 1 : 0;
   }
@@ -459,7 +459,7 @@ int Model::apb_read(uint32_t cycle, uint32_t addr, uint32_t* data) {
   *data = 0;
   switch (addr) {
     case kRegId: *data = 0x53495453u; return 0;
-    case kRegStreams: *data = kStreams; return 0;
+    case kRegParams2: *data = kStreams | (8u << 4); return 0;
     case kRegVersion: *data = 0x00010000u; return 0;
     case kRegParams:
       *data = (config_.num_engines & 0xFF) | ((config_.num_contexts & 0xFF) << 8) |
