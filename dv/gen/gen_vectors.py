@@ -13,7 +13,9 @@ max-log LLRs.
 
 SNR is the received signal power per antenna over the noise power per
 antenna, so the noise variance is sigma^2 = N_s / 10^(SNR/10) with N_s
-streams of unit average energy. Channel and received samples are multiplied
+streams of unit average energy. Up to four streams a matrix is uploaded as
+four column beats, and five to eight streams as eight, with every stream
+at most 64-QAM. Channel and received samples are multiplied
 by the channel scale (default 1.0) before quantization, and the descriptor's
 sigma^2 is multiplied by its square. With scale 1.0 a channel entry (standard
 deviation 0.71 per part) sits 11 deviations inside the +-8 input range, and a
@@ -24,24 +26,29 @@ File formats (every line starting with '#' is a comment)
 
   beats.hex     one line per input beat, in transfer order:
                   TTTT DDDD...DDDD
-                TTTT is TUSER (16 bits, 4 hex digits) and DDDD...DDDD is
+                TTTT is TUSER (17 bits, 4 hex digits, or 5 where bit 16,
+                the high bit of the column index, is set) and DDDD...DDDD is
                 TDATA (256 bits, 64 hex digits, most significant first).
                 Antenna i sits in bits 32i+31:32i, real part in the low half.
   desc.txt      the descriptor, one "field value" pair per line, decimal
+                (modulation and sigma2 hold 4 values up to four streams and
+                8 beyond)
                 except label_i and label_q (642-bit tables, hex, most
                 significant first). Field names follow sit_desc_t.
   expected.txt  one line per data vector, in input order:
-                  sym vec | idx[0] .. idx[2*N_s-1] | llr[0] .. llr[12*N_s-1]
+                  sym vec | idx[0] .. idx[2*N_s-1] | llr[0] .. llr[W*N_s-1]
                 idx[2k] and idx[2k+1] are the I and Q point indices of
                 input stream k of the exhaustive ML decision (0 is the most
-                negative point, the Q index of BPSK is 0). llr[12k+b] is the
+                negative point, the Q index of BPSK is 0). W is the number
+                of output bytes per stream, 12 up to four streams and 6
+                beyond. llr[Wk+b] is the
                 float max-log LLR of bit b of stream k in the output bit
                 order, (d1 - d0) / sigma^2, where d0 and d1 are the smallest
                 metrics with the bit at 0 and 1. The metric is
                 |y - H x|^2, plus sum_j sigma_j^2 |x_j|^2 when MMSE is on.
   llr.txt       one line per data vector, in input order:
-                  sym vec | clip | L[0] .. L[12*N_s-1]
-                clip is the descriptor's LLR clip and L[12k+b] the float
+                  sym vec | clip | L[0] .. L[W*N_s-1]
+                clip is the descriptor's LLR clip and L[Wk+b] the float
                 max-log LLR of bit b of stream k in LLR units,
                 s (d1 - d0) / sigma^2 with s = llr_scale / 256, from the
                 programmed sigma^2 and the quantized samples, unclipped.
@@ -103,6 +110,14 @@ TU_FIRST = 2
 TU_LAST = 3
 TU_COL = 4
 TU_SC = 6
+TU_COL_HI = 16
+
+NARROW_STREAMS = 4
+MAX_STREAMS = 8
+WIDE_TOP_CODE = 3
+
+REG_MOD_HI = 0x0E0
+REG_SIGMA2_4 = 0x0E4
 
 # ============================================================================
 # Constellations and labels
@@ -196,7 +211,17 @@ def pack_samples(real_parts, imag_parts):
 
 def tuser_channel(subcarrier, column, first, last):
     return ((1 << TU_KIND) | (int(first) << TU_FIRST) | (int(last) << TU_LAST)
-            | (column << TU_COL) | (subcarrier << TU_SC))
+            | ((column & 3) << TU_COL) | (subcarrier << TU_SC)
+            | ((column >> 2) << TU_COL_HI))
+
+
+def bytes_per_stream(n_str):
+    """Output bytes of one stream: 12 up to four streams, 6 beyond."""
+    return 12 if n_str <= NARROW_STREAMS else 6
+
+
+def columns_of(n_str):
+    return 4 if n_str <= NARROW_STREAMS else MAX_STREAMS
 
 
 def tuser_data(index, sos):
@@ -251,10 +276,11 @@ def exhaustive_batch(channels, received, sigma2, mmse, constellations,
     channels [V, N_r, N_s] and received [V, N_r] share the constellations.
     The streams are split in two groups, so the residual of every candidate
     is the difference of one row of each group's table. Returns the point
-    indices [V, 2 N_s], the LLRs (d1 - d0) / sigma^2 [V, 12 N_s] and the
+    indices [V, 2 N_s], the LLRs (d1 - d0) / sigma^2 [V, W N_s] and the
     best metric [V].
     """
     n_vec, n_ant, n_str = channels.shape
+    width = bytes_per_stream(n_str)
     split = n_str // 2
     first = candidate_grid(constellations[:split]) if split else np.zeros((1, 0), int)
     second = candidate_grid(constellations[split:])
@@ -277,7 +303,7 @@ def exhaustive_batch(channels, received, sigma2, mmse, constellations,
     step = max(1, chunk_elements // (len(first) * len(second)))
 
     indices = np.zeros((n_vec, 2 * n_str), dtype=np.int64)
-    llr = np.zeros((n_vec, 12 * n_str))
+    llr = np.zeros((n_vec, width * n_str))
     best_metric = np.zeros(n_vec)
     for start in range(0, n_vec, step):
         h = channels[start:start + step]
@@ -314,7 +340,7 @@ def exhaustive_batch(channels, received, sigma2, mmse, constellations,
                 mask = const.bit_matrix[:, bit] == 1
                 d1 = per_point[:, mask].min(axis=1) if mask.any() else np.inf
                 d0 = per_point[:, ~mask].min(axis=1) if (~mask).any() else np.inf
-                llr[start:start + len(h), 12 * k + bit] = (d1 - d0) / sigma2[k]
+                llr[start:start + len(h), width * k + bit] = (d1 - d0) / sigma2[k]
     return indices, llr, best_metric
 
 
@@ -360,7 +386,8 @@ def draw_case(rng, args):
     sigma2_float = n_str / 10 ** (args.snr / 10) * args.scale ** 2
     sigma2_code = min(SIGMA2_MAX,
                       int(np.floor(sigma2_float * (1 << SIGMA2_FRAC) + 0.5)))
-    sigma2_used = np.full(4, sigma2_code / (1 << SIGMA2_FRAC))
+    sigma2_used = np.full(MAX_STREAMS, sigma2_code / (1 << SIGMA2_FRAC))
+    n_columns = columns_of(n_str)
 
     n_sc = args.subcarriers
     channels = (rng.standard_normal((n_sc, n_ant, n_str))
@@ -371,7 +398,7 @@ def draw_case(rng, args):
     saturated = 0
     quant_channels = np.zeros_like(channels)
     for sc in range(n_sc):
-        for column in range(4):
+        for column in range(n_columns):
             real = np.zeros(8)
             imag = np.zeros(8)
             if column < n_str:
@@ -426,8 +453,8 @@ def draw_case(rng, args):
     descriptor = {
         "n_streams": n_str,
         "n_antennas": n_ant,
-        "modulation": " ".join(str(c) for c in codes + [0] * (4 - n_str)),
-        "sigma2": " ".join([str(sigma2_code)] * 4),
+        "modulation": " ".join(str(c) for c in codes + [0] * (n_columns - n_str)),
+        "sigma2": " ".join([str(sigma2_code)] * n_columns),
         "mmse_en": int(args.mmse),
         "soft_en": int(args.soft),
         "early_keep": 0,
@@ -452,14 +479,19 @@ def draw_case(rng, args):
 
 
 def register_writes(descriptor):
-    """APB writes of the descriptor, in register map order, then COMMIT."""
+    """APB writes of the descriptor, in register map order, then COMMIT.
+
+    The registers of streams 4 to 7 are written only for more than four
+    streams, so that a narrow case programs exactly the release 1.0 map.
+    """
     codes = [int(c) for c in str(descriptor["modulation"]).split()]
     sigma2 = [int(v) for v in str(descriptor["sigma2"]).split()]
+    wide = descriptor["n_streams"] > NARROW_STREAMS
     cfg = (descriptor["n_streams"] | (descriptor["n_antennas"] << 4)
            | (descriptor["mmse_en"] << 8) | (descriptor["soft_en"] << 9)
            | (descriptor["early_keep"] << 10) | (descriptor["budget_policy"] << 12))
     writes = [(0x040, cfg),
-              (0x044, sum(c << (4 * k) for k, c in enumerate(codes)))]
+              (0x044, sum(c << (4 * k) for k, c in enumerate(codes[:4])))]
     writes += [(0x048 + 4 * k, sigma2[k]) for k in range(4)]
     writes += [(0x058, descriptor["llr_scale"] | (descriptor["llr_clip"] << 16)),
                (0x05C, descriptor["latency_d"]),
@@ -469,6 +501,9 @@ def register_writes(descriptor):
     for base, field in ((0x080, "label_i"), (0x100, "label_q")):
         table = int(descriptor[field], 16)
         writes += [(base + 4 * w, (table >> (32 * w)) & 0xFFFFFFFF) for w in range(21)]
+        if wide and base == 0x080:
+            writes.append((REG_MOD_HI, sum(c << (4 * k) for k, c in enumerate(codes[4:8]))))
+            writes += [(REG_SIGMA2_4 + 4 * k, sigma2[4 + k]) for k in range(4)]
     writes.append((0x024, descriptor["apply_idx"] | (descriptor["new_channel"] << 16)))
     return writes
 
@@ -548,9 +583,11 @@ def parse_args(argv=None):
     parser.add_argument("--jobs", type=int, default=1,
                         help="processes for the exhaustive ML references")
     args = parser.parse_args(argv)
-    if not 1 <= args.streams <= 4 or not args.streams <= args.antennas <= 8:
-        parser.error("need 1 <= streams <= 4 and streams <= antennas <= 8")
+    if not 1 <= args.streams <= MAX_STREAMS or not args.streams <= args.antennas <= 8:
+        parser.error("need 1 <= streams <= 8 and streams <= antennas <= 8")
     codes = args.mod if len(args.mod) == args.streams else args.mod[:1]
+    if args.streams > NARROW_STREAMS and max(codes) > WIDE_TOP_CODE:
+        parser.error("more than four streams carry at most 64-QAM (code 3)")
     candidates = 1
     for code in codes * (args.streams if len(codes) == 1 else 1):
         candidates *= MODULATION[code][2] and (

@@ -132,7 +132,7 @@ class sit_source;
           if (wait_left != 0) wait_left--;
           vif.tvalid = 1'b0;
           vif.tdata  = {8{$urandom}};
-          vif.tuser  = 16'($urandom);
+          vif.tuser  = S_USER_W'($urandom);
         end
       end
 

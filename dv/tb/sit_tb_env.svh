@@ -17,6 +17,9 @@ class sit_env;
 
   // Index the next admitted symbol takes, as the bench counts it
   int                     next_sym;
+  // Stream count of the last accepted commit, which sets the column count
+  // of the next upload
+  int                     upload_streams = 1;
   sit_matrix              channel[int];
 
   function new(sit_cfg_t build_cfg, virtual sit_tb_ctl_if ctl_vif, virtual sit_apb_if apb_if_h,
@@ -57,6 +60,7 @@ class sit_env;
     sit_model_reset();
     sb.on_reset();
     next_sym = 0;
+    upload_streams = 1;
     repeat (low_cycles) @(negedge ctl.clk);
     ctl.rst_n = 1'b1;
     while (!ctl.released) @(negedge ctl.clk);
@@ -70,6 +74,7 @@ class sit_env;
     sit_model_reset();
     sb.on_reset();
     next_sym = 0;
+    upload_streams = 1;
     repeat (low_cycles) @(negedge ctl.clk);
     #(0.2);
     ctl.rst_n = 1'b1;
@@ -139,15 +144,25 @@ class sit_env;
     end
   endtask
 
+  // The registers of streams 4 to 7 are written only for a wide
+  // descriptor, so that a narrow one takes exactly the 1.0 accesses
   task program_shadow(sit_desc desc);
     int mod_word = 0;
-    for (int k = 0; k < 4; k++) mod_word |= (desc.modulation[k] & 7) << (4 * k);
+    int mod_hi_word = 0;
+    for (int k = 0; k < 4; k++) begin
+      mod_word |= (desc.modulation[k] & 7) << (4 * k);
+      mod_hi_word |= (desc.modulation[4+k] & 7) << (4 * k);
+    end
     write(REG_CFG,
-          (desc.n_streams & 7) | ((desc.n_antennas & 'hF) << 4) | (int'(desc.mmse_en) << 8)
+          (desc.n_streams & 'hF) | ((desc.n_antennas & 'hF) << 4) | (int'(desc.mmse_en) << 8)
           | (int'(desc.soft_en) << 9) | (int'(desc.early_keep) << 10)
           | ((desc.budget_policy & 3) << 12));
     write(REG_MOD, mod_word);
     for (int k = 0; k < 4; k++) write(REG_SIGMA2_0 + 4 * k, desc.sigma2[k] & 'hFFFFF);
+    if (desc.n_streams > NARROW_STREAMS) begin
+      write(REG_MOD_HI, mod_hi_word);
+      for (int k = 0; k < 4; k++) write(REG_SIGMA2_4 + 4 * k, desc.sigma2[4+k] & 'hFFFFF);
+    end
     write(REG_LLR, (desc.llr_scale & 'hFFFF) | ((desc.llr_clip & 'h7F) << 16));
     write(REG_LATENCY, desc.latency_d & 'hFFFF);
     write(REG_CADENCE, (desc.cadence_c & 'hFF) | ((desc.n_vec & 'h7FF) << 16));
@@ -160,6 +175,7 @@ class sit_env;
               input bit write_shadow = 1'b1);
     if (write_shadow) program_shadow(desc);
     apb.write(REG_COMMIT, (apply_idx & 'hFFFF) | (int'(new_channel) << 16), slverr);
+    if (!slverr) upload_streams = int'(desc.n_streams);
   endtask
 
   task commit_ok(sit_desc desc, int apply_idx, bit new_channel);
@@ -183,16 +199,19 @@ class sit_env;
     beat.tuser[3] = last;
     beat.tuser[5:4] = 2'(column);
     beat.tuser[15:6] = 10'(matrix.subcarrier);
+    beat.tuser[TU_COL_HI] = 1'(column >> 2);
     // Markers only count on column 0
     if (column != 0) beat.tuser[3:2] = 2'($urandom);
     beat.gap = gap;
     return beat;
   endfunction
 
-  // One upload of the listed matrices, in order
-  function void upload(sit_matrix matrices[$], int unsigned max_gap = 0);
+  // One upload of the listed matrices, in order, with the column count of
+  // the last accepted commit unless one is given
+  function void upload(sit_matrix matrices[$], int unsigned max_gap = 0, int columns = 0);
+    if (columns == 0) columns = (upload_streams > NARROW_STREAMS) ? STREAMS : NARROW_STREAMS;
     foreach (matrices[m]) begin
-      for (int j = 0; j < 4; j++) begin
+      for (int j = 0; j < columns; j++) begin
         src.push(column_beat(
                  matrices[m],
                  j,
@@ -205,22 +224,24 @@ class sit_env;
     end
   endfunction
 
-  function sit_matrix make_matrix(int subcarrier, int kind);
+  function sit_matrix make_matrix(int subcarrier, int kind, int columns = NARROW_STREAMS);
     sit_matrix matrix = new();
     matrix.subcarrier = subcarrier;
     case (kind)
-      0: matrix.set_identity();
-      1: matrix.set_dominant();
-      default: matrix.set_random();
+      0: matrix.set_identity(4096, columns);
+      1: matrix.set_dominant(columns);
+      default: matrix.set_random(0.5, columns);
     endcase
     return matrix;
   endfunction
 
   // A channel for subcarriers 0 to count-1 of the given kind, kept for
-  // building the vectors of later symbols
+  // building the vectors of later symbols. Its column count follows the
+  // last accepted commit.
   function void new_channel(int count, int kind, ref sit_matrix matrices[$]);
+    int columns = (upload_streams > NARROW_STREAMS) ? STREAMS : NARROW_STREAMS;
     matrices.delete();
-    for (int sc = 0; sc < count; sc++) matrices.push_back(make_matrix(sc, kind));
+    for (int sc = 0; sc < count; sc++) matrices.push_back(make_matrix(sc, kind, columns));
   endfunction
 
   function void use_channel(sit_matrix matrices[$]);

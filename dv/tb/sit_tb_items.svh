@@ -67,15 +67,19 @@ class sit_desc;
   rand int unsigned pool;
 
   int unsigned      max_vec            = 64;
-  int unsigned      modulation    [4];
-  int unsigned      sigma2        [4];
+  int unsigned      modulation    [STREAMS];
+  int unsigned      sigma2        [STREAMS];
 
   constraint c_shape {
-    n_streams inside {[1 : 4]};
+    n_streams inside {[1 : STREAMS]};
     n_antennas inside {[1 : 8]};
     n_antennas >= n_streams;
   }
-  constraint c_mod {mod_code inside {[0 : 6]};}
+  // Five to eight streams carry at most 64-QAM
+  constraint c_mod {
+    mod_code inside {[0 : 6]};
+    n_streams > NARROW_STREAMS -> mod_code <= WIDE_TOP_MODULATION;
+  }
   constraint c_modes {
     budget_policy inside {[0 : 2]};
     llr_scale inside {[1 : 65535]};
@@ -92,8 +96,16 @@ class sit_desc;
   }
 
   function void post_randomize();
-    foreach (modulation[k]) begin
-      modulation[k] = mixed ? $urandom_range(6, 0) : mod_code;
+    int top_code = (n_streams > NARROW_STREAMS) ? WIDE_TOP_MODULATION : 6;
+    // Streams 4 to 7 are drawn after 0 to 3, so that a narrow descriptor
+    // draws exactly as before
+    for (int k = 0; k < STREAMS; k++) begin
+      if (k >= NARROW_STREAMS && n_streams <= NARROW_STREAMS) begin
+        modulation[k] = 0;
+        sigma2[k] = 0;
+        continue;
+      end
+      modulation[k] = mixed ? $urandom_range(top_code, 0) : mod_code;
       sigma2[k] = $urandom_range(65536 * 2, 64);
     end
     if (cap < 2 * n_streams) cap = 2 * n_streams;
@@ -126,6 +138,16 @@ class sit_desc;
     return 2 * n_streams;
   endfunction
 
+  // Output bytes of one stream: 12 up to four streams, 6 beyond
+  function int bytes_per_stream();
+    return (n_streams > NARROW_STREAMS) ? BITS_PER_STR_WIDE : BITS_PER_STR;
+  endfunction
+
+  // Column beats of a matrix uploaded under this descriptor
+  function int columns();
+    return (n_streams > NARROW_STREAMS) ? STREAMS : NARROW_STREAMS;
+  endfunction
+
   function sit_desc copy();
     sit_desc other = new();
     other.n_streams = n_streams;
@@ -150,14 +172,14 @@ class sit_desc;
   endfunction
 
   function string describe();
+    string mods = $sformatf("%0d", modulation[0]);
+    for (int k = 1; k < ((n_streams > NARROW_STREAMS) ? STREAMS : NARROW_STREAMS); k++)
+      mods = {mods, $sformatf("/%0d", modulation[k])};
     return $sformatf(
-        "Ns=%0d Nr=%0d mod=%0d/%0d/%0d/%0d soft=%0d mmse=%0d budget=%0d cap=%0d pool=%0d D=%0d C=%0d N=%0d clip=%0d",
+        "Ns=%0d Nr=%0d mod=%s soft=%0d mmse=%0d budget=%0d cap=%0d pool=%0d D=%0d C=%0d N=%0d clip=%0d",
         n_streams,
         n_antennas,
-        modulation[0],
-        modulation[1],
-        modulation[2],
-        modulation[3],
+        mods,
         soft_en,
         mmse_en,
         budget_policy,
@@ -179,7 +201,7 @@ typedef class sit_symbol;
 
 class sit_beat;
   bit          [255:0] tdata;
-  bit          [ 15:0] tuser;
+  bit          [S_USER_W-1:0] tuser;
   int unsigned         gap;
   sit_symbol           symbol;
   int                  vec_idx = -1;
@@ -203,12 +225,14 @@ endclass
 
 class sit_matrix;
   int subcarrier;
-  int h_re[8][4];
-  int h_im[8][4];
+  int h_re[8][STREAMS];
+  int h_im[8][STREAMS];
 
-  function void set_identity(int gain = 4096);
+  // Columns past the ones drawn stay zero. Four columns are drawn unless
+  // asked, so that narrow tests draw exactly as before.
+  function void set_identity(int gain = 4096, int columns = NARROW_STREAMS);
     for (int i = 0; i < 8; i++) begin
-      for (int j = 0; j < 4; j++) begin
+      for (int j = 0; j < columns; j++) begin
         h_re[i][j] = (i == j) ? gain : 0;
         h_im[i][j] = 0;
       end
@@ -216,9 +240,9 @@ class sit_matrix;
   endfunction
 
   // Rayleigh entries scaled to stay clear of the Q3.12 range
-  function void set_random(real deviation = 0.5);
+  function void set_random(real deviation = 0.5, int columns = NARROW_STREAMS);
     for (int i = 0; i < 8; i++) begin
-      for (int j = 0; j < 4; j++) begin
+      for (int j = 0; j < columns; j++) begin
         h_re[i][j] = sat16(gauss() * deviation * 4096.0 * 0.7071);
         h_im[i][j] = sat16(gauss() * deviation * 4096.0 * 0.7071);
       end
@@ -226,9 +250,9 @@ class sit_matrix;
   endfunction
 
   // Strong diagonal with small coupling, decodable without noise
-  function void set_dominant();
+  function void set_dominant(int columns = NARROW_STREAMS);
     for (int i = 0; i < 8; i++) begin
-      for (int j = 0; j < 4; j++) begin
+      for (int j = 0; j < columns; j++) begin
         if (i == j) begin
           h_re[i][j] = 3000 + $urandom_range(1500, 0);
           h_im[i][j] = $urandom_range(600, 0) - 300;
@@ -262,11 +286,13 @@ class sit_vector;
 
   // y = H K s + n, with sample noise of the given deviation in input units
   function void build(sit_matrix h, sit_desc desc, real noise, bit junk_antennas);
-    real x_re[4];
-    real x_im[4];
+    real x_re[STREAMS];
+    real x_im[STREAMS];
+    int  per_stream = desc.bytes_per_stream();
     foreach (tx_bit[b]) tx_bit[b] = -1;
 
-    for (int k = 0; k < 4; k++) begin
+    // Four streams are drawn for a narrow descriptor, as before
+    for (int k = 0; k < desc.columns(); k++) begin
       int mod_k = desc.modulation[k];
       int p_i = bits_i(mod_k);
       int p_q = bits_q(mod_k);
@@ -281,8 +307,8 @@ class sit_vector;
       if (k < desc.n_streams) begin
         x_re[k] = scale_k(mod_k) * real'(s_i);
         x_im[k] = scale_k(mod_k) * real'(s_q);
-        for (int b = 0; b < p_i; b++) tx_bit[12*k+b] = (gray(idx_i) >> b) & 1;
-        for (int b = 0; b < p_q; b++) tx_bit[12*k+p_i+b] = (gray(idx_q) >> b) & 1;
+        for (int b = 0; b < p_i; b++) tx_bit[per_stream*k+b] = (gray(idx_i) >> b) & 1;
+        for (int b = 0; b < p_q; b++) tx_bit[per_stream*k+p_i+b] = (gray(idx_q) >> b) & 1;
       end
     end
 

@@ -9,6 +9,7 @@
 localparam int REG_ID = 'h000;
 localparam int REG_VERSION = 'h004;
 localparam int REG_PARAMS = 'h008;
+localparam int REG_PARAMS2 = 'h034;
 localparam int REG_STATUS = 'h010;
 localparam int REG_IRQ_STATUS = 'h014;
 localparam int REG_IRQ_ENABLE = 'h018;
@@ -25,6 +26,8 @@ localparam int REG_LATENCY = 'h05C;
 localparam int REG_CADENCE = 'h060;
 localparam int REG_CAP = 'h064;
 localparam int REG_POOL = 'h068;
+localparam int REG_MOD_HI = 'h0E0;
+localparam int REG_SIGMA2_4 = 'h0E4;
 localparam int REG_LABEL_I_0 = 'h080;
 localparam int REG_LABEL_Q_0 = 'h100;
 localparam int REG_COUNTER_0 = 'h200;
@@ -49,6 +52,10 @@ localparam int COMMIT_TIMING = 6;
 localparam int COMMIT_CLIP = 7;
 localparam int COMMIT_BUDGET = 8;
 localparam int COMMIT_APPLY = 9;
+localparam int COMMIT_WIDE_MOD = 10;
+
+// Highest modulation code of five to eight streams (64-QAM)
+localparam int WIDE_TOP_MODULATION = 3;
 
 localparam int CNT_FRAMING_IDX = 0;
 localparam int CNT_BANK_IDX = 1;

@@ -349,23 +349,25 @@ class sit_scoreboard;
                            bit [383:0] model_data);
     sit_desc desc = symbol.desc;
     bit      full_clip = !desc.soft_en || (early_flag && !desc.early_keep);
+    int      per_stream = desc.bytes_per_stream();
     llr_checked++;
     if (desc.soft_en) soft_beats++;
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < 48 / per_stream; k++) begin
       int used = (k < int'(desc.n_streams)) ? bits_i(
           desc.modulation[k]
       ) + bits_q(
           desc.modulation[k]
       ) : 0;
-      for (int b = 0; b < 12; b++) begin
-        byte value = byte'(snk.tdata[8*(12*k+b)+:8]);
-        byte model_value = byte'(model_data[8*(12*k+b)+:8]);
+      for (int b = 0; b < per_stream; b++) begin
+        int  byte_idx = per_stream * k + b;
+        byte value = byte'(snk.tdata[8*byte_idx+:8]);
+        byte model_value = byte'(model_data[8*byte_idx+:8]);
         int  magnitude = (value < 0) ? -int'(value) : int'(value);
         if (b >= used) begin
           if (value != 0)
             fail(
                 $sformatf(
-                "sym %0d vec %0d unused LLR byte %0d is %0d", symbol.sym_idx, vec, 12 * k + b, value
+                "sym %0d vec %0d unused LLR byte %0d is %0d", symbol.sym_idx, vec, byte_idx, value
                 ));
           continue;
         end
@@ -377,7 +379,7 @@ class sit_scoreboard;
                "sym %0d vec %0d LLR byte %0d is %0d, clip %0d",
                symbol.sym_idx,
                vec,
-               12 * k + b,
+               byte_idx,
                value,
                desc.llr_clip
                ));
@@ -387,7 +389,7 @@ class sit_scoreboard;
                symbol.sym_idx,
                vec,
                desc.soft_en ? "early-stop" : "hard",
-               12 * k + b,
+               byte_idx,
                value,
                desc.llr_clip
                ));
@@ -395,13 +397,13 @@ class sit_scoreboard;
           sign_checked++;
           if (model_value == 0)
             fail($sformatf(
-                 "sym %0d vec %0d model LLR byte %0d is zero", symbol.sym_idx, vec, 12 * k + b));
+                 "sym %0d vec %0d model LLR byte %0d is zero", symbol.sym_idx, vec, byte_idx));
           else if ((value < 0) != (model_value < 0))
             fail($sformatf(
                  "sym %0d vec %0d LLR byte %0d is %0d, the ML label bit is %0d",
                  symbol.sym_idx,
                  vec,
-                 12 * k + b,
+                 byte_idx,
                  value,
                  model_value < 0
                  ));

@@ -380,7 +380,7 @@ class test_chan_written_replay extends sit_test;
     sit_desc   first_desc = plain(2, 4, MOD_QAM256, 771, 23, 1);
     sit_desc   second_desc = plain(4, 8, MOD_QAM256, 904, 12, 15);
     sit_symbol sym;
-    first_desc.modulation = '{MOD_QAM256, MOD_QAM16, MOD_QAM256, MOD_BPSK};
+    first_desc.modulation = '{MOD_QAM256, MOD_QAM16, MOD_QAM256, MOD_BPSK, 0, 0, 0, 0};
     first_desc.soft_en = 1'b1;
     first_desc.mmse_en = 1'b1;
     first_desc.llr_clip = 44;

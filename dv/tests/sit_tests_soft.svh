@@ -207,13 +207,13 @@ class test_soft_mixed extends test_soft;
   task body();
     sit_desc   desc = soft_plain(4, 6, MOD_BPSK, 500, 10, 16);
     sit_symbol sym;
-    desc.modulation = '{MOD_BPSK, MOD_QAM4096, MOD_QAM4096, MOD_BPSK};
+    desc.modulation = '{MOD_BPSK, MOD_QAM4096, MOD_QAM4096, MOD_BPSK, 0, 0, 0, 0};
     switch_channel(desc, 1, 0);
     for (int s = 0; s < 2; s++) sym = env.symbol(desc, 0.0, 0, 1'b1);
     env.wait_started(sym);
 
     desc = desc.copy();
-    desc.modulation = '{MOD_QAM4096, MOD_BPSK, MOD_QPSK, MOD_QAM1024};
+    desc.modulation = '{MOD_QAM4096, MOD_BPSK, MOD_QPSK, MOD_QAM1024, 0, 0, 0, 0};
     desc.budget_policy = 1;
     desc.cap = 60;
     desc.early_keep = 1'b1;
@@ -292,7 +292,7 @@ class test_soft_ties extends test_soft;
     start_watch();
     for (int seg = 0; seg < 4; seg++) begin
       sit_desc desc = soft_plain(streams[seg], streams[seg], codes[seg], 1500, 8, 8);
-      if (seg == 3) desc.modulation = '{MOD_BPSK, MOD_QAM16, MOD_QPSK, MOD_QAM64};
+      if (seg == 3) desc.modulation = '{MOD_BPSK, MOD_QAM16, MOD_QPSK, MOD_QAM64, 0, 0, 0, 0};
       desc.llr_scale = 4096;
       desc.llr_clip = 120;
       if (sym != null) env.wait_started(sym);
