@@ -23,6 +23,8 @@ module sit_ingress
     output logic                           apply_o,
     output logic                           apply_slot_o,
     output logic                           upload_start_o,
+    output sit_shape_t                     upload_shape_o,
+    input  sit_shape_t                     active_shape_i,
     input  logic                           target_bank_i,
     input  sit_bank_e                      target_state_i,
     output logic                           flip_o,
@@ -111,27 +113,30 @@ module sit_ingress
   // Applying descriptor
   // ==========================================================================
 
-  logic [ SYM_W-1:0] cur_sym;
-  logic              none_applied;
-  logic              cur_desc_slot;
-  logic [   D_W-1:0] cur_d;
-  logic [   C_W-1:0] cur_c;
-  logic [NVEC_W-1:0] cur_n;
+  logic       [ SYM_W-1:0] cur_sym;
+  logic                    none_applied;
+  logic                    cur_desc_slot;
+  logic       [   D_W-1:0] cur_d;
+  logic       [   C_W-1:0] cur_c;
+  logic       [NVEC_W-1:0] cur_n;
+  sit_shape_t              cur_shape;
 
-  logic              cand_any;
-  logic              cand_due;
-  logic              cand_flip;
-  logic [   D_W-1:0] cand_d;
-  logic [   C_W-1:0] cand_c;
-  logic [NVEC_W-1:0] cand_n;
+  logic                    cand_any;
+  logic                    cand_due;
+  logic                    cand_flip;
+  logic       [   D_W-1:0] cand_d;
+  logic       [   C_W-1:0] cand_c;
+  logic       [NVEC_W-1:0] cand_n;
+  sit_shape_t              cand_shape;
 
-  logic              admitted;
-  logic [ SYM_W-1:0] cur_sym_next;
-  logic              none_applied_next;
-  logic              due_next;
-  logic [   D_W-1:0] cur_d_next;
-  logic [   C_W-1:0] cur_c_next;
-  logic [NVEC_W-1:0] cur_n_next;
+  logic                    admitted;
+  logic       [ SYM_W-1:0] cur_sym_next;
+  logic                    none_applied_next;
+  logic                    due_next;
+  logic       [   D_W-1:0] cur_d_next;
+  logic       [   C_W-1:0] cur_c_next;
+  logic       [NVEC_W-1:0] cur_n_next;
+  sit_shape_t              cur_shape_next;
 
   // Index a lies before b over half the 16-bit range
   function automatic logic sym_before(input logic [SYM_W-1:0] a, input logic [SYM_W-1:0] b);
@@ -146,6 +151,7 @@ module sit_ingress
   assign cur_d_next = admitted ? cand_d : cur_d;
   assign cur_c_next = admitted ? cand_c : cur_c;
   assign cur_n_next = admitted ? cand_n : cur_n;
+  assign cur_shape_next = admitted ? cand_shape : cur_shape;
   assign due_next = pending_i.pending && (none_applied_next || !sym_before(
       cur_sym_next, pending_i.apply_idx
   ));
@@ -159,18 +165,21 @@ module sit_ingress
       cur_d         <= '0;
       cur_c         <= '0;
       cur_n         <= '0;
+      cur_shape     <= '0;
       cand_any      <= 1'b0;
       cand_due      <= 1'b0;
       cand_flip     <= 1'b0;
       cand_d        <= '0;
       cand_c        <= '0;
       cand_n        <= '0;
+      cand_shape    <= '0;
     end else begin
       pending_q <= pending_i;
       cur_sym   <= cur_sym_next;
       cur_d     <= cur_d_next;
       cur_c     <= cur_c_next;
       cur_n     <= cur_n_next;
+      cur_shape <= cur_shape_next;
       if (admitted) begin
         if (cand_due) begin
           none_applied  <= 1'b0;
@@ -179,12 +188,13 @@ module sit_ingress
       end
 
       // Candidate for the next symbol start
-      cand_due  <= due_next;
-      cand_any  <= due_next || !none_applied_next;
-      cand_flip <= due_next && pending_i.new_channel;
-      cand_d    <= due_next ? pending_i.latency_d : cur_d_next;
-      cand_c    <= due_next ? pending_i.cadence_c : cur_c_next;
-      cand_n    <= due_next ? pending_i.n_vec : cur_n_next;
+      cand_due   <= due_next;
+      cand_any   <= due_next || !none_applied_next;
+      cand_flip  <= due_next && pending_i.new_channel;
+      cand_d     <= due_next ? pending_i.latency_d : cur_d_next;
+      cand_c     <= due_next ? pending_i.cadence_c : cur_c_next;
+      cand_n     <= due_next ? pending_i.n_vec : cur_n_next;
+      cand_shape <= due_next ? pending_i.shape : cur_shape_next;
     end
   end
 
@@ -320,20 +330,22 @@ module sit_ingress
   // Symbol context
   // ==========================================================================
 
-  logic [  SYM_W-1:0] ctx_sym;
-  logic [ SLOT_W-1:0] ctx_base;
-  logic [ SLOT_W-1:0] next_base;
-  logic [ NVEC_W-1:0] ctx_n;
-  logic [    C_W-1:0] ctx_c;
-  logic [CYCLE_W-1:0] ctx_first;
-  logic               ctx_desc_slot;
-  logic               ctx_pool;
-  logic               pool_next;
-  logic               ctx_bank;
-  logic               ctx_bad;
-  logic               sym_new;
-  logic               sym_bank;
-  logic               sym_bad;
+  logic       [  SYM_W-1:0] ctx_sym;
+  logic       [ SLOT_W-1:0] ctx_base;
+  logic       [ SLOT_W-1:0] next_base;
+  logic       [ NVEC_W-1:0] ctx_n;
+  logic       [    C_W-1:0] ctx_c;
+  logic       [CYCLE_W-1:0] ctx_first;
+  logic                     ctx_desc_slot;
+  logic                     ctx_pool;
+  logic                     pool_next;
+  logic                     ctx_bank;
+  logic                     ctx_bad;
+  sit_shape_t               ctx_shape;
+  logic                     shape_differs;
+  logic                     sym_new;
+  logic                     sym_bank;
+  logic                     sym_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,6 +360,7 @@ module sit_ingress
       pool_next     <= 1'b0;
       ctx_bank      <= 1'b0;
       ctx_bad       <= 1'b0;
+      ctx_shape     <= '0;
       sym_new       <= 1'b0;
     end else begin
       sym_new <= admitted;
@@ -359,19 +372,23 @@ module sit_ingress
         ctx_c         <= cand_c;
         ctx_first     <= cycle + CYCLE_W'(cand_d);
         ctx_desc_slot <= cand_due ? !cur_desc_slot : cur_desc_slot;
+        ctx_shape     <= cand_shape;
         ctx_pool      <= pool_next;
         pool_next     <= !pool_next;
       end
       if (sym_new) begin
         ctx_bank <= active_bank_i;
-        ctx_bad  <= !active_complete_i;
+        ctx_bad  <= !active_complete_i || shape_differs;
       end
     end
   end
 
+  // A bank decomposed for other stream or antenna counts is not ready
+  assign shape_differs = (ctx_shape != active_shape_i);
+
   // Bank and channel state are read in the cycle after the start
   assign sym_bank = sym_new ? active_bank_i : ctx_bank;
-  assign sym_bad  = sym_new ? !active_complete_i : ctx_bad;
+  assign sym_bad = sym_new ? (!active_complete_i || shape_differs) : ctx_bad;
 
   always_comb begin
     sym_o           = '0;
@@ -496,6 +513,7 @@ module sit_ingress
       .ready_o       (chan_ready),
       .empty_o       (chan_empty),
       .upload_start_o(upload_start_o),
+      .upload_shape_o(upload_shape_o),
       .chan_valid_o  (chan_valid_o),
       .chan_ready_i  (chan_ready_i),
       .chan_o        (chan_o),

@@ -23,6 +23,7 @@ module sit_ingress_chan
     output logic                           ready_o,
     output logic                           empty_o,
     output logic                           upload_start_o,
+    output sit_shape_t                     upload_shape_o,
     output logic                           chan_valid_o,
     input  logic                           chan_ready_i,
     output chan_t                          chan_o,
@@ -40,7 +41,14 @@ module sit_ingress_chan
   localparam int unsigned SEQ_W = $clog2(2 * MATRICES + 2);
   localparam int unsigned TOKENS = 2;
   localparam int unsigned COLUMNS = STREAMS;
-  localparam int unsigned COL_LAST = COLUMNS - 1;
+  localparam int unsigned COL_W = $clog2(COLUMNS);
+  localparam int unsigned NARROW_LAST = NARROW_STREAMS - 1;
+  localparam int unsigned WIDE_LAST = COLUMNS - 1;
+
+  // Last column of a matrix of four or eight columns
+  function automatic logic [COL_W-1:0] last_column(input logic wide);
+    return wide ? COL_W'(WIDE_LAST) : COL_W'(NARROW_LAST);
+  endfunction
 
   function automatic logic [SLOT_IDX_W-1:0] next_slot(input logic [SLOT_IDX_W-1:0] slot);
     return (slot == SLOT_IDX_W'(MATRICES - 1)) ? '0 : slot + 1'b1;
@@ -53,14 +61,16 @@ module sit_ingress_chan
   logic                             upload_open;
   logic                             upload_discard;
   logic                             upload_bank;
+  logic                             upload_wide;
   sit_qrd_params_t                  upload_params;
   logic                             matrix_active;
-  logic            [           1:0] matrix_col;
+  logic            [     COL_W-1:0] matrix_col;
+  logic            [     COL_W-1:0] matrix_end;
   logic                             matrix_last;
   logic            [      SC_W-1:0] matrix_sc;
 
   logic            [SLOT_IDX_W-1:0] read_slot;
-  logic            [           1:0] read_col;
+  logic            [     COL_W-1:0] read_col;
   logic            [     SEQ_W-1:0] read_seq;
   logic            [   COUNT_W-1:0] stored;
   logic            [SLOT_IDX_W-1:0] fill_slot;
@@ -68,8 +78,10 @@ module sit_ingress_chan
   logic            [SLOT_IDX_W-1:0] fill_wrap;
   logic                             slot_free;
 
-  logic            [           1:0] column;
+  logic            [     COL_W-1:0] column;
   logic                             col_zero;
+  logic                             wide_now;
+  logic                             begin_wide;
   logic                             in_order;
   logic                             drop_partial;
   logic                             partial_ends;
@@ -82,8 +94,12 @@ module sit_ingress_chan
   logic                             token_push;
   logic                             framing_err;
 
-  assign column = beat_user_i.column;
+  assign column = {beat_user_i.column_hi, beat_user_i.column};
   assign col_zero = (column == '0);
+
+  // Four columns up to four streams, eight above, taken at the first beat
+  assign wide_now = (qrd_params_i.n_streams > STREAM_W'(NARROW_STREAMS));
+  assign begin_wide = new_upload ? wide_now : upload_wide;
   assign fill_sum = (SLOT_IDX_W + 1)'(read_slot) + (SLOT_IDX_W + 1)'(stored);
   assign fill_wrap = SLOT_IDX_W'(fill_sum - (SLOT_IDX_W + 1)'(MATRICES));
   assign fill_slot = (fill_sum >= (SLOT_IDX_W + 1)'(MATRICES)) ? fill_wrap : SLOT_IDX_W'(fill_sum);
@@ -96,7 +112,7 @@ module sit_ingress_chan
   assign new_upload = beat_valid_i && col_zero && beat_user_i.upload_first;
   assign start_ok = (target_state_i == BANK_FREE);
   assign begin_matrix = beat_valid_i && col_zero && (new_upload || still_open);
-  assign complete = beat_valid_i && in_order && (column == 2'(COL_LAST));
+  assign complete = beat_valid_i && in_order && (column == matrix_end);
 
   // Stored only for a started upload
   assign store_col = new_upload ? start_ok
@@ -110,6 +126,10 @@ module sit_ingress_chan
       || (beat_valid_i && !col_zero && !matrix_active);
 
   assign upload_start_o = new_upload && start_ok;
+  assign upload_shape_o = '{
+          n_streams: qrd_params_i.n_streams,
+          n_antennas: qrd_params_i.n_antennas
+      };
   assign bank_err_o = new_upload && !start_ok;
   assign framing_err_o = framing_err;
 
@@ -118,8 +138,10 @@ module sit_ingress_chan
       upload_open    <= 1'b0;
       upload_discard <= 1'b0;
       upload_bank    <= 1'b0;
+      upload_wide    <= 1'b0;
       matrix_active  <= 1'b0;
       matrix_col     <= '0;
+      matrix_end     <= '0;
       matrix_last    <= 1'b0;
       matrix_sc      <= '0;
     end else if (beat_valid_i) begin
@@ -130,11 +152,13 @@ module sit_ingress_chan
         upload_open    <= 1'b1;
         upload_discard <= !start_ok;
         upload_bank    <= target_bank_i;
+        upload_wide    <= wide_now;
       end
 
       if (begin_matrix) begin
         matrix_active <= 1'b1;
-        matrix_col    <= 2'd1;
+        matrix_col    <= COL_W'(1);
+        matrix_end    <= last_column(begin_wide);
         matrix_last   <= beat_user_i.upload_last;
         matrix_sc     <= beat_user_i.subcarrier;
       end else if (in_order) begin
@@ -163,6 +187,7 @@ module sit_ingress_chan
   logic            [MATRICES-1:0][   SC_W-1:0]               slot_sc;
   logic            [MATRICES-1:0]                            slot_last;
   logic            [MATRICES-1:0]                            slot_bank;
+  logic            [MATRICES-1:0][  COL_W-1:0]               slot_end;
   sit_qrd_params_t [MATRICES-1:0]                            slot_params;
   logic                                                      commit;
 
@@ -174,6 +199,7 @@ module sit_ingress_chan
       slot_sc[fill_slot]     <= matrix_sc;
       slot_last[fill_slot]   <= matrix_last;
       slot_bank[fill_slot]   <= upload_bank;
+      slot_end[fill_slot]    <= matrix_end;
       slot_params[fill_slot] <= upload_params;
     end
   end
@@ -197,7 +223,7 @@ module sit_ingress_chan
   assign token_head = (token_count != '0) && (token_seq[0] == read_seq) && (read_col == '0);
   assign token_pop  = chan_valid_o && chan_ready_i && token_head;
   assign column_pop = chan_valid_o && chan_ready_i && !token_head;
-  assign matrix_pop = column_pop && (read_col == 2'(COL_LAST));
+  assign matrix_pop = column_pop && (read_col == slot_end[read_slot]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,7 +256,8 @@ module sit_ingress_chan
       read_seq  <= '0;
       stored    <= '0;
     end else begin
-      if (column_pop) read_col <= read_col + 1'b1;
+      if (matrix_pop) read_col <= '0;
+      else if (column_pop) read_col <= read_col + 1'b1;
       if (matrix_pop) begin
         read_slot <= next_slot(read_slot);
         read_seq  <= read_seq + 1'b1;

@@ -14,6 +14,7 @@ module sit_fv_ingress
     input logic            [S_USER_W-1:0] s_user_any,
     input sit_pending_t                   pending,
     input sit_qrd_params_t                qrd_params,
+    input sit_shape_t                     active_shape,
     input sit_bank_e                      target_state,
     input logic                           active_complete,
     input logic                           chan_wr_busy,
@@ -73,6 +74,7 @@ module sit_fv_ingress
   logic                       apply;
   logic                       apply_slot;
   logic                       upload_start;
+  sit_shape_t                 upload_shape;
   logic                       flip;
   logic                       vec_inc_valid;
   logic                       vec_inc_bank;
@@ -104,6 +106,8 @@ module sit_fv_ingress
       .apply_o          (apply),
       .apply_slot_o     (apply_slot),
       .upload_start_o   (upload_start),
+      .upload_shape_o   (upload_shape),
+      .active_shape_i   (active_shape),
       .target_bank_i    (!active_q),
       .target_state_i   (target_state),
       .flip_o           (flip),
@@ -354,6 +358,13 @@ module sit_fv_ingress
         l_stored_range :
         assert ((u_ingress.u_chan.stored <= MATRICES) && (u_ingress.u_chan.token_count <= 2'd2));
         if (u_ingress.u_chan.matrix_active) l_matrix_open : assert (u_ingress.u_chan.upload_open);
+        if (u_ingress.u_chan.matrix_active) begin
+          l_matrix_col :
+          assert (((u_ingress.u_chan.matrix_end == 3'd3) || (u_ingress.u_chan.matrix_end == 3'd7))
+                  && (u_ingress.u_chan.matrix_col != '0)
+                  && (u_ingress.u_chan.matrix_col <= u_ingress.u_chan.matrix_end));
+        end
+        if (u_ingress.u_chan.stored == '0) l_read_col_idle : assert (u_ingress.u_chan.read_col == '0);
         if (u_ingress.u_chan.matrix_active && !u_ingress.u_chan.upload_discard) begin
           l_reserve : assert (u_ingress.u_chan.stored < MATRICES);
         end
@@ -376,6 +387,11 @@ module sit_fv_ingress
       if (rst_n && CHANNEL && ((u_ingress.u_chan.stored == MATRICES)
           || ((u_ingress.u_chan.stored != '0) && (u_ingress.u_chan.read_slot == slot)))) begin
         l_slot_fresh : assert (!stale_q[u_ingress.u_chan.slot_bank[slot]]);
+        l_slot_end :
+        assert ((u_ingress.u_chan.slot_end[slot] == 3'd3) || (u_ingress.u_chan.slot_end[slot] == 3'd7));
+      end
+      if (rst_n && CHANNEL && (u_ingress.u_chan.stored != '0) && (u_ingress.u_chan.read_slot == slot)) begin
+        l_read_col : assert (u_ingress.u_chan.read_col <= u_ingress.u_chan.slot_end[slot]);
       end
     end
   end
@@ -414,6 +430,8 @@ module sit_fv_ingress
                                 && (u_ingress.u_chan.upload_bank == active_q));
         // A matrix of a new upload sent on a bank that drained after such a flip
         c_fresh_after_stale : cover (chan_valid && stale_seen_q[chan.bank]);
+        // The last column of an eight-column matrix sent on
+        c_wide_matrix : cover (chan_valid && chan_ready && (chan.col_idx == 3'd7));
       end
     end
   end
