@@ -32,11 +32,11 @@
 #define SIT_REG_COMMIT              0x024u
 #define SIT_REG_COMMIT_STATUS       0x028u
 #define SIT_REG_COUNTER_CLEAR       0x02Cu
+#define SIT_REG_PARAMS2             0x034u
 
 #define SIT_REG_CFG                 0x040u
 #define SIT_REG_MOD                 0x044u
 #define SIT_REG_SIGMA2_0            0x048u
-#define SIT_REG_SIGMA2(k)           (SIT_REG_SIGMA2_0 + 4u * (unsigned)(k))
 #define SIT_REG_LLR                 0x058u
 #define SIT_REG_LATENCY             0x05Cu
 #define SIT_REG_CADENCE             0x060u
@@ -47,12 +47,22 @@
 #define SIT_LABEL_WORDS             21u
 #define SIT_REG_LABEL_I_0           0x080u
 #define SIT_REG_LABEL_I(w)          (SIT_REG_LABEL_I_0 + 4u * (unsigned)(w))
+/* Streams 4 to 7, in words left free above the I-axis label table */
+#define SIT_REG_MOD_HI              0x0E0u
+#define SIT_REG_SIGMA2_4            0x0E4u
+
 #define SIT_REG_LABEL_Q_0           0x100u
 #define SIT_REG_LABEL_Q(w)          (SIT_REG_LABEL_Q_0 + 4u * (unsigned)(w))
 
 #define SIT_NUM_COUNTERS            16u
 #define SIT_REG_COUNTER_0           0x200u
 #define SIT_REG_COUNTER(i)          (SIT_REG_COUNTER_0 + 4u * (unsigned)(i))
+
+/* Modulation and noise variance registers of stream k, 0 to 7 */
+#define SIT_REG_MOD_OF(k)           ((unsigned)(k) < 4u ? SIT_REG_MOD : SIT_REG_MOD_HI)
+#define SIT_REG_SIGMA2(k)           ((unsigned)(k) < 4u \
+                                     ? SIT_REG_SIGMA2_0 + 4u * (unsigned)(k) \
+                                     : SIT_REG_SIGMA2_4 + 4u * ((unsigned)(k) - 4u))
 
 /* ============================================================================
  * Status and control fields
@@ -65,6 +75,11 @@
 #define SIT_PARAMS_CONTEXTS_MASK    0x0000FF00u
 #define SIT_PARAMS_SUBCARRIERS_SHIFT 16u
 #define SIT_PARAMS_SUBCARRIERS_MASK 0xFFFF0000u
+
+#define SIT_PARAMS2_STREAMS_SHIFT   0u
+#define SIT_PARAMS2_STREAMS_MASK    0x0000000Fu
+#define SIT_PARAMS2_ANTENNAS_SHIFT  4u
+#define SIT_PARAMS2_ANTENNAS_MASK   0x000000F0u
 
 #define SIT_STATUS_PENDING_SHIFT    0u
 #define SIT_STATUS_PENDING_MASK     0x00000001u
@@ -102,7 +117,7 @@
  */
 
 #define SIT_CFG_STREAMS_SHIFT       0u
-#define SIT_CFG_STREAMS_MASK        0x00000007u
+#define SIT_CFG_STREAMS_MASK        0x0000000Fu
 #define SIT_CFG_ANTENNAS_SHIFT      4u
 #define SIT_CFG_ANTENNAS_MASK       0x000000F0u
 #define SIT_CFG_MMSE_SHIFT          8u
@@ -114,8 +129,8 @@
 #define SIT_CFG_BUDGET_SHIFT        12u
 #define SIT_CFG_BUDGET_MASK         0x00003000u
 
-/* Stream k modulation code at bits 4k+2:4k */
-#define SIT_MOD_SHIFT(k)            (4u * (unsigned)(k))
+/* Stream k modulation code at bits 4j+2:4j of SIT_REG_MOD_OF(k), j = k mod 4 */
+#define SIT_MOD_SHIFT(k)            (4u * ((unsigned)(k) & 3u))
 #define SIT_MOD_MASK(k)             (0x7u << SIT_MOD_SHIFT(k))
 
 #define SIT_SIGMA2_SHIFT            0u
@@ -146,8 +161,10 @@
 #define SIT_POOL_RESET              0x00019000u
 
 /* Limits checked at commit */
-#define SIT_MAX_STREAMS             4u
+#define SIT_MAX_STREAMS             8u
 #define SIT_MAX_ANTENNAS            8u
+#define SIT_NARROW_STREAMS          4u
+#define SIT_WIDE_MAX_MOD            3u  /* 64-QAM above four streams */
 #define SIT_D_MIN                   160u
 #define SIT_C_MIN                   4u
 
@@ -174,7 +191,8 @@
 #define SIT_BANK_ACTIVE             3u
 #define SIT_BANK_DRAINING           4u
 
-/* Commit status codes, in the order the checks are made */
+/* Commit status codes, in the order the checks are made except that code
+ * 10 is checked right after code 4 */
 #define SIT_COMMIT_OK               0u
 #define SIT_COMMIT_STROBE           1u
 #define SIT_COMMIT_PENDING          2u
@@ -185,6 +203,7 @@
 #define SIT_COMMIT_CLIP             7u
 #define SIT_COMMIT_BUDGET           8u
 #define SIT_COMMIT_APPLY            9u
+#define SIT_COMMIT_WIDE_MOD         10u
 
 /* ============================================================================
  * Interrupt sources, bits of IRQ_STATUS and IRQ_ENABLE
@@ -233,6 +252,6 @@
  */
 
 #define SIT_COMMIT_FAIL_CYCLES      2u
-#define SIT_COMMIT_DONE_CYCLES      77u
+#define SIT_COMMIT_DONE_CYCLES      85u
 
 #endif /* SIT_REGS_H */

@@ -54,6 +54,7 @@ module sit_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT = 12'h024;
   localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT_STATUS = 12'h028;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTER_CLEAR = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PARAMS2 = 12'h034;
   localparam logic [APB_ADDR_W-1:0] ADDR_CFG = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_MOD = 12'h044;
   localparam logic [APB_ADDR_W-1:0] ADDR_SIGMA2_0 = 12'h048;
@@ -66,6 +67,11 @@ module sit_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_CAP = 12'h064;
   localparam logic [APB_ADDR_W-1:0] ADDR_POOL = 12'h068;
   localparam logic [APB_ADDR_W-1:0] ADDR_LABEL_I = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MOD_HI = 12'h0E0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SIGMA2_4 = 12'h0E4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SIGMA2_5 = 12'h0E8;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SIGMA2_6 = 12'h0EC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SIGMA2_7 = 12'h0F0;
   localparam logic [APB_ADDR_W-1:0] ADDR_LABEL_Q = 12'h100;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTER = 12'h200;
 
@@ -109,6 +115,7 @@ module sit_regs
   localparam logic [CODE_W-1:0] CODE_CLIP = 4'd7;
   localparam logic [CODE_W-1:0] CODE_BUDGET = 4'd8;
   localparam logic [CODE_W-1:0] CODE_APPLY = 4'd9;
+  localparam logic [CODE_W-1:0] CODE_WIDE_MOD = 4'd10;
 
   localparam logic [2:0] MOD_RESERVED = 3'd7;
 
@@ -166,11 +173,13 @@ module sit_regs
   logic            [LABEL_PAD_W-1:0]       label_q_pad;
   logic            [ APB_DATA_W-1:0]       cfg_word;
   logic            [ APB_DATA_W-1:0]       mod_word;
+  logic            [ APB_DATA_W-1:0]       mod_hi_word;
   logic            [ APB_DATA_W-1:0]       llr_word;
   logic            [ APB_DATA_W-1:0]       cadence_word;
   logic            [ APB_DATA_W-1:0]       status_word;
   logic            [ APB_DATA_W-1:0]       bank_word;
   logic            [ APB_DATA_W-1:0]       params_word;
+  logic            [ APB_DATA_W-1:0]       params2_word;
 
   assign setup = (state == APB_IDLE) && psel && !penable;
   assign word_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
@@ -202,10 +211,13 @@ module sit_regs
     shadow.n_streams
   };
 
+  // Streams 4 to 7 keep the field layout of MOD in their own register
   always_comb begin
-    mod_word = '0;
+    mod_word    = '0;
+    mod_hi_word = '0;
     for (int k = 0; k < NARROW_STREAMS; k++) begin
-      mod_word[4*k+:3] = shadow.modulation[k];
+      mod_word[4*k+:3]    = shadow.modulation[k];
+      mod_hi_word[4*k+:3] = shadow.modulation[NARROW_STREAMS+k];
     end
   end
 
@@ -214,6 +226,7 @@ module sit_regs
   assign status_word  = {20'd0, commit_code, 5'd0, last_slot, applied_any, pending_flag};
   assign bank_word    = {23'd0, active_bank_i, 1'b0, bank_state_i[1], 1'b0, bank_state_i[0]};
   assign params_word  = {CFG.NUM_SUBCARRIERS[15:0], CFG.NUM_CONTEXTS[7:0], CFG.NUM_ENGINES[7:0]};
+  assign params2_word = {24'd0, CFG.MAX_ANTENNAS[3:0], CFG.MAX_STREAMS[3:0]};
 
   always_comb begin
     mapped    = 1'b1;
@@ -241,6 +254,10 @@ module sit_regs
           read_only = 1'b1;
           read_data = params_word;
         end
+        ADDR_PARAMS2: begin
+          read_only = 1'b1;
+          read_data = params2_word;
+        end
         ADDR_STATUS: begin
           read_only = 1'b1;
           read_data = status_word;
@@ -267,6 +284,11 @@ module sit_regs
         ADDR_SIGMA2_1:      read_data = APB_DATA_W'(shadow.sigma2[1]);
         ADDR_SIGMA2_2:      read_data = APB_DATA_W'(shadow.sigma2[2]);
         ADDR_SIGMA2_3:      read_data = APB_DATA_W'(shadow.sigma2[3]);
+        ADDR_MOD_HI:        read_data = mod_hi_word;
+        ADDR_SIGMA2_4:      read_data = APB_DATA_W'(shadow.sigma2[4]);
+        ADDR_SIGMA2_5:      read_data = APB_DATA_W'(shadow.sigma2[5]);
+        ADDR_SIGMA2_6:      read_data = APB_DATA_W'(shadow.sigma2[6]);
+        ADDR_SIGMA2_7:      read_data = APB_DATA_W'(shadow.sigma2[7]);
         ADDR_LLR:           read_data = llr_word;
         ADDR_LATENCY:       read_data = APB_DATA_W'(shadow.latency_d);
         ADDR_CADENCE:       read_data = cadence_word;
@@ -293,12 +315,24 @@ module sit_regs
   logic [LEVEL_W-1:0] levels;
   logic [       15:0] first_leaf_passes;
   logic               mod_bad;
+  logic               wide_mod_bad;
   logic               noise_bad;
   logic [  SYM_W-1:0] apply_distance;
 
   assign levels            = {shadow.n_streams, 1'b0};
   assign first_leaf_passes = 16'(shadow.n_vec) * 16'(levels);
   assign apply_distance    = commit_apply - cur_sym_i;
+
+  // Above four streams every used stream must fit three bits per axis
+  function automatic logic too_wide(input logic [STREAM_W-1:0] streams,
+                                    input sit_mod_e [STREAMS-1:0] modulation);
+    logic wide_bad;
+    wide_bad = 1'b0;
+    for (int k = 0; k < STREAMS; k++) begin
+      if (STREAM_W'(k) < streams && modulation[k] > MOD_QAM64) wide_bad = 1'b1;
+    end
+    return wide_bad && (streams > STREAM_W'(NARROW_STREAMS));
+  endfunction
 
   always_comb begin
     mod_bad   = 1'b0;
@@ -312,6 +346,8 @@ module sit_regs
     noise_bad = noise_bad && (shadow.soft_en || shadow.mmse_en);
   end
 
+  assign wide_mod_bad = too_wide(shadow.n_streams, shadow.modulation);
+
   always_comb begin
     if (!commit_strobe_ok) begin
       check_code = CODE_STROBE;
@@ -323,6 +359,8 @@ module sit_regs
       check_code = CODE_SHAPE;
     end else if (mod_bad) begin
       check_code = CODE_MODULATION;
+    end else if (wide_mod_bad) begin
+      check_code = CODE_WIDE_MOD;
     end else if (noise_bad) begin
       check_code = CODE_NOISE;
     end else if (32'(shadow.latency_d) < D_MIN || 32'(shadow.cadence_c) < C_MIN
@@ -465,7 +503,7 @@ module sit_regs
       if (in_label_q) shadow.label_q <= label_q_next[LABEL_BITS-1:0];
       case (word_addr)
         ADDR_CFG: begin
-          shadow.n_streams     <= STREAM_W'(write_word[2:0]);
+          shadow.n_streams     <= write_word[STREAM_W-1:0];
           shadow.n_antennas    <= write_word[7:4];
           shadow.mmse_en       <= write_word[8];
           shadow.soft_en       <= write_word[9];
@@ -481,6 +519,15 @@ module sit_regs
         ADDR_SIGMA2_1: shadow.sigma2[1] <= write_word[SIGMA2_W-1:0];
         ADDR_SIGMA2_2: shadow.sigma2[2] <= write_word[SIGMA2_W-1:0];
         ADDR_SIGMA2_3: shadow.sigma2[3] <= write_word[SIGMA2_W-1:0];
+        ADDR_MOD_HI: begin
+          for (int k = 0; k < NARROW_STREAMS; k++) begin
+            shadow.modulation[NARROW_STREAMS+k] <= sit_mod_e'(write_word[4*k+:3]);
+          end
+        end
+        ADDR_SIGMA2_4: shadow.sigma2[4] <= write_word[SIGMA2_W-1:0];
+        ADDR_SIGMA2_5: shadow.sigma2[5] <= write_word[SIGMA2_W-1:0];
+        ADDR_SIGMA2_6: shadow.sigma2[6] <= write_word[SIGMA2_W-1:0];
+        ADDR_SIGMA2_7: shadow.sigma2[7] <= write_word[SIGMA2_W-1:0];
         ADDR_LLR: begin
           shadow.llr_scale <= write_word[SCALE_W-1:0];
           shadow.llr_clip  <= write_word[16+:CLIP_W];
@@ -626,6 +673,13 @@ module sit_regs
   assert property (@(posedge clk) disable iff (!rst_n) derive_done == '0 || derive_done == '1);
   a_irq_status_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (irq_status & ~IRQ_VALID) == '0);
+  a_pending_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pending_flag |-> (pending_desc.n_streams != '0)
+                   && (32'(pending_desc.n_streams) <= CFG.MAX_STREAMS)
+                   && !too_wide(
+      pending_desc.n_streams, pending_desc.modulation
+  ));
 `endif
 
 endmodule
