@@ -24,7 +24,7 @@ package sit_pkg;
   localparam sit_cfg_t SIT_CFG_DEFAULT = '{
       NUM_ENGINES: 16,
       NUM_CONTEXTS: 4,
-      MAX_STREAMS: 4,
+      MAX_STREAMS: 8,
       MAX_ANTENNAS: 8,
       NUM_SUBCARRIERS: 1024,
       QUEUE_DEPTH: 1024,
@@ -38,7 +38,7 @@ package sit_pkg;
   localparam sit_cfg_t SIT_CFG_SMALL = '{
       NUM_ENGINES: 2,
       NUM_CONTEXTS: 4,
-      MAX_STREAMS: 4,
+      MAX_STREAMS: 8,
       MAX_ANTENNAS: 8,
       NUM_SUBCARRIERS: 64,
       QUEUE_DEPTH: 64,
