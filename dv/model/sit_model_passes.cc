@@ -82,7 +82,7 @@ Options parse(int argc, char** argv) {
       usage();
     }
   }
-  if (options.streams < 1 || options.streams > 4 || options.antennas < options.streams ||
+  if (options.streams < 1 || options.streams > sit::kStreams || options.antennas < options.streams ||
       options.antennas > 8 || options.code < 0 || options.code > 6 || options.vectors < 1) {
     usage();
   }
@@ -104,7 +104,7 @@ Draw draw(runner::Random& rng, const Options& options, double noise) {
   // second normal of each pair, so one kept across vectors changes the draws.
   runner::Normal gauss(0.0, 1.0);
   Draw out;
-  out.channel = runner::draw_matrix(rng, gauss);
+  out.channel = runner::draw_matrix(rng, gauss, options.streams > 4 ? sit::kStreams : 4);
   out.symbols = runner::draw_symbols(rng, options.code, options.streams);
   runner::receive(out.channel, out.symbols, options.streams, options.antennas, noise, rng, gauss,
                   out.y);
@@ -227,7 +227,7 @@ int main(int argc, char** argv) {
 
         sit::PrepareDesc desc;
         desc.n_streams = options.streams;
-        for (int k = 0; k < 4; ++k) desc.modulation[k] = options.code;
+        for (int k = 0; k < sit::kStreams; ++k) desc.modulation[k] = options.code;
         sit::Tag tag;
         uint32_t hard_passes = 0;
         for (size_t c = 0; c <= options.clips.size(); ++c) {

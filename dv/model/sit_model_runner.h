@@ -94,17 +94,18 @@ struct Matrix {
 };
 
 struct Symbols {
-  int    index_i[4] = {};
-  int    index_q[4] = {};
-  double re[4]      = {};
-  double im[4]      = {};
+  int    index_i[kStreams] = {};
+  int    index_q[kStreams] = {};
+  double re[kStreams]      = {};
+  double im[kStreams]      = {};
 };
 
-// Entries CN(0, 0.25), all eight rows as the testbench fills them
-inline Matrix draw_matrix(Random& rng, Normal& gauss) {
+// Entries CN(0, 0.25), all eight rows as the testbench fills them. Four
+// columns are drawn unless asked, so that four-stream runs draw as before.
+inline Matrix draw_matrix(Random& rng, Normal& gauss, int columns = 4) {
   Matrix out;
   for (int i = 0; i < 8; ++i) {
-    for (int j = 0; j < 4; ++j) {
+    for (int j = 0; j < columns; ++j) {
       out.h[i][j][0] = sat16(gauss(rng) * 0.5 * 4096.0 * 0.7071);
       out.h[i][j][1] = sat16(gauss(rng) * 0.5 * 4096.0 * 0.7071);
     }

@@ -122,6 +122,7 @@ package sit_test_pkg;
   `include "sit_tests_coverage.svh"
   `include "sit_tests_budget.svh"
   `include "sit_tests_soft.svh"
+  `include "sit_tests_eight.svh"
 
   // ==========================================================================
   // Test list
@@ -350,6 +351,11 @@ package sit_test_pkg;
         test_throughput t = new(env, name, 4, MOD_QAM4096, 600, 6, 6400, 0, 40.0, 1'b1);
         return t;
       end
+      "eight_identity_hard", "eight_qam64_throughput", "eight_qpsk_accuracy", "eight_mixed_mod",
+          "eight_near_singular", "eight_ties", "eight_mode_switch", "eight_shape_mismatch",
+          "eight_commit_errors", "eight_framing_errors", "eight_pool_reserve", "eight_reset_mid",
+          "eight_ber_qam64", "regs_eight_map":
+      return sit_make_eight_test(name, env);
       default: return sit_make_mutant_test(name, env);
     endcase
   endfunction

@@ -8,7 +8,7 @@
 class test_gen_file extends sit_test;
   string     folder;
   sit_desc   desc;
-  int        ml_index[int]    [8];
+  int        ml_index[int]    [2*STREAMS];
   sit_symbol symbols      [$];
 
   function new(sit_env test_env);
@@ -26,7 +26,7 @@ class test_gen_file extends sit_test;
     int                     fd = open_file("desc.txt");
     string                  line;
     string                  field;
-    int                     values                     [4];
+    int                     values                     [STREAMS];
     bit    [LABEL_BITS-1:0] table_bits;
     desc = new();
     desc.set_plain(1, 1, 0, 160, 4, 1);
@@ -51,11 +51,15 @@ class test_gen_file extends sit_test;
         "cadence_c":     void'($sscanf(line, "%s %d", field, desc.cadence_c));
         "n_vec":         void'($sscanf(line, "%s %d", field, desc.n_vec));
         "modulation": begin
-          void'($sscanf(line, "%s %d %d %d %d", field, values[0], values[1], values[2], values[3]));
+          values = '{default: 0};
+          void'($sscanf(line, "%s %d %d %d %d %d %d %d %d", field, values[0], values[1], values[2],
+                        values[3], values[4], values[5], values[6], values[7]));
           foreach (values[k]) desc.modulation[k] = values[k];
         end
         "sigma2": begin
-          void'($sscanf(line, "%s %d %d %d %d", field, values[0], values[1], values[2], values[3]));
+          values = '{default: 0};
+          void'($sscanf(line, "%s %d %d %d %d %d %d %d %d", field, values[0], values[1], values[2],
+                        values[3], values[4], values[5], values[6], values[7]));
           foreach (values[k]) desc.sigma2[k] = values[k];
         end
         "label_i", "label_q": begin
@@ -87,16 +91,17 @@ class test_gen_file extends sit_test;
     string line;
     int    sym;
     int    vec;
-    int    idx[8];
+    int    idx[2*STREAMS];
     int    count;
     if (fd == 0) return;
     while ($fgets(
         line, fd
     )) begin
       if (line.len() == 0 || line[0] == "#") continue;
+      idx   = '{default: 0};
       count = $sscanf(
           line,
-          "%d %d | %d %d %d %d %d %d %d %d",
+          "%d %d | %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           sym,
           vec,
           idx[0],
@@ -106,7 +111,15 @@ class test_gen_file extends sit_test;
           idx[4],
           idx[5],
           idx[6],
-          idx[7]
+          idx[7],
+          idx[8],
+          idx[9],
+          idx[10],
+          idx[11],
+          idx[12],
+          idx[13],
+          idx[14],
+          idx[15]
       );
       if (count < 2 + 2 * int'(desc.n_streams)) begin
         env.sb.fail($sformatf("unparsed line of expected.txt: %s", line));
@@ -141,20 +154,22 @@ class test_gen_file extends sit_test;
   endtask
 
   // Expected hard bit of every LLR byte from the ML point indices
-  function void fill_bits(sit_vector vector, int idx[8]);
+  function void fill_bits(sit_vector vector, int idx[2*STREAMS]);
+    int per_stream = desc.bytes_per_stream();
     foreach (vector.tx_bit[b]) vector.tx_bit[b] = -1;
     for (int k = 0; k < int'(desc.n_streams); k++) begin
       int p_i = bits_i(desc.modulation[k]);
       int p_q = bits_q(desc.modulation[k]);
-      for (int b = 0; b < p_i; b++) vector.tx_bit[12*k+b] = (gray(idx[2*k]) >> b) & 1;
-      for (int b = 0; b < p_q; b++) vector.tx_bit[12*k+p_i+b] = (gray(idx[2*k+1]) >> b) & 1;
+      for (int b = 0; b < p_i; b++) vector.tx_bit[per_stream*k+b] = (gray(idx[2*k]) >> b) & 1;
+      for (int b = 0; b < p_q; b++)
+        vector.tx_bit[per_stream*k+p_i+b] = (gray(idx[2*k+1]) >> b) & 1;
     end
   endfunction
 
   task drive_beats();
     int                fd = open_file("beats.hex");
     string             line;
-    bit        [ 15:0] tuser;
+    bit        [S_USER_W-1:0] tuser;
     bit        [255:0] tdata;
     sit_symbol         current;
     int                beats = 0;

@@ -65,7 +65,7 @@ class test_accuracy extends test_gen_file;
     int    fd = open_file("llr.txt");
     string line;
     string tokens[$];
-    int    count = 12 * int'(desc.n_streams);
+    int    count = desc.bytes_per_stream() * int'(desc.n_streams);
     if (fd == 0) return;
     while ($fgets(
         line, fd
@@ -87,12 +87,13 @@ class test_accuracy extends test_gen_file;
 
   function void compare_llrs(int key, bit [383:0] tdata);
     real limit = real'(desc.llr_clip) - 1.0;
+    int  per_stream = desc.bytes_per_stream();
     if (!llr_ref.exists(key)) return;
     for (int k = 0; k < int'(desc.n_streams); k++) begin
       int used = bits_i(desc.modulation[k]) + bits_q(desc.modulation[k]);
       for (int b = 0; b < used; b++) begin
-        real reference = llr_ref[key][12*k+b];
-        real seen = real'(byte'(tdata[8*(12*k+b)+:8]));
+        real reference = llr_ref[key][per_stream*k+b];
+        real seen = real'(byte'(tdata[8*(per_stream*k+b)+:8]));
         if (reference > -limit && reference < limit) begin
           unclipped++;
           if (seen - reference <= 1.0 && reference - seen <= 1.0) in_lsb++;
@@ -123,6 +124,7 @@ class test_accuracy extends test_gen_file;
     int sym = int'(tuser[15:0]);
     int vec = int'(tuser[25:16]);
     int key;
+    int per_stream = desc.bytes_per_stream();
     bit same = 1'b1;
     shown++;
     if (tuser[26]) begin
@@ -140,8 +142,8 @@ class test_accuracy extends test_gen_file;
     for (int k = 0; k < int'(desc.n_streams); k++) begin
       int p_i = bits_i(desc.modulation[k]);
       int p_q = bits_q(desc.modulation[k]);
-      int index_i = axis_index(tdata, 12 * k, p_i);
-      int index_q = (p_q == 0) ? 0 : axis_index(tdata, 12 * k + p_i, p_q);
+      int index_i = axis_index(tdata, per_stream * k, p_i);
+      int index_q = (p_q == 0) ? 0 : axis_index(tdata, per_stream * k + p_i, p_q);
       if (index_i != ml_index[key][2*k] || index_q != ml_index[key][2*k+1]) same = 1'b0;
     end
     if (same) agreed++;
@@ -168,7 +170,7 @@ class test_accuracy extends test_gen_file;
   task drive_counted();
     int                fd = open_file("beats.hex");
     string             line;
-    bit        [ 15:0] tuser;
+    bit        [S_USER_W-1:0] tuser;
     bit        [255:0] tdata;
     sit_symbol         current;
     if (fd == 0) return;
@@ -283,6 +285,9 @@ class test_throughput extends sit_test;
   int          period;
   int          budget;
   real         snr_db;
+  // Stream count, and whether the budget registers keep their reset values
+  int          streams = 4;
+  bit          reset_budget;
 
   int unsigned beats         [       $];
   int unsigned finished      [       $];
@@ -323,17 +328,23 @@ class test_throughput extends sit_test;
     else finished[s]++;
   endfunction
 
+  // LLRs of every beat that transfers, for a test that scores them
+  virtual function void take_data(bit [31:0] tuser, bit [383:0] tdata);
+  endfunction
+
   task watch();
     forever begin
       @(posedge env.ctl.clk);
-      if (env.ctl.live() && env.out_vif.tvalid && env.out_vif.tready)
+      if (env.ctl.live() && env.out_vif.tvalid && env.out_vif.tready) begin
         take_beat(env.ctl.cycle, env.out_vif.tuser);
+        take_data(env.out_vif.tuser, env.out_vif.tdata);
+      end
     end
   endtask
 
   task body();
     int      vectors = int'(env.cfg.NUM_SUBCARRIERS);
-    sit_desc desc = plain(4, 4, modulation, latency, cadence, vectors);
+    sit_desc desc = plain(streams, streams, modulation, latency, cadence, vectors);
     real     noise_power;
     real     noise;
     int      total_finished = 0;
@@ -360,9 +371,21 @@ class test_throughput extends sit_test;
     foreach (desc.modulation[k]) desc.modulation[k] = modulation;
     desc.budget_policy = budget;
     desc.soft_en = soft_output;
+    if (reset_budget) begin
+      int cfg_reset;
+      int cap_reset;
+      int pool_reset;
+      env.read(REG_CFG, cfg_reset);
+      env.read(REG_CAP, cap_reset);
+      env.read(REG_POOL, pool_reset);
+      desc.budget_policy = (cfg_reset >> 12) & 3;
+      desc.cap = cap_reset;
+      desc.pool = pool_reset;
+    end
     void'($value$plusargs("TP_CAP=%d", desc.cap));
     void'($value$plusargs("TP_SNR=%f", snr_db));
-    noise_power = 1.0 / $pow(10.0, snr_db / 10.0);
+    // Entries CN(0, 0.25) give a received power of N_s / 4 per antenna
+    noise_power = real'(streams) / 4.0 / $pow(10.0, snr_db / 10.0);
     noise = $sqrt(noise_power / 2.0);
     foreach (desc.sigma2[k]) desc.sigma2[k] = int'(noise_power * 65536.0 + 0.5);
     $display("throughput: %s, %0d symbols offered every %0d cycles, SNR %0.1f dB", desc.describe(),
