@@ -152,7 +152,7 @@ module sit_rot
   logic                  data_valid;
   logic     [PAIR_W-1:0] data_pair;
   logic                  data_zero;
-  samples_t              data_y;
+  samples_t [ LANES-1:0] data_y;
   samples_t [ LANES-1:0] data_q;
 
   assign row_zero = read_bad || ((read_pair == '0) ? !qh_rd_sc_valid_i : vec_invalid);
@@ -169,13 +169,14 @@ module sit_rot
     end
   end
 
+  // One copy of the samples per lane, to halve the load on each register
   always_ff @(posedge clk) begin
     read_pair <= vec_pair;
     read_bad  <= vec.bad;
     read_y    <= vec.y;
     data_pair <= read_pair;
     data_zero <= row_zero;
-    data_y    <= read_y;
+    data_y    <= {LANES{read_y}};
     data_q    <= qh_rd_data_i;
   end
 
@@ -206,10 +207,10 @@ module sit_rot
     // Four real products per entry
     always_ff @(posedge clk) begin
       for (int ant = 0; ant < ANTENNAS; ant++) begin
-        product[ant][0] <= sample_t'(data_q[lane][ant][0]) * sample_t'(data_y[ant][0]);
-        product[ant][1] <= sample_t'(data_q[lane][ant][1]) * sample_t'(data_y[ant][1]);
-        product[ant][2] <= sample_t'(data_q[lane][ant][0]) * sample_t'(data_y[ant][1]);
-        product[ant][3] <= sample_t'(data_q[lane][ant][1]) * sample_t'(data_y[ant][0]);
+        product[ant][0] <= sample_t'(data_q[lane][ant][0]) * sample_t'(data_y[lane][ant][0]);
+        product[ant][1] <= sample_t'(data_q[lane][ant][1]) * sample_t'(data_y[lane][ant][1]);
+        product[ant][2] <= sample_t'(data_q[lane][ant][0]) * sample_t'(data_y[lane][ant][1]);
+        product[ant][3] <= sample_t'(data_q[lane][ant][1]) * sample_t'(data_y[lane][ant][0]);
       end
     end
 
