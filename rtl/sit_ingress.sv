@@ -603,6 +603,9 @@ module sit_ingress
   ));
   a_apply_pending :
   assert property (@(posedge clk) disable iff (!rst_n) apply_o |-> pending_i.pending);
+  a_shape_erase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sym_valid_o && (ctx_shape != active_shape_i) |-> sym_o.chan_bad);
   a_inc_once :
   assert property (@(posedge clk) disable iff (!rst_n) vec_inc_valid_o |-> $past(accept));
 `endif

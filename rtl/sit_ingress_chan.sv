@@ -343,6 +343,13 @@ module sit_ingress_chan
   assert property (@(posedge clk) disable iff (!rst_n) flip_i |-> empty_o);
   a_commit_token_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit && token_push));
+  a_matrix_columns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   matrix_active |-> (matrix_col != '0) && (matrix_col <= matrix_end)
+                   && ((matrix_end == COL_W'(NARROW_LAST)) || (matrix_end == COL_W'(WIDE_LAST))));
+  a_read_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chan_valid_o && !token_head |-> (read_col <= slot_end[read_slot]));
 `endif
 
 endmodule
