@@ -12,6 +12,7 @@ rtl/sit_ingress_chan.sv
 rtl/sit_ingress.sv
 rtl/sit_qrd_rsqrt_rom.sv
 rtl/sit_qrd_row.sv
+rtl/sit_qrd_sort.sv
 rtl/sit_qrd.sv
 rtl/sit_chmem.sv
 rtl/sit_rot.sv
@@ -19,6 +20,8 @@ rtl/sit_sched_prepare.sv
 rtl/sit_sched.sv
 rtl/sit_tse_expand.sv
 rtl/sit_tse_thresh.sv
+rtl/sit_tse_store.sv
+rtl/sit_tse_ctrl.sv
 rtl/sit_tse.sv
 rtl/sit_llr.sv
 rtl/sit_reorder.sv

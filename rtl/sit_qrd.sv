@@ -1,5 +1,5 @@
 // ============================================================================
-// sit_qrd.sv : Sorted MMSE QR decomposition, five matrices interleaved
+// sit_qrd.sv : Sorted MMSE QR decomposition, interleaved matrices
 // ============================================================================
 
 module sit_qrd
@@ -24,18 +24,21 @@ module sit_qrd
   // ==========================================================================
 
   localparam int unsigned NUM_SLOTS = 5;
+  localparam int unsigned WIDE_SLOTS = 4;
   localparam int unsigned NUM_BUF = 6;
   localparam int unsigned NUM_RES = 8;
   localparam int unsigned ORDER_DEPTH = 8;
   localparam int unsigned ROWS = ANTENNAS;
   localparam int unsigned LAST_ROW = ROWS - 1;
   localparam int unsigned LANES = NARROW_STREAMS;
-  localparam int unsigned PAIRS = 6;
+  localparam int unsigned NARROW_PAIRS = 6;
 
   localparam int unsigned SLOT_IDX_W = $clog2(NUM_SLOTS);
+  localparam int unsigned WIDE_IDX_W = $clog2(WIDE_SLOTS);
   localparam int unsigned BUF_IDX_W = $clog2(NUM_BUF);
   localparam int unsigned RES_IDX_W = $clog2(NUM_RES);
   localparam int unsigned ROW_IDX_W = $clog2(ROWS);
+  localparam int unsigned COL_W = $clog2(STREAMS);
 
   // Arrays indexed by a slot or buffer number get a power-of-two size so that
   // no index can fall off the end. The spare entries are never written.
@@ -44,13 +47,15 @@ module sit_qrd
 
   localparam int unsigned LANE_W = 24;
   localparam int unsigned DIAG_W = 23;
-  localparam int unsigned SQUARE_W = 31;
-  localparam int unsigned PART_W = 33;
-  localparam int unsigned NORM_W = 35;
+
+  // Beats per row: R columns and Q^H columns in groups of four lanes
+  localparam logic [1:0] NARROW_LAST_PHASE = 2'd2;
+  localparam logic [1:0] WIDE_LAST_PHASE = 2'd3;
 
   localparam logic signed [LANE_W-1:0] LANE_ONE = LANE_W'(1 << 16);
 
   typedef struct packed {
+    logic                  wide;
     logic [SLOT_IDX_W-1:0] ctx;
     logic [RES_IDX_W-1:0]  res;
     logic [ROW_IDX_W-1:0]  row;
@@ -96,8 +101,10 @@ module sit_qrd
     return rounded[R_W-1:0];
   endfunction
 
-  // Pairs (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
+  // Pairs (0,1) (0,2) (0,3) (1,2) (1,3) (2,3), then column by column from
+  // column 4, top row first
   function automatic int unsigned pair_index(input int unsigned k, input int unsigned j);
+    if (j >= LANES) return j * (j - 1) / 2 + k;
     case (k)
       0:       return j - 1;
       1:       return j + 1;
@@ -111,22 +118,24 @@ module sit_qrd
 
   logic [BUF_ENTRIES-1:0]                            buf_used;
   logic [BUF_ENTRIES-1:0]                            buf_sorted;
-  logic [      LANES-1:0][ NORM_W-1:0]               buf_norm         [BUF_ENTRIES];
-  logic [      LANES-1:0][        1:0]               buf_perm         [BUF_ENTRIES];
+  logic [BUF_ENTRIES-1:0]                            buf_wide;
+  logic [    STREAMS-1:0][ PERM_W-1:0]               buf_perm         [BUF_ENTRIES];
   logic [   STREAM_W-1:0]                            buf_n_streams    [BUF_ENTRIES];
   logic [            3:0]                            buf_n_antennas   [BUF_ENTRIES];
   logic                                              buf_mmse         [BUF_ENTRIES];
-  logic [      LANES-1:0][SIGMA_W-1:0]               buf_sigma        [BUF_ENTRIES];
+  logic [    STREAMS-1:0][SIGMA_W-1:0]               buf_sigma        [BUF_ENTRIES];
 
   logic                                              collecting;
   logic [  BUF_IDX_W-1:0]                            collect_buf;
-  logic [            1:0]                            collect_next_col;
+  logic [      COL_W-1:0]                            collect_next_col;
 
   logic                                              free_any;
   logic [  BUF_IDX_W-1:0]                            free_idx;
   logic                                              accept;
   logic                                              accept_token;
   logic                                              accept_col;
+  logic                                              req_wide;
+  logic                                              req_last_col;
   logic [  BUF_IDX_W-1:0]                            write_buf;
   logic [   ANTENNAS-1:0][        1:0][SAMPLE_W-1:0] masked_col;
 
@@ -153,6 +162,11 @@ module sit_qrd
     end
   end
 
+  // Matrix width from the beat's own stream count
+  assign req_wide = req_i.params.n_streams > STREAM_W'(NARROW_STREAMS);
+  assign req_last_col = req_wide ? (req_i.col_idx == COL_W'(STREAMS - 1))
+                                 : (req_i.col_idx == COL_W'(LANES - 1));
+
   // Order queue
   logic order_in_valid;
   logic order_in_ready;
@@ -166,17 +180,17 @@ module sit_qrd
   always_comb begin
     if (!req_valid_i) req_ready_o = 1'b0;
     else if (req_i.end_only) req_ready_o = order_in_ready;
-    else if (req_i.col_idx == 3'd0) req_ready_o = free_any;
-    else if (req_i.col_idx == 3'd3) req_ready_o = order_in_ready;
+    else if (req_i.col_idx == '0) req_ready_o = free_any;
+    else if (req_last_col) req_ready_o = order_in_ready;
     else req_ready_o = 1'b1;
   end
 
   assign accept               = req_valid_i && req_ready_o;
   assign accept_token         = accept && req_i.end_only;
   assign accept_col           = accept && !req_i.end_only;
-  assign write_buf            = (req_i.col_idx == 3'd0) ? free_idx : collect_buf;
+  assign write_buf            = (req_i.col_idx == '0) ? free_idx : collect_buf;
 
-  assign order_in_valid       = accept_token || (accept_col && (req_i.col_idx == 3'd3));
+  assign order_in_valid       = accept_token || (accept_col && req_last_col);
   assign order_in.token       = req_i.end_only;
   assign order_in.buf_idx     = write_buf;
   assign order_in.subcarrier  = req_i.subcarrier;
@@ -202,128 +216,48 @@ module sit_qrd
   // Column norms and sort
   // ==========================================================================
 
-  logic                                           norm1_valid;
-  logic [BUF_IDX_W-1:0]                           norm1_buf;
-  logic [          1:0]                           norm1_col;
-  logic [ ANTENNAS-1:0][       1:0][SQUARE_W-1:0] norm1_square;
-  logic [   NORM_W-1:0]                           norm1_sigma;
-  logic                                           norm2_valid;
-  logic [BUF_IDX_W-1:0]                           norm2_buf;
-  logic [          1:0]                           norm2_col;
-  logic [          3:0][PART_W-1:0]               norm2_part;
-  logic [   NORM_W-1:0]                           norm2_sigma;
-  logic                                           sort_valid;
-  logic [BUF_IDX_W-1:0]                           sort_buf;
-  logic [    LANES-1:0][       1:0]               sort_perm;
+  logic                             sort_done;
+  logic [BUF_IDX_W-1:0]             sort_buf;
+  logic [  STREAMS-1:0][PERM_W-1:0] sort_perm;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      norm1_valid <= 1'b0;
-      norm2_valid <= 1'b0;
-      sort_valid  <= 1'b0;
-    end else begin
-      norm1_valid <= accept_col;
-      norm2_valid <= norm1_valid;
-      sort_valid  <= norm2_valid && (norm2_col == 2'd3);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    // Squares
-    if (accept_col) begin
-      norm1_buf <= write_buf;
-      norm1_col <= 2'(req_i.col_idx);
-      for (int i = 0; i < ANTENNAS; i++) begin
-        for (int part = 0; part < 2; part++) begin
-          norm1_square[i][part] <=
-              SQUARE_W'($signed(masked_col[i][part]) * $signed(masked_col[i][part]));
-        end
-      end
-      if (req_i.params.mmse_en && (32'(req_i.col_idx) < 32'(req_i.params.n_streams))) begin
-        norm1_sigma <= NORM_W'(req_i.params.sigma2[req_i.col_idx]) << 8;
-      end else begin
-        norm1_sigma <= '0;
-      end
-    end
-
-    // Partial sums
-    if (norm1_valid) begin
-      norm2_buf   <= norm1_buf;
-      norm2_col   <= norm1_col;
-      norm2_sigma <= norm1_sigma;
-      for (int p = 0; p < 4; p++) begin
-        norm2_part[p] <= PART_W'(norm1_square[2*p][0]) + PART_W'(norm1_square[2*p][1])
-            + PART_W'(norm1_square[2*p+1][0]) + PART_W'(norm1_square[2*p+1][1]);
-      end
-    end
-
-    // Norm
-    if (norm2_valid) begin
-      buf_norm[norm2_buf][norm2_col] <= NORM_W'(norm2_part[0]) + NORM_W'(norm2_part[1])
-          + NORM_W'(norm2_part[2]) + NORM_W'(norm2_part[3]) + norm2_sigma;
-    end
-    if (norm2_valid && (norm2_col == 2'd3)) sort_buf <= norm2_buf;
-  end
-
-  // Stable ascending sort, unused streams last in index order. Stream i goes
-  // before stream j > i when its key is not larger.
-  logic                            rank_valid;
-  logic [BUF_IDX_W-1:0]            rank_buf;
-  logic [    LANES-1:0][LANES-1:0] rank_before;
-  logic [    LANES-1:0][LANES-1:0] sort_before;
-
-  always_comb begin
-    logic [LANES-1:0][NORM_W:0] key;
-    for (int j = 0; j < LANES; j++) begin
-      key[j] = {(32'(j) >= 32'(buf_n_streams[sort_buf])), buf_norm[sort_buf][j]};
-    end
-    sort_before = '0;
-    for (int i = 0; i < LANES; i++) begin
-      for (int j = i + 1; j < LANES; j++) sort_before[i][j] = (key[i] <= key[j]);
-    end
-  end
-
-  always_comb begin
-    logic [LANES-1:0][1:0] rank;
-    for (int j = 0; j < LANES; j++) begin
-      rank[j] = '0;
-      for (int i = 0; i < LANES; i++) begin
-        if (i < j && rank_before[i][j]) rank[j] = rank[j] + 1'b1;
-        if (i > j && !rank_before[j][i]) rank[j] = rank[j] + 1'b1;
-      end
-    end
-    sort_perm = '0;
-    for (int j = 0; j < LANES; j++) sort_perm[rank[j]] = 2'(j);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rank_valid <= 1'b0;
-    end else begin
-      rank_valid <= sort_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sort_valid) begin
-      rank_buf    <= sort_buf;
-      rank_before <= sort_before;
-    end
-  end
+  sit_qrd_sort #(
+      .NUM_BUF(NUM_BUF)
+  ) u_sort (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .col_valid_i (accept_col),
+      .col_buf_i   (write_buf),
+      .col_idx_i   (req_i.col_idx),
+      .col_last_i  (req_last_col),
+      .col_i       (masked_col),
+      .n_streams_i (req_i.params.n_streams),
+      .mmse_i      (req_i.params.mmse_en),
+      .sigma2_i    (req_i.params.sigma2[req_i.col_idx]),
+      .done_valid_o(sort_done),
+      .done_buf_o  (sort_buf),
+      .perm_o      (sort_perm)
+  );
 
   // ==========================================================================
   // Slots and row feeder
   // ==========================================================================
 
+  // Four-column matrices run on a frame of five slots of three cycles,
+  // eight-column matrices on a frame of four slots of four cycles. Both
+  // frames run from reset. Slots hold matrices of one width at a time.
   logic     [             1:0]                           frame_phase;
   logic     [  SLOT_IDX_W-1:0]                           frame_slot;
-  logic                                                  issue;
+  logic     [  WIDE_IDX_W+1:0]                           wide_frame;
+  logic     [  SLOT_IDX_W-1:0]                           wide_slot;
+  logic                                                  narrow_issue;
+  logic                                                  wide_issue;
 
   logic     [SLOT_ENTRIES-1:0]                           slot_busy;
+  logic                                                  slots_wide;
   logic     [   BUF_IDX_W-1:0]                           slot_buf      [SLOT_ENTRIES];
   logic     [   ROW_IDX_W-1:0]                           slot_row      [SLOT_ENTRIES];
   logic     [   RES_IDX_W-1:0]                           slot_res      [SLOT_ENTRIES];
-  logic     [       LANES-1:0][DIAG_W-1:0]               slot_init     [SLOT_ENTRIES];
+  logic     [     STREAMS-1:0][DIAG_W-1:0]               slot_init     [SLOT_ENTRIES];
 
   logic     [   RES_IDX_W-1:0]                           res_write_ptr;
   logic     [   RES_IDX_W-1:0]                           res_read_ptr;
@@ -331,48 +265,76 @@ module sit_qrd
   logic                                                  res_free;
   logic                                                  res_pop;
 
+  logic                                                  head_wide;
+  logic     [  SLOT_IDX_W-1:0]                           start_slot;
+  logic     [  SLOT_IDX_W-1:0]                           run_slot;
+  logic                                                  start_issue;
+  logic                                                  run_issue;
+  logic                                                  width_free;
+  logic                                                  feed_free;
   logic                                                  token_go;
   logic                                                  start_go;
   logic                                                  row_go;
+  logic     [  SLOT_IDX_W-1:0]                           go_slot;
   logic     [   BUF_IDX_W-1:0]                           feed_buf;
   logic     [   ROW_IDX_W-1:0]                           feed_row;
   logic     [   RES_IDX_W-1:0]                           feed_res;
 
   logic                                                  feed_valid;
   logic     [             1:0]                           feed_phase;
+  logic     [             1:0]                           feed_last;
   row_tag_t                                              feed_tag;
   group_t                                                feed_x;
+  group_t                                                feed_high;
 
   // Samples, one store per column so that a beat writes one store
-  logic     [       LANES-1:0][       1:0][SAMPLE_W-1:0] feed_sample;
+  logic     [     STREAMS-1:0][       1:0][SAMPLE_W-1:0] feed_sample;
 
-  for (genvar j = 0; j < LANES; j++) begin : g_column
+  for (genvar j = 0; j < STREAMS; j++) begin : g_column
     logic [ANTENNAS-1:0][1:0][SAMPLE_W-1:0] samples[BUF_ENTRIES];
 
     always_ff @(posedge clk) begin
-      if (accept_col && (req_i.col_idx == 3'(j))) samples[write_buf] <= masked_col;
+      if (accept_col && (req_i.col_idx == COL_W'(j))) samples[write_buf] <= masked_col;
     end
 
     assign feed_sample[j] = samples[feed_buf][feed_row];
   end
 
-  assign issue = (frame_phase == 2'd0);
+  assign narrow_issue = (frame_phase == 2'd0);
+  assign wide_issue = (wide_frame[1:0] == 2'd0);
+  assign wide_slot = SLOT_IDX_W'(wide_frame[WIDE_IDX_W+1:2]);
+  assign head_wide = buf_wide[order_head.buf_idx];
+  assign start_slot = head_wide ? wide_slot : frame_slot;
+  assign start_issue = head_wide ? wide_issue : narrow_issue;
+  assign run_slot = slots_wide ? wide_slot : frame_slot;
+  assign run_issue = slots_wide ? wide_issue : narrow_issue;
+
+  // A matrix of the other width waits until every slot is free and the
+  // feeder has sent the last beat of the row before
+  assign width_free = (slot_busy == '0) || (slots_wide == head_wide);
+  assign feed_last = feed_tag.wide ? WIDE_LAST_PHASE : NARROW_LAST_PHASE;
+  assign feed_free = !feed_valid || (feed_phase == feed_last);
+
   assign res_free = (res_count != (RES_IDX_W + 1)'(NUM_RES));
   assign token_go = order_out_valid && order_head.token && res_free;
-  assign start_go = issue && !slot_busy[frame_slot] && order_out_valid && !order_head.token
-                    && buf_sorted[order_head.buf_idx] && res_free;
-  assign row_go = issue && slot_busy[frame_slot];
+  assign start_go = start_issue && !slot_busy[start_slot] && width_free && feed_free
+                    && order_out_valid && !order_head.token && buf_sorted[order_head.buf_idx]
+                    && res_free;
+  assign row_go = run_issue && slot_busy[run_slot];
   assign order_out_ready = token_go || start_go;
 
-  assign feed_buf = row_go ? slot_buf[frame_slot] : order_head.buf_idx;
-  assign feed_row = row_go ? slot_row[frame_slot] : '0;
-  assign feed_res = row_go ? slot_res[frame_slot] : res_write_ptr;
+  assign go_slot = row_go ? run_slot : start_slot;
+  assign feed_buf = row_go ? slot_buf[run_slot] : order_head.buf_idx;
+  assign feed_row = row_go ? slot_row[run_slot] : '0;
+  assign feed_res = row_go ? slot_res[run_slot] : res_write_ptr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_phase      <= '0;
       frame_slot       <= '0;
+      wide_frame       <= '0;
       slot_busy        <= '0;
+      slots_wide       <= 1'b0;
       buf_used         <= '0;
       buf_sorted       <= '0;
       collecting       <= 1'b0;
@@ -380,47 +342,57 @@ module sit_qrd
       collect_next_col <= '0;
       feed_valid       <= 1'b0;
       feed_phase       <= '0;
+      feed_tag         <= '0;
       for (int s = 0; s < SLOT_ENTRIES; s++) slot_row[s] <= '0;
     end else begin
-      // Frame of five slots, three cycles each
+      // Frames
       if (frame_phase == 2'd2) begin
         frame_phase <= '0;
         frame_slot  <= (frame_slot == SLOT_IDX_W'(NUM_SLOTS - 1)) ? '0 : frame_slot + 1'b1;
       end else begin
         frame_phase <= frame_phase + 1'b1;
       end
+      wide_frame <= wide_frame + 1'b1;
 
       // Collection
       if (accept_col) begin
-        collect_next_col <= 2'(req_i.col_idx) + 1'b1;
-        if (req_i.col_idx == 3'd0) begin
+        collect_next_col <= req_i.col_idx + 1'b1;
+        if (req_i.col_idx == '0) begin
           buf_used[free_idx]   <= 1'b1;
           buf_sorted[free_idx] <= 1'b0;
           collect_buf          <= free_idx;
           collecting           <= 1'b1;
         end
-        if (req_i.col_idx == 3'd3) collecting <= 1'b0;
+        if (req_last_col) collecting <= 1'b0;
       end
-      if (rank_valid) buf_sorted[rank_buf] <= 1'b1;
+      if (sort_done) buf_sorted[sort_buf] <= 1'b1;
 
       // Slot bookkeeping
       if (start_go) begin
-        slot_busy[frame_slot] <= 1'b1;
-        slot_row[frame_slot]  <= ROW_IDX_W'(1);
+        slot_busy[start_slot] <= 1'b1;
+        slot_row[start_slot]  <= ROW_IDX_W'(1);
+        slots_wide            <= head_wide;
       end
       if (row_go) begin
-        slot_row[frame_slot] <= slot_row[frame_slot] + 1'b1;
-        if (slot_row[frame_slot] == ROW_IDX_W'(LAST_ROW)) begin
-          slot_busy[frame_slot]          <= 1'b0;
-          buf_used[slot_buf[frame_slot]] <= 1'b0;
+        slot_row[run_slot] <= slot_row[run_slot] + 1'b1;
+        if (slot_row[run_slot] == ROW_IDX_W'(LAST_ROW)) begin
+          slot_busy[run_slot]          <= 1'b0;
+          buf_used[slot_buf[run_slot]] <= 1'b0;
         end
       end
 
-      // Feeder phases, the H row and then two groups of the identity row
+      // Feeder phases: the H row in one or two groups, then two groups of
+      // the identity row
       if (row_go || start_go) begin
-        feed_valid <= 1'b1;
-        feed_phase <= '0;
-      end else if (feed_valid && (feed_phase != 2'd2)) begin
+        feed_valid          <= 1'b1;
+        feed_phase          <= '0;
+        feed_tag.wide       <= row_go ? slots_wide : head_wide;
+        feed_tag.ctx        <= go_slot;
+        feed_tag.res        <= feed_res;
+        feed_tag.row        <= feed_row;
+        feed_tag.n_streams  <= buf_n_streams[feed_buf];
+        feed_tag.n_antennas <= buf_n_antennas[feed_buf];
+      end else if (feed_valid && (feed_phase != feed_last)) begin
         feed_phase <= feed_phase + 1'b1;
       end else begin
         feed_valid <= 1'b0;
@@ -431,36 +403,32 @@ module sit_qrd
   always_ff @(posedge clk) begin
     // Buffer contents
     if (accept_col) begin
-      if (req_i.col_idx == 3'd0) begin
+      if (req_i.col_idx == '0) begin
+        buf_wide[write_buf]       <= req_wide;
         buf_n_streams[write_buf]  <= req_i.params.n_streams;
         buf_n_antennas[write_buf] <= req_i.params.n_antennas;
         buf_mmse[write_buf]       <= req_i.params.mmse_en;
-        buf_sigma[write_buf]      <= req_i.params.sigma[LANES-1:0];
+        buf_sigma[write_buf]      <= req_i.params.sigma;
       end
     end
-    if (rank_valid) buf_perm[rank_buf] <= sort_perm;
+    if (sort_done) buf_perm[sort_buf] <= sort_perm;
 
     // Slot contents
     if (start_go) begin
-      slot_buf[frame_slot] <= order_head.buf_idx;
-      slot_res[frame_slot] <= res_write_ptr;
-      for (int k = 0; k < LANES; k++) begin
+      slot_buf[start_slot] <= order_head.buf_idx;
+      slot_res[start_slot] <= res_write_ptr;
+      for (int k = 0; k < STREAMS; k++) begin
         if (buf_mmse[order_head.buf_idx]) begin
-          slot_init[frame_slot][k] <= DIAG_W'(
+          slot_init[start_slot][k] <= DIAG_W'(
               buf_sigma[order_head.buf_idx][buf_perm[order_head.buf_idx][k]]);
         end else begin
-          slot_init[frame_slot][k] <= '0;
+          slot_init[start_slot][k] <= '0;
         end
       end
     end
 
     // Row beats
     if (row_go || start_go) begin
-      feed_tag.ctx        <= frame_slot;
-      feed_tag.res        <= feed_res;
-      feed_tag.row        <= feed_row;
-      feed_tag.n_streams  <= buf_n_streams[feed_buf];
-      feed_tag.n_antennas <= buf_n_antennas[feed_buf];
       for (int k = 0; k < LANES; k++) begin
         for (int part = 0; part < 2; part++) begin
           feed_x[k][part] <= {
@@ -468,12 +436,22 @@ module sit_qrd
             feed_sample[buf_perm[feed_buf][k]][part],
             4'd0
           };
+          feed_high[k][part] <= {
+            {(LANE_W - SAMPLE_W - 4) {feed_sample[buf_perm[feed_buf][LANES+k]][part][SAMPLE_W-1]}},
+            feed_sample[buf_perm[feed_buf][LANES+k]][part],
+            4'd0
+          };
         end
       end
-    end else if (feed_valid && (feed_phase != 2'd2)) begin
-      for (int l = 0; l < LANES; l++) begin
-        feed_x[l][0] <= (32'(feed_tag.row) == 4 * 32'(feed_phase) + 32'(l)) ? LANE_ONE : '0;
-        feed_x[l][1] <= '0;
+    end else if (feed_valid && (feed_phase != feed_last)) begin
+      if (feed_tag.wide && (feed_phase == 2'd0)) begin
+        feed_x <= feed_high;
+      end else begin
+        for (int l = 0; l < LANES; l++) begin
+          feed_x[l][0] <= (32'(feed_tag.row) == 4 * (32'(feed_phase) - 32'(feed_tag.wide))
+                           + 32'(l)) ? LANE_ONE : '0;
+          feed_x[l][1] <= '0;
+        end
       end
     end
   end
@@ -482,15 +460,16 @@ module sit_qrd
   // Row processors
   // ==========================================================================
 
-  logic     [  LANES:0]              row_valid;
-  logic     [  LANES:0][        1:0] row_phase;
-  row_tag_t [  LANES:0]              row_tag;
-  group_t   [  LANES:0]              row_x;
-  group_t   [LANES-1:0]              row_state;
-  logic     [LANES-1:0]              diag_valid;
-  row_tag_t [LANES-1:0]              diag_tag;
-  logic     [LANES-1:0][ DIAG_W-1:0] diag_r;
-  logic     [LANES-1:0][INV_R_W-1:0] diag_inv;
+  logic     [  STREAMS:0]              row_valid;
+  logic     [  STREAMS:0][        1:0] row_phase;
+  row_tag_t [  STREAMS:0]              row_tag;
+  group_t   [  STREAMS:0]              row_x;
+  logic     [STREAMS-1:0]              chain_valid;
+  group_t   [STREAMS-1:0]              row_state;
+  logic     [STREAMS-1:0]              diag_valid;
+  row_tag_t [STREAMS-1:0]              diag_tag;
+  logic     [STREAMS-1:0][ DIAG_W-1:0] diag_r;
+  logic     [STREAMS-1:0][INV_R_W-1:0] diag_inv;
 
   assign row_valid[0] = feed_valid;
   assign row_phase[0] = feed_phase;
@@ -501,9 +480,16 @@ module sit_qrd
   // verilator lint_off UNUSEDSIGNAL
   group_t last_x;
   // verilator lint_on UNUSEDSIGNAL
-  assign last_x = row_x[LANES];
+  assign last_x = row_x[STREAMS];
 
-  for (genvar k = 0; k < LANES; k++) begin : g_row
+  for (genvar k = 0; k < STREAMS; k++) begin : g_row
+    // Rows of four-column matrices stop after processor 3
+    if (k < LANES) begin : g_all
+      assign chain_valid[k] = row_valid[k];
+    end else begin : g_wide
+      assign chain_valid[k] = row_valid[k] && row_tag[k].wide;
+    end
+
     sit_qrd_row #(
         .ROW      (k),
         .NUM_SLOTS(NUM_SLOTS),
@@ -511,7 +497,7 @@ module sit_qrd
     ) u_row (
         .clk         (clk),
         .rst_n       (rst_n),
-        .in_valid_i  (row_valid[k]),
+        .in_valid_i  (chain_valid[k]),
         .in_phase_i  (row_phase[k]),
         .in_tag_i    (row_tag[k]),
         .in_x_i      (row_x[k]),
@@ -534,18 +520,23 @@ module sit_qrd
 
   logic [NUM_RES-1:0] res_done;
   logic [NUM_RES-1:0] res_token;
+  logic [NUM_RES-1:0] res_wide;
   logic [SC_W-1:0] res_subcarrier[NUM_RES];
   logic res_bank[NUM_RES];
   logic res_last[NUM_RES];
-  logic [LANES-1:0][1:0] res_perm[NUM_RES];
-  logic [LANES-1:0][R_W-1:0] res_r_diag[NUM_RES];
-  logic [LANES-1:0][INV_R_W-1:0] res_inv_r[NUM_RES];
-  logic [PAIRS-1:0][1:0][R_W-1:0] res_r_off[NUM_RES];
-  logic res_complete;
+  logic [STREAMS-1:0][PERM_W-1:0] res_perm[NUM_RES];
+  logic [STREAMS-1:0][R_W-1:0] res_r_diag[NUM_RES];
+  logic [STREAMS-1:0][INV_R_W-1:0] res_inv_r[NUM_RES];
+  logic [OFF_DIAG-1:0][1:0][R_W-1:0] res_r_off[NUM_RES];
+  logic narrow_complete;
+  logic wide_complete;
 
   assign res_pop = rsp_valid_o && rsp_ready_i;
-  assign res_complete = row_valid[LANES] && (row_phase[LANES] == 2'd2)
-                        && (row_tag[LANES].row == ROW_IDX_W'(LAST_ROW));
+  assign narrow_complete = row_valid[LANES] && !row_tag[LANES].wide
+                           && (row_phase[LANES] == NARROW_LAST_PHASE)
+                           && (row_tag[LANES].row == ROW_IDX_W'(LAST_ROW));
+  assign wide_complete = row_valid[STREAMS] && (row_phase[STREAMS] == WIDE_LAST_PHASE)
+                         && (row_tag[STREAMS].row == ROW_IDX_W'(LAST_ROW));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -558,7 +549,8 @@ module sit_qrd
         res_write_ptr           <= res_write_ptr + 1'b1;
         res_done[res_write_ptr] <= token_go;
       end
-      if (res_complete) res_done[row_tag[LANES].res] <= 1'b1;
+      if (narrow_complete) res_done[row_tag[LANES].res] <= 1'b1;
+      if (wide_complete) res_done[row_tag[STREAMS].res] <= 1'b1;
       if (res_pop) res_read_ptr <= res_read_ptr + 1'b1;
       case ({
         token_go || start_go, res_pop
@@ -574,14 +566,17 @@ module sit_qrd
     // Allocation in queue order
     if (token_go || start_go) begin
       res_token[res_write_ptr]      <= token_go;
+      res_wide[res_write_ptr]       <= head_wide && !token_go;
       res_subcarrier[res_write_ptr] <= order_head.subcarrier;
       res_bank[res_write_ptr]       <= order_head.bank;
       res_last[res_write_ptr]       <= order_head.upload_last;
       res_perm[res_write_ptr]       <= buf_perm[order_head.buf_idx];
     end
 
-    // Row k of R and Q^H, formed from the state after the last row
-    for (int k = 0; k < LANES; k++) begin
+    // Row k of R, formed from the state after the last row. Columns 0 to 3
+    // come with the first beat, columns 4 to 7 of an eight-column matrix with
+    // the second.
+    for (int k = 0; k < STREAMS; k++) begin
       if (diag_valid[k] && (diag_tag[k].row == ROW_IDX_W'(LAST_ROW))) begin
         if (k < 32'(diag_tag[k].n_streams)) begin
           res_r_diag[diag_tag[k].res][k] <= round_diag(diag_r[k]);
@@ -604,26 +599,43 @@ module sit_qrd
             end
           end
         end
+        if (row_tag[k+1].wide && (row_phase[k+1] == 2'd1)) begin
+          for (int j = LANES; j < STREAMS; j++) begin
+            for (int part = 0; part < 2; part++) begin
+              if (j > k && j < 32'(row_tag[k+1].n_streams)) begin
+                res_r_off[row_tag[k+1].res][pair_index(k, j)][part] <=
+                    round_r(row_state[k][j-LANES][part]);
+              end else if (j > k) begin
+                res_r_off[row_tag[k+1].res][pair_index(k, j)][part] <= '0;
+              end
+            end
+          end
+        end
       end
     end
   end
 
-  // Q^H rows, one store per row processor
-  logic [LANES-1:0][ANTENNAS-1:0][1:0][QH_W-1:0] read_qh;
+  // Q^H rows, one store per row processor, from the two identity beats
+  logic [STREAMS-1:0][ANTENNAS-1:0][1:0][QH_W-1:0] read_qh;
 
-  for (genvar k = 0; k < LANES; k++) begin : g_result_qh
+  for (genvar k = 0; k < STREAMS; k++) begin : g_result_qh
     logic [ANTENNAS-1:0][1:0][QH_W-1:0] qh_row[NUM_RES];
+    logic qh_beat;
+    logic qh_high;
+
+    assign qh_beat = row_valid[k+1] && (row_tag[k+1].row == ROW_IDX_W'(LAST_ROW))
+                     && (row_phase[k+1] > 2'(row_tag[k+1].wide));
+    assign qh_high = (row_phase[k+1] == (row_tag[k+1].wide ? WIDE_LAST_PHASE : NARROW_LAST_PHASE));
 
     always_ff @(posedge clk) begin
-      if (row_valid[k+1] && (row_tag[k+1].row == ROW_IDX_W'(LAST_ROW))
-          && (row_phase[k+1] != 2'd0)) begin
+      if (qh_beat) begin
         for (int l = 0; l < LANES; l++) begin
           for (int part = 0; part < 2; part++) begin
             if (k < 32'(row_tag[k+1].n_streams)) begin
-              qh_row[row_tag[k+1].res][(row_phase[k+1]==2'd1)?l : LANES+l][part] <=
+              qh_row[row_tag[k+1].res][qh_high?LANES+l : l][part] <=
                   round_qh(row_state[k][l][part]);
             end else begin
-              qh_row[row_tag[k+1].res][(row_phase[k+1]==2'd1)?l : LANES+l][part] <= '0;
+              qh_row[row_tag[k+1].res][qh_high?LANES+l : l][part] <= '0;
             end
           end
         end
@@ -640,6 +652,7 @@ module sit_qrd
   assign rsp_valid_o = (res_count != '0) && res_done[res_read_ptr];
   assign busy_o      = collecting || (order_count != '0) || (res_count != '0);
 
+  // Rows 4 to 7 of a four-column result are not written and read as zero
   always_comb begin
     rsp_o             = '0;
     rsp_o.subcarrier  = res_subcarrier[res_read_ptr];
@@ -647,14 +660,19 @@ module sit_qrd
     rsp_o.upload_last = res_last[res_read_ptr];
     rsp_o.end_only    = res_token[res_read_ptr];
     if (!res_token[res_read_ptr]) begin
-      for (int k = 0; k < LANES; k++) begin
-        rsp_o.qh[k]          = read_qh[k];
-        rsp_o.rrec.r_diag[k] = res_r_diag[res_read_ptr][k];
-        rsp_o.rrec.inv_r[k]  = res_inv_r[res_read_ptr][k];
-        rsp_o.rrec.perm[k]   = PERM_W'(res_perm[res_read_ptr][k]);
+      rsp_o.rrec.perm = res_perm[res_read_ptr];
+      for (int k = 0; k < STREAMS; k++) begin
+        if ((k < LANES) || res_wide[res_read_ptr]) begin
+          rsp_o.qh[k]          = read_qh[k];
+          rsp_o.rrec.r_diag[k] = res_r_diag[res_read_ptr][k];
+          rsp_o.rrec.inv_r[k]  = res_inv_r[res_read_ptr][k];
+        end
       end
-      for (int k = LANES; k < STREAMS; k++) rsp_o.rrec.perm[k] = PERM_W'(k);
-      for (int p = 0; p < PAIRS; p++) rsp_o.rrec.r_off[p] = res_r_off[res_read_ptr][p];
+      for (int p = 0; p < OFF_DIAG; p++) begin
+        if ((p < NARROW_PAIRS) || res_wide[res_read_ptr]) begin
+          rsp_o.rrec.r_off[p] = res_r_off[res_read_ptr][p];
+        end
+      end
     end
   end
 
@@ -675,22 +693,31 @@ module sit_qrd
   ));
   a_column_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   accept_col |-> req_i.col_idx == (collecting ? {1'b0, collect_next_col} : 3'd0));
+                   accept_col |-> req_i.col_idx == (collecting ? collect_next_col : '0));
+  a_width_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   accept_col && collecting |-> req_wide == buf_wide[collect_buf]);
   a_no_token_in_matrix :
   assert property (@(posedge clk) disable iff (!rst_n) accept_token |-> !collecting);
   a_buffer_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   accept_col && (req_i.col_idx == 3'd0) |-> !buf_used[free_idx]);
+                   accept_col && (req_i.col_idx == '0) |-> !buf_used[free_idx]);
   a_result_room :
   assert property (@(posedge clk) disable iff (!rst_n) res_count <= (RES_IDX_W + 1)'(NUM_RES));
   a_slot_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start_go |-> !slot_busy[frame_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) start_go |-> !slot_busy[start_slot]);
+  a_one_width :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   start_go && (slot_busy != '0) |-> slots_wide == head_wide);
   a_feed_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (row_go || start_go) |-> !feed_valid || (feed_phase == 2'd2));
-  a_complete_once :
+                   (row_go || start_go) |-> !feed_valid || (feed_phase == feed_last));
+  a_narrow_complete_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   res_complete |-> !res_done[row_tag[LANES].res]);
+                   narrow_complete |-> !res_done[row_tag[LANES].res]);
+  a_wide_complete_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wide_complete |-> !res_done[row_tag[STREAMS].res]);
   a_busy :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_o |-> busy_o);
 `endif

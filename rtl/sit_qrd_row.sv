@@ -60,7 +60,12 @@ module sit_qrd_row
   localparam int unsigned X_DELAY = 11;
   localparam int unsigned SLOT_IDX_W = $clog2(NUM_SLOTS);
 
-  // Power-of-two state arrays, the spare entries are never written
+  // Beat and lane of this row's diagonal entry
+  localparam logic [1:0] DIAG_PHASE = 2'(ROW / LANES);
+  localparam int unsigned DIAG_LANE = ROW % LANES;
+
+  // Power-of-two state arrays, the spare entries are never written. Five
+  // slots of three beats and four slots of four beats both fit 16 entries.
   localparam int unsigned SLOT_ENTRIES = 1 << SLOT_IDX_W;
   localparam int unsigned STATE_IDX_W = $clog2(NUM_SLOTS * 3);
   localparam int unsigned STATE_ENTRIES = 1 << STATE_IDX_W;
@@ -98,6 +103,12 @@ module sit_qrd_row
   // Product from its two halves, exact in the sum width
   function automatic sum_t join_parts(input part_hi_t high, input part_lo_t low);
     return (SUM_W'(high) <<< LOW_W) + SUM_W'(low);
+  endfunction
+
+  function automatic logic [STATE_IDX_W-1:0] state_entry(
+      input logic wide, input logic [SLOT_IDX_W-1:0] ctx, input logic [1:0] phase);
+    if (wide) return {ctx[1:0], phase};
+    return STATE_IDX_W'(ctx) * STATE_IDX_W'(3) + STATE_IDX_W'(phase);
   endfunction
 
   function automatic logic [5:0] even_length(input logic [SQ_W-1:0] value);
@@ -255,18 +266,18 @@ module sit_qrd_row
     if (!rst_n) begin
       d_valid <= '0;
     end else begin
-      d_valid <= {d_valid[11:1], in_valid_i && (in_phase_i == 2'd0)};
+      d_valid <= {d_valid[11:1], in_valid_i && (in_phase_i == DIAG_PHASE)};
     end
   end
 
   always_ff @(posedge clk) begin
     // Operands
-    if (in_valid_i && (in_phase_i == 2'd0)) begin
+    if (in_valid_i && (in_phase_i == DIAG_PHASE)) begin
       d_tag[1]  <= in_tag_i;
       d_skip[1] <= in_row_skip;
       d1_r      <= in_r;
-      d1_xr     <= in_row_skip ? '0 : in_x_i[ROW][0];
-      d1_xi     <= in_row_skip ? '0 : in_x_i[ROW][1];
+      d1_xr     <= in_row_skip ? '0 : in_x_i[DIAG_LANE][0];
+      d1_xi     <= in_row_skip ? '0 : in_x_i[DIAG_LANE][1];
     end
 
     // Squares
@@ -412,7 +423,8 @@ module sit_qrd_row
   // Lane cells
   // ==========================================================================
 
-  // Lane state, one entry per slot and phase at slot * 3 + phase
+  // Lane state, one entry per slot and phase at slot * 3 + phase, or at
+  // slot * 4 + phase for an eight-column matrix
   lane_t                      lane_state  [STATE_ENTRIES] [LANES] [2];
   logic     [STATE_IDX_W-1:0] read_entry;
   logic     [STATE_IDX_W-1:0] write_entry;
@@ -443,8 +455,8 @@ module sit_qrd_row
   lane_t                      read_state  [        LANES] [    2];
   logic     [ SLOT_IDX_W-1:0] read_ctx;
   assign read_ctx = x_tag[X_DELAY-2].ctx;
-  assign read_entry = STATE_IDX_W'(read_ctx) * STATE_IDX_W'(3) + STATE_IDX_W'(x_phase[X_DELAY-2]);
-  assign write_entry = STATE_IDX_W'(l2_tag.ctx) * STATE_IDX_W'(3) + STATE_IDX_W'(l2_phase);
+  assign read_entry = state_entry(x_tag[X_DELAY-2].wide, read_ctx, x_phase[X_DELAY-2]);
+  assign write_entry = state_entry(l2_tag.wide, l2_tag.ctx, l2_phase);
 
   // Coefficient and lane operand of each product, in the order of the sums.
   // Each product is formed in two halves of its lane operand, which the sum
@@ -561,7 +573,7 @@ module sit_qrd_row
       l3_phase <= l2_phase;
       l3_tag   <= l2_tag;
       for (int l = 0; l < LANES; l++) begin
-        if ((l2_phase == 2'd0) && (l <= ROW)) begin
+        if (4 * 32'(l2_phase) + 32'(l) <= ROW) begin
           l3_state[l][0]                <= '0;
           l3_state[l][1]                <= '0;
           l3_x[l][0]                    <= '0;
@@ -602,6 +614,13 @@ module sit_qrd_row
   assert property (@(posedge clk) disable iff (!rst_n)
                    in_valid_i && (in_phase_i == 2'd0) |=>
                    in_valid_i && (in_phase_i == 2'd1) ##1 in_valid_i && (in_phase_i == 2'd2));
+  a_wide_phase_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_valid_i && in_tag_i.wide && (in_phase_i == 2'd2) |=>
+                   in_valid_i && (in_phase_i == 2'd3));
+  a_diag_row_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_valid_i && (ROW >= LANES) |-> in_tag_i.wide);
   a_phase_start :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid_i && (in_phase_i != 2'd0) |-> $past(
       in_valid_i

@@ -11,14 +11,17 @@ module tb_qrd;
 
   localparam int unsigned REQ_W = $bits(sit_chan_req_t);
   localparam int unsigned RSP_W = $bits(sit_qrd_rsp_t);
-  localparam int unsigned MAX_BEATS = 8192;
+  localparam int unsigned MAX_BEATS = 16384;
   localparam int unsigned MAX_RESULTS = 2048;
 
-  // Cycle from the start of a matrix to its result, and from its column 3
-  // beat to the earliest start, as stated in the unit section
+  // Cycle from the start of a matrix to its result, and from its last
+  // column beat to the earliest start, as stated in the unit section. Wide
+  // names the eight-column matrices of five to eight streams.
   localparam int unsigned START_TO_RESULT = 165;
+  localparam int unsigned WIDE_START_TO_RESULT = 229;
   localparam int unsigned COL3_TO_START = 5;
   localparam int unsigned FRAME = 15;
+  localparam int unsigned WIDE_FRAME = 16;
 
   string         req_path;
   string         rsp_path;
@@ -128,12 +131,20 @@ module tb_qrd;
     return ($urandom % 100) < pct;
   endfunction
 
+  function automatic logic is_wide(input sit_chan_req_t beat);
+    return beat.params.n_streams > STREAM_W'(NARROW_STREAMS);
+  endfunction
+
+  function automatic logic is_last_col(input sit_chan_req_t beat);
+    return beat.col_idx == (is_wide(beat) ? 3'd7 : 3'd3);
+  endfunction
+
   // Earliest start cycle u of an isolated matrix and its result cycle
-  function automatic int unsigned isolated_result(input int unsigned col3);
+  function automatic int unsigned isolated_result(input int unsigned col3, input logic wide);
     int unsigned u;
     u = col3 + COL3_TO_START;
-    while (u % 3 != 0) u++;
-    return u + START_TO_RESULT;
+    while (u % (wide ? 4 : 3) != 0) u++;
+    return u + (wide ? WIDE_START_TO_RESULT : START_TO_RESULT);
   endfunction
 
   initial begin
@@ -181,10 +192,10 @@ module tb_qrd;
       if (req_valid && req_ready) begin
         if (req.end_only || (req.col_idx == 3'd0)) items_inside++;
         if (beat_idx == 0) first_accept = cycle;
-        if (!req.end_only && (req.col_idx == 3'd3)) begin
+        if (!req.end_only && is_last_col(req)) begin
           col3_cycle = cycle;
           if (mode == "latency") begin
-            expected_cycle = isolated_result(cycle);
+            expected_cycle = isolated_result(cycle, is_wide(req));
             expect_timed   = 1'b1;
           end
         end
@@ -258,20 +269,32 @@ module tb_qrd;
   localparam int unsigned ORDER_ENTRIES = 8;
   localparam int unsigned RESULT_ENTRIES = 8;
   localparam int unsigned SLOTS = 5;
+  localparam int unsigned WIDE_SLOTS = 4;
   localparam int unsigned SLOT_RELEASE = 105;
+  localparam int unsigned WIDE_SLOT_RELEASE = 112;
+
+  // First start of a matrix of the other width after the last start
+  localparam int unsigned NARROW_TO_WIDE = 108;
+  localparam int unsigned WIDE_TO_NARROW = 116;
 
   typedef struct {
     logic        token;
+    logic        wide;
     int unsigned col3;
     int unsigned added;
   } order_item_t;
 
-  order_item_t order_q         [    $];
-  int unsigned offer_q         [    $];
-  int unsigned buffer_release_q[    $];
+  order_item_t order_q         [         $];
+  int unsigned offer_q         [         $];
+  int unsigned buffer_release_q[         $];
   int unsigned buffers_taken;
-  int unsigned slot_release    [SLOTS];
-  logic        slot_taken      [SLOTS];
+  int unsigned slot_release    [     SLOTS];
+  logic        slot_taken      [     SLOTS];
+  int unsigned wide_release    [WIDE_SLOTS];
+  logic        wide_taken      [WIDE_SLOTS];
+  logic        started_any;
+  logic        started_wide;
+  int unsigned started_cycle;
   int unsigned rule_errors;
   int unsigned rule_cycle;
 
@@ -279,7 +302,11 @@ module tb_qrd;
     buffers_taken = 0;
     rule_errors   = 0;
     rule_cycle    = 0;
+    started_any   = 1'b0;
+    started_wide  = 1'b0;
+    started_cycle = 0;
     for (int s = 0; s < SLOTS; s++) slot_taken[s] = 1'b0;
+    for (int s = 0; s < WIDE_SLOTS; s++) wide_taken[s] = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -287,10 +314,14 @@ module tb_qrd;
       logic ready_rule;
       logic valid_rule;
       int unsigned slot;
+      int unsigned wide_slot;
+      logic narrow_taken;
+      logic any_wide_taken;
+      logic width_ok;
       order_item_t item;
 
       // Acceptance and offer from the counts at the start of the cycle
-      if (req.end_only || (req.col_idx == 3'd3)) ready_rule = order_q.size() < ORDER_ENTRIES;
+      if (req.end_only || is_last_col(req)) ready_rule = order_q.size() < ORDER_ENTRIES;
       else if (req.col_idx == 3'd0) ready_rule = buffers_taken < BUFFERS;
       else ready_rule = 1'b1;
       valid_rule = (offer_q.size() != 0) && (offer_q[0] <= rule_cycle);
@@ -308,21 +339,48 @@ module tb_qrd;
       end
 
       // Start of the head matrix or entry of the head token
-      slot = (rule_cycle % 15) / 3;
+      slot = (rule_cycle % FRAME) / 3;
+      wide_slot = (rule_cycle % WIDE_FRAME) / 4;
+      narrow_taken = 1'b0;
+      any_wide_taken = 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
         if (slot_taken[s] && (rule_cycle > slot_release[s])) slot_taken[s] = 1'b0;
+        if (slot_taken[s]) narrow_taken = 1'b1;
+      end
+      for (int s = 0; s < WIDE_SLOTS; s++) begin
+        if (wide_taken[s] && (rule_cycle > wide_release[s])) wide_taken[s] = 1'b0;
+        if (wide_taken[s]) any_wide_taken = 1'b1;
       end
       if ((order_q.size() != 0) && (order_q[0].added < rule_cycle)
           && (offer_q.size() < RESULT_ENTRIES)) begin
+        // A width change waits for every slot of the other width and for the
+        // feeder's last beat of that width
+        width_ok = !started_any || (started_wide == order_q[0].wide)
+            || (rule_cycle >= started_cycle + (started_wide ? WIDE_TO_NARROW : NARROW_TO_WIDE));
         if (order_q[0].token) begin
           offer_q.push_back(rule_cycle + 1);
           void'(order_q.pop_front());
-        end else if ((rule_cycle % 3 == 0) && !slot_taken[slot]
+        end else if (!order_q[0].wide && (rule_cycle % 3 == 0) && !slot_taken[slot]
+                     && !any_wide_taken && width_ok
                      && (rule_cycle >= order_q[0].col3 + COL3_TO_START)) begin
           offer_q.push_back(rule_cycle + START_TO_RESULT);
           slot_taken[slot]   = 1'b1;
           slot_release[slot] = rule_cycle + SLOT_RELEASE;
           buffer_release_q.push_back(rule_cycle + SLOT_RELEASE);
+          started_any   = 1'b1;
+          started_wide  = 1'b0;
+          started_cycle = rule_cycle;
+          void'(order_q.pop_front());
+        end else if (order_q[0].wide && (rule_cycle % 4 == 0) && !wide_taken[wide_slot]
+                     && !narrow_taken && width_ok
+                     && (rule_cycle >= order_q[0].col3 + COL3_TO_START)) begin
+          offer_q.push_back(rule_cycle + WIDE_START_TO_RESULT);
+          wide_taken[wide_slot]   = 1'b1;
+          wide_release[wide_slot] = rule_cycle + WIDE_SLOT_RELEASE;
+          buffer_release_q.push_back(rule_cycle + WIDE_SLOT_RELEASE);
+          started_any   = 1'b1;
+          started_wide  = 1'b1;
+          started_cycle = rule_cycle;
           void'(order_q.pop_front());
         end
       end
@@ -331,8 +389,9 @@ module tb_qrd;
       if (rsp_valid && rsp_ready && (offer_q.size() != 0)) void'(offer_q.pop_front());
       if (req_valid && req_ready) begin
         if (!req.end_only && (req.col_idx == 3'd0)) buffers_taken++;
-        if (req.end_only || (req.col_idx == 3'd3)) begin
+        if (req.end_only || is_last_col(req)) begin
           item.token = req.end_only;
+          item.wide  = !req.end_only && is_wide(req);
           item.col3  = rule_cycle;
           item.added = rule_cycle;
           order_q.push_back(item);
