@@ -208,76 +208,85 @@ Timing
 The beats of a matrix carry the same parameters, subcarrier, bank and
 upload_last. The parameters are stored from the column 0 beat, and every
 beat is masked with its own. A matrix has four columns when
-``params.n_streams`` is at most 4 and eight otherwise. The rules of this
-section up to the throughput figure are those of four-column matrices, and
-they are exactly those of release 1.0. A four-column matrix passes through
-four row processors, one per row k of R, in a systolic chain, and each
-processor keeps the state of five matrices at once, because the reciprocal
-square root in the diagonal cell takes longer than the interval between two
-rows. ``req_ready_o`` is low while ``req_valid_i`` is low, and the
-acceptance of a beat depends on its kind as listed in the following
-table.
+``params.n_streams`` is at most 4 and eight otherwise, and its last column
+is column 3 or 7. The row processors, one per row k of R, form a systolic
+chain. A four-column matrix passes through the first four, and each
+processor keeps the state of several matrices at once, because the
+reciprocal square root in the diagonal cell takes longer than the interval
+between two rows. Matrices of at most four streams follow exactly the rules
+of release 1.0 as long as no eight-column matrix is in the unit.
+``req_ready_o`` is low while ``req_valid_i`` is low, and the acceptance of
+a beat depends on its kind as listed in the following table.
 
-============  ==============================================================
-Beat          Accepted when
-============  ==============================================================
-column 0      one of six matrix buffers is free
-column 1, 2   always
-column 3      the order queue holds fewer than eight entries
-end token     the order queue holds fewer than eight entries
-============  ==============================================================
+=============  =============================================================
+Beat           Accepted when
+=============  =============================================================
+column 0       one of six matrix buffers is free
+other columns  always
+last column    the order queue holds fewer than eight entries
+end token      the order queue holds fewer than eight entries
+=============  =============================================================
 
 The resources of the unit are listed in the following table with the events
 that take and release them. Every count is the one held at the start of a
 cycle, so a resource released in cycle t can be taken again in cycle t + 1
 at the earliest.
 
-==================  =============================  =============================
-Resource            Taken                          Released
-==================  =============================  =============================
-matrix buffer (6)   column 0 beat transfers        cycle u + 105 (row 7 issued)
-order queue (8)     column 3 beat or token         matrix starts, or token takes
-                    transfers                      its result entry
-result entry (8)    matrix starts, or token takes  result transfers on rsp_o
-                    its result entry
-slot (5)            matrix starts in cycle u       cycle u + 105 (row 7 issued)
-==================  =============================  =============================
+=====================  =============================  ===============================
+Resource               Taken                          Released
+=====================  =============================  ===============================
+matrix buffer (6)      column 0 beat transfers        cycle u + 105 (four columns) or
+                                                      u + 112 (eight columns)
+order queue (8)        last column beat or token      matrix starts, or token takes
+                       transfers                      its result entry
+result entry (8)       matrix starts, or token takes  result transfers on rsp_o
+                       its result entry
+slot (5)               four-column matrix starts in   cycle u + 105 (row 7 issued)
+                       cycle u
+eight-column slot (4)  eight-column matrix starts in  cycle u + 112 (row 7 issued)
+                       cycle u
+=====================  =============================  ===============================
 
-Matrices start on a frame of 15 cycles that runs from reset, so that the
-frame position of a cycle is the value of ``cycle`` modulo 15. The head of
-the order queue is the oldest entry that has not started, and an entry added
-in cycle t is the head in cycle t + 1 at the earliest. A matrix at the head
-whose column 3 beat transferred in cycle t starts in the first cycle u that
-meets every condition below.
+Four-column matrices start on a frame of 15 cycles and eight-column
+matrices on a frame of 16 cycles. Both frames run from reset, so that the
+frame positions of a cycle are the values of ``cycle`` modulo 15 and modulo
+16. The head of the order queue is the oldest entry that has not started,
+and an entry added in cycle t is the head in cycle t + 1 at the earliest. A
+matrix at the head whose last column beat transferred in cycle t starts in
+the first cycle u that meets every condition below.
 
-* u mod 3 = 0, and slot (u mod 15)/3 is not taken.
+* Four columns: u mod 3 = 0, slot (u mod 15)/3 is not taken, and no
+  eight-column slot is taken.
+* Eight columns: u mod 4 = 0, eight-column slot (u mod 16)/4 is not taken,
+  and no slot of a four-column matrix is taken.
+* If the most recent start was of the other width, at least 108 cycles have
+  passed since it when it was a four-column matrix, and at least 116 when
+  it was an eight-column matrix.
 * :math:`u \ge t + 5`, the column sort being finished.
 * Fewer than eight result entries are taken.
 
-Row i of the matrix enters processor 0 in cycle :math:`u + 1 + 15 i` and
-processor k in cycle :math:`u + 1 + 15 i + 14 k`. A slot released in cycle
+Row i of a four-column matrix enters processor 0 in cycle :math:`u + 1 +
+15 i` and processor k in cycle :math:`u + 1 + 15 i + 14 k`. A slot released in cycle
 u + 105 is next at the frame position of u in cycle u + 120, so a slot starts
 a matrix at most every 120 cycles and five slots give one matrix every 24
 cycles. An end token at the head takes a result entry in the first cycle in
 which fewer than eight are taken, in any frame position.
 
 Results leave in the order in which their entries were taken. The result of
-a matrix started in cycle u is offered on ``rsp_o`` from cycle u + 165, and
-that of a token that took its entry in cycle u from cycle u + 1, in both cases
+a four-column matrix started in cycle u is offered on ``rsp_o`` from cycle
+u + 165, that of an eight-column matrix from cycle u + 229, and that of a
+token that took its entry in cycle u from cycle u + 1, in every case
 not before the cycle after the previous result transferred. ``busy_o`` is
 high from the cycle after the column 0 beat of a matrix, or the token,
 transfers until the cycle in which its result transfers, and low from the
 cycle after that if nothing else is inside.
 
-With a full-rate input and ``rsp_ready_i`` held high, 1,024 matrices take
-24,702 cycles from the first accepted beat to the last result, against the
-required 25,600 (throughput run of the unit testbench, ``make test``).
+An eight-column slot released in cycle u + 112 is next at the frame
+position of u in cycle u + 128, so four eight-column slots give one matrix
+every 32 cycles, within the required 50.
 
-Eight-column matrices share the order queue and the result entries with
-four-column matrices, and results of both sizes leave in the order in which
-their matrices were accepted. The column 7 beat of an eight-column matrix
-takes an order queue entry as the column 3 beat of a four-column matrix
-does. With a full-rate input of eight-column matrices and ``rsp_ready_i``
-held high the unit sustains one matrix every 50 cycles, so 1,024 matrices
-take at most 51,200 cycles, eight symbol periods, from the first accepted
-beat to the last result.
+With a full-rate input and ``rsp_ready_i`` held high, 1,024 four-column
+matrices take 24,702 cycles from the first accepted beat to the last result,
+against the required 25,600 (throughput run of the unit testbench, ``make
+test``). 1,024 eight-column matrices must take at most 51,200 cycles, eight
+symbol periods (eight-column throughput run of the same testbench).
