@@ -448,9 +448,8 @@ path.
 =====  ========================================================================
 Stage  Work
 =====  ========================================================================
-1      context slot, node select (lowest valid level, or the root to start
-       phase 2), start index
-       :math:`i_0`, next sibling index
+1      context slot, read of the node at the context's registered one-hot
+       level, start index :math:`i_0`, next sibling index
 2      :math:`z_l - g\,s` for :math:`s = s_0 + o`, :math:`o \in \{0, \pm 1,
        \pm 2, \pm 3, \pm 4\}`, sibling increment, unsaturated updates
        :math:`z_m - u\,s_0`, :math:`c_m - v\,s_0`, :math:`z_m - u\,s_Y` and
@@ -461,8 +460,15 @@ Stage  Work
        saturation of the vector updates of B, S and Y
 4      bound, radius and leaf compares, leaf rule, buffer write, forwarded
        node, first-leaf flag, soft leaf event with its clamp sums
-       :math:`T_F + \mathit{clip}_k`
+       :math:`T_F + \mathit{clip}_k`, and the next node of the context
+       (lowest valid level, or the root to start phase 2) as a one-hot
+       level registered at the edge that writes the pass
 =====  ========================================================================
+
+The node choice sits in stage 4 because a search of 16 levels chooses among
+18 sources, too many for stage 1 at the target clock. The coefficients of
+each level are fixed wires of the loaded context, taken by the one-hot
+level, so no pass forms a pair index.
 
 The increments at :math:`s_0 \pm 1`, halfway to the neighbouring points, give
 the correction decision by their sign, those at :math:`s_0 \pm 1` and
