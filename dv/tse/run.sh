@@ -8,11 +8,16 @@ build="${TSE_BUILD:-${root}/build/tse}"
 rtl="${RTL_DIR:-${root}/rtl}"
 mkdir -p "${build}"
 
+# Engine modules in the order of the file list
+mapfile -t engine < <(grep -E '^rtl/sit_tse[a-z_]*[.]sv$' "${rtl}/sit.f" | sed "s#^rtl/#${rtl}/#")
+if [ "${#engine[@]}" -eq 0 ]; then
+  echo "tse: no engine module in ${rtl}/sit.f"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 sources=(
   "${rtl}/sit_pkg.sv"
-  "${rtl}/sit_tse_expand.sv"
-  "${rtl}/sit_tse_thresh.sv"
-  "${rtl}/sit_tse.sv"
+  "${engine[@]}"
   "${root}/dv/tse/tb_tse.sv"
   "${root}/dv/tse/tse_ref.cc"
 )
@@ -53,12 +58,16 @@ build_bench obj2 +define+TSE_CONTEXTS=2
 # load rate, cycle of a reset with searches in flight (-1 for none), percent
 # of soft loads, stray stop pulses per thousand cycles of each context, and
 # percent of soft loads whose stop is placed against the phase switch
-# (deadline, budget or cap, before, at or after it), and yields per thousand
-# cycles in which the engine offers one. A yield is a budget pulse in the next
+# (deadline, budget or cap, before, at or after it), yields per thousand
+# cycles in which the engine offers one, and percent of loads with five to
+# eight streams (10 to 16 levels). A yield is a budget pulse in the next
 # cycle, and one in four also meets a deadline pulse. Modes: 0 small, 1 mixed
 # sizes, 2 tiny g, 3 exact ties, 4 extreme values, 5 near-singular,
 # 6 saturated and distant centers, 7 BPSK beside 4096-QAM, 8 small trees at
-# high SNR, where phase 1 often ends at its first leaf.
+# high SNR, where phase 1 often ends at its first leaf. With five to eight
+# streams, modes 0, 3, 5, 6 and 8 draw BPSK and QPSK (a third of them 8x8
+# QPSK, a quarter of the rest with 16-QAM or 64-QAM on one or two streams),
+# modes 1, 2 and 4 draw up to 64-QAM, and mode 7 sets BPSK beside 64-QAM.
 runs=(
   "obj 0 11 600 100 40 -1 0 0"
   "obj 0 12 600 60 30 -1 0 0"
@@ -108,16 +117,28 @@ runs=(
   "obj -1 309 500 70 60 -1 80 20 20 50"
   "obj -1 310 300 70 60 2000 100 20 0 50"
   "obj2 -1 311 300 70 60 -1 100 20 20 50"
+  "obj 0 401 300 100 40 -1 0 20 0 0 100"
+  "obj 0 402 200 70 40 -1 100 20 20 50 100"
+  "obj 3 403 200 90 40 -1 50 0 20 50 100"
+  "obj 5 404 150 70 40 -1 50 0 20 50 100"
+  "obj 6 405 150 70 40 -1 50 0 20 0 100"
+  "obj 1 406 200 70 40 -1 50 0 20 50 100"
+  "obj 7 407 150 70 40 -1 50 0 20 50 100"
+  "obj 4 408 150 50 30 -1 50 0 0 0 100"
+  "obj 2 409 150 70 30 -1 50 0 0 0 100"
+  "obj 8 410 200 70 40 -1 100 20 60 100 100"
+  "obj -1 411 300 70 60 2000 50 20 20 50 50"
+  "obj2 -1 412 200 70 50 -1 50 20 20 50 50"
 )
 
 total_pass=0
 total_fail=0
 for run in "${runs[@]}"; do
-  read -r bench mode seed loads ready rate reset soft stray target yield <<<"${run}"
+  read -r bench mode seed loads ready rate reset soft stray target yield deep <<<"${run}"
   log="${build}/run_${bench}_m${mode}_s${seed}.log"
   "${build}/${bench}/tb_tse" +mode="${mode}" +seed="${seed}" +loads="${loads}" \
     +ready="${ready}" +rate="${rate}" +reset_at="${reset}" +soft="${soft}" +stray="${stray}" \
-    +target="${target:-0}" +yield="${yield:-0}" >"${log}" 2>&1
+    +target="${target:-0}" +yield="${yield:-0}" +deep="${deep:-0}" >"${log}" 2>&1
   status=$?
   line=$(grep -E '^tse: [0-9]+ passed, [0-9]+ failed' "${log}" | tail -n 1)
   if [ -z "${line}" ]; then
@@ -131,7 +152,7 @@ for run in "${runs[@]}"; do
   if [ "${status}" -ne 0 ] && [ "${fail}" -eq 0 ]; then
     fail=1
   fi
-  grep -E '^tse: seed|^tse: results of|^tse: yield|^tse_ref: [0-9]+ threshold|^tse_ref: phases' "${log}"
+  grep -E '^tse: seed|^tse: results of|^tse: yield|^tse_ref: [0-9]+ threshold|^tse_ref: phases|^tse_ref: above' "${log}"
   if [ "${fail}" -ne 0 ]; then
     grep -E 'tse:|tse_ref|Assertion|%Error|  (got|expected|load|entry)' "${log}" | head -n 30
   fi

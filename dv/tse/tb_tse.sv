@@ -43,6 +43,7 @@ module tb_tse;
     input int mode,
     input int soft_percent,
     input int target_percent,
+    input int deep_percent,
     output int actual_mode,
     output bit [LOAD_W-1:0] load,
     output int deadline_offset,
@@ -146,6 +147,9 @@ module tb_tse;
   int                                                            mode;
   int                                                            soft_percent;
   int                                                            target_percent;
+  int                                                            deep_percent;
+  int                                                            deep_right;
+  int                                                            deep_wrong;
   int                                                            label_percent;
   int                                                            label_changes;
   int                                                            stray_rate;
@@ -192,6 +196,7 @@ module tb_tse;
   int                                                            leaf_pulses          [CONTEXTS];
   bit                                                            offered              [CONTEXTS];
   bit                                                            soft_load            [CONTEXTS];
+  bit                                                            deep_load            [CONTEXTS];
   bit                                                            load_failed          [CONTEXTS];
   sit_res_head_t                                                 expected_head        [CONTEXTS];
   logic          [RESULT_BEATS-1:0][BITS_PER_STR-1:0][PED_W-1:0] expected_cbar        [CONTEXTS];
@@ -447,6 +452,10 @@ module tb_tse;
           if (load_failed[out_ctx]) hard_wrong++;
           else hard_right++;
         end
+        if (deep_load[out_ctx]) begin
+          if (load_failed[out_ctx]) deep_wrong++;
+          else deep_right++;
+        end
         busy[out_ctx]    = 1'b0;
         offered[out_ctx] = 1'b0;
         t_free[out_ctx]  = now + 1;
@@ -520,8 +529,8 @@ module tb_tse;
     if (loads_done < loads_total && $urandom_range(99) < load_percent) begin
       candidate = $urandom_range(CONTEXTS - 1);
       if (!busy[candidate] && ctx_free[candidate]) begin
-        tse_gen_load(mode, soft_percent, target_percent, load_mode, load_bits, deadline_offset,
-                     budget_offset, target);
+        tse_gen_load(mode, soft_percent, target_percent, deep_percent, load_mode, load_bits,
+                     deadline_offset, budget_offset, target);
         load                   = sit_ctx_load_t'(load_bits);
         load.tag.slot          = next_slot;
         next_slot              = next_slot + 16'($urandom_range(1, 3));
@@ -545,6 +554,7 @@ module tb_tse;
         expected_head[candidate] = sit_res_head_t'(head_bits);
         expected_cbar[candidate] = cbar_bits;
         soft_load[candidate]     = load.soft_en;
+        deep_load[candidate]     = load.n_levels > LEVEL_W'(NARROW_LEVELS);
         loads_done++;
       end
     end
@@ -575,6 +585,7 @@ module tb_tse;
     if (!$value$plusargs("relabel=%d", label_percent)) label_percent = 5;
     if (!$value$plusargs("stray=%d", stray_rate)) stray_rate = 0;
     if (!$value$plusargs("yield=%d", yield_rate)) yield_rate = 0;
+    if (!$value$plusargs("deep=%d", deep_percent)) deep_percent = 0;
     yield_high = 0;
     yield_seen = 0;
     yield_wrong = 0;
@@ -606,6 +617,8 @@ module tb_tse;
     hard_wrong = 0;
     soft_right = 0;
     soft_wrong = 0;
+    deep_right = 0;
+    deep_wrong = 0;
     out_ctx = -1;
     out_beat = 0;
     next_slot = 16'hFFC0;
@@ -620,6 +633,7 @@ module tb_tse;
       t_budget[c] = -1;
       t_switch[c] = -1;
       soft_load[c] = 1'b0;
+      deep_load[c] = 1'b0;
     end
     load_valid = 1'b0;
     load_ctx   = '0;
@@ -681,8 +695,8 @@ module tb_tse;
              results_done > 0 ? pass_sum / results_done : 0, pass_max, count_deadline,
              count_budget, count_no_leaf);
     $display(
-        "tse: results of hard loads %0d right and %0d wrong, of soft loads %0d right and %0d wrong",
-        hard_right, hard_wrong, soft_right, soft_wrong);
+        "tse: results of hard loads %0d right and %0d wrong, of soft loads %0d right and %0d wrong, of loads above eight levels %0d right and %0d wrong",
+        hard_right, hard_wrong, soft_right, soft_wrong, deep_right, deep_wrong);
     $display(
         "tse: yield offered in %0d cycles (seen %0d, %0d cycles wrong), %0d yields (%0d with a deadline beside), ending %0d by budget, %0d by deadline, %0d at the cap, %0d naturally, %0d leaves against exhaustive ML",
         yield_high, yield_seen, yield_wrong, yields_sent, yields_with_deadline, yield_budget,

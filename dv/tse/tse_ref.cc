@@ -18,9 +18,15 @@ namespace {
 // Formats
 // ============================================================================
 
-constexpr int      kLevels     = 8;
-constexpr int      kStreams    = 4;
+constexpr int      kLevels     = 16;
+constexpr int      kStreams    = 8;
+constexpr int      kPairs      = 28;
 constexpr int      kLabelBits  = 6;
+constexpr int      kNarrowLevels  = 8;
+constexpr int      kNarrowStreams = 4;
+constexpr int      kNarrowPairs   = 6;
+constexpr int      kWideBits      = 3;
+constexpr int      kPermW      = 3;
 constexpr int      kTableBits  = 642;
 constexpr int      kZWidth     = 28;
 constexpr int      kCWidth     = 20;
@@ -34,6 +40,8 @@ constexpr uint64_t kPedMax     = (uint64_t(1) << kPedW) - 1;
 constexpr uint64_t kSmallTree  = 4096;
 constexpr uint64_t kWideTree   = 8192;
 constexpr uint64_t kTinyTree   = 1024;
+constexpr uint64_t kEightTree  = 65536;
+constexpr int64_t  kDeepPasses = 6000;
 
 enum Mode {
   kModeSmall    = 0,
@@ -129,8 +137,8 @@ struct Problem {
   int      levels;
   int      bits[kLevels];
   int64_t  g[kStreams];
-  int64_t  a[6][2];
-  int64_t  an[6][2];
+  int64_t  a[kPairs][2];
+  int64_t  an[kPairs][2];
   int64_t  center[kLevels];
   int64_t  resid[kLevels];
   int      soft_en;
@@ -178,12 +186,12 @@ void attach_labels(Problem& p) {
 Problem unpack(const svBitVecVal* bits) {
   Problem   p{};
   BitReader r{bits, g_load_width};
-  p.levels = static_cast<int>(r.take(4));
+  p.levels = static_cast<int>(r.take(5));
   for (int l = kLevels - 1; l >= 0; l--) p.bits[l] = static_cast<int>(r.take(3));
   for (int k = kStreams - 1; k >= 0; k--) p.g[k] = static_cast<int64_t>(r.take(kGWidth));
-  for (int q = 5; q >= 0; q--)
+  for (int q = kPairs - 1; q >= 0; q--)
     for (int part = 1; part >= 0; part--) p.a[q][part] = r.take_signed(kAWidth);
-  for (int q = 5; q >= 0; q--)
+  for (int q = kPairs - 1; q >= 0; q--)
     for (int part = 1; part >= 0; part--) p.an[q][part] = r.take_signed(kAWidth);
   for (int l = kLevels - 1; l >= 0; l--) p.center[l] = r.take_signed(kCWidth);
   for (int l = kLevels - 1; l >= 0; l--) p.resid[l] = r.take_signed(kZWidth);
@@ -191,7 +199,7 @@ Problem unpack(const svBitVecVal* bits) {
   for (int k = kStreams - 1; k >= 0; k--) p.clip[k] = r.take(kPedW);
   p.cap    = static_cast<int>(r.take(16));
   p.cap_en = static_cast<int>(r.take(1));
-  for (int k = kStreams - 1; k >= 0; k--) p.perm[k] = static_cast<int>(r.take(2));
+  for (int k = kStreams - 1; k >= 0; k--) p.perm[k] = static_cast<int>(r.take(kPermW));
   read_tag(r, p.tag);
   if (r.pos != 0) {
     fprintf(stderr, "tse_ref: load layout mismatch, %d bits left\n", r.pos);
@@ -203,12 +211,12 @@ Problem unpack(const svBitVecVal* bits) {
 
 void pack(const Problem& p, svBitVecVal* bits) {
   BitWriter w{bits, g_load_width};
-  w.put(p.levels, 4);
+  w.put(p.levels, 5);
   for (int l = kLevels - 1; l >= 0; l--) w.put(p.bits[l], 3);
   for (int k = kStreams - 1; k >= 0; k--) w.put(p.g[k], kGWidth);
-  for (int q = 5; q >= 0; q--)
+  for (int q = kPairs - 1; q >= 0; q--)
     for (int part = 1; part >= 0; part--) w.put(p.a[q][part], kAWidth);
-  for (int q = 5; q >= 0; q--)
+  for (int q = kPairs - 1; q >= 0; q--)
     for (int part = 1; part >= 0; part--) w.put(p.an[q][part], kAWidth);
   for (int l = kLevels - 1; l >= 0; l--) w.put(p.center[l], kCWidth);
   for (int l = kLevels - 1; l >= 0; l--) w.put(p.resid[l], kZWidth);
@@ -216,11 +224,14 @@ void pack(const Problem& p, svBitVecVal* bits) {
   for (int k = kStreams - 1; k >= 0; k--) w.put(p.clip[k], kPedW);
   w.put(p.cap, 16);
   w.put(p.cap_en, 1);
-  for (int k = kStreams - 1; k >= 0; k--) w.put(p.perm[k], 2);
+  for (int k = kStreams - 1; k >= 0; k--) w.put(p.perm[k], kPermW);
   write_tag(w, p.tag);
 }
 
 bool bit_exists(const Problem& p, int m, int j) { return m < p.levels && j < p.bits[m]; }
+
+// Trees of more than eight levels keep three bits per level
+bool wide_tree(const Problem& p) { return p.levels > kNarrowLevels; }
 
 // ============================================================================
 // Metric and updates
@@ -237,10 +248,13 @@ int64_t saturate(int64_t value, int width) {
   return value > hi ? hi : (value < lo ? lo : value);
 }
 
+// Pairs of the four narrow streams row by row, then the rest column by
+// column, so that the first six keep their four-stream meaning
 int pair_of(int lower, int upper) {
   static const int table[4][4] = {
       {-1, 0, 1, 2}, {-1, -1, 3, 4}, {-1, -1, -1, 5}, {-1, -1, -1, -1}};
-  return table[lower][upper];
+  if (upper < kNarrowStreams) return table[lower][upper];
+  return upper * (upper - 1) / 2 + lower;
 }
 
 void fix_point(const Problem& p, Vec& v, int level, int64_t point) {
@@ -310,7 +324,14 @@ bool next_point(const Order& o, int bits, Order& out) {
   return false;
 }
 
-typedef uint64_t Path;  // six bits per level, level 7 most significant
+typedef unsigned __int128 Path;  // six bits per level, level 15 most significant
+
+// Path as hexadecimal text, 96 bits
+const char* path_text(Path path, char* text, size_t size) {
+  snprintf(text, size, "%08llx%016llx", static_cast<unsigned long long>(path >> 64),
+           static_cast<unsigned long long>(path & ~uint64_t(0)));
+  return text;
+}
 
 Path with_index(Path path, int level, int index) {
   path &= ~(Path(63) << (6 * level));
@@ -600,10 +621,11 @@ Outcome search(const Problem& p, int ctx, int64_t t_load, int64_t t_deadline, in
     uint64_t new_bound = soft_bound ? bound_soft : new_radius;
 
     if (trace) {
-      fprintf(stderr,
-              "tse_ref: t %lld level %d ped %llu path %012llx from %s bound %llu", static_cast<long long>(t),
-              lx, static_cast<unsigned long long>(x.ped), static_cast<unsigned long long>(x.path),
-              from_buffer ? "buffer" : "forward", static_cast<unsigned long long>(bound));
+      char path[40];
+      fprintf(stderr, "tse_ref: t %lld level %d ped %llu path %s from %s bound %llu",
+              static_cast<long long>(t), lx, static_cast<unsigned long long>(x.ped),
+              path_text(x.path, path, sizeof path), from_buffer ? "buffer" : "forward",
+              static_cast<unsigned long long>(bound));
       if (l >= 0)
         fprintf(stderr, " best %d/%llu second %d/%llu ordered %d", ch.best,
                 static_cast<unsigned long long>(ch.best_ped),
@@ -723,6 +745,10 @@ uint64_t g_soft_stop_no_leaf  = 0;
 uint64_t g_soft_stop_one_leaf = 0;
 int      g_exhaustive_soft    = 0;
 int      g_exhaustive_failed  = 0;
+int      g_deep_checked       = 0;
+int      g_deep_soft          = 0;
+int      g_eight_checked      = 0;
+int      g_eight_soft         = 0;
 int      g_reported           = 0;
 
 void report(const Problem& p, int mode, const char* what) {
@@ -748,16 +774,23 @@ void exhaustive_check(const Problem& p, int mode, const Outcome& out, bool leaf_
   g_exhaustive_checked++;
   char text[200];
   if (!out.leaf || best.ped != out.radius || best.path != out.best) {
-    snprintf(text, sizeof text, "search %llu/%012llx, exhaustive %llu/%012llx",
-             static_cast<unsigned long long>(out.radius), static_cast<unsigned long long>(out.best),
-             static_cast<unsigned long long>(best.ped), static_cast<unsigned long long>(best.path));
+    char found[40];
+    char wanted[40];
+    snprintf(text, sizeof text, "search %llu/%s, exhaustive %llu/%s",
+             static_cast<unsigned long long>(out.radius), path_text(out.best, found, sizeof found),
+             static_cast<unsigned long long>(best.ped), path_text(best.path, wanted, sizeof wanted));
     report(p, mode, text);
     return;
   }
+  bool eight = leaf_count(p) == kEightTree;
+  if (wide_tree(p)) g_deep_checked++;
+  g_eight_checked += eight ? 1 : 0;
   if (!p.soft_en || leaf_only) return;
 
   // Counter-hypotheses by brute force over every leaf
   g_exhaustive_soft++;
+  if (wide_tree(p)) g_deep_soft++;
+  g_eight_soft += eight ? 1 : 0;
   uint64_t counter[kLevels][kLabelBits];
   for (int m = 0; m < kLevels; m++)
     for (int j = 0; j < kLabelBits; j++) counter[m][j] = kPedMax;
@@ -861,6 +894,27 @@ void count_phases(const Problem& p, const Outcome& out) {
 
 std::mt19937_64 g_rng;
 
+// Fields that a load leaves beyond its draw come from their own generator,
+// so that every four-stream load draws the same values as before
+std::mt19937_64 g_fill;
+
+// Streams, levels and pairs drawn for a load
+struct Span {
+  int streams, levels, pairs;
+};
+
+Span span_of(bool deep) {
+  if (deep) return Span{kStreams, kLevels, kPairs};
+  return Span{kNarrowStreams, kNarrowLevels, kNarrowPairs};
+}
+
+int lower_of(int pair) {
+  for (int upper = 1; upper < kStreams; upper++)
+    for (int lower = 0; lower < upper; lower++)
+      if (pair_of(lower, upper) == pair) return lower;
+  return 0;
+}
+
 double uniform(double lo, double hi) {
   return std::uniform_real_distribution<double>(lo, hi)(g_rng);
 }
@@ -877,7 +931,7 @@ int pam_i(int modulation) { return modulation <= 1 ? 1 : modulation; }
 int pam_q(int modulation) { return modulation == 0 ? 0 : pam_i(modulation); }
 
 // Coupling of level m by level j, in the real domain
-double coupling(const double a[6][2], int m, int j) {
+double coupling(const double a[kPairs][2], int m, int j) {
   int q = pair_of(m >> 1, j >> 1);
   if (j & 1) return (m & 1) ? a[q][0] : a[q][1];
   return (m & 1) ? -a[q][1] : a[q][0];
@@ -936,9 +990,9 @@ uint64_t random_clip() {
   }
 }
 
-void extreme_values(Problem& p) {
-  for (int k = 0; k < kStreams; k++) p.g[k] = static_cast<int64_t>(g_rng() & 0x3FFFFF);
-  for (int q = 0; q < 6; q++)
+void extreme_values(Problem& p, const Span& span) {
+  for (int k = 0; k < span.streams; k++) p.g[k] = static_cast<int64_t>(g_rng() & 0x3FFFFF);
+  for (int q = 0; q < span.pairs; q++)
     for (int part = 0; part < 2; part++) {
       p.a[q][part]  = saturate(static_cast<int64_t>(g_rng() % (1 << 24)) - (1 << 23), kAWidth);
       p.an[q][part] = saturate(static_cast<int64_t>(g_rng() % (1 << 24)) - (1 << 23), kAWidth);
@@ -947,7 +1001,7 @@ void extreme_values(Problem& p) {
         p.an[q][part] >>= uniform_int(4, 16);
       }
     }
-  for (int l = 0; l < kLevels; l++) {
+  for (int l = 0; l < span.levels; l++) {
     p.resid[l]  = static_cast<int64_t>(g_rng() % (1 << 28)) - (1 << 27);
     p.center[l] = static_cast<int64_t>(g_rng() % (1 << 20)) - (1 << 19);
     if (uniform_int(0, 1)) {
@@ -959,12 +1013,12 @@ void extreme_values(Problem& p) {
   // Unit couplings beside values a few steps from the saturation limits,
   // so that updates land exactly on a limit
   if (uniform_int(0, 2) == 0) {
-    for (int q = 0; q < 6; q++)
+    for (int q = 0; q < span.pairs; q++)
       for (int part = 0; part < 2; part++) {
         p.a[q][part]  = uniform_int(0, 1) ? 1 : -1;
         p.an[q][part] = uniform_int(0, 1) ? 1 : -1;
       }
-    for (int l = 0; l < kLevels; l++) {
+    for (int l = 0; l < span.levels; l++) {
       int64_t step = uniform_int(0, 3);
       p.resid[l]   = uniform_int(0, 1) ? (int64_t(1) << 27) - 1 - step : -(int64_t(1) << 27) + step;
       p.center[l]  = uniform_int(0, 1) ? (int64_t(1) << 19) - 1 - step : -(int64_t(1) << 19) + step;
@@ -972,11 +1026,10 @@ void extreme_values(Problem& p) {
   }
 }
 
-void channel_values(Problem& p, int mode) {
-  static const int lower_of[6] = {0, 0, 0, 1, 1, 2};
-  double           g[kStreams];
-  double           a[6][2];
-  for (int k = 0; k < kStreams; k++) {
+void channel_values(Problem& p, int mode, const Span& span) {
+  double g[kStreams]    = {};
+  double a[kPairs][2]   = {};
+  for (int k = 0; k < span.streams; k++) {
     int64_t raw;
     if (mode == kModeTinyG) {
       raw = round_to(uniform_int(0, 1) ? uniform(1.0, 64.0) / 65536.0 : uniform(0.2, 4.0), 16);
@@ -995,8 +1048,8 @@ void channel_values(Problem& p, int mode) {
     g[k]   = std::ldexp(static_cast<double>(raw), -16);
   }
 
-  for (int q = 0; q < 6; q++) {
-    double gl = g[lower_of[q]];
+  for (int q = 0; q < span.pairs; q++) {
+    double gl = g[lower_of(q)];
     for (int part = 0; part < 2; part++) {
       double value;
       if (mode == kModeTies) value = 0.5 * uniform_int(-2, 2) * gl;
@@ -1005,20 +1058,21 @@ void channel_values(Problem& p, int mode) {
       else value = uniform(-0.5, 0.5) * std::max(gl, 0.2);
       p.a[q][part]  = saturate(round_to(value, 16), kAWidth);
       a[q][part]    = std::ldexp(static_cast<double>(p.a[q][part]), -16);
-      p.an[q][part] = lattice(p.a[q][part], p.g[lower_of[q]], kAWidth);
+      p.an[q][part] = lattice(p.a[q][part], p.g[lower_of(q)], kAWidth);
       if (mode == kModeSingular && uniform_int(0, 3) == 0)
         p.an[q][part] = saturate(static_cast<int64_t>(g_rng() % (1 << 24)) - (1 << 23), kAWidth);
     }
   }
 
   // Transmitted points and noise
-  int    index[kLevels];
-  double noise_scale = (mode == kModeSmall) ? uniform(0.0, 1.5) : uniform(0.0, 0.6);
+  int    index[kLevels] = {};
+  double noise_top      = span.levels > kNarrowLevels ? 1.0 : 1.5;
+  double noise_scale    = (mode == kModeSmall) ? uniform(0.0, noise_top) : uniform(0.0, 0.6);
   if (mode == kModeClean) noise_scale = uniform(0.0, 0.2);
-  for (int l = 0; l < kLevels; l++) index[l] = uniform_int(0, (1 << p.bits[l]) - 1);
-  for (int m = 0; m < kLevels; m++) {
+  for (int l = 0; l < span.levels; l++) index[l] = uniform_int(0, (1 << p.bits[l]) - 1);
+  for (int m = 0; m < span.levels; m++) {
     double value = g[m >> 1] * point_of(index[m], p.bits[m]);
-    for (int j = 0; j < kLevels; j++)
+    for (int j = 0; j < span.levels; j++)
       if ((m >> 1) < (j >> 1)) value += coupling(a, m, j) * point_of(index[j], p.bits[j]);
     if (mode == kModeTies) {
       // Exactly on a point or exactly halfway between two
@@ -1049,45 +1103,84 @@ void channel_values(Problem& p, int mode) {
   }
 }
 
-Problem generate(int mode, bool soft) {
+// Fields beyond the draw of a four-stream load, which the engine must ignore
+void fill_unused(Problem& p, const Span& span) {
+  auto draw = [](int64_t lo, int64_t hi) {
+    return std::uniform_int_distribution<int64_t>(lo, hi)(g_fill);
+  };
+  for (int l = span.levels; l < kLevels; l++) {
+    p.bits[l]   = static_cast<int>(draw(0, kLabelBits));
+    p.resid[l]  = draw(-(int64_t(1) << (kZWidth - 1)), (int64_t(1) << (kZWidth - 1)) - 1);
+    p.center[l] = draw(-(int64_t(1) << (kCWidth - 1)), (int64_t(1) << (kCWidth - 1)) - 1);
+  }
+  for (int k = span.streams; k < kStreams; k++) {
+    p.g[k]    = draw(0, (int64_t(1) << kGWidth) - 1);
+    p.clip[k] = static_cast<uint64_t>(draw(0, static_cast<int64_t>(kPedMax)));
+    p.perm[k] = static_cast<int>(draw(0, (1 << kPermW) - 1));
+  }
+  for (int q = span.pairs; q < kPairs; q++)
+    for (int part = 0; part < 2; part++) {
+      p.a[q][part]  = draw(-(int64_t(1) << (kAWidth - 1)), (int64_t(1) << (kAWidth - 1)) - 1);
+      p.an[q][part] = draw(-(int64_t(1) << (kAWidth - 1)), (int64_t(1) << (kAWidth - 1)) - 1);
+    }
+}
+
+// Modes of BPSK and QPSK at five to eight streams, where a few loads also
+// carry 16-QAM or 64-QAM on one or two streams
+bool low_order_mode(int mode) {
+  return mode == kModeSmall || mode == kModeTies || mode == kModeSingular ||
+         mode == kModeCenters || mode == kModeClean;
+}
+
+// Five to eight streams keep to 64-QAM, as the commit check requires
+Problem generate(int mode, bool soft, bool deep) {
   Problem p{};
+  Span    span    = span_of(deep);
   int     streams = uniform_int(1, 4);
-  p.levels        = 2 * streams;
-  int modulation[kStreams];
-  for (int k = 0; k < kStreams; k++) {
-    if (mode == kModeSmall || mode == kModeTies || mode == kModeSingular || mode == kModeCenters ||
-        mode == kModeClean)
-      modulation[k] = uniform_int(0, 2);
-    else modulation[k] = uniform_int(0, 6);
+  if (deep) streams = uniform_int(0, 1) ? kStreams : uniform_int(5, kStreams - 1);
+  bool all_qpsk = deep && low_order_mode(mode) && uniform_int(0, 2) == 0;
+  if (all_qpsk) streams = kStreams;
+  p.levels = 2 * streams;
+  int modulation[kStreams] = {};
+  for (int k = 0; k < span.streams; k++) {
+    if (low_order_mode(mode)) modulation[k] = uniform_int(0, deep ? 1 : 2);
+    else modulation[k] = uniform_int(0, deep ? 3 : 6);
     if (k >= streams) modulation[k] = uniform_int(0, 6);
   }
-  // BPSK beside 4096-QAM
+  if (all_qpsk) {
+    for (int k = 0; k < streams; k++) modulation[k] = 1;
+  } else if (deep && low_order_mode(mode) && uniform_int(0, 3) == 0) {
+    int count = uniform_int(1, 2);
+    for (int n = 0; n < count; n++) modulation[uniform_int(0, streams - 1)] = uniform_int(2, 3);
+  }
+  // BPSK beside 4096-QAM, or beside 64-QAM at five to eight streams
   if (mode == kModeMixed && streams >= 2 && uniform_int(0, 3) == 0) {
     modulation[0] = 0;
-    modulation[1] = 6;
+    modulation[1] = deep ? 3 : 6;
   }
   if (mode == kModeWide) {
-    for (int k = 0; k < streams; k++) modulation[k] = uniform_int(0, 2) ? 0 : 6;
+    int large = deep ? 3 : 6;
+    for (int k = 0; k < streams; k++) modulation[k] = uniform_int(0, 2) ? 0 : large;
     if (streams >= 2) {
       int bpsk = uniform_int(0, streams - 1);
       int wide = (bpsk + uniform_int(1, streams - 1)) % streams;
       modulation[bpsk] = 0;
-      modulation[wide] = 6;
+      modulation[wide] = large;
     }
   }
-  for (int k = 0; k < kStreams; k++) {
+  for (int k = 0; k < span.streams; k++) {
     p.bits[2 * k + 1] = pam_i(modulation[k]);
     p.bits[2 * k]     = pam_q(modulation[k]);
   }
 
-  if (mode == kModeExtreme) extreme_values(p);
-  else channel_values(p, mode);
+  if (mode == kModeExtreme) extreme_values(p, span);
+  else channel_values(p, mode, span);
 
   p.soft_en = soft ? 1 : 0;
-  for (int k = 0; k < kStreams; k++) p.clip[k] = soft ? random_clip() : (g_rng() & kPedMax);
+  for (int k = 0; k < span.streams; k++) p.clip[k] = soft ? random_clip() : (g_rng() & kPedMax);
   p.cap_en = 0;
   p.cap    = 0;
-  for (int k = 0; k < kStreams; k++) p.perm[k] = uniform_int(0, 3);
+  for (int k = 0; k < span.streams; k++) p.perm[k] = uniform_int(0, span.streams - 1);
   p.tag.sym       = g_rng() & 0xFFFF;
   p.tag.vec       = g_rng() & 0x3FF;
   p.tag.desc_slot = g_rng() & 1;
@@ -1095,10 +1188,19 @@ Problem generate(int mode, bool soft) {
   p.tag.pool_sel  = g_rng() & 1;
   p.tag.chan_bad  = g_rng() & 1;
   p.tag.t_slot    = g_rng() & 0xFFFFFFFF;
+  fill_unused(p, span);
   return p;
 }
 
-uint64_t tree_limit(int mode) {
+// Largest tree that is searched without a limit and checked exhaustively.
+// At five to eight streams that is 8x8 QPSK, except for the modes whose
+// metrics are nearly flat and whose searches visit most of the tree.
+uint64_t tree_limit(const Problem& p, int mode) {
+  if (wide_tree(p)) {
+    if (mode == kModeExtreme || mode == kModeTinyG) return kTinyTree;
+    if (mode == kModeSingular) return kSmallTree;
+    return kEightTree;
+  }
   if (mode == kModeWide) return kWideTree;
   if (mode == kModeExtreme) return kTinyTree;
   return kSmallTree;
@@ -1108,8 +1210,8 @@ uint64_t tree_limit(int mode) {
 void write_expect(const Problem& p, const Outcome& out, svBitVecVal* head, svBitVecVal* cbar) {
   BitWriter w{head, g_head_width};
   write_tag(w, p.tag);
-  for (int k = kStreams - 1; k >= 0; k--) w.put(p.perm[k], 2);
-  for (int l = kLevels - 1; l >= 0; l--) w.put((out.best >> (6 * l)) & 63, 6);
+  for (int k = kStreams - 1; k >= 0; k--) w.put(p.perm[k], kPermW);
+  for (int l = kLevels - 1; l >= 0; l--) w.put(static_cast<uint64_t>(index_at(out.best, l)), 6);
   w.put(out.radius, kPedW);
   w.put(out.passes, kPassW);
   w.put(!out.leaf, 1);
@@ -1123,12 +1225,21 @@ void write_expect(const Problem& p, const Outcome& out, svBitVecVal* head, svBit
     exit(2);
   }
 
+  // Beat b carries stream b up to eight levels, entries 0 to 5 the I axis
+  // and 6 to 11 the Q axis. Above eight levels it carries streams 2b and
+  // 2b + 1, six entries each, three of the I axis and then three of the Q.
   BitWriter c{cbar, kBeats * kBeatBits * kPedW};
   for (int beat = kBeats - 1; beat >= 0; beat--)
     for (int b = kBeatBits - 1; b >= 0; b--) {
-      int      m     = b < 6 ? 2 * beat + 1 : 2 * beat;
-      uint64_t value = out.cbar[m][b % 6];
-      c.put(p.soft_en ? value : 0, kPedW);
+      int m = b < kLabelBits ? 2 * beat + 1 : 2 * beat;
+      int j = b % kLabelBits;
+      if (wide_tree(p)) {
+        int stream = 2 * beat + b / kLabelBits;
+        int entry  = b % kLabelBits;
+        m          = entry < kWideBits ? 2 * stream + 1 : 2 * stream;
+        j          = entry % kWideBits;
+      }
+      c.put(p.soft_en ? out.cbar[m][j] : 0, kPedW);
     }
 }
 
@@ -1142,6 +1253,7 @@ extern "C" {
 
 void tse_init(int seed, int load_width, int head_width, int labels_width) {
   g_rng.seed(static_cast<uint64_t>(seed) * 0x9E3779B97F4A7C15ull + 1);
+  g_fill.seed(static_cast<uint64_t>(seed) * 0xD1B54A32D192ED03ull + 7);
   g_load_width   = load_width;
   g_head_width   = head_width;
   g_labels_width = labels_width;
@@ -1171,12 +1283,14 @@ void tse_gen_labels(int slot, svBitVecVal* table) {
 // Random load of the given mode, stop offsets after the load (-1 for none).
 // A soft load may instead get a stop placed against its phase switch, which
 // the cap sets here and tse_expect times once it knows the context.
-void tse_gen_load(int mode, int soft_percent, int target_percent, int* actual_mode,
-                  svBitVecVal* load, int* deadline_offset, int* budget_offset, int* target) {
+void tse_gen_load(int mode, int soft_percent, int target_percent, int deep_percent,
+                  int* actual_mode, svBitVecVal* load, int* deadline_offset, int* budget_offset,
+                  int* target) {
   if (mode < 0 || mode >= kModeCount) mode = uniform_int(0, kMixedModes - 1);
   *actual_mode = mode;
+  bool    deep = deep_percent > 0 && uniform_int(0, 99) < deep_percent;
   bool    soft = uniform_int(0, 99) < soft_percent;
-  Problem p    = generate(mode, soft);
+  Problem p    = generate(mode, soft, deep);
 
   *deadline_offset = -1;
   *budget_offset   = -1;
@@ -1194,8 +1308,15 @@ void tse_gen_load(int mode, int soft_percent, int target_percent, int* actual_mo
     }
   }
 
-  bool small       = leaf_count(p) <= tree_limit(mode);
+  bool small       = leaf_count(p) <= tree_limit(p, mode);
   int  choice      = uniform_int(0, 9);
+
+  // A deep tree is searched without a limit only when that takes at most
+  // kDeepPasses passes, to bound the run time, and gets a deadline otherwise
+  if (small && wide_tree(p)) {
+    Outcome probe = search(p, 0, 0, 4 * kDeepPasses + 4, -1);
+    if (probe.deadline_stop) small = false;
+  }
   if (small && choice < 5) {
     // Unlimited search, checked against the exhaustive one
   } else {
@@ -1205,14 +1326,16 @@ void tse_gen_load(int mode, int soft_percent, int target_percent, int* actual_mo
       p.cap_en = 1;
       p.cap    = uniform_int(0, 40);
     }
-    // Stops before the first leaf or just after it
+    // Stops before the first leaf or just after it. A deep tree reaches its
+    // first leaf after one pass per level, so its stops are spread over them.
     int early = uniform_int(0, 7);
-    if (early == 0) *deadline_offset = uniform_int(1, 12);
+    int reach = wide_tree(p) ? 4 * p.levels + 8 : 12;
+    if (early == 0) *deadline_offset = uniform_int(1, reach);
     if (early == 1) {
       p.cap_en = 1;
       p.cap    = uniform_int(0, 2);
     }
-    if (early == 2) *budget_offset = uniform_int(1, 8);
+    if (early == 2) *budget_offset = uniform_int(1, reach - 4);
   }
   pack(p, load);
 }
@@ -1266,7 +1389,7 @@ void tse_expect(const svBitVecVal* load, int mode, int target, int ctx, int t_lo
   write_expect(p, out, head, cbar);
 
   bool unlimited = t_deadline < 0 && t_budget < 0 && !p.cap_en;
-  bool small     = leaf_count(p) <= tree_limit(mode);
+  bool small     = leaf_count(p) <= tree_limit(p, mode);
   if (unlimited && small) exhaustive_check(p, mode, out);
   if (p.soft_en) check_phase1(p, mode, out, ctx, t_load);
   if (p.soft_en && unlimited && small) check_single_phase(p, mode, out);
@@ -1289,7 +1412,7 @@ void tse_restop(const svBitVecVal* load, int mode, int ctx, int t_load, int t_de
   write_expect(p, out, head, cbar);
 
   g_yield_stops[out.stop_kind]++;
-  if (out.t_switch >= 0 && out.leaf && leaf_count(p) <= tree_limit(mode)) {
+  if (out.t_switch >= 0 && out.leaf && leaf_count(p) <= tree_limit(p, mode)) {
     g_yield_checked++;
     exhaustive_check(p, mode, out, true);
   }
@@ -1337,6 +1460,10 @@ void tse_exhaustive_stats(int* checked, int* soft_checked, int* failed) {
           "; checks: %d phase 1 against the hard search, %d against the single-phase search, "
           "%d stopped leaves against exhaustive ML\n",
           g_hard_checked, g_single_checked, g_stopped_checked);
+  fprintf(stdout,
+          "tse_ref: above eight levels: %d leaves and %d max-log metric sets against exhaustive "
+          "search, %d and %d of them over 65,536 leaves\n",
+          g_deep_checked, g_deep_soft, g_eight_checked, g_eight_soft);
   fprintf(stdout,
           "tse_ref: phases: unlimited soft searches took %llu passes in phase 1 and %llu in all, "
           "against %llu for the single-phase search\n",
