@@ -67,7 +67,6 @@ Offset   Name              Access  Reset        Description
 0x000    ID                RO      0x53495453   block identifier
 0x004    VERSION           RO      0x00010000   major version [31:16], minor [15:0], release 1.0
 0x008    PARAMS            RO      see below    build configuration
-0x034    PARAMS2           RO      0x00000088   largest stream and antenna counts
 0x010    STATUS            RO      0x00000000   descriptor state
 0x014    IRQ_STATUS        W1C     0x00000000   interrupt sources
 0x018    IRQ_ENABLE        RW      0x00000000   interrupt enables
@@ -76,6 +75,7 @@ Offset   Name              Access  Reset        Description
 0x024    COMMIT            WO      0x00000000   commit the shadow descriptor
 0x028    COMMIT_STATUS     RO      0x00000000   status code of the last commit
 0x02C    COUNTER_CLEAR     WO      0x00000000   clear every counter
+0x034    PARAMS2           RO      0x00000088   largest stream and antenna counts
 0x040    CFG               RW      0x00002000   descriptor shape and modes
 0x044    MOD               RW      0x00000000   modulation per stream
 0x048    SIGMA2_0          RW      0x00000000   noise variance of stream 0
