@@ -77,7 +77,7 @@ Offset   Name              Access  Reset        Description
 0x02C    COUNTER_CLEAR     WO      0x00000000   clear every counter
 0x034    PARAMS2           RO      0x00000088   largest stream and antenna counts
 0x040    CFG               RW      0x00002000   descriptor shape and modes
-0x044    MOD               RW      0x00000000   modulation per stream
+0x044    MOD               RW      0x00000000   modulation of streams 0 to 3
 0x048    SIGMA2_0          RW      0x00000000   noise variance of stream 0
 0x04C    SIGMA2_1          RW      0x00000000   noise variance of stream 1
 0x050    SIGMA2_2          RW      0x00000000   noise variance of stream 2
