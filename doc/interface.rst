@@ -89,17 +89,17 @@ Input beats
 
 The input TUSER fields are listed in the following table.
 
-=========  =======  ========================================================
-Bits       Name     Meaning
-=========  =======  ========================================================
-0          kind     0 for a data vector, 1 for a channel column
-1          sos      data beats: first vector of a new symbol
-2          first    channel beats: first matrix of an upload
-3          last     channel beats: last matrix of an upload
-5:4        column   channel beats: bits 1:0 of the column index
-15:6       index    subcarrier index 0 to 1,023
-16         column   channel beats: bit 2 of the column index
-=========  =======  ========================================================
+=========  =========  ======================================================
+Bits       Name       Meaning
+=========  =========  ======================================================
+0          kind       0 for a data vector, 1 for a channel column
+1          sos        data beats: first vector of a new symbol
+2          first      channel beats: first matrix of an upload
+3          last       channel beats: last matrix of an upload
+5:4        column     channel beats: bits 1:0 of the column index
+15:6       index      subcarrier index 0 to 1,023
+16         column_hi  channel beats: bit 2 of the column index
+=========  =========  ======================================================
 
 The column index of a channel beat is thus ``{tuser[16], tuser[5:4]}``, 0
 to 7. A matrix has four columns (0 to 3) when the stream count of its upload
