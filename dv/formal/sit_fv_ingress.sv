@@ -244,6 +244,24 @@ module sit_fv_ingress
     else if (flip) stale_seen_q[active_q] <= 1'b1;
   end
 
+  // Columns sent on: 0 to C-1 of every matrix in order, C taken from the
+  // stream count that the matrix carries, and end tokens between matrices
+  logic [2:0] expect_col_q;
+  logic [2:0] sent_last;
+
+  function automatic logic [2:0] last_of(input logic [STREAM_W-1:0] streams);
+    return (streams > STREAM_W'(NARROW_STREAMS)) ? 3'd7 : 3'd3;
+  endfunction
+
+  assign sent_last = last_of(chan.params.n_streams);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) expect_col_q <= '0;
+    else if (chan_valid && chan_ready && !chan.end_only) begin
+      expect_col_q <= (chan.col_idx == sent_last) ? '0 : chan.col_idx + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       if (!CHANNEL) begin
@@ -255,6 +273,11 @@ module sit_fv_ingress
         // the bank that then drains is sent on afterwards
         if (flip) a_flip_idle : assert (idle_q && !chan_valid);
         if (chan_valid) a_no_stale : assert (!stale_q[chan.bank]);
+        if (chan_valid) begin
+          a_column_order :
+          assert (chan.end_only ? (expect_col_q == '0)
+                                : ((chan.col_idx == expect_col_q) && (chan.col_idx <= sent_last)));
+        end
       end
     end
   end
@@ -365,6 +388,17 @@ module sit_fv_ingress
                   && (u_ingress.u_chan.matrix_col <= u_ingress.u_chan.matrix_end));
         end
         if (u_ingress.u_chan.stored == '0) l_read_col_idle : assert (u_ingress.u_chan.read_col == '0);
+        l_expect_col : assert (expect_col_q == u_ingress.u_chan.read_col);
+        if (u_ingress.u_chan.upload_open) begin
+          l_upload_wide :
+          assert (u_ingress.u_chan.upload_wide
+                  == (u_ingress.u_chan.upload_params.n_streams > STREAM_W'(NARROW_STREAMS)));
+        end
+        if (u_ingress.u_chan.matrix_active) begin
+          l_matrix_end :
+          assert (u_ingress.u_chan.matrix_end
+                  == (u_ingress.u_chan.upload_wide ? 3'd7 : 3'd3));
+        end
         if (u_ingress.u_chan.matrix_active && !u_ingress.u_chan.upload_discard) begin
           l_reserve : assert (u_ingress.u_chan.stored < MATRICES);
         end
@@ -388,7 +422,8 @@ module sit_fv_ingress
           || ((u_ingress.u_chan.stored != '0) && (u_ingress.u_chan.read_slot == slot)))) begin
         l_slot_fresh : assert (!stale_q[u_ingress.u_chan.slot_bank[slot]]);
         l_slot_end :
-        assert ((u_ingress.u_chan.slot_end[slot] == 3'd3) || (u_ingress.u_chan.slot_end[slot] == 3'd7));
+        assert (u_ingress.u_chan.slot_end[slot]
+                == last_of(u_ingress.u_chan.slot_params[slot].n_streams));
       end
       if (rst_n && CHANNEL && (u_ingress.u_chan.stored != '0) && (u_ingress.u_chan.read_slot == slot)) begin
         l_read_col : assert (u_ingress.u_chan.read_col <= u_ingress.u_chan.slot_end[slot]);
