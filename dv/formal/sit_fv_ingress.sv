@@ -387,7 +387,8 @@ module sit_fv_ingress
                   && (u_ingress.u_chan.matrix_col != '0)
                   && (u_ingress.u_chan.matrix_col <= u_ingress.u_chan.matrix_end));
         end
-        if (u_ingress.u_chan.stored == '0) l_read_col_idle : assert (u_ingress.u_chan.read_col == '0);
+        if (u_ingress.u_chan.stored == '0)
+          l_read_col_idle : assert (u_ingress.u_chan.read_col == '0);
         l_expect_col : assert (expect_col_q == u_ingress.u_chan.read_col);
         if (u_ingress.u_chan.upload_open) begin
           l_upload_wide :
@@ -396,8 +397,7 @@ module sit_fv_ingress
         end
         if (u_ingress.u_chan.matrix_active) begin
           l_matrix_end :
-          assert (u_ingress.u_chan.matrix_end
-                  == (u_ingress.u_chan.upload_wide ? 3'd7 : 3'd3));
+          assert (u_ingress.u_chan.matrix_end == (u_ingress.u_chan.upload_wide ? 3'd7 : 3'd3));
         end
         if (u_ingress.u_chan.matrix_active && !u_ingress.u_chan.upload_discard) begin
           l_reserve : assert (u_ingress.u_chan.stored < MATRICES);
@@ -422,8 +422,9 @@ module sit_fv_ingress
           || ((u_ingress.u_chan.stored != '0) && (u_ingress.u_chan.read_slot == slot)))) begin
         l_slot_fresh : assert (!stale_q[u_ingress.u_chan.slot_bank[slot]]);
         l_slot_end :
-        assert (u_ingress.u_chan.slot_end[slot]
-                == last_of(u_ingress.u_chan.slot_params[slot].n_streams));
+        assert (u_ingress.u_chan.slot_end[slot] == last_of(
+            u_ingress.u_chan.slot_params[slot].n_streams
+        ));
       end
       if (rst_n && CHANNEL && (u_ingress.u_chan.stored != '0) && (u_ingress.u_chan.read_slot == slot)) begin
         l_read_col : assert (u_ingress.u_chan.read_col <= u_ingress.u_chan.slot_end[slot]);

@@ -24,7 +24,11 @@ module sit_fv_ingress_sva
     input logic                        upload_start_o,
     input logic                        active_bank_i,
     input logic                        chan_valid_o,
+    input logic                        chan_ready_i,
     input logic                        chan_bank,
+    input logic                        chan_end_only,
+    input logic         [         2:0] chan_col_idx,
+    input logic         [STREAM_W-1:0] chan_streams,
     input logic                        sym_valid_o,
     input logic         [  TIME_W-1:0] sym_t_first
 );
@@ -76,6 +80,24 @@ module sit_fv_ingress_sva
   a_ingress_no_stale :
   assert property (@(posedge clk) disable iff (!rst_n) chan_valid_o |-> !stale_q[chan_bank]);
 
+  // Columns 0 to C-1 of every matrix in order, C from its stream count
+  logic [2:0] expect_col_q;
+  logic [2:0] sent_last;
+
+  assign sent_last = (chan_streams > STREAM_W'(NARROW_STREAMS)) ? 3'd7 : 3'd3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) expect_col_q <= '0;
+    else if (chan_valid_o && chan_ready_i && !chan_end_only) begin
+      expect_col_q <= (chan_col_idx == sent_last) ? '0 : chan_col_idx + 1'b1;
+    end
+  end
+
+  a_ingress_column_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chan_valid_o |-> (chan_end_only ? (expect_col_q == '0)
+                                     : ((chan_col_idx == expect_col_q) && (chan_col_idx <= sent_last))));
+
 endmodule
 
 bind sit_ingress sit_fv_ingress_sva #(
@@ -98,7 +120,11 @@ bind sit_ingress sit_fv_ingress_sva #(
     .upload_start_o(upload_start_o),
     .active_bank_i (active_bank_i),
     .chan_valid_o  (chan_valid_o),
+    .chan_ready_i  (chan_ready_i),
     .chan_bank     (chan_o.bank),
+    .chan_end_only (chan_o.end_only),
+    .chan_col_idx  (chan_o.col_idx),
+    .chan_streams  (chan_o.params.n_streams),
     .sym_valid_o   (sym_valid_o),
     .sym_t_first   (sym_o.t_first)
 );
