@@ -230,8 +230,8 @@ Eight streams of 64-QAM carry exactly 48 bits, so the beat, the reorder
 buffer, the LLR unit and the 48 counter-hypothesis metrics of a context
 keep their size. An engine indexes its metrics by level and label bit, six
 bits per level up to eight levels and three bits per level up to sixteen,
-and its threshold unit masks follow the same mapping. A result beat then
-carries the metrics of two streams instead of one.
+and its threshold unit masks follow the same mapping. Beyond four streams a
+result beat carries the metrics of two streams instead of one.
 
 Changes per unit
 ----------------
