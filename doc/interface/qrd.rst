@@ -194,9 +194,9 @@ For unit-variance Rayleigh channels of at most four streams whose sorted R
 has a condition number of at most 10, with MMSE on or off, every Q^H and R
 entry lies within 2 LSB of a floating-point sorted QR of the same input, and
 the check fails above 3 LSB (float accuracy check of the unit testbench,
-``make test``). The testbench also compares 8x8 matrices with a
-floating-point sorted QR and reports the largest difference without a
-limit. The error grows
+``make test``). For 8x8 channels of five to eight streams under the same
+conditions the limit is 4 LSB (mixed float accuracy check of the same
+testbench). The error grows
 with the condition number and with the size of the R entries. For a
 near-singular channel the decomposition itself is ill-conditioned, so the
 entries can differ widely from the floating-point result while staying
@@ -266,7 +266,11 @@ the first cycle u that meets every condition below.
 * Fewer than eight result entries are taken.
 
 Row i of a four-column matrix enters processor 0 in cycle :math:`u + 1 +
-15 i` and processor k in cycle :math:`u + 1 + 15 i + 14 k`. A slot released in cycle
+15 i` and processor k in cycle :math:`u + 1 + 15 i + 14 k`. Row i of an
+eight-column matrix enters processor 0 in cycle :math:`u + 1 + 16 i` and
+processor k (k = 0 to 7) in cycle :math:`u + 1 + 16 i + 14 k`, as four
+beats in consecutive cycles (columns 0 to 3 of R, columns 4 to 7 of R,
+antennas 0 to 3 of Q^H, antennas 4 to 7 of Q^H). A slot released in cycle
 u + 105 is next at the frame position of u in cycle u + 120, so a slot starts
 a matrix at most every 120 cycles and five slots give one matrix every 24
 cycles. An end token at the head takes a result entry in the first cycle in
@@ -288,5 +292,6 @@ every 32 cycles, within the required 50.
 With a full-rate input and ``rsp_ready_i`` held high, 1,024 four-column
 matrices take 24,702 cycles from the first accepted beat to the last result,
 against the required 25,600 (throughput run of the unit testbench, ``make
-test``). 1,024 eight-column matrices must take at most 51,200 cycles, eight
-symbol periods (eight-column throughput run of the same testbench).
+test``). 1,024 eight-column matrices take 32,913 cycles against the
+required 51,200, eight symbol periods (eight-column throughput run of the
+same testbench, ``make test``).
