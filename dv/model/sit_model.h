@@ -37,9 +37,8 @@
 // not predicted; the room rule takes V as 8, the DATA_FIFO_VECTORS of both
 // configurations, because init does not pass it; a channel matrix with a
 // subcarrier index at or above NUM_SUBCARRIERS is kept at that index; an
-// end token waits for wr_ready like a matrix result; an eight-column matrix
-// holds its QRD slot and waits for its result twice as long as a
-// four-column one. The environment variable SIT_MODEL_TRACE (1 or 2) prints
+// end token waits for wr_ready like a matrix result. The environment
+// variable SIT_MODEL_TRACE (1 or 2) prints
 // the model's symbol, channel and search events.
 
 #ifndef SIT_MODEL_H

@@ -171,9 +171,6 @@ std::string Model::limits() const {
       "NUM_SUBCARRIERS is kept at that index; the specification leaves it "
       "open\n"
       "qrd: an end token is taken to wait for wr_ready like a matrix result\n"
-      "qrd: an eight-column matrix is taken to hold its slot and to wait for "
-      "its result twice as long as a four-column one; the specification "
-      "gives only their rate\n"
       "regs: a commit whose setup cycle is the cycle of an apply is "
       "predicted before that beat is known (counted as assumed)\n";
 }

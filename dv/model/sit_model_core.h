@@ -381,6 +381,11 @@ class Model {
   int       qrd_buffers_ = 0;
   std::deque<uint32_t> qrd_buffer_release_;
   uint32_t  qrd_slot_idle_[5] = {};
+  uint32_t  qrd_wide_idle_[4] = {};
+  bool      qrd_any_narrow_ = false;
+  bool      qrd_any_wide_ = false;
+  uint32_t  qrd_last_narrow_ = 0;
+  uint32_t  qrd_last_wide_ = 0;
   uint32_t  qrd_last_transfer_ = 0;
   bool      qrd_any_transfer_ = false;
 

@@ -35,8 +35,10 @@ enum BankState { kFree = 0, kLoading = 1, kLoaded = 2, kActive = 3, kDraining = 
 
 constexpr uint32_t kQrdResultDelay = 165;
 constexpr uint32_t kQrdSlotBusy    = 106;  // released in u + 105
-constexpr uint32_t kQrdResultDelayWide = 2 * kQrdResultDelay;
-constexpr uint32_t kQrdSlotBusyWide    = 2 * kQrdSlotBusy;
+constexpr uint32_t kQrdResultDelayWide = 229;
+constexpr uint32_t kQrdSlotBusyWide    = 113;  // released in u + 112
+constexpr uint32_t kQrdAfterNarrow     = 108;  // wide start after a narrow one
+constexpr uint32_t kQrdAfterWide       = 116;  // narrow start after a wide one
 constexpr int      kQrdBuffers     = 6;
 constexpr int      kQrdEntries     = 8;
 constexpr int      kQrdOrder       = 8;
@@ -236,16 +238,41 @@ void Model::step_qrd(uint32_t t) {
         item.start   = t;
         item.offer   = t + 1;
       }
-    } else if (t % 3 == 0) {
-      int slot = static_cast<int>((t % 15) / 3);
-      bool idle = !before(t, qrd_slot_idle_[slot]);
-      if (idle && entries_used < kQrdEntries && !before(t, item.col3 + 5)) {
+    } else {
+      // Slots hold one width at a time, and a change of width also waits
+      // for the feeder to finish the last matrix of the other width
+      bool wide = item.columns > 4;
+      bool narrow_busy = false;
+      bool wide_busy = false;
+      for (uint32_t idle_at : qrd_slot_idle_) narrow_busy = narrow_busy || before(t, idle_at);
+      for (uint32_t idle_at : qrd_wide_idle_) wide_busy = wide_busy || before(t, idle_at);
+      bool free = false;
+      int  slot = 0;
+      if (wide && t % 4 == 0) {
+        slot = static_cast<int>((t % 16) / 4);
+        free = !before(t, qrd_wide_idle_[slot]) && !narrow_busy &&
+               (!qrd_any_narrow_ || !before(t, qrd_last_narrow_ + kQrdAfterNarrow));
+      } else if (!wide && t % 3 == 0) {
+        slot = static_cast<int>((t % 15) / 3);
+        free = !before(t, qrd_slot_idle_[slot]) && !wide_busy &&
+               (!qrd_any_wide_ || !before(t, qrd_last_wide_ + kQrdAfterWide));
+      }
+      if (free && entries_used < kQrdEntries && !before(t, item.col3 + 5)) {
         item.started = true;
         item.start   = t;
-        bool wide    = item.columns > 4;
-        item.offer   = t + (wide ? kQrdResultDelayWide : kQrdResultDelay);
-        qrd_slot_idle_[slot] = t + (wide ? kQrdSlotBusyWide : kQrdSlotBusy);
-        qrd_buffer_release_.push_back(t + (wide ? kQrdSlotBusyWide : kQrdSlotBusy));
+        if (wide) {
+          item.offer            = t + kQrdResultDelayWide;
+          qrd_wide_idle_[slot]  = t + kQrdSlotBusyWide;
+          qrd_any_wide_         = true;
+          qrd_last_wide_        = t;
+          qrd_buffer_release_.push_back(t + kQrdSlotBusyWide);
+        } else {
+          item.offer            = t + kQrdResultDelay;
+          qrd_slot_idle_[slot]  = t + kQrdSlotBusy;
+          qrd_any_narrow_       = true;
+          qrd_last_narrow_      = t;
+          qrd_buffer_release_.push_back(t + kQrdSlotBusy);
+        }
         if (trace_ >= 2) {
           std::printf("model: cycle %u qrd start sc %d (column 3 in %u)\n", t,
                       item.sc, item.col3);
