@@ -20,6 +20,8 @@ rtl/sit_sched_prepare.sv
 rtl/sit_sched.sv
 rtl/sit_tse_expand.sv
 rtl/sit_tse_thresh.sv
+rtl/sit_tse_store.sv
+rtl/sit_tse_ctrl.sv
 rtl/sit_tse.sv
 rtl/sit_llr.sv
 rtl/sit_reorder.sv

@@ -38,18 +38,10 @@ module sit_tse
   localparam int unsigned CONTEXTS = CFG.NUM_CONTEXTS;
   // The round-robin always has four slots, and contexts above CONTEXTS stay idle
   localparam int unsigned SLOTS = 4;
+  localparam int unsigned INDEX_W = $clog2(LEVELS);
 
   typedef struct packed {
-    sit_order_t       order;
-    logic             ordered;
-    logic [PED_W-1:0] ped;
-    logic [PED_W-1:0] parent_ped;
-    sit_path_t        path;
-    sit_path_labels_t labels;
-  } entry_t;
-
-  typedef struct packed {
-    logic [3:0]       level;
+    logic [LEVEL_W-1:0] level;
     logic [PED_W-1:0] ped;
     sit_path_t        path;
     sit_path_labels_t labels;
@@ -61,7 +53,7 @@ module sit_tse
     return order.last_up ? order.hi : order.lo;
   endfunction
 
-  function automatic sit_path_t with_index(input sit_path_t path, input logic [2:0] level,
+  function automatic sit_path_t with_index(input sit_path_t path, input logic [INDEX_W-1:0] level,
                                            input logic [PT_IDX_W-1:0] index);
     sit_path_t result;
     result = path;
@@ -70,7 +62,7 @@ module sit_tse
   endfunction
 
   function automatic sit_path_labels_t with_label(input sit_path_labels_t labels,
-                                                  input logic [2:0] level,
+                                                  input logic [INDEX_W-1:0] level,
                                                   input logic [MAX_PAM_BITS-1:0] label);
     sit_path_labels_t result;
     result = labels;
@@ -78,18 +70,18 @@ module sit_tse
     return result;
   endfunction
 
-  // Own PED for ordered children, parent PED for unordered ones
-  function automatic logic [PED_W-1:0] key_of(input logic ordered, input logic [PED_W-1:0] ped,
-                                              input logic [PED_W-1:0] parent_ped);
-    return ordered ? ped : parent_ped;
-  endfunction
-
-  // Bits of the tree: level below n_levels, bit below the level's label size
-  function automatic sit_path_labels_t existing_bits(input logic [3:0] levels,
-                                                     input logic [LEVELS-1:0][2:0] bits);
-    sit_path_labels_t result;
-    for (int m = 0; m < LEVELS; m++) begin
-      result[m] = (4'(m) < levels) ? MAX_PAM_BITS'((7'd1 << bits[m]) - 7'd1) : '0;
+  // Bits of the tree: level below n_levels, bit below the level's label
+  // size, six bits per level up to eight levels and three above
+  function automatic logic [LLR_COUNT-1:0] existing_bits(input logic [LEVEL_W-1:0] levels,
+                                                         input logic [LEVELS-1:0][2:0] bits);
+    logic [LLR_COUNT-1:0] result;
+    for (int i = 0; i < LLR_COUNT; i++) begin
+      if (levels > LEVEL_W'(NARROW_LEVELS)) begin
+        result[i] = (LEVEL_W'(i / LEVEL_BITS_WIDE) < levels) &&
+            (3'(i % LEVEL_BITS_WIDE) < bits[i/LEVEL_BITS_WIDE]);
+      end else begin
+        result[i] = (LEVEL_W'(i / LEVEL_BITS) < levels) && (3'(i % LEVEL_BITS) < bits[i/LEVEL_BITS]);
+      end
     end
     return result;
   endfunction
@@ -118,36 +110,49 @@ module sit_tse
   logic             [ SLOTS-1:0]                                   forward_valid_q;
   forward_t         [ SLOTS-1:0]                                   forward_q;
   logic             [ SLOTS-1:0][ LEVELS-1:0]                      buffer_valid_q;
-  entry_t           [ SLOTS-1:0][ LEVELS-1:0]                      buffer_q;
-
-  // Soft search phase, and the top center of the root. The rest of the
-  // root vector stays in the parent store of the top buffer level, which
-  // only the root pass writes.
   logic             [ SLOTS-1:0]                                   phase_two_q;
+
+  // Node choice of every context, one bit per level store
+  logic             [LEVELS-1:0][  SLOTS-1:0]                      entry_choice;
+  logic             [LEVELS-1:0][  SLOTS-1:0]                      root_choice;
+
+  // Top center of the root. The rest of the root vector stays in the parent
+  // store of the top buffer level, which only the root pass writes.
   logic             [ SLOTS-1:0][  CTR_W-1:0]                      root_top_c_q;
 
-  // Buffer vectors of the slot context, from the per-level stores
-  sit_resid_t       [LEVELS-1:0]                                   stored_parent_z;
-  sit_center_t      [LEVELS-1:0]                                   stored_parent_c;
-  sit_resid_t       [LEVELS-1:0]                                   stored_own_z;
-  sit_center_t      [LEVELS-1:0]                                   stored_own_c;
+  // Entries of every context, from the level stores
+  logic             [LEVELS-1:0][  SLOTS-1:0]                      stored_ordered;
+  logic             [LEVELS-1:0][  SLOTS-1:0][  PED_W-1:0]         stored_parent_ped;
+  logic             [LEVELS-1:0][  SLOTS-1:0][  PED_W-1:0]         stored_key;
+  sit_path_t        [LEVELS-1:0][  SLOTS-1:0]                      stored_path;
+  sit_path_labels_t [LEVELS-1:0][  SLOTS-1:0]                      stored_labels;
+
+  // Stage 1 reads of the level stores, zero unless chosen
+  logic             [LEVELS-1:0][  PED_W-1:0]                      read_ped;
+  logic             [LEVELS-1:0][  PED_W-1:0]                      read_parent_ped;
+  sit_order_t       [LEVELS-1:0]                                   read_order;
+  sit_resid_t       [LEVELS-1:0]                                   read_own_z;
+  sit_center_t      [LEVELS-1:0]                                   read_own_c;
+  sit_resid_t       [LEVELS-1:0]                                   read_parent_z;
+  sit_center_t      [LEVELS-1:0]                                   read_parent_c;
 
   // Search problem, held while the context is busy
-  logic             [ SLOTS-1:0][        3:0]                      levels_q;
+  logic             [ SLOTS-1:0][  LEVEL_W-1:0]                    levels_q;
   logic             [ SLOTS-1:0][ LEVELS-1:0][      2:0]           level_bits_q;
   logic             [ SLOTS-1:0][STREAMS-1:0][  G_W-1:0]           g_q;
-  logic             [ SLOTS-1:0][        5:0][      1:0][ A_W-1:0] a_q;
-  logic             [ SLOTS-1:0][        5:0][      1:0][AN_W-1:0] a_norm_q;
+  logic             [ SLOTS-1:0][OFF_DIAG-1:0][     1:0][ A_W-1:0] a_q;
+  logic             [ SLOTS-1:0][OFF_DIAG-1:0][     1:0][AN_W-1:0] a_norm_q;
   logic             [ SLOTS-1:0]                                   soft_q;
   logic             [ SLOTS-1:0][STREAMS-1:0][PED_W-1:0]           clip_q;
   logic             [ SLOTS-1:0][  CAP_W-1:0]                      cap_q;
   logic             [ SLOTS-1:0]                                   cap_en_q;
-  logic             [ SLOTS-1:0][STREAMS-1:0][      1:0]           perm_q;
+  logic             [ SLOTS-1:0][STREAMS-1:0][ PERM_W-1:0]         perm_q;
   sit_tag_t         [ SLOTS-1:0]                                   tag_q;
 
   // Label tables and existing bits of every context
   sit_labels_t      [ SLOTS-1:0]                                   context_labels;
-  sit_path_labels_t [ SLOTS-1:0]                                   exists;
+  logic             [ SLOTS-1:0][LLR_COUNT-1:0]                    exists_q;
+  logic             [ SLOTS-1:0]                                   wide_q;
 
   logic             [ SLOTS-1:0]                                   load_hit;
   logic             [ SLOTS-1:0]                                   stop_deadline;
@@ -163,7 +168,6 @@ module sit_tse
         stop_budget[c]   = stop_i[c].budget;
       end
       context_labels[c] = labels_i[tag_q[c].desc_slot];
-      exists[c]         = existing_bits(levels_q[c], level_bits_q[c]);
     end
   end
 
@@ -172,22 +176,11 @@ module sit_tse
   // ==========================================================================
 
   logic        [       1:0] slot_ctx;
-  logic                     slot_active;
-  logic                     has_node;
-  logic                     first_phase;
-  logic                     has_work;
-  logic                     restart;
-  logic                     cap_reached;
-  logic                     stop_now;
   logic                     issue;
-  logic                     finish;
+  logic                     restart;
   logic                     from_buffer;
-  logic                     from_root;
-  logic        [       2:0] deepest;
-  logic        [       2:0] root_level;
-  sit_resid_t               root_z;
-  sit_center_t              root_c;
-  logic        [       3:0] select_level;
+  logic        [ LEVEL_W-1:0] select_level;
+  logic        [  LEVELS:0] select_onehot;
   logic        [ PED_W-1:0] select_ped;
   sit_resid_t               select_own_z;
   sit_center_t              select_own_c;
@@ -195,7 +188,6 @@ module sit_tse
   sit_resid_t               select_parent_z;
   sit_center_t              select_parent_c;
   sit_order_t               select_order;
-  logic        [PASS_W-1:0] passes_next;
 
   logic        [       1:0] node_ctx;
   logic        [       1:0] expand_ctx;
@@ -205,10 +197,10 @@ module sit_tse
   // so the two agree from the second cycle after reset, before any context
   // can be busy.
   //
-  // Equal copies of the phase drive the control flags, the node fields, the
-  // expand stage and each level of the vector store, so that no single net
-  // carries the whole select. The keep attribute stops synthesis from joining
-  // them back into one register.
+  // Equal copies of the phase drive the control flags, the node fields and
+  // the expand stage, and each level store holds its own, so that no single
+  // net carries the whole select. The keep attribute stops synthesis from
+  // joining them back into one register.
   (* keep *)logic        [       1:0] phase_q;
   (* keep *)logic        [       1:0] node_phase_q;
   (* keep *)logic        [       1:0] expand_phase_q;
@@ -232,57 +224,32 @@ module sit_tse
   assign node_ctx   = node_phase_q;
   assign expand_ctx = expand_phase_q;
 
-  // Root vector of the slot context
+  // The context control registers the node of every context's next pass,
+  // so the select below is an OR of the chosen store's read and the
+  // forwarded node. The root vector comes from the top level's store.
   always_comb begin
-    root_level         = 3'(levels_q[node_ctx] - 4'd1);
-    root_z             = stored_parent_z[root_level];
-    root_c             = stored_parent_c[root_level];
-    root_c[root_level] = root_top_c_q[node_ctx];
-  end
-
-  always_comb begin
-    slot_active = busy_q[slot_ctx] && !ended_q[slot_ctx];
-    has_node    = forward_valid_q[slot_ctx] || (|buffer_valid_q[slot_ctx]);
-    first_phase = soft_q[slot_ctx] && !phase_two_q[slot_ctx];
-    has_work    = has_node || first_phase;
-    cap_reached = cap_en_q[slot_ctx] && (passes_q[slot_ctx] >= PASS_W'(cap_q[slot_ctx]));
-    stop_now    = deadline_q[slot_ctx] || (leaf_q[slot_ctx] && (budget_q[slot_ctx] || cap_reached));
-    issue       = slot_active && has_work && !stop_now;
-    restart     = issue && !has_node;
-    finish      = slot_active && !issue;
-
-    // The node source ignores the mode, because a context without a node
-    // issues only in the first phase of a soft search.
-    from_buffer = !forward_valid_q[slot_ctx] && (|buffer_valid_q[slot_ctx]);
-    from_root   = !has_node;
-
-    // Lowest valid level of the buffer
-    deepest     = '0;
-    for (int level = LEVELS - 1; level >= 0; level--) begin
-      if (buffer_valid_q[slot_ctx][level]) deepest = 3'(level);
+    select_ped        = '0;
+    select_parent_ped = '0;
+    select_order      = '0;
+    select_own_z      = '0;
+    select_own_c      = '0;
+    select_parent_z   = '0;
+    select_parent_c   = '0;
+    for (int level = 0; level < LEVELS; level++) begin
+      select_ped        |= read_ped[level];
+      select_parent_ped |= read_parent_ped[level];
+      select_order      |= read_order[level];
+      select_own_z      |= read_own_z[level];
+      select_own_c      |= read_own_c[level];
+      select_parent_z   |= read_parent_z[level];
+      select_parent_c   |= read_parent_c[level];
+      if (root_choice[level][node_ctx]) select_own_c[level] = root_top_c_q[node_ctx];
     end
-
-    if (from_root) begin
-      select_level = levels_q[node_ctx];
-      select_ped   = '0;
-      select_own_z = root_z;
-      select_own_c = root_c;
-    end else if (from_buffer) begin
-      select_level = {1'b0, deepest};
-      select_ped   = buffer_q[node_ctx][deepest].ped;
-      select_own_z = stored_own_z[deepest];
-      select_own_c = stored_own_c[deepest];
-    end else begin
-      select_level = forward_q[node_ctx].level;
+    if (forward_valid_q[node_ctx]) begin
       select_ped   = forward_q[node_ctx].ped;
       select_own_z = forward_q[node_ctx].own_z;
       select_own_c = forward_q[node_ctx].own_c;
     end
-    select_parent_ped = buffer_q[node_ctx][deepest].parent_ped;
-    select_parent_z   = stored_parent_z[deepest];
-    select_parent_c   = stored_parent_c[deepest];
-    select_order      = buffer_q[node_ctx][deepest].order;
-    passes_next       = (&passes_q[slot_ctx]) ? passes_q[slot_ctx] : passes_q[slot_ctx] + 1'b1;
   end
 
   assign pass_valid_o = issue;
@@ -294,7 +261,7 @@ module sit_tse
 
   logic                exp_valid;
   logic          [1:0] exp_ctx;
-  logic          [3:0] exp_level;
+  logic          [LEVEL_W-1:0] exp_level;
   logic                exp_from_buffer;
   sit_tse_pass_t       exp;
 
@@ -306,6 +273,7 @@ module sit_tse
       .sel_valid_i      (issue),
       .sel_ctx_i        (expand_ctx),
       .sel_level_i      (select_level),
+      .sel_onehot_i     (select_onehot),
       .sel_from_buffer_i(from_buffer),
       .sel_ped_i        (select_ped),
       .sel_own_z_i      (select_own_z),
@@ -330,7 +298,7 @@ module sit_tse
   // Stage 4: leaf rule, bound compares and buffer write
   // ==========================================================================
 
-  logic             [       3:0]                        child_level;
+  logic             [ LEVEL_W-1:0]                      child_level;
   logic                                                 node_is_leaf;
   logic                                                 children_are_leaves;
   logic                                                 node_ordered;
@@ -374,17 +342,18 @@ module sit_tse
   endfunction
 
   always_comb begin
-    child_level = exp_level - 4'd1;
-    node_is_leaf = exp_level == 4'd0;
-    children_are_leaves = exp_level == 4'd1;
+    child_level = exp_level - LEVEL_W'(1);
+    node_is_leaf = exp_level == '0;
+    children_are_leaves = exp_level == LEVEL_W'(1);
     leaf_candidate = node_is_leaf || children_are_leaves;
-    node_ordered = buffer_q[exp_ctx][exp_level[2:0]].ordered;
-    node_parent_ped = buffer_q[exp_ctx][exp_level[2:0]].parent_ped;
-    node_path = exp_from_buffer ? buffer_q[exp_ctx][exp_level[2:0]].path : forward_q[exp_ctx].path;
-    node_labels = exp_from_buffer ? buffer_q[exp_ctx][exp_level[2:0]].labels :
+    node_ordered = stored_ordered[INDEX_W'(exp_level)][exp_ctx];
+    node_parent_ped = stored_parent_ped[INDEX_W'(exp_level)][exp_ctx];
+    node_path = exp_from_buffer ? stored_path[INDEX_W'(exp_level)][exp_ctx] :
+        forward_q[exp_ctx].path;
+    node_labels = exp_from_buffer ? stored_labels[INDEX_W'(exp_level)][exp_ctx] :
         forward_q[exp_ctx].labels;
-    best_path = with_index(node_path, child_level[2:0], exp.best.order.hi);
-    best_labels = with_label(node_labels, child_level[2:0], exp.best.label);
+    best_path = with_index(node_path, INDEX_W'(child_level), exp.best.order.hi);
+    best_labels = with_label(node_labels, INDEX_W'(child_level), exp.best.label);
     soft_search = soft_q[exp_ctx];
     soft_bound = soft_search && phase_two_q[exp_ctx];
     radius = radius_q[exp_ctx];
@@ -415,11 +384,7 @@ module sit_tse
     end
 
     for (int level = 0; level < LEVELS; level++) begin
-      prune[level] = shrink && (key_of(
-        buffer_q[exp_ctx][level].ordered,
-        buffer_q[exp_ctx][level].ped,
-        buffer_q[exp_ctx][level].parent_ped
-      ) > leaf_ped);
+      prune[level] = shrink && (keys[exp_ctx][level] > leaf_ped);
     end
 
     // Leaf event of a soft search, for the threshold unit
@@ -428,7 +393,7 @@ module sit_tse
     leaf_event.accepted = accept;
     leaf_event.leaf_ped = leaf_ped;
     leaf_event.radius = radius;
-    leaf_event.differ = (leaf_labels ^ ml_labels_q[exp_ctx]) & exists[exp_ctx];
+    leaf_event.differ = leaf_labels ^ ml_labels_q[exp_ctx];
     for (int k = 0; k < STREAMS; k++) begin
       leaf_event.clamp[k] = clamp_sum(leaf_ped, clip_q[exp_ctx][k]);
     end
@@ -453,13 +418,12 @@ module sit_tse
   logic                                                       round_valid;
   logic [       1:0]                                          round_ctx;
   logic [LEVELS-1:0]                                          round_prune;
-  logic [ SLOTS-1:0][LEVELS-1:0][MAX_PAM_BITS-1:0][PED_W-1:0] cbar;
+  logic [ SLOTS-1:0][LLR_COUNT-1:0][PED_W-1:0] cbar;
 
   always_comb begin
     for (int c = 0; c < SLOTS; c++) begin
       for (int level = 0; level < LEVELS; level++) begin
-        keys[c][level] = key_of(buffer_q[c][level].ordered, buffer_q[c][level].ped,
-                                buffer_q[c][level].parent_ped);
+        keys[c][level] = stored_key[level][c];
       end
     end
   end
@@ -472,7 +436,8 @@ module sit_tse
       .clear_i      (load_hit),
       .event_valid_i(event_valid),
       .event_i      (leaf_event),
-      .exists_i     (exists),
+      .wide_i       (wide_q),
+      .exists_i     (exists_q),
       .radius_i     (radius_q),
       .ml_labels_i  (ml_labels_q),
       .keys_i       (keys),
@@ -533,14 +498,26 @@ module sit_tse
   assign res_valid_o = lock_q || ((|waiting) && ended_q[choice]);
   assign fire        = res_valid_o && res_ready_i;
 
-  // Beat j carries sorted stream j, I axis first
+  // Beat j carries sorted stream j, I axis first, up to eight levels, and
+  // sorted streams 2j and 2j+1 above
   logic [SLOTS-1:0][BITS_PER_STR-1:0][PED_W-1:0] beat_cbar;
 
   always_comb begin
     for (int c = 0; c < SLOTS; c++) begin
-      for (int b = 0; b < MAX_PAM_BITS; b++) begin
-        beat_cbar[c][b]              = cbar[c][{beat_q, 1'b1}][b];
-        beat_cbar[c][b+MAX_PAM_BITS] = cbar[c][{beat_q, 1'b0}][b];
+      for (int b = 0; b < BITS_PER_STR; b++) begin
+        logic [2:0] stream;
+        logic [INDEX_W-1:0] level;
+        int unsigned bit_index;
+        if (wide_q[c]) begin
+          stream = 3'({beat_q, 1'b0} + 3'(b / BITS_PER_STR_WIDE));
+          level = INDEX_W'({stream, ((b % BITS_PER_STR_WIDE) < LEVEL_BITS_WIDE)});
+          bit_index = 32'(level) * LEVEL_BITS_WIDE + (b % LEVEL_BITS_WIDE);
+        end else begin
+          stream = 3'(beat_q);
+          level = INDEX_W'({stream, (b < LEVEL_BITS)});
+          bit_index = 32'(level) * LEVEL_BITS + (b % LEVEL_BITS);
+        end
+        beat_cbar[c][b] = cbar[c][bit_index];
       end
     end
   end
@@ -592,123 +569,78 @@ module sit_tse
   // Context control
   // ==========================================================================
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q          <= '0;
-      ended_q         <= '0;
-      leaf_q          <= '0;
-      deadline_q      <= '0;
-      budget_q        <= '0;
-      deadline_stop_q <= '0;
-      budget_stop_q   <= '0;
-      phase_two_q     <= '0;
-      radius_q        <= '0;
-      best_q          <= '0;
-      ml_labels_q     <= '0;
-      passes_q        <= '0;
-      forward_valid_q <= '0;
-      buffer_valid_q  <= '0;
-    end else begin
-      // Stop pulses
-      for (int c = 0; c < SLOTS; c++) begin
-        if (busy_q[c] && !ended_q[c]) begin
-          deadline_q[c] <= deadline_q[c] || stop_deadline[c];
-          budget_q[c]   <= budget_q[c] || stop_budget[c];
-        end
-      end
+  logic result_done;
 
-      // Pass issue and end of search
-      if (issue) passes_q[slot_ctx] <= passes_next;
-      if (restart) phase_two_q[slot_ctx] <= 1'b1;
-      if (finish) begin
-        ended_q[slot_ctx]         <= 1'b1;
-        deadline_stop_q[slot_ctx] <= has_work && deadline_q[slot_ctx];
-        budget_stop_q[slot_ctx]   <= has_work && !deadline_q[slot_ctx];
-      end
+  assign result_done = fire && (beat_q == 2'd3);
 
-      // Threshold round; the entries that a pass writes at the same edge
-      // take the pass result below
-      if (round_valid) begin
-        for (int level = 0; level < LEVELS; level++) begin
-          if (round_prune[level]) buffer_valid_q[round_ctx][level] <= 1'b0;
-        end
-      end
-
-      // Pass results
-      if (exp_valid) begin
-        for (int level = 0; level < LEVELS; level++) begin
-          if (prune[level]) buffer_valid_q[exp_ctx][level] <= 1'b0;
-        end
-        if (exp_from_buffer) buffer_valid_q[exp_ctx][exp_level[2:0]] <= sibling_keep;
-        if (!node_is_leaf) buffer_valid_q[exp_ctx][child_level[2:0]] <= second_keep;
-        forward_valid_q[exp_ctx] <= forward_keep;
-        if (accept) begin
-          leaf_q[exp_ctx]      <= 1'b1;
-          radius_q[exp_ctx]    <= leaf_ped;
-          best_q[exp_ctx]      <= leaf_path;
-          ml_labels_q[exp_ctx] <= leaf_labels;
-        end
-      end
-
-      // Result sent
-      if (fire && (beat_q == 2'd3)) busy_q[out_ctx] <= 1'b0;
-
-      // Load
-      for (int c = 0; c < SLOTS; c++) begin
-        if (load_hit[c]) begin
-          busy_q[c]          <= 1'b1;
-          ended_q[c]         <= 1'b0;
-          leaf_q[c]          <= 1'b0;
-          deadline_q[c]      <= 1'b0;
-          budget_q[c]        <= 1'b0;
-          deadline_stop_q[c] <= 1'b0;
-          budget_stop_q[c]   <= 1'b0;
-          phase_two_q[c]     <= 1'b0;
-          radius_q[c]        <= PED_MAX;
-          best_q[c]          <= '0;
-          ml_labels_q[c]     <= '0;
-          passes_q[c]        <= '0;
-          forward_valid_q[c] <= 1'b1;
-          buffer_valid_q[c]  <= '0;
-        end
-      end
-    end
-  end
+  sit_tse_ctrl #(
+      .CONTEXTS(SLOTS)
+  ) u_ctrl (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .load_hit_i       (load_hit),
+      .load_levels_i    (load_i.n_levels),
+      .levels_i         (levels_q),
+      .soft_i           (soft_q),
+      .cap_i            (cap_q),
+      .cap_en_i         (cap_en_q),
+      .stop_deadline_i  (stop_deadline),
+      .stop_budget_i    (stop_budget),
+      .slot_ctx_i       (slot_ctx),
+      .exp_valid_i      (exp_valid),
+      .exp_ctx_i        (exp_ctx),
+      .exp_level_i      (exp_level),
+      .exp_from_buffer_i(exp_from_buffer),
+      .prune_i          (prune),
+      .sibling_keep_i   (sibling_keep),
+      .second_keep_i    (second_keep),
+      .forward_keep_i   (forward_keep),
+      .accept_i         (accept),
+      .leaf_ped_i       (leaf_ped),
+      .leaf_path_i      (leaf_path),
+      .leaf_labels_i    (leaf_labels),
+      .round_valid_i    (round_valid),
+      .round_ctx_i      (round_ctx),
+      .round_prune_i    (round_prune),
+      .release_valid_i  (result_done),
+      .release_ctx_i    (out_ctx),
+      .busy_o           (busy_q),
+      .ended_o          (ended_q),
+      .leaf_o           (leaf_q),
+      .deadline_o       (deadline_q),
+      .budget_o         (budget_q),
+      .deadline_stop_o  (deadline_stop_q),
+      .budget_stop_o    (budget_stop_q),
+      .phase_two_o      (phase_two_q),
+      .radius_o         (radius_q),
+      .best_o           (best_q),
+      .ml_labels_o      (ml_labels_q),
+      .passes_o         (passes_q),
+      .forward_valid_o  (forward_valid_q),
+      .buffer_valid_o   (buffer_valid_q),
+      .entry_choice_o   (entry_choice),
+      .root_choice_o    (root_choice),
+      .issue_o          (issue),
+      .restart_o        (restart),
+      .from_buffer_o    (from_buffer),
+      .select_level_o   (select_level),
+      .select_onehot_o  (select_onehot)
+  );
 
   // ==========================================================================
   // Context data
   // ==========================================================================
 
   always_ff @(posedge clk) begin
-    if (exp_valid) begin
-      if (exp_from_buffer) begin
-        buffer_q[exp_ctx][exp_level[2:0]].order <= exp.sibling.order;
-        buffer_q[exp_ctx][exp_level[2:0]].ped <= exp.sibling.ped;
-        buffer_q[exp_ctx][exp_level[2:0]].path <= with_index(
-            node_path, exp_level[2:0], order_index(exp.sibling.order)
-        );
-        buffer_q[exp_ctx][exp_level[2:0]].labels <= with_label(
-            node_labels, exp_level[2:0], exp.sibling.label
-        );
-      end
-      if (!node_is_leaf) begin
-        buffer_q[exp_ctx][child_level[2:0]] <= '{
-            order: exp.second.order,
-            ordered: exp.ordered,
-            ped: exp.second.ped,
-            parent_ped: exp.ped,
-            path: with_index(node_path, child_level[2:0], order_index(exp.second.order)),
-            labels: with_label(node_labels, child_level[2:0], exp.second.label)
-        };
-        forward_q[exp_ctx] <= '{
-            level: child_level,
-            ped: exp.best.ped,
-            path: best_path,
-            labels: best_labels,
-            own_z: exp.best.z,
-            own_c: exp.best.c
-        };
-      end
+    if (exp_valid && !node_is_leaf) begin
+      forward_q[exp_ctx] <= '{
+          level: child_level,
+          ped: exp.best.ped,
+          path: best_path,
+          labels: best_labels,
+          own_z: exp.best.z,
+          own_c: exp.best.c
+      };
     end
 
     // The root pass of the second phase starts from an empty path, as the
@@ -728,7 +660,7 @@ module sit_tse
             own_z: load_i.resid,
             own_c: load_i.center
         };
-        root_top_c_q[c] <= load_i.center[3'(load_i.n_levels-4'd1)];
+        root_top_c_q[c] <= load_i.center[INDEX_W'(load_i.n_levels-LEVEL_W'(1))];
         levels_q[c] <= load_i.n_levels;
         level_bits_q[c] <= load_i.pam_bits;
         g_q[c] <= load_i.g;
@@ -740,62 +672,65 @@ module sit_tse
         cap_en_q[c] <= load_i.cap_en;
         perm_q[c] <= load_i.perm;
         tag_q[c] <= load_i.tag;
+        exists_q[c] <= existing_bits(load_i.n_levels, load_i.pam_bits);
+        wide_q[c] <= load_i.n_levels > LEVEL_W'(NARROW_LEVELS);
       end
     end
   end
 
   // ==========================================================================
-  // Buffer vectors
+  // Level stores
   // ==========================================================================
 
-  // An entry of level l keeps the parent's residuals up to level l and the
-  // centers and its own vector below level l, which is all a later pass reads.
+  sit_path_t        sibling_path;
+  sit_path_labels_t sibling_labels;
+  sit_path_t        second_path;
+  sit_path_labels_t second_labels;
+
+  always_comb begin
+    sibling_path   = with_index(node_path, INDEX_W'(exp_level), order_index(exp.sibling.order));
+    sibling_labels = with_label(node_labels, INDEX_W'(exp_level), exp.sibling.label);
+    second_path    = with_index(node_path, INDEX_W'(child_level), order_index(exp.second.order));
+    second_labels  = with_label(node_labels, INDEX_W'(child_level), exp.second.label);
+  end
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_store
-    logic second_write;
-    logic [SLOTS-1:0][level:0][Z_W-1:0] parent_z_q;
-    (* keep *) logic [1:0] store_phase_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) store_phase_q <= '0;
-      else store_phase_q <= cycle_i[1:0] + 2'd1;
-    end
-
-    assign second_write = exp_valid && (exp_level == 4'(level + 1));
-
-    always_ff @(posedge clk) begin
-      if (second_write) parent_z_q[exp_ctx] <= exp.own_z[level:0];
-    end
-
-    assign stored_parent_z[level] = sit_resid_t'(parent_z_q[store_phase_q]);
-
-    if (level > 0) begin : g_lower
-      logic sibling_write;
-      logic [SLOTS-1:0][level-1:0][CTR_W-1:0] parent_c_q;
-      logic [SLOTS-1:0][level-1:0][Z_W-1:0] own_z_q;
-      logic [SLOTS-1:0][level-1:0][CTR_W-1:0] own_c_q;
-
-      assign sibling_write = exp_valid && exp_from_buffer && (exp_level == 4'(level));
-
-      always_ff @(posedge clk) begin
-        if (second_write) begin
-          parent_c_q[exp_ctx] <= exp.own_c[level-1:0];
-          own_z_q[exp_ctx]    <= exp.second.z[level-1:0];
-          own_c_q[exp_ctx]    <= exp.second.c[level-1:0];
-        end else if (sibling_write) begin
-          own_z_q[exp_ctx] <= exp.sibling.z[level-1:0];
-          own_c_q[exp_ctx] <= exp.sibling.c[level-1:0];
-        end
-      end
-
-      assign stored_parent_c[level] = sit_center_t'(parent_c_q[store_phase_q]);
-      assign stored_own_z[level]    = sit_resid_t'(own_z_q[store_phase_q]);
-      assign stored_own_c[level]    = sit_center_t'(own_c_q[store_phase_q]);
-    end else begin : g_leaf
-      assign stored_parent_c[level] = '0;
-      assign stored_own_z[level]    = '0;
-      assign stored_own_c[level]    = '0;
-    end
+    sit_tse_store #(
+        .LEVEL   (level),
+        .CONTEXTS(SLOTS)
+    ) u_store (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .cycle_i          (cycle_i),
+        .entry_choice_i   (entry_choice[level]),
+        .root_choice_i    (root_choice[level]),
+        .write_valid_i    (exp_valid),
+        .write_ctx_i      (exp_ctx),
+        .sibling_write_i  (exp_from_buffer && (exp_level == LEVEL_W'(level))),
+        .second_write_i   (exp_level == LEVEL_W'(level + 1)),
+        .sibling_i        (exp.sibling),
+        .second_i         (exp.second),
+        .ordered_i        (exp.ordered),
+        .parent_ped_i     (exp.ped),
+        .sibling_path_i   (sibling_path),
+        .sibling_labels_i (sibling_labels),
+        .second_path_i    (second_path),
+        .second_labels_i  (second_labels),
+        .parent_z_i       (exp.own_z),
+        .parent_c_i       (exp.own_c),
+        .ordered_o        (stored_ordered[level]),
+        .parent_ped_o     (stored_parent_ped[level]),
+        .key_o            (stored_key[level]),
+        .path_o           (stored_path[level]),
+        .labels_o         (stored_labels[level]),
+        .read_ped_o       (read_ped[level]),
+        .read_parent_ped_o(read_parent_ped[level]),
+        .read_order_o     (read_order[level]),
+        .read_own_z_o     (read_own_z[level]),
+        .read_own_c_o     (read_own_c[level]),
+        .read_parent_z_o  (read_parent_z[level]),
+        .read_parent_c_o  (read_parent_c[level])
+    );
   end
 
   // ==========================================================================
@@ -839,7 +774,8 @@ module sit_tse
                    load_valid_i |-> (32'(load_ctx_i) < CONTEXTS) && !busy_q[load_ctx_i]);
   a_load_levels :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   load_valid_i |-> load_i.n_levels inside {4'd2, 4'd4, 4'd6, 4'd8});
+                   load_valid_i |-> (load_i.n_levels != '0) && !load_i.n_levels[0] &&
+                   (load_i.n_levels <= LEVEL_W'(LEVELS)));
   a_load_bits :
   assert property (@(posedge clk) disable iff (!rst_n) load_valid_i |-> bits_in_range(
       load_i.pam_bits
@@ -865,7 +801,7 @@ module sit_tse
   a_lower_levels_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
                    issue |-> (buffer_valid_q[slot_ctx] &
-                              LEVELS'((9'd1 << select_level) - 9'd1)) == '0);
+                              LEVELS'((17'd1 << select_level) - 17'd1)) == '0);
   // Step 6 keeps every key of a hard search and of a first phase in the radius
   a_radius_keys_within_radius :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -13,7 +13,8 @@ module sit_tse_expand
     // Selected node, stage 1
     input logic                    sel_valid_i,
     input logic        [      1:0] sel_ctx_i,
-    input logic        [      3:0] sel_level_i,
+    input logic        [LEVEL_W-1:0] sel_level_i,
+    input logic        [   LEVELS:0] sel_onehot_i,
     input logic                    sel_from_buffer_i,
     input logic        [PED_W-1:0] sel_ped_i,
     input sit_resid_t              sel_own_z_i,
@@ -26,14 +27,14 @@ module sit_tse_expand
     // Search problem of every context
     input logic        [CONTEXTS-1:0][ LEVELS-1:0][    2:0]           level_bits_i,
     input logic        [CONTEXTS-1:0][STREAMS-1:0][G_W-1:0]           g_i,
-    input logic        [CONTEXTS-1:0][        5:0][    1:0][ A_W-1:0] a_i,
-    input logic        [CONTEXTS-1:0][        5:0][    1:0][AN_W-1:0] a_norm_i,
+    input logic        [CONTEXTS-1:0][OFF_DIAG-1:0][    1:0][ A_W-1:0] a_i,
+    input logic        [CONTEXTS-1:0][OFF_DIAG-1:0][    1:0][AN_W-1:0] a_norm_i,
     input sit_labels_t [CONTEXTS-1:0]                                 labels_i,
 
     // Pass entering stage 4, its control apart from its arithmetic
     output logic                exp_valid_o,
     output logic          [1:0] exp_ctx_o,
-    output logic          [3:0] exp_level_o,
+    output logic          [LEVEL_W-1:0] exp_level_o,
     output logic                exp_from_buffer_o,
     output sit_tse_pass_t       exp_o
 );
@@ -51,12 +52,13 @@ module sit_tse_expand
   localparam int OFFSETS = 9;
   localparam int CENTER = 4;
   localparam int CHOICES = 5;
-  // Levels of streams 0 to 2, the only ones a lower point can update
+  // Levels below the top stream, the only ones a lower point can update
   localparam int UPDATED = LEVELS - 2;
   localparam int unsigned HALF_W = CTR_W - CTR_FRAC - 1;
   // Widest candidate value, and the candidates of one value side by side
   localparam int unsigned PICK_W = PED_W;
   localparam int unsigned PICK_BITS = CHOICES * PICK_W;
+  localparam int unsigned INDEX_W = $clog2(LEVELS);
 
   typedef struct packed {
     logic       exists;
@@ -98,24 +100,12 @@ module sit_tse_expand
     return step;
   endfunction
 
-  // Pair index of a lower and an upper stream
-  function automatic logic [2:0] pair_of(input logic [1:0] lower, input logic [1:0] upper);
-    case ({
-      lower, upper
-    })
-      4'b00_01: return 3'd0;
-      4'b00_10: return 3'd1;
-      4'b00_11: return 3'd2;
-      4'b01_10: return 3'd3;
-      4'b01_11: return 3'd4;
-      default:  return 3'd5;
-    endcase
-  endfunction
-
-  // Coupling of level m by a point fixed at level j: part (1 = imaginary), sign
-  function automatic logic [1:0] coupling_of(input logic m_odd, input logic j_odd);
-    if (j_odd) return {~m_odd, 1'b0};
-    return {m_odd, m_odd};
+  // Pair index of a lower and an upper stream. The pairs of four streams keep
+  // their row order, and the pairs with streams 4 to 7 follow column by
+  // column.
+  function automatic int pair_of(input int lower, input int upper);
+    if (upper < NARROW_STREAMS) return (lower == 0) ? upper - 1 : lower + upper;
+    return upper * (upper - 1) / 2 + lower;
   endfunction
 
   // Saturation from the bits above the target width, with no compare
@@ -175,7 +165,7 @@ module sit_tse_expand
 
   typedef struct packed {
     logic [1:0]                   ctx;
-    logic [3:0]                   level;
+    logic [LEVEL_W-1:0]           level;
     logic                         from_buffer;
     logic [PED_W-1:0]             ped;
     logic [PED_W-1:0]             parent_ped;
@@ -200,7 +190,6 @@ module sit_tse_expand
     sit_center_t                  parent_c;
   } stage2_t;
 
-  logic        [         2:0] s1_child_level;
   logic        [         2:0] s1_child_bits;
   logic        [         2:0] s1_node_bits;
   logic signed [  HALF_W-1:0] s1_half;
@@ -214,13 +203,37 @@ module sit_tse_expand
   logic        [ UPDATED-1:0] s1_node_negated;
   stage2_t                    s1;
 
+  // The node level comes one-hot from the context control, so every level
+  // value below is an OR of the chosen level's wires. Each level's
+  // coefficients are fixed wires of the loaded table, so no pass forms a
+  // pair index.
+  logic [ LEVELS-1:0]                           s1_child_onehot;
+  logic [ LEVELS-1:0]                           s1_node_onehot;
+  logic [ LEVELS-1:0][    2:0]                  s1_bits;
+  logic [STREAMS-1:0][G_W-1:0]                  s1_g;
+  logic [OFF_DIAG-1:0][   1:0][ A_W-1:0]        s1_a;
+  logic [OFF_DIAG-1:0][   1:0][AN_W-1:0]        s1_a_norm;
+
+  assign s1_child_onehot = sel_onehot_i[LEVELS:1];
+  assign s1_node_onehot  = sel_onehot_i[LEVELS-1:0];
+  assign s1_bits         = level_bits_i[sel_ctx_i];
+  assign s1_g            = g_i[sel_ctx_i];
+  assign s1_a            = a_i[sel_ctx_i];
+  assign s1_a_norm       = a_norm_i[sel_ctx_i];
+
   // The start point is the odd integer 2*floor(c/2)+1 clamped to the axis,
   // so it and its negation come from the clamped half without an add.
   always_comb begin
-    s1_child_level = 3'(sel_level_i - 4'd1);
-    s1_child_bits  = level_bits_i[sel_ctx_i][s1_child_level];
-    s1_node_bits   = level_bits_i[sel_ctx_i][sel_level_i[2:0]];
-    s1_half        = $signed(sel_own_c_i[s1_child_level][CTR_W-1:CTR_FRAC+1]);
+    s1_child_bits  = '0;
+    s1_node_bits   = '0;
+    s1_half        = '0;
+    for (int level = 0; level < LEVELS; level++) begin
+      if (s1_child_onehot[level]) begin
+        s1_child_bits |= s1_bits[level];
+        s1_half |= $signed(sel_own_c_i[level][CTR_W-1:CTR_FRAC+1]);
+      end
+      if (s1_node_onehot[level]) s1_node_bits |= s1_bits[level];
+    end
     s1_half_count  = (s1_child_bits == '0) ? '0 : 6'd1 << (s1_child_bits - 3'd1);
     s1_half_points = $signed((HALF_W + 1)'(s1_half_count));
     s1_half_wide   = $signed({s1_half[HALF_W-1], s1_half});
@@ -259,25 +272,39 @@ module sit_tse_expand
 
     // Scales and coupling coefficients of the two levels, so that stage 2
     // starts its products from registers
-    s1.child_g = g_i[sel_ctx_i][s1_child_level[2:1]];
-    s1.node_g  = g_i[sel_ctx_i][sel_level_i[2:1]];
-    s1.child_z = sel_own_z_i[s1_child_level];
-    s1.node_z  = sel_parent_z_i[sel_level_i[2:0]];
+    s1.child_g = '0;
+    s1.node_g  = '0;
+    s1.child_z = '0;
+    s1.node_z  = '0;
+    for (int level = 0; level < LEVELS; level++) begin
+      if (s1_child_onehot[level]) begin
+        s1.child_g |= s1_g[level>>1];
+        s1.child_z |= sel_own_z_i[level];
+      end
+      if (s1_node_onehot[level]) begin
+        s1.node_g |= s1_g[level>>1];
+        s1.node_z |= sel_parent_z_i[level];
+      end
+    end
+    // An odd level m takes the real part from an I-axis node and the negated
+    // imaginary part from a Q-axis node. The sign goes onto the point.
     for (int m = 0; m < UPDATED; m++) begin
-      logic [1:0] child_coupling;
-      logic [1:0] node_coupling;
-      logic [2:0] child_pair;
-      logic [2:0] node_pair;
-      child_coupling = coupling_of(1'(m), s1_child_level[0]);
-      node_coupling = coupling_of(1'(m), sel_level_i[0]);
-      child_pair = pair_of(2'(m >> 1), s1_child_level[2:1]);
-      node_pair = pair_of(2'(m >> 1), sel_level_i[2:1]);
-      s1.child_coef_z[m] = a_i[sel_ctx_i][child_pair][child_coupling[1]];
-      s1.child_coef_c[m] = a_norm_i[sel_ctx_i][child_pair][child_coupling[1]];
-      s1.child_negated[m] = child_coupling[0];
-      s1.node_coef_z[m] = a_i[sel_ctx_i][node_pair][node_coupling[1]];
-      s1.node_coef_c[m] = a_norm_i[sel_ctx_i][node_pair][node_coupling[1]];
-      s1_node_negated[m] = node_coupling[0];
+      s1.child_negated[m] = (m % 2 == 1) && sel_level_i[0];
+      s1_node_negated[m]  = (m % 2 == 1) && !sel_level_i[0];
+      for (int level = 2 * (m / 2 + 1); level < LEVELS; level++) begin
+        int pair;
+        int part;
+        pair = pair_of(m / 2, level / 2);
+        part = (level % 2 == 1) ? 1 - m % 2 : m % 2;
+        if (s1_child_onehot[level]) begin
+          s1.child_coef_z[m] |= s1_a[pair][part];
+          s1.child_coef_c[m] |= s1_a_norm[pair][part];
+        end
+        if (s1_node_onehot[level]) begin
+          s1.node_coef_z[m] |= s1_a[pair][part];
+          s1.node_coef_c[m] |= s1_a_norm[pair][part];
+        end
+      end
     end
 
     s1.sibling = next_point(sel_order_i, s1_node_bits);
@@ -311,7 +338,7 @@ module sit_tse_expand
 
   typedef struct packed {
     logic [1:0]                           ctx;
-    logic [3:0]                           level;
+    logic [LEVEL_W-1:0]                   level;
     logic                                 from_buffer;
     logic [PED_W-1:0]                     ped;
     logic [PED_W-1:0]                     parent_ped;
@@ -337,15 +364,15 @@ module sit_tse_expand
     sit_center_t                          parent_c;
   } stage3_t;
 
-  logic    [2:0] s2_child_level;
+  logic    [INDEX_W-1:0] s2_child_level;
   logic    [2:0] s2_child_bits;
   logic    [2:0] s2_node_bits;
   stage3_t       s2_out;
 
   always_comb begin
-    s2_child_level       = 3'(s2.level - 4'd1);
+    s2_child_level       = INDEX_W'(s2.level - LEVEL_W'(1));
     s2_child_bits        = level_bits_i[s2.ctx][s2_child_level];
-    s2_node_bits         = level_bits_i[s2.ctx][s2.level[2:0]];
+    s2_node_bits         = level_bits_i[s2.ctx][INDEX_W'(s2.level)];
 
     s2_out               = '0;
     s2_out.ctx           = s2.ctx;
@@ -425,8 +452,8 @@ module sit_tse_expand
   // only selects among the results, so that no compare sits in front of the
   // multipliers or adders.
 
-  logic        [         1:0]                         s3_child_stream;
-  logic        [         1:0]                         s3_node_stream;
+  logic        [         2:0]                         s3_child_stream;
+  logic        [         2:0]                         s3_node_stream;
   logic                                               s3_has_children;
   logic                                               s3_move_up;
   logic                                               s3_move_down;
@@ -446,7 +473,7 @@ module sit_tse_expand
   logic        [ UPDATED-1:0][CHOICES-1:0][CTR_W-1:0] s3_choice_c;
   typedef struct packed {
     logic [1:0]    ctx;
-    logic [3:0]    level;
+    logic [LEVEL_W-1:0] level;
     logic          from_buffer;
     sit_tse_pass_t pass;
   } stage4_t;
@@ -498,8 +525,8 @@ module sit_tse_expand
   endfunction
 
   always_comb begin
-    s3_child_stream = 2'((s3.level - 4'd1) >> 1);
-    s3_node_stream = s3.level[2:1];
+    s3_child_stream = 3'((s3.level - LEVEL_W'(1)) >> 1);
+    s3_node_stream = s3.level[INDEX_W-1:1];
     s3_has_children = s3.level != '0;
 
     // One correction step, then the direction of the order
@@ -593,7 +620,7 @@ module sit_tse_expand
     s3_out.pass.sibling.z = s3.parent_z;
     s3_out.pass.sibling.c = s3.parent_c;
     for (int m = 0; m < UPDATED; m++) begin
-      if (s3_has_children && (2'(m >> 1) < s3_child_stream)) begin
+      if (s3_has_children && (3'(m >> 1) < s3_child_stream)) begin
         logic [CHOICES-1:0] best_pick;
         logic [CHOICES-1:0] second_pick;
         best_pick = pick_of(s3_best_offset, s3.child_negated[m]);
@@ -603,7 +630,7 @@ module sit_tse_expand
         s3_out.pass.second.z[m] = Z_W'(pick(PICK_BITS'(s3_choice_z[m]), Z_W, second_pick));
         s3_out.pass.second.c[m] = CTR_W'(pick(PICK_BITS'(s3_choice_c[m]), CTR_W, second_pick));
       end
-      if (s3.from_buffer && (2'(m >> 1) < s3_node_stream)) begin
+      if (s3.from_buffer && (3'(m >> 1) < s3_node_stream)) begin
         s3_out.pass.sibling.z[m] = saturate_z(s3.sibling_part_z[m]);
         s3_out.pass.sibling.c[m] = saturate_c(s3.sibling_part_c[m]);
       end
@@ -647,10 +674,10 @@ module sit_tse_expand
       s2.start, s2_child_bits
   ));
   a_child_level_defined :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> s2.level <= 4'(LEVELS));
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> s2.level <= LEVEL_W'(LEVELS));
   a_sibling_from_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   s2_valid && s2.from_buffer |-> s2.level < 4'(LEVELS));
+                   s2_valid && s2.from_buffer |-> s2.level < LEVEL_W'(LEVELS));
 `endif
 
 endmodule

@@ -18,30 +18,38 @@ module sit_tse_thresh
     input sit_tse_event_t event_i,
 
     // Context state read by the rounds
-    input sit_path_labels_t [CONTEXTS-1:0]                        exists_i,
+    input logic             [CONTEXTS-1:0]                        wide_i,
+    input logic             [CONTEXTS-1:0][LLR_COUNT-1:0]         exists_i,
     input logic             [CONTEXTS-1:0][ PED_W-1:0]            radius_i,
     input sit_path_labels_t [CONTEXTS-1:0]                        ml_labels_i,
     input logic             [CONTEXTS-1:0][LEVELS-1:0][PED_W-1:0] keys_i,
 
     // Round result, at the edge that ends the compare cycle
-    output logic                                                         prune_valid_o,
-    output logic [         1:0]                                          prune_ctx_o,
-    output logic [  LEVELS-1:0]                                          prune_o,
-    output logic [CONTEXTS-1:0][ PED_W-1:0]                              bound_o,
-    output logic [CONTEXTS-1:0][LEVELS-1:0][MAX_PAM_BITS-1:0][PED_W-1:0] cbar_o
+    output logic                                                 prune_valid_o,
+    output logic [         1:0]                                  prune_ctx_o,
+    output logic [  LEVELS-1:0]                                  prune_o,
+    output logic [CONTEXTS-1:0][    PED_W-1:0]                   bound_o,
+    output logic [CONTEXTS-1:0][LLR_COUNT-1:0][PED_W-1:0]        cbar_o
 );
 
   // ==========================================================================
   // Types and helpers
   // ==========================================================================
 
-  // Radius, the level maxima over every bit, the level maxima over the bits
-  // in which the parent path differs from the ML labels
-  localparam int unsigned ROUND_VALUES = 2 * LEVELS + 1;
-  localparam int unsigned ALL_BASE = 1;
-  localparam int unsigned DIFF_BASE = LEVELS + 1;
+  // The 48 tree bits form sixteen groups of three. A level is one group in
+  // the wide mapping and two in the narrow one.
+  localparam int unsigned TREE_BITS = LLR_COUNT;
+  localparam int unsigned GROUP_BITS = LEVEL_BITS_WIDE;
+  localparam int unsigned GROUPS = TREE_BITS / GROUP_BITS;
 
-  typedef logic [LEVELS-1:0][MAX_PAM_BITS-1:0][PED_W-1:0] metrics_t;
+  // Radius, the group maxima over every bit, the group maxima over the bits
+  // in which the parent path differs from the ML labels
+  localparam int unsigned ROUND_VALUES = 2 * GROUPS + 1;
+  localparam int unsigned ALL_BASE = 1;
+  localparam int unsigned DIFF_BASE = GROUPS + 1;
+
+  typedef logic [TREE_BITS-1:0][PED_W-1:0] metrics_t;
+  typedef logic [GROUPS-1:0][PED_W-1:0] group_metric_t;
   typedef logic [LEVELS-1:0][PED_W-1:0] level_metric_t;
 
   function automatic logic [PED_W-1:0] minimum(input logic [PED_W-1:0] a,
@@ -49,25 +57,36 @@ module sit_tse_thresh
     return (b < a) ? b : a;
   endfunction
 
-  // Largest member of a set of six. Every pair is compared at once and the
-  // first of the largest members selects its value, so only one compare lies
-  // on the path. An empty set gives zero.
-  function automatic logic [PED_W-1:0] set_max6(input logic [MAX_PAM_BITS-1:0][PED_W-1:0] values,
-                                                input logic [MAX_PAM_BITS-1:0] member);
-    logic [MAX_PAM_BITS-1:0][MAX_PAM_BITS-1:0] at_least;
+  // Tree bits of a set of path labels in either mapping
+  function automatic logic [TREE_BITS-1:0] tree_bits(input sit_path_labels_t labels,
+                                                      input logic wide);
+    logic [TREE_BITS-1:0] result;
+    for (int i = 0; i < TREE_BITS; i++) begin
+      if (wide) result[i] = labels[i/LEVEL_BITS_WIDE][i%LEVEL_BITS_WIDE];
+      else result[i] = labels[i/LEVEL_BITS][i%LEVEL_BITS];
+    end
+    return result;
+  endfunction
+
+  // Largest member of a group. Every pair is compared at once and the first
+  // of the largest members selects its value, so only one compare lies on
+  // the path. An empty set gives zero.
+  function automatic logic [PED_W-1:0] set_max_group(
+      input logic [GROUP_BITS-1:0][PED_W-1:0] values, input logic [GROUP_BITS-1:0] member);
+    logic [GROUP_BITS-1:0][GROUP_BITS-1:0] at_least;
     logic [PED_W-1:0] result;
-    for (int i = 0; i < MAX_PAM_BITS; i++) begin
-      for (int j = i + 1; j < MAX_PAM_BITS; j++) begin
+    for (int i = 0; i < GROUP_BITS; i++) begin
+      for (int j = i + 1; j < GROUP_BITS; j++) begin
         at_least[i][j] = values[i] >= values[j];
         at_least[j][i] = !at_least[i][j];
       end
       at_least[i][i] = 1'b1;
     end
     result = '0;
-    for (int i = 0; i < MAX_PAM_BITS; i++) begin
+    for (int i = 0; i < GROUP_BITS; i++) begin
       logic wins;
       wins = member[i];
-      for (int j = 0; j < MAX_PAM_BITS; j++) begin
+      for (int j = 0; j < GROUP_BITS; j++) begin
         if (j != i) wins = wins && (!member[j] || at_least[i][j]);
       end
       if (wins) result = values[i];
@@ -93,24 +112,16 @@ module sit_tse_thresh
     return result;
   endfunction
 
-  // Members of the threshold of level l: the radius, every level maximum up
-  // to l and every differing maximum above l
-  function automatic logic [ROUND_VALUES-1:0] threshold_set(input int level);
+  // Members of the threshold up to group g: the radius, every group maximum
+  // up to g and every differing maximum above g
+  function automatic logic [ROUND_VALUES-1:0] threshold_set(input int group);
     logic [ROUND_VALUES-1:0] member;
     member = '0;
     member[0] = 1'b1;
-    for (int m = 0; m < LEVELS; m++) begin
-      if (m <= level) member[ALL_BASE+m] = 1'b1;
-      else member[DIFF_BASE+m] = 1'b1;
+    for (int h = 0; h < GROUPS; h++) begin
+      if (h <= group) member[ALL_BASE+h] = 1'b1;
+      else member[DIFF_BASE+h] = 1'b1;
     end
-    return member;
-  endfunction
-
-  function automatic logic [ROUND_VALUES-1:0] bound_set();
-    logic [ROUND_VALUES-1:0] member;
-    member = '0;
-    member[0] = 1'b1;
-    for (int m = 0; m < LEVELS; m++) member[ALL_BASE+m] = 1'b1;
     return member;
   endfunction
 
@@ -132,7 +143,9 @@ module sit_tse_thresh
   sit_tse_event_t   update_q;
   metrics_t         update_old;
   metrics_t         update_new;
-  sit_path_labels_t update_exists;
+  logic             update_wide;
+  logic [TREE_BITS-1:0] update_exists;
+  logic [TREE_BITS-1:0] update_differ;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) update_valid_q <= 1'b0;
@@ -148,40 +161,44 @@ module sit_tse_thresh
   // bits in which it differs from the ML labels.
   always_comb begin
     update_old    = cbar_q[update_q.ctx];
+    update_wide   = wide_i[update_q.ctx];
     update_exists = exists_i[update_q.ctx];
+    update_differ = tree_bits(update_q.differ, update_wide) & update_exists;
     update_new    = update_old;
-    for (int m = 0; m < LEVELS; m++) begin
-      for (int j = 0; j < MAX_PAM_BITS; j++) begin
-        logic [PED_W-1:0] held;
-        logic [PED_W-1:0] offered;
-        if (update_q.accepted) begin
-          held    = update_q.differ[m][j] ? update_q.radius : update_old[m][j];
-          offered = update_q.clamp[m>>1];
-        end else begin
-          held    = update_old[m][j];
-          offered = update_q.differ[m][j] ? update_q.leaf_ped : PED_MAX;
-        end
-        if (update_exists[m][j]) update_new[m][j] = minimum(held, offered);
+    for (int i = 0; i < TREE_BITS; i++) begin
+      logic [PED_W-1:0] held;
+      logic [PED_W-1:0] offered;
+      logic [PED_W-1:0] clamp;
+      clamp = update_wide ? update_q.clamp[i/(2*LEVEL_BITS_WIDE)] : update_q.clamp[i/(2*LEVEL_BITS)];
+      if (update_q.accepted) begin
+        held    = update_differ[i] ? update_q.radius : update_old[i];
+        offered = clamp;
+      end else begin
+        held    = update_old[i];
+        offered = update_differ[i] ? update_q.leaf_ped : PED_MAX;
       end
+      if (update_exists[i]) update_new[i] = minimum(held, offered);
     end
   end
 
   always_ff @(posedge clk) begin
     if (update_valid_q) cbar_q[update_q.ctx] <= update_new;
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (clear_i[c]) cbar_q[c] <= {(LEVELS * MAX_PAM_BITS) {PED_MAX}};
+      if (clear_i[c]) cbar_q[c] <= {TREE_BITS{PED_MAX}};
     end
   end
 
   // ==========================================================================
-  // Level maxima, two cycles after stage 4
+  // Group maxima, two cycles after stage 4
   // ==========================================================================
 
-  logic                   level_valid_q;
-  logic             [1:0] level_ctx_q;
-  sit_path_labels_t       level_parent_q;
-  level_metric_t          level_all;
-  level_metric_t          level_differ;
+  logic                       level_valid_q;
+  logic       [          1:0] level_ctx_q;
+  sit_path_labels_t           level_parent_q;
+  logic       [TREE_BITS-1:0] level_exists;
+  logic       [TREE_BITS-1:0] level_differ_bits;
+  group_metric_t              level_all;
+  group_metric_t              level_differ;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) level_valid_q <= 1'b0;
@@ -196,12 +213,15 @@ module sit_tse_thresh
   end
 
   always_comb begin
-    for (int m = 0; m < LEVELS; m++) begin
-      level_all[m] = set_max6(cbar_q[level_ctx_q][m], exists_i[level_ctx_q][m]);
-      level_differ[m] = set_max6(
-        cbar_q[level_ctx_q][m],
-        exists_i[level_ctx_q][m] & (level_parent_q[m] ^ ml_labels_i[level_ctx_q][m])
-      );
+    level_exists = exists_i[level_ctx_q];
+    level_differ_bits = level_exists & tree_bits(
+        level_parent_q ^ ml_labels_i[level_ctx_q], wide_i[level_ctx_q]
+    );
+    for (int g = 0; g < GROUPS; g++) begin
+      level_all[g] = set_max_group(cbar_q[level_ctx_q][g*GROUP_BITS+:GROUP_BITS],
+                                   level_exists[g*GROUP_BITS+:GROUP_BITS]);
+      level_differ[g] = set_max_group(cbar_q[level_ctx_q][g*GROUP_BITS+:GROUP_BITS],
+                                      level_differ_bits[g*GROUP_BITS+:GROUP_BITS]);
     end
   end
 
@@ -211,11 +231,11 @@ module sit_tse_thresh
 
   logic                                               round_valid_q;
   logic          [             1:0]                   round_ctx_q;
-  level_metric_t                                      round_all_q;
-  level_metric_t                                      round_differ_q;
+  group_metric_t                                      round_all_q;
+  group_metric_t                                      round_differ_q;
   logic          [ROUND_VALUES-1:0][       PED_W-1:0] round_values;
   logic          [ROUND_VALUES-1:0][ROUND_VALUES-1:0] round_at_least;
-  logic          [       PED_W-1:0]                   round_bound;
+  group_metric_t                                      round_group;
   level_metric_t                                      round_threshold;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -231,11 +251,13 @@ module sit_tse_thresh
     end
   end
 
+  // The bound is the threshold of the last group. A level of the narrow
+  // mapping ends at its second group.
   always_comb begin
     round_values[0] = radius_i[round_ctx_q];
-    for (int m = 0; m < LEVELS; m++) begin
-      round_values[ALL_BASE+m]  = round_all_q[m];
-      round_values[DIFF_BASE+m] = round_differ_q[m];
+    for (int g = 0; g < GROUPS; g++) begin
+      round_values[ALL_BASE+g]  = round_all_q[g];
+      round_values[DIFF_BASE+g] = round_differ_q[g];
     end
     for (int i = 0; i < ROUND_VALUES; i++) begin
       for (int j = i + 1; j < ROUND_VALUES; j++) begin
@@ -244,9 +266,12 @@ module sit_tse_thresh
       end
       round_at_least[i][i] = 1'b1;
     end
-    round_bound = set_max_round(round_values, round_at_least, bound_set());
+    for (int g = 0; g < GROUPS; g++) begin
+      round_group[g] = set_max_round(round_values, round_at_least, threshold_set(g));
+    end
     for (int level = 0; level < LEVELS; level++) begin
-      round_threshold[level] = set_max_round(round_values, round_at_least, threshold_set(level));
+      if (wide_i[round_ctx_q]) round_threshold[level] = round_group[level];
+      else round_threshold[level] = round_group[(2*level+1 < GROUPS) ? 2*level+1 : GROUPS-1];
     end
   end
 
@@ -267,7 +292,7 @@ module sit_tse_thresh
   always_ff @(posedge clk) begin
     if (round_valid_q) begin
       compare_ctx_q       <= round_ctx_q;
-      compare_bound_q     <= round_bound;
+      compare_bound_q     <= round_group[GROUPS-1];
       compare_threshold_q <= round_threshold;
     end
   end

@@ -19,8 +19,8 @@ leaf_prove: abc pdr
 cover: smtbmc yices
 
 [script]
-stack: read_slang -D FORMAL --top sit_fv_tse sit_pkg.sv sit_tse_expand.sv sit_tse_thresh.sv sit_tse.sv sit_fv_start.sv sit_fv_tse.sv
-leaf: read_slang -D FORMAL --top sit_fv_tse -G LEAF=1 sit_pkg.sv sit_tse_expand.sv sit_tse_thresh.sv sit_tse.sv sit_fv_start.sv sit_fv_tse.sv
+stack: read_slang -D FORMAL --top sit_fv_tse sit_pkg.sv sit_tse_expand.sv sit_tse_thresh.sv sit_tse_store.sv sit_tse_ctrl.sv sit_tse.sv sit_fv_start.sv sit_fv_tse.sv
+leaf: read_slang -D FORMAL --top sit_fv_tse -G LEAF=1 sit_pkg.sv sit_tse_expand.sv sit_tse_thresh.sv sit_tse_store.sv sit_tse_ctrl.sv sit_tse.sv sit_fv_start.sv sit_fv_tse.sv
 # The pass arithmetic and the threshold rounds are replaced by free values,
 # so every result below holds whatever metric, order, index, bound or round
 # pruning they compute.
@@ -42,6 +42,8 @@ opt_clean -purge
 ../../rtl/sit_pkg.sv
 ../../rtl/sit_tse_expand.sv
 ../../rtl/sit_tse_thresh.sv
+../../rtl/sit_tse_store.sv
+../../rtl/sit_tse_ctrl.sv
 ../../rtl/sit_tse.sv
 sit_fv_start.sv
 sit_fv_tse.sv

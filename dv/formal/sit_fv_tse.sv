@@ -34,6 +34,7 @@ module sit_fv_tse
   };
 
   localparam int unsigned STOP_WINDOW = 5;
+  localparam int unsigned INDEX_W = $clog2(LEVELS);
   localparam bit STACK = !LEAF;
 
   logic              rst_n;
@@ -99,7 +100,8 @@ module sit_fv_tse
     if (rst_n && load_valid) begin
       assume (32'(load_ctx) < CONTEXTS);
       assume (ctx_free[load_ctx[$clog2(CONTEXTS)-1:0]]);
-      assume (load_any.n_levels inside {4'd2, 4'd4, 4'd6, 4'd8});
+      assume ((load_any.n_levels != '0) && !load_any.n_levels[0] &&
+              (load_any.n_levels <= LEVEL_W'(LEVELS)));
     end
   end
 
@@ -109,15 +111,15 @@ module sit_fv_tse
 
   // Buffer entries lie below n_levels, the forwarded node at or below the root
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_stack
-    logic [3:0] levels;
-    logic [LEVELS-1:0] above;
+    logic [LEVEL_W-1:0] levels;
+    logic [ LEVELS-1:0] above;
 
     assign levels = u_tse.levels_q[c];
-    assign above  = ~LEVELS'((9'd1 << levels) - 9'd1);
+    assign above  = ~LEVELS'((17'd1 << levels) - 17'd1);
 
     always_ff @(posedge clk) begin
       if (STACK && rst_n && u_tse.busy_q[c]) begin
-        a_levels_legal : assert (levels inside {4'd2, 4'd4, 4'd6, 4'd8});
+        a_levels_legal : assert ((levels != '0) && !levels[0] && (levels <= LEVEL_W'(LEVELS)));
         a_buffer_below : assert ((u_tse.buffer_valid_q[c] & above) == '0);
         if (u_tse.forward_valid_q[c]) a_forward_level : assert (u_tse.forward_q[c].level <= levels);
       end
@@ -154,8 +156,8 @@ module sit_fv_tse
     always_comb begin
       written = '0;
       if (u_tse.exp_valid && (u_tse.exp_ctx == 2'(c))) begin
-        if (u_tse.exp_from_buffer) written[u_tse.exp_level[2:0]] = 1'b1;
-        if (u_tse.exp_level != '0) written[3'(u_tse.exp_level-4'd1)] = 1'b1;
+        if (u_tse.exp_from_buffer) written[INDEX_W'(u_tse.exp_level)] = 1'b1;
+        if (u_tse.exp_level != '0) written[INDEX_W'(u_tse.exp_level-LEVEL_W'(1))] = 1'b1;
       end
     end
 
@@ -245,7 +247,7 @@ module sit_fv_tse
   // before, so the L-th pass expands a node of level 1 and records the leaf. The bound of a soft
   // search is a cut point here, and is held at PED_MAX until the first leaf
   // as the threshold unit keeps it.
-  localparam int unsigned AGE_W = 6;
+  localparam int unsigned AGE_W = 7;
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_leaf
     logic [AGE_W-1:0] age_q;
@@ -255,7 +257,7 @@ module sit_fv_tse
     logic             fresh;
     logic             slot;
     logic             passed_q;
-    logic [      3:0] prev_level_q;
+    logic [LEVEL_W-1:0] prev_level_q;
 
     assign pulse    = stop[c].deadline && !ctx_free[c];
     assign leaf_age = AGE_W'(4 * u_tse.levels_q[c]);
@@ -296,7 +298,7 @@ module sit_fv_tse
           a_leaf_issue : assert (u_tse.issue);
           a_leaf_level :
           assert (!u_tse.from_buffer && (u_tse.select_level
-                                         == (passed_q ? prev_level_q - 4'd1 : u_tse.levels_q[c])));
+                                         == (passed_q ? prev_level_q - LEVEL_W'(1) : u_tse.levels_q[c])));
         end
         if (res_valid && (res.head.tag.sym_idx == SYM_W'(c)) && res.head.no_leaf) begin
           a_leaf_result : assert (u_tse.deadline_q[c]);
@@ -309,7 +311,7 @@ module sit_fv_tse
     if (STACK && rst_n) begin
       c_leaf_last :
       cover (g_leaf[0].age_q == g_leaf[0].leaf_age + AGE_W'(4) && first_leaf[0]
-                           && u_tse.levels_q[0] == 4'd4);
+                           && u_tse.levels_q[0] == LEVEL_W'(4));
       c_no_leaf_early : cover (res_valid && res.head.no_leaf && g_leaf[1].early_q);
     end
   end
@@ -321,7 +323,9 @@ module sit_fv_tse
   always_ff @(posedge clk) begin
     if (STACK && rst_n) begin
       c_top_entry :
-      cover (u_tse.busy_q[0] && u_tse.levels_q[0] == 4'd8 && u_tse.buffer_valid_q[0][7]);
+      cover (u_tse.busy_q[0] && u_tse.levels_q[0] == LEVEL_W'(8) && u_tse.buffer_valid_q[0][7]);
+      c_top_entry_wide :
+      cover (u_tse.busy_q[0] && u_tse.levels_q[0] == LEVEL_W'(16) && u_tse.buffer_valid_q[0][15]);
       c_leaf_pass : cover (u_tse.exp_valid && (u_tse.exp_level == 4'd0));
       c_stop_result :
       cover (g_stop[0].age_q[STOP_WINDOW-1] && g_stop[0].alone_q && res_valid &&

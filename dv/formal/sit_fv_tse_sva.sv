@@ -18,19 +18,19 @@ module sit_fv_tse_sva
     input logic      [         1:0]             pass_ctx_o,
     input logic                                 res_valid_o,
     input sit_tag_t                             res_tag,
-    input logic      [         3:0][       3:0] levels_q,
+    input logic      [         3:0][LEVEL_W-1:0] levels_q,
     input logic      [         3:0][LEVELS-1:0] buffer_valid_q,
-    input logic      [         3:0][       3:0] forward_level,
+    input logic      [         3:0][LEVEL_W-1:0] forward_level,
     input logic      [         3:0]             busy_q,
     input logic      [         3:0]             ended_q,
     input logic      [         3:0]             forward_valid_q,
-    input logic      [         3:0]             select_level,
+    input logic      [   LEVEL_W-1:0]             select_level,
     input logic                                 from_buffer,
     input logic                                 lock_q,
     input logic      [         1:0]             choice,
     input logic                                 exp_valid,
     input logic      [         1:0]             exp_ctx,
-    input logic      [         3:0]             exp_level,
+    input logic      [   LEVEL_W-1:0]             exp_level,
     input logic      [         3:0]             leaf_q,
     input logic      [         3:0]             soft_q,
     input logic      [         3:0][ PED_W-1:0] bound_q,
@@ -40,7 +40,7 @@ module sit_fv_tse_sva
 );
 
   localparam int unsigned STOP_WINDOW = 5;
-  localparam int unsigned AGE_W = 6;
+  localparam int unsigned AGE_W = 7;
 
   a_tse_select_level :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -65,7 +65,7 @@ module sit_fv_tse_sva
     logic     [ AGE_W-1:0] age_q;
     logic                  early_q;
 
-    assign above       = ~LEVELS'((9'd1 << levels_q[c]) - 9'd1);
+    assign above       = ~LEVELS'((17'd1 << levels_q[c]) - 17'd1);
     assign pulse       = stop_i[c].deadline && !ctx_free_o[c];
     assign reload      = load_valid_i && (load_ctx_i == 2'(c));
     assign others_busy = (~ctx_free_o & ~(CONTEXTS'(1) << c)) != '0;
@@ -99,7 +99,7 @@ module sit_fv_tse_sva
     // down the forwarded path
     logic       fresh;
     logic       passed_q;
-    logic [3:0] prev_level_q;
+    logic [LEVEL_W-1:0] prev_level_q;
 
     assign fresh = busy_q[c] && !leaf_q[c] && !deadline_q[c];
 
@@ -123,7 +123,7 @@ module sit_fv_tse_sva
     a_tse_leaf_level :
     assert property (@(posedge clk) disable iff (!rst_n)
                      fresh && (slot_ctx == 2'(c)) |-> !from_buffer &&
-                     (select_level == (passed_q ? prev_level_q - 4'd1 : levels_q[c])));
+                     (select_level == (passed_q ? prev_level_q - LEVEL_W'(1) : levels_q[c])));
     a_tse_leaf_deadline :
     assert property (@(posedge clk) disable iff (!rst_n)
                      res_valid_o && busy_q[c] && (res_tag == tag_q) && res_no_leaf |-> deadline_q[c]);
@@ -138,7 +138,8 @@ module sit_fv_tse_sva
                      res_valid_o && busy_q[c] && (res_tag == tag_q) && res_no_leaf |-> early_q);
     a_tse_levels_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     busy_q[c] |-> levels_q[c] inside {4'd2, 4'd4, 4'd6, 4'd8});
+                     busy_q[c] |-> (levels_q[c] != '0) && !levels_q[c][0] &&
+                     (levels_q[c] <= LEVEL_W'(LEVELS)));
     a_tse_buffer_below :
     assert property (@(posedge clk) disable iff (!rst_n)
                      busy_q[c] |-> (buffer_valid_q[c] & above) == '0);
