@@ -31,7 +31,6 @@ module sit_qrd
   localparam int unsigned ROWS = ANTENNAS;
   localparam int unsigned LAST_ROW = ROWS - 1;
   localparam int unsigned LANES = NARROW_STREAMS;
-  localparam int unsigned NARROW_PAIRS = 6;
 
   localparam int unsigned SLOT_IDX_W = $clog2(NUM_SLOTS);
   localparam int unsigned WIDE_IDX_W = $clog2(WIDE_SLOTS);
@@ -527,7 +526,6 @@ module sit_qrd
   logic [STREAMS-1:0][PERM_W-1:0] res_perm[NUM_RES];
   logic [STREAMS-1:0][R_W-1:0] res_r_diag[NUM_RES];
   logic [STREAMS-1:0][INV_R_W-1:0] res_inv_r[NUM_RES];
-  logic [OFF_DIAG-1:0][1:0][R_W-1:0] res_r_off[NUM_RES];
   logic narrow_complete;
   logic wide_complete;
 
@@ -573,9 +571,7 @@ module sit_qrd
       res_perm[res_write_ptr]       <= buf_perm[order_head.buf_idx];
     end
 
-    // Row k of R, formed from the state after the last row. Columns 0 to 3
-    // come with the first beat, columns 4 to 7 of an eight-column matrix with
-    // the second.
+    // Diagonal of row k, formed from the state after the last row
     for (int k = 0; k < STREAMS; k++) begin
       if (diag_valid[k] && (diag_tag[k].row == ROW_IDX_W'(LAST_ROW))) begin
         if (k < 32'(diag_tag[k].n_streams)) begin
@@ -586,45 +582,60 @@ module sit_qrd
           res_inv_r[diag_tag[k].res][k]  <= '0;
         end
       end
-      if (row_valid[k+1] && (row_tag[k+1].row == ROW_IDX_W'(LAST_ROW))) begin
-        if (row_phase[k+1] == 2'd0) begin
-          for (int j = k + 1; j < LANES; j++) begin
+    end
+  end
+
+  // Rows of R and Q^H, one store of each per row processor. Columns 0 to 3
+  // of R come with the first beat of the last row, columns 4 to 7 of an
+  // eight-column matrix with the second, and Q^H with the two identity
+  // beats.
+  logic [STREAMS-1:0][ STREAMS-1:0][1:0][ R_W-1:0] read_off;
+  logic [STREAMS-1:0][ANTENNAS-1:0][1:0][QH_W-1:0] read_qh;
+
+  for (genvar k = 0; k < STREAMS; k++) begin : g_result_row
+    logic [ANTENNAS-1:0][1:0][QH_W-1:0] qh_row[NUM_RES];
+    logic last_row;
+    logic qh_beat;
+    logic qh_high;
+
+    assign last_row = row_valid[k+1] && (row_tag[k+1].row == ROW_IDX_W'(LAST_ROW));
+
+    if (k < STREAMS - 1) begin : g_off
+      localparam int unsigned FIRST = k + 1;
+
+      logic [STREAMS-1:FIRST][1:0][R_W-1:0] off_row[NUM_RES];
+
+      always_ff @(posedge clk) begin
+        if (last_row && (row_phase[k+1] == 2'd0)) begin
+          for (int j = FIRST; j < LANES; j++) begin
             for (int part = 0; part < 2; part++) begin
               if (j < 32'(row_tag[k+1].n_streams)) begin
-                res_r_off[row_tag[k+1].res][pair_index(k, j)][part] <=
-                    round_r(row_state[k][j][part]);
+                off_row[row_tag[k+1].res][j][part] <= round_r(row_state[k][j][part]);
               end else begin
-                res_r_off[row_tag[k+1].res][pair_index(k, j)][part] <= '0;
+                off_row[row_tag[k+1].res][j][part] <= '0;
               end
             end
           end
         end
-        if (row_tag[k+1].wide && (row_phase[k+1] == 2'd1)) begin
-          for (int j = LANES; j < STREAMS; j++) begin
+        if (last_row && row_tag[k+1].wide && (row_phase[k+1] == 2'd1)) begin
+          for (int j = (FIRST > LANES) ? FIRST : LANES; j < STREAMS; j++) begin
             for (int part = 0; part < 2; part++) begin
-              if (j > k && j < 32'(row_tag[k+1].n_streams)) begin
-                res_r_off[row_tag[k+1].res][pair_index(k, j)][part] <=
-                    round_r(row_state[k][j-LANES][part]);
-              end else if (j > k) begin
-                res_r_off[row_tag[k+1].res][pair_index(k, j)][part] <= '0;
+              if (j < 32'(row_tag[k+1].n_streams)) begin
+                off_row[row_tag[k+1].res][j][part] <= round_r(row_state[k][j-LANES][part]);
+              end else begin
+                off_row[row_tag[k+1].res][j][part] <= '0;
               end
             end
           end
         end
       end
+
+      assign read_off[k] = {off_row[res_read_ptr], (FIRST * 2 * R_W)'(0)};
+    end else begin : g_no_off
+      assign read_off[k] = '0;
     end
-  end
 
-  // Q^H rows, one store per row processor, from the two identity beats
-  logic [STREAMS-1:0][ANTENNAS-1:0][1:0][QH_W-1:0] read_qh;
-
-  for (genvar k = 0; k < STREAMS; k++) begin : g_result_qh
-    logic [ANTENNAS-1:0][1:0][QH_W-1:0] qh_row[NUM_RES];
-    logic qh_beat;
-    logic qh_high;
-
-    assign qh_beat = row_valid[k+1] && (row_tag[k+1].row == ROW_IDX_W'(LAST_ROW))
-                     && (row_phase[k+1] > 2'(row_tag[k+1].wide));
+    assign qh_beat = last_row && (row_phase[k+1] > 2'(row_tag[k+1].wide));
     assign qh_high = (row_phase[k+1] == (row_tag[k+1].wide ? WIDE_LAST_PHASE : NARROW_LAST_PHASE));
 
     always_ff @(posedge clk) begin
@@ -668,9 +679,11 @@ module sit_qrd
           rsp_o.rrec.inv_r[k]  = res_inv_r[res_read_ptr][k];
         end
       end
-      for (int p = 0; p < OFF_DIAG; p++) begin
-        if ((p < NARROW_PAIRS) || res_wide[res_read_ptr]) begin
-          rsp_o.rrec.r_off[p] = res_r_off[res_read_ptr][p];
+      for (int j = 1; j < STREAMS; j++) begin
+        for (int k = 0; k < j; k++) begin
+          if ((j < LANES) || res_wide[res_read_ptr]) begin
+            rsp_o.rrec.r_off[pair_index(k, j)] = read_off[k][j];
+          end
         end
       end
     end
