@@ -33,6 +33,8 @@ constexpr int kLatency = 0x05C;
 constexpr int kCadence = 0x060;
 constexpr int kCap = 0x064;
 constexpr int kPool = 0x068;
+constexpr int kModHi = 0x0E0;
+constexpr int kSigma2Hi = 0x0E4;
 constexpr int kLabelI = 0x080;
 constexpr int kLabelQ = 0x100;
 constexpr int kCommit = 0x024;
@@ -158,12 +160,17 @@ Outcome run(const Scenario& sc) {
   uint32_t mod = 0;
   for (int k = 0; k < 4; ++k) mod |= static_cast<uint32_t>(sc.modulation) << (4 * k);
   apb(kMod, mod);
+  bool wide = sc.streams > 4;
+  int columns = wide ? 8 : 4;
+  int per_stream = wide ? 6 : 12;
+  if (wide) apb(kModHi, mod);
   int bits = pam_bits(sc.modulation);
   double energy = sc.modulation == 0 ? 1.0 : 2.0 * ((1 << (2 * bits)) - 1) / 3.0;
   double sigma2 = sc.streams / std::pow(10.0, sc.snr_db / 10.0);
   uint32_t sigma2_code = static_cast<uint32_t>(std::lround(sigma2 * 65536.0));
   if (sigma2_code == 0) sigma2_code = 1;
   for (int k = 0; k < 4; ++k) apb(kSigma2 + 4 * k, sigma2_code);
+  for (int k = 0; k < 4 && wide; ++k) apb(kSigma2Hi + 4 * k, sigma2_code);
   apb(kLlr, 256u | (static_cast<uint32_t>(sc.llr_clip) << 16));
   apb(kLatency, static_cast<uint32_t>(sc.latency));
   apb(kCadence, static_cast<uint32_t>(sc.cadence) | (static_cast<uint32_t>(sc.n_vec) << 16));
@@ -190,7 +197,8 @@ Outcome run(const Scenario& sc) {
   tick(2);
   expect((status & 1) == 1, "descriptor pending after commit");
 
-  // Channel upload, one matrix every 30 cycles
+  // Channel upload, one four-column matrix every 30 cycles and one
+  // eight-column matrix every 34
   std::vector<std::vector<std::complex<double>>> channel(sc.n_vec);
   auto q312 = [](double v) {
     long code = std::lround(v * 4096.0);
@@ -199,8 +207,8 @@ Outcome run(const Scenario& sc) {
     return static_cast<uint32_t>(code) & 0xFFFFu;
   };
   for (int s = 0; s < sc.n_vec; ++s) {
-    channel[s].assign(32, 0.0);
-    for (int j = 0; j < 4; ++j) {
+    channel[s].assign(64, 0.0);
+    for (int j = 0; j < columns; ++j) {
       svBitVecVal beat[8] = {};
       for (int i = 0; i < sc.antennas; ++i) {
         std::complex<double> h(normal(rng) / std::sqrt(2.0), normal(rng) / std::sqrt(2.0));
@@ -212,7 +220,7 @@ Outcome run(const Scenario& sc) {
               static_cast<int16_t>(re) / 4096.0, static_cast<int16_t>(im) / 4096.0);
         }
       }
-      int tuser = 1 | (j << 4) | (s << 6);
+      int tuser = 1 | ((j & 3) << 4) | (s << 6) | ((j >> 2) << 16);
       if (j == 0 && s == 0) tuser |= 1 << 2;
       if (j == 0 && s == sc.n_vec - 1) tuser |= 1 << 3;
       sit_model_in_beat(cycle, beat, tuser);
@@ -232,7 +240,7 @@ Outcome run(const Scenario& sc) {
     expect(waited <= 5000, "symbol admitted");
     t0[sym] = cycle;
     for (int n = 0; n < sc.n_vec; ++n) {
-      std::complex<double> x[4];
+      std::complex<double> x[8];
       int size = 1 << bits;
       for (int k = 0; k < sc.streams; ++k) {
         int ii = static_cast<int>(rng() % size);
@@ -242,7 +250,7 @@ Outcome run(const Scenario& sc) {
         x[k] = std::complex<double>(si, sq) / std::sqrt(energy);
         int gi = ii ^ (ii >> 1);
         int gq = qi ^ (qi >> 1);
-        int base = 48 * (sym * sc.n_vec + n) + 12 * k;
+        int base = 48 * (sym * sc.n_vec + n) + per_stream * k;
         for (int b = 0; b < bits; ++b) sent_bits[base + b] = (gi >> b) & 1;
         if (sc.modulation != 0) {
           for (int b = 0; b < bits; ++b) sent_bits[base + bits + b] = (gq >> b) & 1;
@@ -1201,6 +1209,48 @@ const std::vector<Case> kCases = {
      },
      {{Check::kPoolKept, "the default pool is not exhausted"},
       {Check::kNoEarly, "default pool searches run to the end"}}},
+    {"8x8 QPSK ZF 40 dB",
+     [](Scenario& sc) {
+       sc.streams = 8;
+       sc.antennas = 8;
+       sc.modulation = 1;
+       sc.mmse = 0;
+       sc.seed = 21;
+     },
+     {{Check::kAllBeats, "eight streams: every beat shown"},
+      {Check::kTiming, "eight streams: beats at T0 + D + nC"},
+      {Check::kSigns, "eight streams: hard LLR signs equal the sent bits"},
+      {Check::kMatchesMl, "eight streams: search equals exhaustive ML"},
+      {Check::kAllChecked, "eight streams: every vector checked"}}},
+    {"6x8 64-QAM MMSE 22 dB soft",
+     [](Scenario& sc) {
+       sc.streams = 6;
+       sc.antennas = 8;
+       sc.modulation = 3;
+       sc.soft = 1;
+       sc.snr_db = 22.0;
+       sc.llr_clip = 8;
+       sc.latency = 8000;
+       sc.cadence = 64;
+       sc.seed = 22;
+     },
+     {{Check::kAllBeats, "six streams: every beat shown"},
+      {Check::kTiming, "six streams: beats at T0 + D + nC"},
+      {Check::kSoftValues, "six streams: soft magnitudes"}}},
+    {"8x8 BPSK MMSE 8 dB soft",
+     [](Scenario& sc) {
+       sc.streams = 8;
+       sc.antennas = 8;
+       sc.modulation = 0;
+       sc.soft = 1;
+       sc.snr_db = 8.0;
+       sc.latency = 4000;
+       sc.cadence = 64;
+       sc.seed = 23;
+     },
+     {{Check::kTiming, "eight BPSK streams: beats at T0 + D + nC"},
+      {Check::kMatchesMl, "eight BPSK streams: soft search equals exhaustive ML"},
+      {Check::kAllChecked, "eight BPSK streams: every vector checked"}}},
 };
 
 }  // namespace
