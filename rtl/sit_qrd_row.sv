@@ -60,7 +60,10 @@ module sit_qrd_row
   localparam int unsigned X_DELAY = 11;
   localparam int unsigned SLOT_IDX_W = $clog2(NUM_SLOTS);
 
-  // Beat and lane of this row's diagonal entry
+  // Beat and lane of this row's diagonal entry. Rows 4 to 7 take it from
+  // the second beat, so their first beat meets the coefficients of the row
+  // before. That beat holds only columns left of the diagonal, which the
+  // lane cells force to zero.
   localparam logic [1:0] DIAG_PHASE = 2'(ROW / LANES);
   localparam int unsigned DIAG_LANE = ROW % LANES;
 
@@ -573,7 +576,7 @@ module sit_qrd_row
       l3_phase <= l2_phase;
       l3_tag   <= l2_tag;
       for (int l = 0; l < LANES; l++) begin
-        if (4 * 32'(l2_phase) + 32'(l) <= ROW) begin
+        if (LANES * 32'(l2_phase) + 32'(l) <= ROW) begin
           l3_state[l][0]                <= '0;
           l3_state[l][1]                <= '0;
           l3_x[l][0]                    <= '0;
