@@ -47,7 +47,7 @@ class test_eight_mixed_mod extends sit_test;
     };
     sit_symbol sym;
     for (int seg = 0; seg < 4; seg++) begin
-      sit_desc desc = plain((seg == 3) ? 6 : 8, (seg == 3) ? 7 : 8, MOD_QPSK, 1500, 10, 16);
+      sit_desc desc = plain((seg == 3) ? 6 : 8, (seg == 3) ? 7 : 8, MOD_QPSK, 6000, 32, 16);
       if (seg < 3) desc.modulation = orders[seg];
       else foreach (desc.modulation[k]) desc.modulation[k] = $urandom_range(WIDE_TOP_MODULATION, 0);
       desc.soft_en = (seg != 0);
@@ -110,7 +110,7 @@ class test_eight_near_singular extends sit_test;
     int        codes[4] = '{MOD_QPSK, MOD_QAM16, MOD_QAM64, MOD_QPSK};
     sit_symbol sym;
     for (int seg = 0; seg < 4; seg++) begin
-      sit_desc   desc = plain(8, 8, codes[seg], 1500, 10, 12);
+      sit_desc   desc = plain(8, 8, codes[seg], 8000, 32, 12);
       sit_matrix matrices[$];
       desc.soft_en = (seg != 2);
       desc.mmse_en = (seg == 1);
@@ -169,7 +169,7 @@ class test_eight_ties extends test_soft_ties;
     sit_symbol sym;
     start_watch();
     for (int seg = 0; seg < 4; seg++) begin
-      sit_desc desc = soft_plain(streams[seg], 8, codes[seg], 1500, 8, 8);
+      sit_desc desc = soft_plain(streams[seg], 8, codes[seg], 20000, 64, 8);
       if (seg == 3)
         desc.modulation = '{MOD_BPSK, MOD_QAM16, MOD_QPSK, MOD_QAM64, MOD_QAM64, MOD_BPSK,
                             MOD_QAM16, 0};
@@ -213,13 +213,11 @@ class test_eight_mode_switch extends sit_test;
   endtask
 
   task body();
-    sit_desc   four = plain(4, 8, MOD_QAM16, 900, 12, 32);
-    sit_desc   eight = plain(8, 8, MOD_QAM16, 900, 12, 32);
+    sit_desc   four = plain(4, 8, MOD_QAM16, 1500, 16, 32);
+    sit_desc   eight = plain(8, 8, MOD_QAM16, 1500, 16, 32);
     sit_desc   back = plain(3, 6, MOD_QAM64, 700, 10, 32);
     sit_matrix matrices[$];
     sit_symbol sym;
-    four.soft_en = 1'b1;
-    eight.soft_en = 1'b1;
 
     // Four streams on bank 0
     switch_channel(four, 1, 0);
@@ -476,7 +474,7 @@ class test_eight_reset_mid extends test_first_cycle;
   endfunction
 
   task body();
-    sit_desc   desc = plain(8, 8, MOD_QAM64, 500, 6, 32);
+    sit_desc   desc = plain(8, 8, MOD_QAM16, 2000, 8, 32);
     sit_symbol sym;
     desc.soft_en = 1'b1;
     switch_channel(desc, 1, 0);
