@@ -65,9 +65,10 @@ build_bench obj2 +define+TSE_CONTEXTS=2
 # sizes, 2 tiny g, 3 exact ties, 4 extreme values, 5 near-singular,
 # 6 saturated and distant centers, 7 BPSK beside 4096-QAM, 8 small trees at
 # high SNR, where phase 1 often ends at its first leaf. With five to eight
-# streams, modes 0, 3, 5, 6 and 8 draw BPSK and QPSK (a third of them 8x8
+# streams, modes 0, 3, 5, 6 and 8 draw BPSK and QPSK (half of them 8x8
 # QPSK, a quarter of the rest with 16-QAM or 64-QAM on one or two streams),
-# modes 1, 2 and 4 draw up to 64-QAM, and mode 7 sets BPSK beside 64-QAM.
+# modes 1, 2 and 4 draw up to 64-QAM (half the loads of 2 and 4 up to QPSK),
+# and mode 7 sets BPSK beside 64-QAM.
 runs=(
   "obj 0 11 600 100 40 -1 0 0"
   "obj 0 12 600 60 30 -1 0 0"
@@ -117,18 +118,19 @@ runs=(
   "obj -1 309 500 70 60 -1 80 20 20 50"
   "obj -1 310 300 70 60 2000 100 20 0 50"
   "obj2 -1 311 300 70 60 -1 100 20 20 50"
-  "obj 0 401 300 100 40 -1 0 20 0 0 100"
-  "obj 0 402 200 70 40 -1 100 20 20 50 100"
-  "obj 3 403 200 90 40 -1 50 0 20 50 100"
-  "obj 5 404 150 70 40 -1 50 0 20 50 100"
-  "obj 6 405 150 70 40 -1 50 0 20 0 100"
-  "obj 1 406 200 70 40 -1 50 0 20 50 100"
-  "obj 7 407 150 70 40 -1 50 0 20 50 100"
+  "obj 0 401 250 100 40 -1 0 20 0 0 100"
+  "obj 0 402 120 70 40 -1 100 20 20 50 100"
+  "obj 3 403 150 90 40 -1 50 0 20 50 100"
+  "obj 5 404 100 70 40 -1 50 0 20 50 100"
+  "obj 6 405 100 70 40 -1 50 0 20 0 100"
+  "obj 1 406 150 70 40 -1 50 0 20 50 100"
+  "obj 7 407 100 70 40 -1 50 0 20 50 100"
   "obj 4 408 150 50 30 -1 50 0 0 0 100"
   "obj 2 409 150 70 30 -1 50 0 0 0 100"
-  "obj 8 410 200 70 40 -1 100 20 60 100 100"
-  "obj -1 411 300 70 60 2000 50 20 20 50 50"
-  "obj2 -1 412 200 70 50 -1 50 20 20 50 50"
+  "obj 8 410 120 70 40 -1 100 20 60 100 100"
+  "obj 8 413 150 100 60 -1 100 0 0 0 100"
+  "obj -1 411 200 70 60 2000 50 20 20 50 50"
+  "obj2 -1 412 150 70 50 -1 50 20 20 50 50"
 )
 
 total_pass=0

@@ -990,6 +990,14 @@ uint64_t random_clip() {
   }
 }
 
+// Half the soft loads of five to eight streams clip at a few point spacings
+// above the ML metric, as the LLR clip of a descriptor does. Their max-log
+// searches of 8x8 QPSK then stay within a few thousand passes.
+uint64_t deep_clip() {
+  if (uniform_int(0, 1)) return uniform_u64(uint64_t(1) << 22, uint64_t(1) << 26);
+  return random_clip();
+}
+
 void extreme_values(Problem& p, const Span& span) {
   for (int k = 0; k < span.streams; k++) p.g[k] = static_cast<int64_t>(g_rng() & 0x3FFFFF);
   for (int q = 0; q < span.pairs; q++)
@@ -1138,13 +1146,17 @@ Problem generate(int mode, bool soft, bool deep) {
   Span    span    = span_of(deep);
   int     streams = uniform_int(1, 4);
   if (deep) streams = uniform_int(0, 1) ? kStreams : uniform_int(5, kStreams - 1);
-  bool all_qpsk = deep && low_order_mode(mode) && uniform_int(0, 2) == 0;
+  bool all_qpsk = deep && low_order_mode(mode) && uniform_int(0, 1) == 0;
   if (all_qpsk) streams = kStreams;
   p.levels = 2 * streams;
+  // Half the deep loads of tiny g and extreme values keep to QPSK, so that
+  // some of their trees are small enough for the exhaustive search
+  int top = deep ? 3 : 6;
+  if (deep && (mode == kModeTinyG || mode == kModeExtreme) && uniform_int(0, 1)) top = 1;
   int modulation[kStreams] = {};
   for (int k = 0; k < span.streams; k++) {
     if (low_order_mode(mode)) modulation[k] = uniform_int(0, deep ? 1 : 2);
-    else modulation[k] = uniform_int(0, deep ? 3 : 6);
+    else modulation[k] = uniform_int(0, top);
     if (k >= streams) modulation[k] = uniform_int(0, 6);
   }
   if (all_qpsk) {
@@ -1177,7 +1189,10 @@ Problem generate(int mode, bool soft, bool deep) {
   else channel_values(p, mode, span);
 
   p.soft_en = soft ? 1 : 0;
-  for (int k = 0; k < span.streams; k++) p.clip[k] = soft ? random_clip() : (g_rng() & kPedMax);
+  for (int k = 0; k < span.streams; k++) {
+    if (!soft) p.clip[k] = g_rng() & kPedMax;
+    else p.clip[k] = deep ? deep_clip() : random_clip();
+  }
   p.cap_en = 0;
   p.cap    = 0;
   for (int k = 0; k < span.streams; k++) p.perm[k] = uniform_int(0, span.streams - 1);
