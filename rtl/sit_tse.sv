@@ -121,15 +121,14 @@ module sit_tse
   logic             [ SLOTS-1:0][  CTR_W-1:0]                      root_top_c_q;
 
   // Entries of every context, from the level stores
-  logic             [LEVELS-1:0][  SLOTS-1:0]                      stored_ordered;
-  logic             [LEVELS-1:0][  SLOTS-1:0][  PED_W-1:0]         stored_parent_ped;
   logic             [LEVELS-1:0][  SLOTS-1:0][  PED_W-1:0]         stored_key;
-  sit_path_t        [LEVELS-1:0][  SLOTS-1:0]                      stored_path;
-  sit_path_labels_t [LEVELS-1:0][  SLOTS-1:0]                      stored_labels;
 
   // Stage 1 reads of the level stores, zero unless chosen
   logic             [LEVELS-1:0][  PED_W-1:0]                      read_ped;
   logic             [LEVELS-1:0][  PED_W-1:0]                      read_parent_ped;
+  logic             [LEVELS-1:0]                                   read_ordered;
+  sit_path_t        [LEVELS-1:0]                                   read_path;
+  sit_path_labels_t [LEVELS-1:0]                                   read_labels;
   sit_order_t       [LEVELS-1:0]                                   read_order;
   sit_resid_t       [LEVELS-1:0]                                   read_own_z;
   sit_center_t      [LEVELS-1:0]                                   read_own_c;
@@ -188,6 +187,9 @@ module sit_tse
   sit_resid_t               select_parent_z;
   sit_center_t              select_parent_c;
   sit_order_t               select_order;
+  logic                     select_ordered;
+  sit_path_t                select_path;
+  sit_path_labels_t         select_labels;
 
   logic        [       1:0] node_ctx;
   logic        [       1:0] expand_ctx;
@@ -235,6 +237,9 @@ module sit_tse
     select_own_c      = '0;
     select_parent_z   = '0;
     select_parent_c   = '0;
+    select_ordered    = 1'b0;
+    select_path       = '0;
+    select_labels     = '0;
     for (int level = 0; level < LEVELS; level++) begin
       select_ped        |= read_ped[level];
       select_parent_ped |= read_parent_ped[level];
@@ -243,12 +248,17 @@ module sit_tse
       select_own_c      |= read_own_c[level];
       select_parent_z   |= read_parent_z[level];
       select_parent_c   |= read_parent_c[level];
+      select_ordered    |= read_ordered[level];
+      select_path       |= read_path[level];
+      select_labels     |= read_labels[level];
       if (root_choice[level][node_ctx]) select_own_c[level] = root_top_c_q[node_ctx];
     end
     if (forward_valid_q[node_ctx]) begin
       select_ped   = forward_q[node_ctx].ped;
       select_own_z = forward_q[node_ctx].own_z;
       select_own_c = forward_q[node_ctx].own_c;
+      select_path  = forward_q[node_ctx].path;
+      select_labels = forward_q[node_ctx].labels;
     end
   end
 
@@ -282,6 +292,9 @@ module sit_tse
       .sel_parent_z_i   (select_parent_z),
       .sel_parent_c_i   (select_parent_c),
       .sel_order_i      (select_order),
+      .sel_ordered_i    (select_ordered),
+      .sel_path_i       (select_path),
+      .sel_labels_i     (select_labels),
       .level_bits_i     (level_bits_q),
       .g_i              (g_q),
       .a_i              (a_q),
@@ -291,6 +304,10 @@ module sit_tse
       .exp_ctx_o        (exp_ctx),
       .exp_level_o      (exp_level),
       .exp_from_buffer_o(exp_from_buffer),
+      .exp_ordered_o    (node_ordered),
+      .exp_parent_ped_o (node_parent_ped),
+      .exp_path_o       (node_path),
+      .exp_labels_o     (node_labels),
       .exp_o            (exp)
   );
 
@@ -346,12 +363,6 @@ module sit_tse
     node_is_leaf = exp_level == '0;
     children_are_leaves = exp_level == LEVEL_W'(1);
     leaf_candidate = node_is_leaf || children_are_leaves;
-    node_ordered = stored_ordered[INDEX_W'(exp_level)][exp_ctx];
-    node_parent_ped = stored_parent_ped[INDEX_W'(exp_level)][exp_ctx];
-    node_path = exp_from_buffer ? stored_path[INDEX_W'(exp_level)][exp_ctx] :
-        forward_q[exp_ctx].path;
-    node_labels = exp_from_buffer ? stored_labels[INDEX_W'(exp_level)][exp_ctx] :
-        forward_q[exp_ctx].labels;
     best_path = with_index(node_path, INDEX_W'(child_level), exp.best.order.hi);
     best_labels = with_label(node_labels, INDEX_W'(child_level), exp.best.label);
     soft_search = soft_q[exp_ctx];
@@ -643,13 +654,6 @@ module sit_tse
       };
     end
 
-    // The root pass of the second phase starts from an empty path, as the
-    // first pass does
-    if (restart) begin
-      forward_q[slot_ctx].path   <= '0;
-      forward_q[slot_ctx].labels <= '0;
-    end
-
     for (int c = 0; c < SLOTS; c++) begin
       if (load_hit[c]) begin
         forward_q[c] <= '{
@@ -718,13 +722,12 @@ module sit_tse
         .second_labels_i  (second_labels),
         .parent_z_i       (exp.own_z),
         .parent_c_i       (exp.own_c),
-        .ordered_o        (stored_ordered[level]),
-        .parent_ped_o     (stored_parent_ped[level]),
         .key_o            (stored_key[level]),
-        .path_o           (stored_path[level]),
-        .labels_o         (stored_labels[level]),
         .read_ped_o       (read_ped[level]),
         .read_parent_ped_o(read_parent_ped[level]),
+        .read_ordered_o   (read_ordered[level]),
+        .read_path_o      (read_path[level]),
+        .read_labels_o    (read_labels[level]),
         .read_order_o     (read_order[level]),
         .read_own_z_o     (read_own_z[level]),
         .read_own_c_o     (read_own_c[level]),

@@ -211,11 +211,15 @@ module sit_tse_ctrl
     end
   end
 
-  // Forwarded node first, then the lowest valid entry, then the root
+  // Forwarded node first, then the lowest valid entry, then the root. Each
+  // one-hot comes from its own source and the binary level is encoded
+  // beside it, so that no decoder follows the priority.
   logic [CONTEXTS-1:0][ LEVELS-1:0] lowest_d;
   logic [CONTEXTS-1:0][INDEX_W-1:0] lowest_index_d;
   logic [CONTEXTS-1:0]              has_entry_d;
   logic [CONTEXTS-1:0]              has_node_d;
+  logic [CONTEXTS-1:0][   LEVELS:0] forward_onehot_d;
+  logic [CONTEXTS-1:0][   LEVELS:0] top_onehot_d;
   logic [CONTEXTS-1:0][LEVEL_W-1:0] node_level_d;
   logic [CONTEXTS-1:0][   LEVELS:0] node_onehot_d;
   logic [CONTEXTS-1:0][ LEVELS-1:0] entry_choice_d;
@@ -223,19 +227,28 @@ module sit_tse_ctrl
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      lowest_d[c]       = buffer_valid_d[c] & (~buffer_valid_d[c] + LEVELS'(1));
       lowest_index_d[c] = '0;
-      for (int level = LEVELS - 1; level >= 0; level--) begin
-        if (buffer_valid_d[c][level]) lowest_index_d[c] = INDEX_W'(level);
+      for (int level = 0; level < LEVELS; level++) begin
+        lowest_d[c][level] = buffer_valid_d[c][level] &&
+            ((buffer_valid_d[c] & LEVELS'((17'd1 << level) - 17'd1)) == '0);
+        if (lowest_d[c][level]) lowest_index_d[c] |= INDEX_W'(level);
       end
-      has_entry_d[c] = |buffer_valid_d[c];
-      has_node_d[c]  = forward_valid_d[c] || has_entry_d[c];
-      if (forward_valid_d[c]) node_level_d[c] = forward_level_d[c];
-      else if (has_entry_d[c]) node_level_d[c] = LEVEL_W'(lowest_index_d[c]);
-      else node_level_d[c] = levels_d[c];
-      node_onehot_d[c]  = (LEVELS + 1)'(1) << node_level_d[c];
+      has_entry_d[c]      = |buffer_valid_d[c];
+      has_node_d[c]       = forward_valid_d[c] || has_entry_d[c];
+      forward_onehot_d[c] = (LEVELS + 1)'(1) << forward_level_d[c];
+      top_onehot_d[c]     = (LEVELS + 1)'(1) << levels_d[c];
+      if (forward_valid_d[c]) begin
+        node_level_d[c]  = forward_level_d[c];
+        node_onehot_d[c] = forward_onehot_d[c];
+      end else if (has_entry_d[c]) begin
+        node_level_d[c]  = LEVEL_W'(lowest_index_d[c]);
+        node_onehot_d[c] = {1'b0, lowest_d[c]};
+      end else begin
+        node_level_d[c]  = levels_d[c];
+        node_onehot_d[c] = top_onehot_d[c];
+      end
       entry_choice_d[c] = forward_valid_d[c] ? '0 : lowest_d[c];
-      root_choice_d[c]  = has_node_d[c] ? '0 : LEVELS'(node_onehot_d[c] >> 1);
+      root_choice_d[c]  = has_node_d[c] ? '0 : LEVELS'(top_onehot_d[c] >> 1);
     end
   end
 

@@ -23,6 +23,9 @@ module sit_tse_expand
     input sit_resid_t              sel_parent_z_i,
     input sit_center_t             sel_parent_c_i,
     input sit_order_t              sel_order_i,
+    input logic                    sel_ordered_i,
+    input sit_path_t               sel_path_i,
+    input sit_path_labels_t        sel_labels_i,
 
     // Search problem of every context
     input logic        [CONTEXTS-1:0][ LEVELS-1:0][    2:0]           level_bits_i,
@@ -36,6 +39,10 @@ module sit_tse_expand
     output logic          [1:0] exp_ctx_o,
     output logic          [LEVEL_W-1:0] exp_level_o,
     output logic                exp_from_buffer_o,
+    output logic                exp_ordered_o,
+    output logic          [PED_W-1:0] exp_parent_ped_o,
+    output sit_path_t           exp_path_o,
+    output sit_path_labels_t    exp_labels_o,
     output sit_tse_pass_t       exp_o
 );
 
@@ -169,6 +176,9 @@ module sit_tse_expand
     logic                         from_buffer;
     logic [PED_W-1:0]             ped;
     logic [PED_W-1:0]             parent_ped;
+    logic                         ordered;
+    sit_path_t                    path;
+    sit_path_labels_t             labels;
     logic [PT_IDX_W-1:0]          start;
     logic [OFFSETS-1:0][PT_W-1:0] point;
     step_t                        sibling;
@@ -251,6 +261,9 @@ module sit_tse_expand
     s1.from_buffer = sel_from_buffer_i;
     s1.ped         = sel_ped_i;
     s1.parent_ped  = sel_parent_ped_i;
+    s1.ordered     = sel_ordered_i;
+    s1.path        = sel_path_i;
+    s1.labels      = sel_labels_i;
     s1.own_z       = sel_own_z_i;
     s1.own_c       = sel_own_c_i;
     s1.parent_z    = sel_parent_z_i;
@@ -342,6 +355,9 @@ module sit_tse_expand
     logic                                 from_buffer;
     logic [PED_W-1:0]                     ped;
     logic [PED_W-1:0]                     parent_ped;
+    logic                                 ordered;
+    sit_path_t                            path;
+    sit_path_labels_t                     labels;
     logic [PT_IDX_W-1:0]                  start;
     step_t                                sibling;
     logic [2:0]                           room_up;
@@ -380,6 +396,9 @@ module sit_tse_expand
     s2_out.from_buffer   = s2.from_buffer;
     s2_out.ped           = s2.ped;
     s2_out.parent_ped    = s2.parent_ped;
+    s2_out.ordered       = s2.ordered;
+    s2_out.path          = s2.path;
+    s2_out.labels        = s2.labels;
     s2_out.start         = s2.start;
     s2_out.sibling       = s2.sibling;
     s2_out.own_z         = s2.own_z;
@@ -475,6 +494,10 @@ module sit_tse_expand
     logic [1:0]    ctx;
     logic [LEVEL_W-1:0] level;
     logic          from_buffer;
+    logic          ordered;
+    logic [PED_W-1:0] parent_ped;
+    sit_path_t     path;
+    sit_path_labels_t labels;
     sit_tse_pass_t pass;
   } stage4_t;
 
@@ -585,6 +608,10 @@ module sit_tse_expand
     s3_out.ctx = s3.ctx;
     s3_out.level = s3.level;
     s3_out.from_buffer = s3.from_buffer;
+    s3_out.ordered = s3.ordered;
+    s3_out.parent_ped = s3.parent_ped;
+    s3_out.path = s3.path;
+    s3_out.labels = s3.labels;
     s3_out.pass.ped = s3.ped;
     s3_out.pass.own_z = s3.own_z;
     s3_out.pass.own_c = s3.own_c;
@@ -651,6 +678,10 @@ module sit_tse_expand
   assign exp_ctx_o         = s4.ctx;
   assign exp_level_o       = s4.level;
   assign exp_from_buffer_o = s4.from_buffer;
+  assign exp_ordered_o     = s4.ordered;
+  assign exp_parent_ped_o  = s4.parent_ped;
+  assign exp_path_o        = s4.path;
+  assign exp_labels_o      = s4.labels;
   assign exp_o             = s4.pass;
 
   // ==========================================================================

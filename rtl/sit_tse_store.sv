@@ -41,16 +41,15 @@ module sit_tse_store
     input sit_center_t            parent_c_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Entry of every context, for stage 4 and the threshold rounds
-    output logic             [CONTEXTS-1:0]             ordered_o,
-    output logic             [CONTEXTS-1:0][PED_W-1:0]  parent_ped_o,
-    output logic             [CONTEXTS-1:0][PED_W-1:0]  key_o,
-    output sit_path_t        [CONTEXTS-1:0]             path_o,
-    output sit_path_labels_t [CONTEXTS-1:0]             labels_o,
+    // Key of every context, for stage 4 and the threshold rounds
+    output logic [CONTEXTS-1:0][PED_W-1:0] key_o,
 
     // Stage 1 read of the slot context, zero unless chosen
-    output logic        [PED_W-1:0] read_ped_o,
-    output logic        [PED_W-1:0] read_parent_ped_o,
+    output logic             [PED_W-1:0] read_ped_o,
+    output logic             [PED_W-1:0] read_parent_ped_o,
+    output logic                         read_ordered_o,
+    output sit_path_t                    read_path_o,
+    output sit_path_labels_t             read_labels_o,
     output sit_order_t              read_order_o,
     output sit_resid_t              read_own_z_o,
     output sit_center_t             read_own_c_o,
@@ -94,17 +93,7 @@ module sit_tse_store
   end
 
   always_comb begin
-    for (int c = 0; c < CONTEXTS; c++) begin
-      ordered_o[c]    = ordered_q[c];
-      parent_ped_o[c] = parent_ped_q[c];
-      key_o[c]        = ordered_q[c] ? ped_q[c] : parent_ped_q[c];
-      path_o[c]       = '0;
-      labels_o[c]     = '0;
-      for (int level = LEVEL; level < LEVELS; level++) begin
-        path_o[c][level]   = path_q[c][level];
-        labels_o[c][level] = labels_q[c][level];
-      end
-    end
+    for (int c = 0; c < CONTEXTS; c++) key_o[c] = ordered_q[c] ? ped_q[c] : parent_ped_q[c];
   end
 
   // ==========================================================================
@@ -141,6 +130,15 @@ module sit_tse_store
     read_ped_o        = entry_read ? ped_q[store_phase_q] : '0;
     read_parent_ped_o = entry_read ? parent_ped_q[store_phase_q] : '0;
     read_order_o      = entry_read ? order_q[store_phase_q] : '0;
+    read_ordered_o    = entry_read && ordered_q[store_phase_q];
+    read_path_o       = '0;
+    read_labels_o     = '0;
+    if (entry_read) begin
+      for (int level = LEVEL; level < LEVELS; level++) begin
+        read_path_o[level]   = path_q[store_phase_q][level];
+        read_labels_o[level] = labels_q[store_phase_q][level];
+      end
+    end
   end
 
   if (LEVEL > 0) begin : g_lower

@@ -36,8 +36,7 @@ module sit_tse_thresh
   // Types and helpers
   // ==========================================================================
 
-  // The 48 tree bits form sixteen groups of three. A level is one group in
-  // the wide mapping and two in the narrow one.
+  // Tree bits in sixteen groups of three, two groups a level up to 8 levels
   localparam int unsigned TREE_BITS = LLR_COUNT;
   localparam int unsigned GROUP_BITS = LEVEL_BITS_WIDE;
   localparam int unsigned GROUPS = TREE_BITS / GROUP_BITS;
@@ -266,9 +265,16 @@ module sit_tse_thresh
       end
       round_at_least[i][i] = 1'b1;
     end
-    for (int g = 0; g < GROUPS; g++) begin
+  end
+
+  // One block per group keeps the unrolled selects of each block small
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    always_comb begin
       round_group[g] = set_max_round(round_values, round_at_least, threshold_set(g));
     end
+  end
+
+  always_comb begin
     for (int level = 0; level < LEVELS; level++) begin
       if (wide_i[round_ctx_q]) round_threshold[level] = round_group[level];
       else round_threshold[level] = round_group[(2*level+1 < GROUPS) ? 2*level+1 : GROUPS-1];
