@@ -134,7 +134,9 @@ endclass
 
 // Eight streams on the identity channel with some axes received exactly
 // between the two middle points, so that both labels of the top bit give
-// the same metric and the LLR of that bit must be +-1
+// the same metric and the LLR of that bit must be +-1. An axis is tied
+// with a probability of 1/8, because every tied axis doubles the leaves
+// of equal metric that the search must visit.
 class test_eight_ties extends test_soft_ties;
   function new(sit_env test_env);
     super.new(test_env);
@@ -152,8 +154,8 @@ class test_eight_ties extends test_soft_ties;
         int mod_k = desc.modulation[k];
         int p_i = bits_i(mod_k);
         int p_q = bits_q(mod_k);
-        bit tie_i = $urandom_range(2, 0) == 0;
-        bit tie_q = (p_q != 0) && ($urandom_range(2, 0) == 0);
+        bit tie_i = $urandom_range(7, 0) == 0;
+        bit tie_q = (p_q != 0) && ($urandom_range(7, 0) == 0);
         vector.tdata[32*k+:16]    = 16'(axis_sample(mod_k, p_i, tie_i));
         vector.tdata[32*k+16+:16] = 16'(axis_sample(mod_k, p_q, tie_q));
         if (tie_i) mask[per_stream*k+p_i-1] = 1'b1;
@@ -173,8 +175,9 @@ class test_eight_ties extends test_soft_ties;
       if (seg == 3)
         desc.modulation = '{MOD_BPSK, MOD_QAM16, MOD_QPSK, MOD_QAM64, MOD_QAM64, MOD_BPSK,
                             MOD_QAM16, 0};
+      // A small clip keeps the soft searches of eight streams short
       desc.llr_scale = 4096;
-      desc.llr_clip = 120;
+      desc.llr_clip = 8;
       if (sym != null) env.wait_started(sym);
       $display("segment %0d from symbol %0d: %s", seg, env.next_sym, desc.describe());
       switch_channel(desc, 0, env.next_sym);

@@ -243,7 +243,7 @@ class test_soft_ties extends test_soft;
   function int axis_sample(int modulation, int bits, bit tie);
     int size = 1 << bits;
     if (bits == 0 || tie) return 0;
-    return sat16(scale_k(modulation) * real'(2 * $urandom_range(size - 1, 0) - (size - 1)) * 4096.0);
+    return sat16(scale_k(modulation) * real'(2 * int'($urandom_range(size - 1, 0)) - (size - 1)) * 4096.0);
   endfunction
 
   function void shape_symbol(sit_symbol sym);
