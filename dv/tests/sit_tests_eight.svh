@@ -686,7 +686,7 @@ function automatic sit_test sit_make_eight_test(string name, sit_env env);
       return t;
     end
     "eight_ber_qam64": begin
-      test_eight_ber t = new(env, name, 2, 30.0);
+      test_eight_ber t = new(env, name, 1, 30.0);
       return t;
     end
     "regs_eight_map": begin
