@@ -292,6 +292,11 @@ module sit_sched_prepare
   logic  [  PAIRS-1:0][    1:0][A_W-1:0] s5_a;
   logic  [STREAMS-1:0][S_W-1:0]          s5_scale;
 
+  // One copy of the scale per pair, kept apart like the copies of K, so
+  // that the scale of stream 0 does not drive fourteen products
+  (* keep *)
+  logic  [  PAIRS-1:0][S_W-1:0]          s5_scale_pair;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s5_valid <= 1'b0;
@@ -310,6 +315,9 @@ module sit_sched_prepare
           s5_a[pair][part] <=
               A_W'(round_sat(WIDE_W'($signed(s4_a_prod[pair][part])), A_SHIFT, A_W));
         end
+      end
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        s5_scale_pair[pair] <= s4_scale[PAIR_ROW[pair]];
       end
       s5_scale <= s4_scale;
       s5_side  <= s4_side;
@@ -340,7 +348,7 @@ module sit_sched_prepare
       for (int pair = 0; pair < PAIRS; pair++) begin
         for (int part = 0; part < 2; part++) begin
           s6_an_prod[pair][part] <=
-              AN_PROD_W'($signed(s5_a[pair][part]) * $signed({1'b0, s5_scale[PAIR_ROW[pair]]}));
+              AN_PROD_W'($signed(s5_a[pair][part]) * $signed({1'b0, s5_scale_pair[pair]}));
         end
       end
       for (int level = 0; level < LEVELS; level++) begin

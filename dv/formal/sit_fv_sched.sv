@@ -542,8 +542,19 @@ module sit_fv_sched
   // Reachability of the proved cases
   // ==========================================================================
 
+  logic [1:0] wide_load_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wide_load_q <= '0;
+    end else begin
+      wide_load_q <= {wide_load_q[0], load_valid && (load.n_levels == LEVEL_W'(LEVELS))};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (ORDER && rst_n) begin
+      c_wide_back_to_back : cover (wide_load_q[1] && load_valid && (load.n_levels == LEVEL_W'(LEVELS)));
       c_a_erased : cover (ers_new && (leave_mark == MARK_A));
       c_b_loaded : cover (load_valid && (leave_mark == MARK_B) && a_out_q);
       c_queue_full : cover (!vec_ready && a_in_q && !a_out_q);
