@@ -273,6 +273,10 @@ module sit_tse
   logic          [1:0] exp_ctx;
   logic          [LEVEL_W-1:0] exp_level;
   logic                exp_from_buffer;
+  logic                node_ordered;
+  logic          [PED_W-1:0] node_parent_ped;
+  sit_path_t           node_path;
+  sit_path_labels_t    node_labels;
   sit_tse_pass_t       exp;
 
   sit_tse_expand #(
@@ -318,10 +322,6 @@ module sit_tse
   logic             [ LEVEL_W-1:0]                      child_level;
   logic                                                 node_is_leaf;
   logic                                                 children_are_leaves;
-  logic                                                 node_ordered;
-  logic             [ PED_W-1:0]                        node_parent_ped;
-  sit_path_t                                            node_path;
-  sit_path_labels_t                                     node_labels;
   sit_path_t                                            best_path;
   sit_path_labels_t                                     best_labels;
   logic                                                 soft_search;

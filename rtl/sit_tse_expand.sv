@@ -341,8 +341,18 @@ module sit_tse_expand
     else s2_valid <= sel_valid_i;
   end
 
+  // Each copy of the child scale feeds three of the nine increments, which
+  // keeps a scale bit's fan-out off the products. The keep attribute stops
+  // synthesis from merging the copies.
+  localparam int unsigned G_COPIES = 3;
+
+  (* keep *)logic [G_COPIES-1:0][G_W-1:0] s2_child_g;
+
   always_ff @(posedge clk) begin
-    if (sel_valid_i) s2 <= s1;
+    if (sel_valid_i) begin
+      s2         <= s1;
+      s2_child_g <= {G_COPIES{s1.child_g}};
+    end
   end
 
   // ==========================================================================
@@ -420,7 +430,7 @@ module sit_tse_expand
     // Increments of the children around the start, and of the sibling
     for (int offset = 0; offset < OFFSETS; offset++) begin
       s2_out.diff[offset] = DIFF_W'($signed(s2.child_z)) -
-          DIFF_W'($signed({1'b0, s2.child_g}) * $signed(s2.point[offset]));
+          DIFF_W'($signed({1'b0, s2_child_g[offset%G_COPIES]}) * $signed(s2.point[offset]));
     end
     s2_out.sibling_diff = DIFF_W'($signed(s2.node_z)) -
         DIFF_W'($signed({1'b0, s2.node_g}) * $signed(s2.sibling_point));
