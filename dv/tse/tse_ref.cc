@@ -41,7 +41,8 @@ constexpr uint64_t kSmallTree  = 4096;
 constexpr uint64_t kWideTree   = 8192;
 constexpr uint64_t kTinyTree   = 1024;
 constexpr uint64_t kEightTree  = 65536;
-constexpr int64_t  kDeepPasses = 6000;
+constexpr int64_t  kDeepPasses  = 2000;
+constexpr int64_t  kEightPasses = 6000;
 
 enum Mode {
   kModeSmall    = 0,
@@ -1327,9 +1328,11 @@ void tse_gen_load(int mode, int soft_percent, int target_percent, int deep_perce
   int  choice      = uniform_int(0, 9);
 
   // A deep tree is searched without a limit only when that takes at most
-  // kDeepPasses passes, to bound the run time, and gets a deadline otherwise
+  // kDeepPasses passes, or kEightPasses for 8x8 QPSK, to bound the run time.
+  // Otherwise it gets a deadline.
   if (small && wide_tree(p)) {
-    Outcome probe = search(p, 0, 0, 4 * kDeepPasses + 4, -1);
+    int64_t limit = leaf_count(p) == kEightTree ? kEightPasses : kDeepPasses;
+    Outcome probe = search(p, 0, 0, 4 * limit + 4, -1);
     if (probe.deadline_stop) small = false;
   }
   if (small && choice < 5) {
