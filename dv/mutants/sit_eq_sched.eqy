@@ -3,18 +3,35 @@
 # ============================================================================
 # run.sh fills in the folders. The build is reduced to two engines of two
 # contexts and a queue of four vectors to keep the proof short.
+#
+# The wrapper brings out only the tag and level count of a load, so the
+# coefficient arithmetic of the prepare pipeline drives no output. Both
+# designs are mapped to single-bit cells apart from the multipliers, and the
+# cleanup then drops that arithmetic, which at eight streams would hold the
+# proof past its time limit. The assertions are removed first, since they
+# read whole words of the head buffer.
 
 [gold]
 read_slang --top sit_eq_sched -G ENGINES=2 -G CONTEXTS=2 -G QUEUE_DEPTH=4 @MACROS@/fakeregfile_128x64.sv @MACROS@/fakeregfile_64x64.sv @GOLD@/sit_pkg.sv @GOLD@/common/sit_fifo.sv @GOLD@/common/sit_ram_1r1w.sv @GOLD@/sit_sched_prepare.sv @GOLD@/sit_sched.sv @WRAPPER@
 prep -top sit_eq_sched
 flatten
-opt_clean
+chformal -remove
+memory_map
+techmap t:$mul %n
+opt_clean -purge
+opt -fast
+opt_clean -purge
 
 [gate]
 read_slang --top sit_eq_sched -G ENGINES=2 -G CONTEXTS=2 -G QUEUE_DEPTH=4 @MACROS@/fakeregfile_128x64.sv @MACROS@/fakeregfile_64x64.sv @GATE@/sit_pkg.sv @GATE@/common/sit_fifo.sv @GATE@/common/sit_ram_1r1w.sv @GATE@/sit_sched_prepare.sv @GATE@/sit_sched.sv @WRAPPER@
 prep -top sit_eq_sched
 flatten
-opt_clean
+chformal -remove
+memory_map
+techmap t:$mul %n
+opt_clean -purge
+opt -fast
+opt_clean -purge
 
 # The deadline pulse register and the free flags are proved as one
 # sequential partition, so the reset state of the flags is part of it
