@@ -750,6 +750,8 @@ int      g_deep_checked       = 0;
 int      g_deep_soft          = 0;
 int      g_eight_checked      = 0;
 int      g_eight_soft         = 0;
+int      g_deep_qam           = 0;
+int      g_deep_qam_soft      = 0;
 int      g_reported           = 0;
 
 void report(const Problem& p, int mode, const char* what) {
@@ -784,14 +786,19 @@ void exhaustive_check(const Problem& p, int mode, const Outcome& out, bool leaf_
     return;
   }
   bool eight = leaf_count(p) == kEightTree;
+  bool qam   = false;
+  for (int m = 0; m < p.levels; m++) qam = qam || p.bits[m] >= 2;
+  qam = qam && wide_tree(p);
   if (wide_tree(p)) g_deep_checked++;
   g_eight_checked += eight ? 1 : 0;
+  g_deep_qam += qam ? 1 : 0;
   if (!p.soft_en || leaf_only) return;
 
   // Counter-hypotheses by brute force over every leaf
   g_exhaustive_soft++;
   if (wide_tree(p)) g_deep_soft++;
   g_eight_soft += eight ? 1 : 0;
+  g_deep_qam_soft += qam ? 1 : 0;
   uint64_t counter[kLevels][kLabelBits];
   for (int m = 0; m < kLevels; m++)
     for (int j = 0; j < kLabelBits; j++) counter[m][j] = kPedMax;
@@ -1480,8 +1487,8 @@ void tse_exhaustive_stats(int* checked, int* soft_checked, int* failed) {
           g_hard_checked, g_single_checked, g_stopped_checked);
   fprintf(stdout,
           "tse_ref: above eight levels: %d leaves and %d max-log metric sets against exhaustive "
-          "search, %d and %d of them over 65,536 leaves\n",
-          g_deep_checked, g_deep_soft, g_eight_checked, g_eight_soft);
+          "search, %d and %d of them over 65,536 leaves, %d and %d with 16-QAM or 64-QAM\n",
+          g_deep_checked, g_deep_soft, g_eight_checked, g_eight_soft, g_deep_qam, g_deep_qam_soft);
   fprintf(stdout,
           "tse_ref: phases: unlimited soft searches took %llu passes in phase 1 and %llu in all, "
           "against %llu for the single-phase search\n",
