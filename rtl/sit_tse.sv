@@ -42,11 +42,11 @@ module sit_tse
 
   typedef struct packed {
     logic [LEVEL_W-1:0] level;
-    logic [PED_W-1:0] ped;
-    sit_path_t        path;
-    sit_path_labels_t labels;
-    sit_resid_t       own_z;
-    sit_center_t      own_c;
+    logic [PED_W-1:0]   ped;
+    sit_path_t          path;
+    sit_path_labels_t   labels;
+    sit_resid_t         own_z;
+    sit_center_t        own_c;
   } forward_t;
 
   function automatic logic [PT_IDX_W-1:0] order_index(input sit_order_t order);
@@ -96,66 +96,66 @@ module sit_tse
   // Context state
   // ==========================================================================
 
-  logic             [ SLOTS-1:0]                                   busy_q;
-  logic             [ SLOTS-1:0]                                   ended_q;
-  logic             [ SLOTS-1:0]                                   leaf_q;
-  logic             [ SLOTS-1:0]                                   deadline_q;
-  logic             [ SLOTS-1:0]                                   budget_q;
-  logic             [ SLOTS-1:0]                                   deadline_stop_q;
-  logic             [ SLOTS-1:0]                                   budget_stop_q;
-  logic             [ SLOTS-1:0][  PED_W-1:0]                      radius_q;
-  sit_path_t        [ SLOTS-1:0]                                   best_q;
-  sit_path_labels_t [ SLOTS-1:0]                                   ml_labels_q;
-  logic             [ SLOTS-1:0][ PASS_W-1:0]                      passes_q;
-  logic             [ SLOTS-1:0]                                   forward_valid_q;
-  forward_t         [ SLOTS-1:0]                                   forward_q;
-  logic             [ SLOTS-1:0][ LEVELS-1:0]                      buffer_valid_q;
-  logic             [ SLOTS-1:0]                                   phase_two_q;
+  logic             [ SLOTS-1:0]                                      busy_q;
+  logic             [ SLOTS-1:0]                                      ended_q;
+  logic             [ SLOTS-1:0]                                      leaf_q;
+  logic             [ SLOTS-1:0]                                      deadline_q;
+  logic             [ SLOTS-1:0]                                      budget_q;
+  logic             [ SLOTS-1:0]                                      deadline_stop_q;
+  logic             [ SLOTS-1:0]                                      budget_stop_q;
+  logic             [ SLOTS-1:0][    PED_W-1:0]                       radius_q;
+  sit_path_t        [ SLOTS-1:0]                                      best_q;
+  sit_path_labels_t [ SLOTS-1:0]                                      ml_labels_q;
+  logic             [ SLOTS-1:0][   PASS_W-1:0]                       passes_q;
+  logic             [ SLOTS-1:0]                                      forward_valid_q;
+  forward_t         [ SLOTS-1:0]                                      forward_q;
+  logic             [ SLOTS-1:0][   LEVELS-1:0]                       buffer_valid_q;
+  logic             [ SLOTS-1:0]                                      phase_two_q;
 
   // Node choice of every context, one bit per level store
-  logic             [LEVELS-1:0][  SLOTS-1:0]                      entry_choice;
-  logic             [LEVELS-1:0][  SLOTS-1:0]                      root_choice;
+  logic             [LEVELS-1:0][    SLOTS-1:0]                       entry_choice;
+  logic             [LEVELS-1:0][    SLOTS-1:0]                       root_choice;
 
   // Top center of the root. The rest of the root vector stays in the parent
   // store of the top buffer level, which only the root pass writes.
-  logic             [ SLOTS-1:0][  CTR_W-1:0]                      root_top_c_q;
+  logic             [ SLOTS-1:0][    CTR_W-1:0]                       root_top_c_q;
 
   // Entries of every context, from the level stores
-  logic             [LEVELS-1:0][  SLOTS-1:0][  PED_W-1:0]         stored_key;
+  logic             [LEVELS-1:0][    SLOTS-1:0][ PED_W-1:0]           stored_key;
 
   // Stage 1 reads of the level stores, zero unless chosen
-  logic             [LEVELS-1:0][  PED_W-1:0]                      read_ped;
-  logic             [LEVELS-1:0][  PED_W-1:0]                      read_parent_ped;
-  logic             [LEVELS-1:0]                                   read_ordered;
-  sit_path_t        [LEVELS-1:0]                                   read_path;
-  sit_path_labels_t [LEVELS-1:0]                                   read_labels;
-  sit_order_t       [LEVELS-1:0]                                   read_order;
-  sit_resid_t       [LEVELS-1:0]                                   read_own_z;
-  sit_center_t      [LEVELS-1:0]                                   read_own_c;
-  sit_resid_t       [LEVELS-1:0]                                   read_parent_z;
-  sit_center_t      [LEVELS-1:0]                                   read_parent_c;
+  logic             [LEVELS-1:0][    PED_W-1:0]                       read_ped;
+  logic             [LEVELS-1:0][    PED_W-1:0]                       read_parent_ped;
+  logic             [LEVELS-1:0]                                      read_ordered;
+  sit_path_t        [LEVELS-1:0]                                      read_path;
+  sit_path_labels_t [LEVELS-1:0]                                      read_labels;
+  sit_order_t       [LEVELS-1:0]                                      read_order;
+  sit_resid_t       [LEVELS-1:0]                                      read_own_z;
+  sit_center_t      [LEVELS-1:0]                                      read_own_c;
+  sit_resid_t       [LEVELS-1:0]                                      read_parent_z;
+  sit_center_t      [LEVELS-1:0]                                      read_parent_c;
 
   // Search problem, held while the context is busy
-  logic             [ SLOTS-1:0][  LEVEL_W-1:0]                    levels_q;
-  logic             [ SLOTS-1:0][ LEVELS-1:0][      2:0]           level_bits_q;
-  logic             [ SLOTS-1:0][STREAMS-1:0][  G_W-1:0]           g_q;
-  logic             [ SLOTS-1:0][OFF_DIAG-1:0][     1:0][ A_W-1:0] a_q;
-  logic             [ SLOTS-1:0][OFF_DIAG-1:0][     1:0][AN_W-1:0] a_norm_q;
-  logic             [ SLOTS-1:0]                                   soft_q;
-  logic             [ SLOTS-1:0][STREAMS-1:0][PED_W-1:0]           clip_q;
-  logic             [ SLOTS-1:0][  CAP_W-1:0]                      cap_q;
-  logic             [ SLOTS-1:0]                                   cap_en_q;
-  logic             [ SLOTS-1:0][STREAMS-1:0][ PERM_W-1:0]         perm_q;
-  sit_tag_t         [ SLOTS-1:0]                                   tag_q;
+  logic             [ SLOTS-1:0][  LEVEL_W-1:0]                       levels_q;
+  logic             [ SLOTS-1:0][   LEVELS-1:0][       2:0]           level_bits_q;
+  logic             [ SLOTS-1:0][  STREAMS-1:0][   G_W-1:0]           g_q;
+  logic             [ SLOTS-1:0][ OFF_DIAG-1:0][       1:0][ A_W-1:0] a_q;
+  logic             [ SLOTS-1:0][ OFF_DIAG-1:0][       1:0][AN_W-1:0] a_norm_q;
+  logic             [ SLOTS-1:0]                                      soft_q;
+  logic             [ SLOTS-1:0][  STREAMS-1:0][ PED_W-1:0]           clip_q;
+  logic             [ SLOTS-1:0][    CAP_W-1:0]                       cap_q;
+  logic             [ SLOTS-1:0]                                      cap_en_q;
+  logic             [ SLOTS-1:0][  STREAMS-1:0][PERM_W-1:0]           perm_q;
+  sit_tag_t         [ SLOTS-1:0]                                      tag_q;
 
   // Label tables and existing bits of every context
-  sit_labels_t      [ SLOTS-1:0]                                   context_labels;
-  logic             [ SLOTS-1:0][LLR_COUNT-1:0]                    exists_q;
-  logic             [ SLOTS-1:0]                                   wide_q;
+  sit_labels_t      [ SLOTS-1:0]                                      context_labels;
+  logic             [ SLOTS-1:0][LLR_COUNT-1:0]                       exists_q;
+  logic             [ SLOTS-1:0]                                      wide_q;
 
-  logic             [ SLOTS-1:0]                                   load_hit;
-  logic             [ SLOTS-1:0]                                   stop_deadline;
-  logic             [ SLOTS-1:0]                                   stop_budget;
+  logic             [ SLOTS-1:0]                                      load_hit;
+  logic             [ SLOTS-1:0]                                      stop_deadline;
+  logic             [ SLOTS-1:0]                                      stop_budget;
 
   always_comb begin
     for (int c = 0; c < SLOTS; c++) begin
@@ -174,25 +174,25 @@ module sit_tse
   // Stage 1: context slot and node select
   // ==========================================================================
 
-  logic        [       1:0] slot_ctx;
-  logic                     issue;
-  logic                     restart;
-  logic                     from_buffer;
-  logic        [ LEVEL_W-1:0] select_level;
-  logic        [  LEVELS:0] select_onehot;
-  logic        [ PED_W-1:0] select_ped;
-  sit_resid_t               select_own_z;
-  sit_center_t              select_own_c;
-  logic        [ PED_W-1:0] select_parent_ped;
-  sit_resid_t               select_parent_z;
-  sit_center_t              select_parent_c;
-  sit_order_t               select_order;
-  logic                     select_ordered;
-  sit_path_t                select_path;
-  sit_path_labels_t         select_labels;
+  logic             [        1:0] slot_ctx;
+  logic                           issue;
+  logic                           restart;
+  logic                           from_buffer;
+  logic             [LEVEL_W-1:0] select_level;
+  logic             [   LEVELS:0] select_onehot;
+  logic             [  PED_W-1:0] select_ped;
+  sit_resid_t                     select_own_z;
+  sit_center_t                    select_own_c;
+  logic             [  PED_W-1:0] select_parent_ped;
+  sit_resid_t                     select_parent_z;
+  sit_center_t                    select_parent_c;
+  sit_order_t                     select_order;
+  logic                           select_ordered;
+  sit_path_t                      select_path;
+  sit_path_labels_t               select_labels;
 
-  logic        [       1:0] node_ctx;
-  logic        [       1:0] expand_ctx;
+  logic             [        1:0] node_ctx;
+  logic             [        1:0] expand_ctx;
 
   // The slot phase comes from the previous cycle, which keeps the cycle
   // counter input off the node select. The counter steps by one every cycle,
@@ -203,9 +203,9 @@ module sit_tse
   // the expand stage, and each level store holds its own, so that no single
   // net carries the whole select. The keep attribute stops synthesis from
   // joining them back into one register.
-  (* keep *)logic        [       1:0] phase_q;
-  (* keep *)logic        [       1:0] node_phase_q;
-  (* keep *)logic        [       1:0] expand_phase_q;
+  (* keep *)logic             [        1:0] phase_q;
+  (* keep *)logic             [        1:0] node_phase_q;
+  (* keep *)logic             [        1:0] expand_phase_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) phase_q <= '0;
@@ -241,23 +241,23 @@ module sit_tse
     select_path       = '0;
     select_labels     = '0;
     for (int level = 0; level < LEVELS; level++) begin
-      select_ped        |= read_ped[level];
+      select_ped |= read_ped[level];
       select_parent_ped |= read_parent_ped[level];
-      select_order      |= read_order[level];
-      select_own_z      |= read_own_z[level];
-      select_own_c      |= read_own_c[level];
-      select_parent_z   |= read_parent_z[level];
-      select_parent_c   |= read_parent_c[level];
-      select_ordered    |= read_ordered[level];
-      select_path       |= read_path[level];
-      select_labels     |= read_labels[level];
+      select_order |= read_order[level];
+      select_own_z |= read_own_z[level];
+      select_own_c |= read_own_c[level];
+      select_parent_z |= read_parent_z[level];
+      select_parent_c |= read_parent_c[level];
+      select_ordered |= read_ordered[level];
+      select_path |= read_path[level];
+      select_labels |= read_labels[level];
       if (root_choice[level][node_ctx]) select_own_c[level] = root_top_c_q[node_ctx];
     end
     if (forward_valid_q[node_ctx]) begin
-      select_ped   = forward_q[node_ctx].ped;
+      select_ped = forward_q[node_ctx].ped;
       select_own_z = forward_q[node_ctx].own_z;
       select_own_c = forward_q[node_ctx].own_c;
-      select_path  = forward_q[node_ctx].path;
+      select_path = forward_q[node_ctx].path;
       select_labels = forward_q[node_ctx].labels;
     end
   end
@@ -269,15 +269,15 @@ module sit_tse
   // Stages 2 and 3: children and sibling arithmetic
   // ==========================================================================
 
-  logic                exp_valid;
-  logic          [1:0] exp_ctx;
-  logic          [LEVEL_W-1:0] exp_level;
-  logic                exp_from_buffer;
-  logic                node_ordered;
-  logic          [PED_W-1:0] node_parent_ped;
-  sit_path_t           node_path;
-  sit_path_labels_t    node_labels;
-  sit_tse_pass_t       exp;
+  logic                           exp_valid;
+  logic             [        1:0] exp_ctx;
+  logic             [LEVEL_W-1:0] exp_level;
+  logic                           exp_from_buffer;
+  logic                           node_ordered;
+  logic             [  PED_W-1:0] node_parent_ped;
+  sit_path_t                      node_path;
+  sit_path_labels_t               node_labels;
+  sit_tse_pass_t                  exp;
 
   sit_tse_expand #(
       .CONTEXTS(SLOTS)
@@ -319,29 +319,29 @@ module sit_tse
   // Stage 4: leaf rule, bound compares and buffer write
   // ==========================================================================
 
-  logic             [ LEVEL_W-1:0]                      child_level;
-  logic                                                 node_is_leaf;
-  logic                                                 children_are_leaves;
-  sit_path_t                                            best_path;
-  sit_path_labels_t                                     best_labels;
-  logic                                                 soft_search;
-  logic                                                 soft_bound;
-  logic             [ PED_W-1:0]                        radius;
-  logic             [ PED_W-1:0]                        bound;
-  logic             [ PED_W-1:0]                        leaf_ped;
-  sit_path_t                                            leaf_path;
-  sit_path_labels_t                                     leaf_labels;
-  logic                                                 leaf_candidate;
-  logic                                                 accept;
-  logic                                                 shrink;
-  logic                                                 sibling_keep;
-  logic                                                 second_keep;
-  logic                                                 forward_keep;
-  logic             [LEVELS-1:0]                        prune;
-  logic                                                 event_valid;
-  sit_tse_event_t                                       leaf_event;
-  logic             [ SLOTS-1:0][ PED_W-1:0]            bound_q;
-  logic             [ SLOTS-1:0][LEVELS-1:0][PED_W-1:0] keys;
+  logic             [LEVEL_W-1:0]                        child_level;
+  logic                                                  node_is_leaf;
+  logic                                                  children_are_leaves;
+  sit_path_t                                             best_path;
+  sit_path_labels_t                                      best_labels;
+  logic                                                  soft_search;
+  logic                                                  soft_bound;
+  logic             [  PED_W-1:0]                        radius;
+  logic             [  PED_W-1:0]                        bound;
+  logic             [  PED_W-1:0]                        leaf_ped;
+  sit_path_t                                             leaf_path;
+  sit_path_labels_t                                      leaf_labels;
+  logic                                                  leaf_candidate;
+  logic                                                  accept;
+  logic                                                  shrink;
+  logic                                                  sibling_keep;
+  logic                                                  second_keep;
+  logic                                                  forward_keep;
+  logic             [ LEVELS-1:0]                        prune;
+  logic                                                  event_valid;
+  sit_tse_event_t                                        leaf_event;
+  logic             [  SLOTS-1:0][ PED_W-1:0]            bound_q;
+  logic             [  SLOTS-1:0][LEVELS-1:0][PED_W-1:0] keys;
 
   // Compare every stored and new key against the old bound and against the
   // candidate leaf in parallel, then combine with the leaf decision.
@@ -426,9 +426,9 @@ module sit_tse
   // Threshold rounds of the soft search
   // ==========================================================================
 
-  logic                                                       round_valid;
-  logic [       1:0]                                          round_ctx;
-  logic [LEVELS-1:0]                                          round_prune;
+  logic                                        round_valid;
+  logic [       1:0]                           round_ctx;
+  logic [LEVELS-1:0]                           round_prune;
   logic [ SLOTS-1:0][LLR_COUNT-1:0][PED_W-1:0] cbar;
 
   always_comb begin

@@ -12,7 +12,7 @@ module sit_tse_ctrl
 
     // Context load
     input logic [CONTEXTS-1:0]              load_hit_i,
-    input logic [         LEVEL_W-1:0]      load_levels_i,
+    input logic [ LEVEL_W-1:0]              load_levels_i,
     input logic [CONTEXTS-1:0][LEVEL_W-1:0] levels_i,
 
     // Search problem of every context
@@ -28,18 +28,18 @@ module sit_tse_ctrl
     input logic [1:0] slot_ctx_i,
 
     // Pass results of stage 4
-    input logic                               exp_valid_i,
-    input logic             [            1:0] exp_ctx_i,
-    input logic             [    LEVEL_W-1:0] exp_level_i,
-    input logic                               exp_from_buffer_i,
-    input logic             [     LEVELS-1:0] prune_i,
-    input logic                               sibling_keep_i,
-    input logic                               second_keep_i,
-    input logic                               forward_keep_i,
-    input logic                               accept_i,
-    input logic             [      PED_W-1:0] leaf_ped_i,
-    input sit_path_t                          leaf_path_i,
-    input sit_path_labels_t                   leaf_labels_i,
+    input logic                           exp_valid_i,
+    input logic             [        1:0] exp_ctx_i,
+    input logic             [LEVEL_W-1:0] exp_level_i,
+    input logic                           exp_from_buffer_i,
+    input logic             [ LEVELS-1:0] prune_i,
+    input logic                           sibling_keep_i,
+    input logic                           second_keep_i,
+    input logic                           forward_keep_i,
+    input logic                           accept_i,
+    input logic             [  PED_W-1:0] leaf_ped_i,
+    input sit_path_t                      leaf_path_i,
+    input sit_path_labels_t               leaf_labels_i,
 
     // Threshold round
     input logic              round_valid_i,
@@ -67,15 +67,15 @@ module sit_tse_ctrl
     output logic             [CONTEXTS-1:0][LEVELS-1:0] buffer_valid_o,
 
     // Node choice of every context, registered
-    output logic [  LEVELS-1:0][CONTEXTS-1:0] entry_choice_o,
-    output logic [  LEVELS-1:0][CONTEXTS-1:0] root_choice_o,
+    output logic [LEVELS-1:0][CONTEXTS-1:0] entry_choice_o,
+    output logic [LEVELS-1:0][CONTEXTS-1:0] root_choice_o,
 
     // Stage 1 of the slot context
     output logic               issue_o,
     output logic               restart_o,
     output logic               from_buffer_o,
     output logic [LEVEL_W-1:0] select_level_o,
-    output logic [  LEVELS:0]  select_onehot_o
+    output logic [   LEVELS:0] select_onehot_o
 );
 
   localparam int unsigned INDEX_W = $clog2(LEVELS);
@@ -84,29 +84,29 @@ module sit_tse_ctrl
   // Context state
   // ==========================================================================
 
-  logic             [CONTEXTS-1:0]                busy_q;
-  logic             [CONTEXTS-1:0]                ended_q;
-  logic             [CONTEXTS-1:0]                leaf_q;
-  logic             [CONTEXTS-1:0]                deadline_q;
-  logic             [CONTEXTS-1:0]                budget_q;
-  logic             [CONTEXTS-1:0]                deadline_stop_q;
-  logic             [CONTEXTS-1:0]                budget_stop_q;
-  logic             [CONTEXTS-1:0]                phase_two_q;
-  logic             [CONTEXTS-1:0][   PED_W-1:0]  radius_q;
-  sit_path_t        [CONTEXTS-1:0]                best_q;
-  sit_path_labels_t [CONTEXTS-1:0]                ml_labels_q;
-  logic             [CONTEXTS-1:0][  PASS_W-1:0]  passes_q;
-  logic             [CONTEXTS-1:0]                forward_valid_q;
-  logic             [CONTEXTS-1:0][ LEVEL_W-1:0]  forward_level_q;
-  logic             [CONTEXTS-1:0][  LEVELS-1:0]  buffer_valid_q;
+  logic             [CONTEXTS-1:0]              busy_q;
+  logic             [CONTEXTS-1:0]              ended_q;
+  logic             [CONTEXTS-1:0]              leaf_q;
+  logic             [CONTEXTS-1:0]              deadline_q;
+  logic             [CONTEXTS-1:0]              budget_q;
+  logic             [CONTEXTS-1:0]              deadline_stop_q;
+  logic             [CONTEXTS-1:0]              budget_stop_q;
+  logic             [CONTEXTS-1:0]              phase_two_q;
+  logic             [CONTEXTS-1:0][  PED_W-1:0] radius_q;
+  sit_path_t        [CONTEXTS-1:0]              best_q;
+  sit_path_labels_t [CONTEXTS-1:0]              ml_labels_q;
+  logic             [CONTEXTS-1:0][ PASS_W-1:0] passes_q;
+  logic             [CONTEXTS-1:0]              forward_valid_q;
+  logic             [CONTEXTS-1:0][LEVEL_W-1:0] forward_level_q;
+  logic             [CONTEXTS-1:0][ LEVELS-1:0] buffer_valid_q;
 
   // Node of the next pass of every context, formed from the state after the
   // edge that writes it, so that stage 1 starts from a one-hot level
-  logic             [CONTEXTS-1:0]                has_node_q;
-  logic             [CONTEXTS-1:0][ LEVEL_W-1:0]  node_level_q;
-  logic             [CONTEXTS-1:0][    LEVELS:0]  node_onehot_q;
-  logic             [CONTEXTS-1:0][  LEVELS-1:0]  entry_choice_q;
-  logic             [CONTEXTS-1:0][  LEVELS-1:0]  root_choice_q;
+  logic             [CONTEXTS-1:0]              has_node_q;
+  logic             [CONTEXTS-1:0][LEVEL_W-1:0] node_level_q;
+  logic             [CONTEXTS-1:0][   LEVELS:0] node_onehot_q;
+  logic             [CONTEXTS-1:0][ LEVELS-1:0] entry_choice_q;
+  logic             [CONTEXTS-1:0][ LEVELS-1:0] root_choice_q;
 
   assign busy_o          = busy_q;
   assign ended_o         = ended_q;
@@ -149,15 +149,15 @@ module sit_tse_ctrl
 
   always_comb begin
     slot_active = busy_q[slot_ctx_i] && !ended_q[slot_ctx_i];
-    has_node    = has_node_q[slot_ctx_i];
+    has_node = has_node_q[slot_ctx_i];
     first_phase = soft_i[slot_ctx_i] && !phase_two_q[slot_ctx_i];
-    has_work    = has_node || first_phase;
+    has_work = has_node || first_phase;
     cap_reached = cap_en_i[slot_ctx_i] && (passes_q[slot_ctx_i] >= PASS_W'(cap_i[slot_ctx_i]));
     stop_now    = deadline_q[slot_ctx_i] ||
         (leaf_q[slot_ctx_i] && (budget_q[slot_ctx_i] || cap_reached));
-    issue       = slot_active && has_work && !stop_now;
-    restart     = issue && !has_node;
-    finish      = slot_active && !issue;
+    issue = slot_active && has_work && !stop_now;
+    restart = issue && !has_node;
+    finish = slot_active && !issue;
     passes_next = (&passes_q[slot_ctx_i]) ? passes_q[slot_ctx_i] : passes_q[slot_ctx_i] + 1'b1;
   end
 

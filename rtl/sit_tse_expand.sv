@@ -11,39 +11,39 @@ module sit_tse_expand
     input logic rst_n,
 
     // Selected node, stage 1
-    input logic                    sel_valid_i,
-    input logic        [      1:0] sel_ctx_i,
-    input logic        [LEVEL_W-1:0] sel_level_i,
-    input logic        [   LEVELS:0] sel_onehot_i,
-    input logic                    sel_from_buffer_i,
-    input logic        [PED_W-1:0] sel_ped_i,
-    input sit_resid_t              sel_own_z_i,
-    input sit_center_t             sel_own_c_i,
-    input logic        [PED_W-1:0] sel_parent_ped_i,
-    input sit_resid_t              sel_parent_z_i,
-    input sit_center_t             sel_parent_c_i,
-    input sit_order_t              sel_order_i,
-    input logic                    sel_ordered_i,
-    input sit_path_t               sel_path_i,
-    input sit_path_labels_t        sel_labels_i,
+    input logic                           sel_valid_i,
+    input logic             [        1:0] sel_ctx_i,
+    input logic             [LEVEL_W-1:0] sel_level_i,
+    input logic             [   LEVELS:0] sel_onehot_i,
+    input logic                           sel_from_buffer_i,
+    input logic             [  PED_W-1:0] sel_ped_i,
+    input sit_resid_t                     sel_own_z_i,
+    input sit_center_t                    sel_own_c_i,
+    input logic             [  PED_W-1:0] sel_parent_ped_i,
+    input sit_resid_t                     sel_parent_z_i,
+    input sit_center_t                    sel_parent_c_i,
+    input sit_order_t                     sel_order_i,
+    input logic                           sel_ordered_i,
+    input sit_path_t                      sel_path_i,
+    input sit_path_labels_t               sel_labels_i,
 
     // Search problem of every context
-    input logic        [CONTEXTS-1:0][ LEVELS-1:0][    2:0]           level_bits_i,
-    input logic        [CONTEXTS-1:0][STREAMS-1:0][G_W-1:0]           g_i,
+    input logic        [CONTEXTS-1:0][  LEVELS-1:0][    2:0]           level_bits_i,
+    input logic        [CONTEXTS-1:0][ STREAMS-1:0][G_W-1:0]           g_i,
     input logic        [CONTEXTS-1:0][OFF_DIAG-1:0][    1:0][ A_W-1:0] a_i,
     input logic        [CONTEXTS-1:0][OFF_DIAG-1:0][    1:0][AN_W-1:0] a_norm_i,
-    input sit_labels_t [CONTEXTS-1:0]                                 labels_i,
+    input sit_labels_t [CONTEXTS-1:0]                                  labels_i,
 
     // Pass entering stage 4, its control apart from its arithmetic
-    output logic                exp_valid_o,
-    output logic          [1:0] exp_ctx_o,
-    output logic          [LEVEL_W-1:0] exp_level_o,
-    output logic                exp_from_buffer_o,
-    output logic                exp_ordered_o,
-    output logic          [PED_W-1:0] exp_parent_ped_o,
-    output sit_path_t           exp_path_o,
-    output sit_path_labels_t    exp_labels_o,
-    output sit_tse_pass_t       exp_o
+    output logic                           exp_valid_o,
+    output logic             [        1:0] exp_ctx_o,
+    output logic             [LEVEL_W-1:0] exp_level_o,
+    output logic                           exp_from_buffer_o,
+    output logic                           exp_ordered_o,
+    output logic             [  PED_W-1:0] exp_parent_ped_o,
+    output sit_path_t                      exp_path_o,
+    output sit_path_labels_t               exp_labels_o,
+    output sit_tse_pass_t                  exp_o
 );
 
   // ==========================================================================
@@ -200,29 +200,29 @@ module sit_tse_expand
     sit_center_t                  parent_c;
   } stage2_t;
 
-  logic        [         2:0] s1_child_bits;
-  logic        [         2:0] s1_node_bits;
-  logic signed [  HALF_W-1:0] s1_half;
-  logic signed [  HALF_W-1:0] s1_half_clamped;
-  logic signed [    HALF_W:0] s1_half_points;
-  logic signed [    HALF_W:0] s1_half_wide;
-  logic        [         5:0] s1_half_count;
-  logic        [PT_IDX_W-1:0] s1_sibling_index;
-  logic        [    PT_W-1:0] s1_start_negated;
-  logic        [    PT_W-1:0] s1_sibling_negated;
-  logic        [ UPDATED-1:0] s1_node_negated;
-  stage2_t                    s1;
+  logic        [         2:0]                    s1_child_bits;
+  logic        [         2:0]                    s1_node_bits;
+  logic signed [  HALF_W-1:0]                    s1_half;
+  logic signed [  HALF_W-1:0]                    s1_half_clamped;
+  logic signed [    HALF_W:0]                    s1_half_points;
+  logic signed [    HALF_W:0]                    s1_half_wide;
+  logic        [         5:0]                    s1_half_count;
+  logic        [PT_IDX_W-1:0]                    s1_sibling_index;
+  logic        [    PT_W-1:0]                    s1_start_negated;
+  logic        [    PT_W-1:0]                    s1_sibling_negated;
+  logic        [ UPDATED-1:0]                    s1_node_negated;
+  stage2_t                                       s1;
 
   // The node level comes one-hot from the context control, so every level
   // value below is an OR of the chosen level's wires. Each level's
   // coefficients are fixed wires of the loaded table, so no pass forms a
   // pair index.
-  logic [ LEVELS-1:0]                           s1_child_onehot;
-  logic [ LEVELS-1:0]                           s1_node_onehot;
-  logic [ LEVELS-1:0][    2:0]                  s1_bits;
-  logic [STREAMS-1:0][G_W-1:0]                  s1_g;
-  logic [OFF_DIAG-1:0][   1:0][ A_W-1:0]        s1_a;
-  logic [OFF_DIAG-1:0][   1:0][AN_W-1:0]        s1_a_norm;
+  logic        [  LEVELS-1:0]                    s1_child_onehot;
+  logic        [  LEVELS-1:0]                    s1_node_onehot;
+  logic        [  LEVELS-1:0][    2:0]           s1_bits;
+  logic        [ STREAMS-1:0][G_W-1:0]           s1_g;
+  logic        [OFF_DIAG-1:0][    1:0][ A_W-1:0] s1_a;
+  logic        [OFF_DIAG-1:0][    1:0][AN_W-1:0] s1_a_norm;
 
   assign s1_child_onehot = sel_onehot_i[LEVELS:1];
   assign s1_node_onehot  = sel_onehot_i[LEVELS-1:0];
@@ -234,9 +234,9 @@ module sit_tse_expand
   // The start point is the odd integer 2*floor(c/2)+1 clamped to the axis,
   // so it and its negation come from the clamped half without an add.
   always_comb begin
-    s1_child_bits  = '0;
-    s1_node_bits   = '0;
-    s1_half        = '0;
+    s1_child_bits = '0;
+    s1_node_bits  = '0;
+    s1_half       = '0;
     for (int level = 0; level < LEVELS; level++) begin
       if (s1_child_onehot[level]) begin
         s1_child_bits |= s1_bits[level];
@@ -341,17 +341,22 @@ module sit_tse_expand
     else s2_valid <= sel_valid_i;
   end
 
-  // Each copy of the child scale feeds three of the nine increments, which
-  // keeps a scale bit's fan-out off the products. The keep attribute stops
-  // synthesis from merging the copies.
+  // Each copy of the child scale feeds three of the nine increments, and the
+  // center updates take their points from copies of their own, which keeps
+  // the fan-out of a scale or point bit off the products. The keep attribute
+  // stops synthesis from merging the copies.
   localparam int unsigned G_COPIES = 3;
 
-  (* keep *)logic [G_COPIES-1:0][G_W-1:0] s2_child_g;
+  (* keep *)logic [G_COPIES-1:0][ G_W-1:0] s2_child_g;
+  (* keep *)logic [ UPDATED-1:0][PT_W-1:0] s2_child_point_c;
+  (* keep *)logic [ UPDATED-1:0][PT_W-1:0] s2_node_point_c;
 
   always_ff @(posedge clk) begin
     if (sel_valid_i) begin
-      s2         <= s1;
-      s2_child_g <= {G_COPIES{s1.child_g}};
+      s2               <= s1;
+      s2_child_g       <= {G_COPIES{s1.child_g}};
+      s2_child_point_c <= s1.child_point;
+      s2_node_point_c  <= s1.node_point;
     end
   end
 
@@ -391,9 +396,9 @@ module sit_tse_expand
   } stage3_t;
 
   logic    [INDEX_W-1:0] s2_child_level;
-  logic    [2:0] s2_child_bits;
-  logic    [2:0] s2_node_bits;
-  stage3_t       s2_out;
+  logic    [        2:0] s2_child_bits;
+  logic    [        2:0] s2_node_bits;
+  stage3_t               s2_out;
 
   always_comb begin
     s2_child_level       = INDEX_W'(s2.level - LEVEL_W'(1));
@@ -440,11 +445,11 @@ module sit_tse_expand
       s2_out.child_part_z[m] = PROD_W'($signed(s2.own_z[m])) -
           PROD_W'($signed(s2.child_coef_z[m]) * $signed(s2.child_point[m]));
       s2_out.child_part_c[m] = PROD_W'($signed(s2.own_c[m])) -
-          PROD_W'($signed(s2.child_coef_c[m]) * $signed(s2.child_point[m]));
+          PROD_W'($signed(s2.child_coef_c[m]) * $signed(s2_child_point_c[m]));
       s2_out.sibling_part_z[m] = PROD_W'($signed(s2.parent_z[m])) -
           PROD_W'($signed(s2.node_coef_z[m]) * $signed(s2.node_point[m]));
       s2_out.sibling_part_c[m] = PROD_W'($signed(s2.parent_c[m])) -
-          PROD_W'($signed(s2.node_coef_c[m]) * $signed(s2.node_point[m]));
+          PROD_W'($signed(s2.node_coef_c[m]) * $signed(s2_node_point_c[m]));
     end
 
     // Labels of the candidate children and of the sibling
@@ -501,14 +506,14 @@ module sit_tse_expand
   logic        [ UPDATED-1:0][CHOICES-1:0][  Z_W-1:0] s3_choice_z;
   logic        [ UPDATED-1:0][CHOICES-1:0][CTR_W-1:0] s3_choice_c;
   typedef struct packed {
-    logic [1:0]    ctx;
+    logic [1:0]         ctx;
     logic [LEVEL_W-1:0] level;
-    logic          from_buffer;
-    logic          ordered;
-    logic [PED_W-1:0] parent_ped;
-    sit_path_t     path;
-    sit_path_labels_t labels;
-    sit_tse_pass_t pass;
+    logic               from_buffer;
+    logic               ordered;
+    logic [PED_W-1:0]   parent_ped;
+    sit_path_t          path;
+    sit_path_labels_t   labels;
+    sit_tse_pass_t      pass;
   } stage4_t;
 
   stage4_t s3_out;

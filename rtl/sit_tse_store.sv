@@ -24,21 +24,21 @@ module sit_tse_store
     // Pass results of stage 4. The store keeps only the path above its level
     // and the vector levels that a later pass reads, so the other bits of
     // these ports stay open.
-    input logic                   write_valid_i,
-    input logic             [1:0] write_ctx_i,
-    input logic                   sibling_write_i,
-    input logic                   second_write_i,
+    input logic                         write_valid_i,
+    input logic             [      1:0] write_ctx_i,
+    input logic                         sibling_write_i,
+    input logic                         second_write_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input sit_tse_node_t          sibling_i,
-    input sit_tse_node_t          second_i,
-    input logic                   ordered_i,
-    input logic       [PED_W-1:0] parent_ped_i,
-    input sit_path_t              sibling_path_i,
-    input sit_path_labels_t       sibling_labels_i,
-    input sit_path_t              second_path_i,
-    input sit_path_labels_t       second_labels_i,
-    input sit_resid_t             parent_z_i,
-    input sit_center_t            parent_c_i,
+    input sit_tse_node_t                sibling_i,
+    input sit_tse_node_t                second_i,
+    input logic                         ordered_i,
+    input logic             [PED_W-1:0] parent_ped_i,
+    input sit_path_t                    sibling_path_i,
+    input sit_path_labels_t             sibling_labels_i,
+    input sit_path_t                    second_path_i,
+    input sit_path_labels_t             second_labels_i,
+    input sit_resid_t                   parent_z_i,
+    input sit_center_t                  parent_c_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Key of every context, for stage 4 and the threshold rounds
@@ -50,11 +50,11 @@ module sit_tse_store
     output logic                         read_ordered_o,
     output sit_path_t                    read_path_o,
     output sit_path_labels_t             read_labels_o,
-    output sit_order_t              read_order_o,
-    output sit_resid_t              read_own_z_o,
-    output sit_center_t             read_own_c_o,
-    output sit_resid_t              read_parent_z_o,
-    output sit_center_t             read_parent_c_o
+    output sit_order_t                   read_order_o,
+    output sit_resid_t                   read_own_z_o,
+    output sit_center_t                  read_own_c_o,
+    output sit_resid_t                   read_parent_z_o,
+    output sit_center_t                  read_parent_c_o
 );
 
   // ==========================================================================
@@ -63,15 +63,15 @@ module sit_tse_store
 
   // The path indices and labels below the level are always zero, so only
   // the levels from this one up are held.
-  sit_order_t [CONTEXTS-1:0]                                order_q;
-  logic       [CONTEXTS-1:0]                                ordered_q;
-  logic       [CONTEXTS-1:0][   PED_W-1:0]                  ped_q;
-  logic       [CONTEXTS-1:0][   PED_W-1:0]                  parent_ped_q;
+  sit_order_t [CONTEXTS-1:0]                                   order_q;
+  logic       [CONTEXTS-1:0]                                   ordered_q;
+  logic       [CONTEXTS-1:0][     PED_W-1:0]                   ped_q;
+  logic       [CONTEXTS-1:0][     PED_W-1:0]                   parent_ped_q;
   logic       [CONTEXTS-1:0][LEVELS-1:LEVEL][    PT_IDX_W-1:0] path_q;
   logic       [CONTEXTS-1:0][LEVELS-1:LEVEL][MAX_PAM_BITS-1:0] labels_q;
 
-  logic sibling_write;
-  logic second_write;
+  logic                                                        sibling_write;
+  logic                                                        second_write;
 
   assign sibling_write = write_valid_i && sibling_write_i;
   assign second_write  = write_valid_i && second_write_i;
@@ -115,8 +115,8 @@ module sit_tse_store
   // A copy of the slot phase per level, so that no single net carries the
   // whole read. The keep attribute stops synthesis from merging the copies.
   (* keep *)logic [1:0] store_phase_q;
-  logic               entry_read;
-  logic               root_read;
+  logic       entry_read;
+  logic       root_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) store_phase_q <= '0;
@@ -142,11 +142,11 @@ module sit_tse_store
   end
 
   if (LEVEL > 0) begin : g_lower
-    logic [CONTEXTS-1:0][LEVEL-1:0][CTR_W-1:0] parent_c_q;
-    logic [CONTEXTS-1:0][LEVEL-1:0][  Z_W-1:0] own_z_q;
-    logic [CONTEXTS-1:0][LEVEL-1:0][CTR_W-1:0] own_c_q;
-    sit_resid_t                                parent_z;
-    sit_center_t                               parent_c;
+    logic        [CONTEXTS-1:0][LEVEL-1:0][CTR_W-1:0] parent_c_q;
+    logic        [CONTEXTS-1:0][LEVEL-1:0][  Z_W-1:0] own_z_q;
+    logic        [CONTEXTS-1:0][LEVEL-1:0][CTR_W-1:0] own_c_q;
+    sit_resid_t                                       parent_z;
+    sit_center_t                                      parent_c;
 
     always_ff @(posedge clk) begin
       if (second_write) begin

@@ -18,18 +18,18 @@ module sit_tse_thresh
     input sit_tse_event_t event_i,
 
     // Context state read by the rounds
-    input logic             [CONTEXTS-1:0]                        wide_i,
-    input logic             [CONTEXTS-1:0][LLR_COUNT-1:0]         exists_i,
-    input logic             [CONTEXTS-1:0][ PED_W-1:0]            radius_i,
-    input sit_path_labels_t [CONTEXTS-1:0]                        ml_labels_i,
-    input logic             [CONTEXTS-1:0][LEVELS-1:0][PED_W-1:0] keys_i,
+    input logic             [CONTEXTS-1:0]                           wide_i,
+    input logic             [CONTEXTS-1:0][LLR_COUNT-1:0]            exists_i,
+    input logic             [CONTEXTS-1:0][    PED_W-1:0]            radius_i,
+    input sit_path_labels_t [CONTEXTS-1:0]                           ml_labels_i,
+    input logic             [CONTEXTS-1:0][   LEVELS-1:0][PED_W-1:0] keys_i,
 
     // Round result, at the edge that ends the compare cycle
-    output logic                                                 prune_valid_o,
-    output logic [         1:0]                                  prune_ctx_o,
-    output logic [  LEVELS-1:0]                                  prune_o,
-    output logic [CONTEXTS-1:0][    PED_W-1:0]                   bound_o,
-    output logic [CONTEXTS-1:0][LLR_COUNT-1:0][PED_W-1:0]        cbar_o
+    output logic                                          prune_valid_o,
+    output logic [         1:0]                           prune_ctx_o,
+    output logic [  LEVELS-1:0]                           prune_o,
+    output logic [CONTEXTS-1:0][    PED_W-1:0]            bound_o,
+    output logic [CONTEXTS-1:0][LLR_COUNT-1:0][PED_W-1:0] cbar_o
 );
 
   // ==========================================================================
@@ -58,7 +58,7 @@ module sit_tse_thresh
 
   // Tree bits of a set of path labels in either mapping
   function automatic logic [TREE_BITS-1:0] tree_bits(input sit_path_labels_t labels,
-                                                      input logic wide);
+                                                     input logic wide);
     logic [TREE_BITS-1:0] result;
     for (int i = 0; i < TREE_BITS; i++) begin
       if (wide) result[i] = labels[i/LEVEL_BITS_WIDE][i%LEVEL_BITS_WIDE];
@@ -70,8 +70,8 @@ module sit_tse_thresh
   // Largest member of a group. Every pair is compared at once and the first
   // of the largest members selects its value, so only one compare lies on
   // the path. An empty set gives zero.
-  function automatic logic [PED_W-1:0] set_max_group(
-      input logic [GROUP_BITS-1:0][PED_W-1:0] values, input logic [GROUP_BITS-1:0] member);
+  function automatic logic [PED_W-1:0] set_max_group(input logic [GROUP_BITS-1:0][PED_W-1:0] values,
+                                                     input logic [GROUP_BITS-1:0] member);
     logic [GROUP_BITS-1:0][GROUP_BITS-1:0] at_least;
     logic [PED_W-1:0] result;
     for (int i = 0; i < GROUP_BITS; i++) begin
@@ -138,13 +138,13 @@ module sit_tse_thresh
   // Leaf update, the cycle after stage 4
   // ==========================================================================
 
-  logic             update_valid_q;
-  sit_tse_event_t   update_q;
-  metrics_t         update_old;
-  metrics_t         update_new;
-  logic             update_wide;
-  logic [TREE_BITS-1:0] update_exists;
-  logic [TREE_BITS-1:0] update_differ;
+  logic                           update_valid_q;
+  sit_tse_event_t                 update_q;
+  metrics_t                       update_old;
+  metrics_t                       update_new;
+  logic                           update_wide;
+  logic           [TREE_BITS-1:0] update_exists;
+  logic           [TREE_BITS-1:0] update_differ;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) update_valid_q <= 1'b0;
@@ -191,13 +191,13 @@ module sit_tse_thresh
   // Group maxima, two cycles after stage 4
   // ==========================================================================
 
-  logic                       level_valid_q;
-  logic       [          1:0] level_ctx_q;
-  sit_path_labels_t           level_parent_q;
-  logic       [TREE_BITS-1:0] level_exists;
-  logic       [TREE_BITS-1:0] level_differ_bits;
-  group_metric_t              level_all;
-  group_metric_t              level_differ;
+  logic                             level_valid_q;
+  logic             [          1:0] level_ctx_q;
+  sit_path_labels_t                 level_parent_q;
+  logic             [TREE_BITS-1:0] level_exists;
+  logic             [TREE_BITS-1:0] level_differ_bits;
+  group_metric_t                    level_all;
+  group_metric_t                    level_differ;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) level_valid_q <= 1'b0;
@@ -213,9 +213,8 @@ module sit_tse_thresh
 
   always_comb begin
     level_exists = exists_i[level_ctx_q];
-    level_differ_bits = level_exists & tree_bits(
-        level_parent_q ^ ml_labels_i[level_ctx_q], wide_i[level_ctx_q]
-    );
+    level_differ_bits = level_exists &
+        tree_bits(level_parent_q ^ ml_labels_i[level_ctx_q], wide_i[level_ctx_q]);
     for (int g = 0; g < GROUPS; g++) begin
       level_all[g] = set_max_group(cbar_q[level_ctx_q][g*GROUP_BITS+:GROUP_BITS],
                                    level_exists[g*GROUP_BITS+:GROUP_BITS]);
@@ -277,7 +276,7 @@ module sit_tse_thresh
   always_comb begin
     for (int level = 0; level < LEVELS; level++) begin
       if (wide_i[round_ctx_q]) round_threshold[level] = round_group[level];
-      else round_threshold[level] = round_group[(2*level+1 < GROUPS) ? 2*level+1 : GROUPS-1];
+      else round_threshold[level] = round_group[(2*level+1<GROUPS)?2*level+1 : GROUPS-1];
     end
   end
 

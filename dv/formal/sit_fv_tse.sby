@@ -21,10 +21,13 @@ cover: smtbmc yices
 [script]
 stack: read_slang -D FORMAL --top sit_fv_tse sit_pkg.sv sit_tse_expand.sv sit_tse_thresh.sv sit_tse_store.sv sit_tse_ctrl.sv sit_tse.sv sit_fv_start.sv sit_fv_tse.sv
 leaf: read_slang -D FORMAL --top sit_fv_tse -G LEAF=1 sit_pkg.sv sit_tse_expand.sv sit_tse_thresh.sv sit_tse_store.sv sit_tse_ctrl.sv sit_tse.sv sit_fv_start.sv sit_fv_tse.sv
-# The pass arithmetic and the threshold rounds are replaced by free values,
-# so every result below holds whatever metric, order, index, bound or round
-# pruning they compute.
-cutpoint w:u_tse.u_expand.exp_o
+# The pass arithmetic, the node path carried through it, the entry keys of
+# the level stores and the threshold rounds are replaced by free values, so
+# every result below holds whatever metric, order, index, path, key, bound
+# or round pruning they give.
+cutpoint w:u_tse.u_expand.exp_o w:u_tse.u_expand.exp_ordered_o w:u_tse.u_expand.exp_parent_ped_o
+cutpoint w:u_tse.u_expand.exp_path_o w:u_tse.u_expand.exp_labels_o
+cutpoint w:u_tse.g_store*.u_store.key_o
 cutpoint w:u_tse.u_thresh.prune_valid_o w:u_tse.u_thresh.prune_ctx_o w:u_tse.u_thresh.prune_o
 cutpoint w:u_tse.u_thresh.bound_o w:u_tse.u_thresh.cbar_o
 prep -top sit_fv_tse

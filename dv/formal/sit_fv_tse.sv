@@ -250,13 +250,13 @@ module sit_fv_tse
   localparam int unsigned AGE_W = 7;
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_leaf
-    logic [AGE_W-1:0] age_q;
-    logic             early_q;
-    logic [AGE_W-1:0] leaf_age;
-    logic             pulse;
-    logic             fresh;
-    logic             slot;
-    logic             passed_q;
+    logic [  AGE_W-1:0] age_q;
+    logic               early_q;
+    logic [  AGE_W-1:0] leaf_age;
+    logic               pulse;
+    logic               fresh;
+    logic               slot;
+    logic               passed_q;
     logic [LEVEL_W-1:0] prev_level_q;
 
     assign pulse    = stop[c].deadline && !ctx_free[c];

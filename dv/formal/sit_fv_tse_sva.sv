@@ -7,36 +7,36 @@ module sit_fv_tse_sva
 #(
     parameter int unsigned CONTEXTS = 4
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 load_valid_i,
-    input logic      [         1:0]             load_ctx_i,
-    input sit_tag_t                             load_tag,
-    input sit_stop_t [CONTEXTS-1:0]             stop_i,
-    input logic      [CONTEXTS-1:0]             ctx_free_o,
-    input logic                                 pass_valid_o,
-    input logic      [         1:0]             pass_ctx_o,
-    input logic                                 res_valid_o,
-    input sit_tag_t                             res_tag,
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  load_valid_i,
+    input logic      [         1:0]              load_ctx_i,
+    input sit_tag_t                              load_tag,
+    input sit_stop_t [CONTEXTS-1:0]              stop_i,
+    input logic      [CONTEXTS-1:0]              ctx_free_o,
+    input logic                                  pass_valid_o,
+    input logic      [         1:0]              pass_ctx_o,
+    input logic                                  res_valid_o,
+    input sit_tag_t                              res_tag,
     input logic      [         3:0][LEVEL_W-1:0] levels_q,
-    input logic      [         3:0][LEVELS-1:0] buffer_valid_q,
+    input logic      [         3:0][ LEVELS-1:0] buffer_valid_q,
     input logic      [         3:0][LEVEL_W-1:0] forward_level,
-    input logic      [         3:0]             busy_q,
-    input logic      [         3:0]             ended_q,
-    input logic      [         3:0]             forward_valid_q,
-    input logic      [   LEVEL_W-1:0]             select_level,
-    input logic                                 from_buffer,
-    input logic                                 lock_q,
-    input logic      [         1:0]             choice,
-    input logic                                 exp_valid,
-    input logic      [         1:0]             exp_ctx,
-    input logic      [   LEVEL_W-1:0]             exp_level,
-    input logic      [         3:0]             leaf_q,
-    input logic      [         3:0]             soft_q,
-    input logic      [         3:0][ PED_W-1:0] bound_q,
-    input logic                                 res_no_leaf,
-    input logic      [         1:0]             slot_ctx,
-    input logic      [         3:0]             deadline_q
+    input logic      [         3:0]              busy_q,
+    input logic      [         3:0]              ended_q,
+    input logic      [         3:0]              forward_valid_q,
+    input logic      [ LEVEL_W-1:0]              select_level,
+    input logic                                  from_buffer,
+    input logic                                  lock_q,
+    input logic      [         1:0]              choice,
+    input logic                                  exp_valid,
+    input logic      [         1:0]              exp_ctx,
+    input logic      [ LEVEL_W-1:0]              exp_level,
+    input logic      [         3:0]              leaf_q,
+    input logic      [         3:0]              soft_q,
+    input logic      [         3:0][  PED_W-1:0] bound_q,
+    input logic                                  res_no_leaf,
+    input logic      [         1:0]              slot_ctx,
+    input logic      [         3:0]              deadline_q
 );
 
   localparam int unsigned STOP_WINDOW = 5;
@@ -97,8 +97,8 @@ module sit_fv_tse_sva
 
     // Until the first leaf or a deadline pulse, one pass per slot cycle
     // down the forwarded path
-    logic       fresh;
-    logic       passed_q;
+    logic               fresh;
+    logic               passed_q;
     logic [LEVEL_W-1:0] prev_level_q;
 
     assign fresh = busy_q[c] && !leaf_q[c] && !deadline_q[c];
