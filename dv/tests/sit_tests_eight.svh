@@ -594,11 +594,11 @@ class test_eight_ber extends test_throughput;
   function void take_data(bit [31:0] tuser, bit [383:0] tdata);
     int        sym = int'(tuser[15:0]);
     int        vec = int'(tuser[25:16]);
-    bit [47:0] reference;
+    bit [47:0] unstopped;
     sit_vector vector;
     if (!index_of.exists(sym)) return;
     vector = sent[index_of[sym]].vectors[vec];
-    if (sit_model_reference_bits(sym, vec, reference) == 0) begin
+    if (sit_model_reference_bits(sym, vec, unstopped) == 0) begin
       unreferenced++;
       return;
     end
@@ -608,8 +608,8 @@ class test_eight_ber extends test_throughput;
       value = byte'(tdata[8*b+:8]);
       bits++;
       if (tuser[26] || value == 0 || int'(value < 0) != vector.tx_bit[b]) errors++;
-      if (int'(reference[b]) != vector.tx_bit[b]) reference_errors++;
-      if (!tuser[26] && int'(value < 0) != int'(reference[b])) disagree++;
+      if (int'(unstopped[b]) != vector.tx_bit[b]) reference_errors++;
+      if (!tuser[26] && int'(value < 0) != int'(unstopped[b])) disagree++;
     end
   endfunction
 
