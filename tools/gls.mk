@@ -11,7 +11,7 @@ GLS_THREADS ?= 4
 # functions as the slow-corner libraries of the synthesis.
 GLS_CELL_DIR    ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS := $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GLS_CELL_DIR)/empty.v
-GLS_MODEL_SRC   := $(filter-out %selftest.cc,$(wildcard dv/model/*.cc))
+GLS_MODEL_SRC   := $(filter-out %selftest.cc %_passes.cc,$(wildcard dv/model/*.cc))
 
 # ============================================================================
 # Netlist of the reduced configuration
