@@ -28,6 +28,7 @@ struct Options {
   uint64_t seed        = 1;
   int      symbols     = 2;
   int      data_period = 1;
+  std::string trace;
   std::vector<double> snr = {22.0, 24.0, 26.0};
 };
 
@@ -42,7 +43,7 @@ constexpr int kQam64      = 3;
 
 void usage() {
   std::fprintf(stderr, "usage: sit_model_graceful [--seed S] [--symbols N] [--snr A,B,..]\n"
-                       "       [--data-period CYCLES]\n");
+                       "       [--data-period CYCLES] [--trace FILE]\n");
   std::exit(2);
 }
 
@@ -57,6 +58,8 @@ Options parse(int argc, char** argv) {
       options.data_period = std::atoi(value.c_str());
     } else if (name == "--snr") {
       options.snr = runner::numbers(value);
+    } else if (name == "--trace") {
+      options.trace = value;
     } else {
       usage();
     }
@@ -141,12 +144,16 @@ class Bench {
   long unknown      = 0;
   long late_starts  = 0;
   long beats_out    = 0;
+  std::FILE* trace  = nullptr;
 
   // A write or read takes three cycles from setup to the next setup, a
   // commit 87, as the bench's driver spends them
   int write(uint32_t addr, uint32_t data) {
     int error = sit_model_apb_write(static_cast<int>(cycle), static_cast<int>(addr),
                                     static_cast<int>(data), 0xF);
+    if (trace != nullptr) {
+      std::fprintf(trace, "write %u %03x %08x %d\n", cycle, addr, data, error);
+    }
     run(addr == SIT_REG_COMMIT ? 87 : 3);
     return error;
   }
@@ -154,6 +161,9 @@ class Bench {
   uint32_t read(uint32_t addr) {
     int data = 0;
     sit_model_apb_read(static_cast<int>(cycle), static_cast<int>(addr), &data);
+    if (trace != nullptr) {
+      std::fprintf(trace, "read %u %03x %08x\n", cycle, addr, static_cast<uint32_t>(data));
+    }
     run(3);
     return static_cast<uint32_t>(data);
   }
@@ -171,16 +181,27 @@ class Bench {
     int tuser = 0;
     int tlast = 0;
     int show  = 0;
-    while (sit_model_out_pop(data, &tuser, &tlast, &show)) score(data, tuser);
+    while (sit_model_out_pop(data, &tuser, &tlast, &show)) {
+      if (trace != nullptr) {
+        std::fprintf(trace, "out %d %08x %d ", show, static_cast<uint32_t>(tuser), tlast);
+        for (int i = 11; i >= 0; --i) std::fprintf(trace, "%08x", data[i]);
+        std::fprintf(trace, "\n");
+      }
+      score(data, tuser);
+    }
     ++cycle;
   }
 
  private:
+  long offered_at = -1;   // first cycle the queue head was offered
+
+
   // Channel beats are paced at one matrix in 30 cycles, slower than the
   // QRD takes them, because the model does not predict their tready.
   void drive_input() {
     if (queue.empty() || cycle < offer_from) return;
     Beat& beat = queue.front();
+    if (offered_at < 0) offered_at = cycle;
     bool channel = beat.tuser & 1;
     bool sos     = !channel && ((beat.tuser >> 1) & 1);
     bool ready;
@@ -193,6 +214,12 @@ class Bench {
     }
     if (!ready) return;
     sit_model_in_beat(static_cast<int>(cycle), beat.tdata, beat.tuser);
+    if (trace != nullptr) {
+      std::fprintf(trace, "in %ld %u %04x ", offered_at, cycle, beat.tuser);
+      for (int i = 7; i >= 0; --i) std::fprintf(trace, "%08x", beat.tdata[i]);
+      std::fprintf(trace, "\n");
+    }
+    offered_at = -1;
     if (sos) {
       Sent& entry = sent[beat.symbol];
       entry.started = true;
@@ -242,11 +269,22 @@ int main(int argc, char** argv) {
   Stimulus stimulus(options.seed);
   Bench bench;
   bench.data_period = static_cast<uint32_t>(options.data_period);
+  if (!options.trace.empty()) {
+    bench.trace = std::fopen(options.trace.c_str(), "w");
+    if (bench.trace == nullptr) {
+      std::printf("FAIL: cannot write %s\n", options.trace.c_str());
+      return 1;
+    }
+  }
 
   // Product configuration, reference search kept from the reset on
   sit_model_init(16, 1024, 1024, 256, 16);
   sit_model_keep_reference(1);
   sit_model_reset();
+
+  // The bench's driver sets up its first access in cycle 1 after a reset,
+  // and the replay test repeats these cycles exactly
+  bench.run(1);
 
   // Gray labels on both tables
   uint32_t table[SIT_LABEL_WORDS] = {};
@@ -404,5 +442,6 @@ int main(int argc, char** argv) {
               good ? "PASS" : "FAIL", static_cast<unsigned long long>(options.seed),
               bench.beats_out, expected, bench.unreferenced, bench.unknown, bench.late_starts,
               sit_model_assumed());
+  if (bench.trace != nullptr && std::fclose(bench.trace) != 0) good = false;
   return good ? 0 : 1;
 }
