@@ -556,8 +556,9 @@ endclass
 // Rayleigh channel (entries CN(0, 0.25), so four unit-energy streams give
 // unit power per antenna) at each SNR point. The bit error rate of the LLR
 // signs against the sent bits is compared with that of a second model that
-// takes the same calls with the unlimited budget policy, and so has the same
-// deadlines. The BER of the model's search without any stop is printed
+// takes the same calls with the budget policy set to unlimited. That model
+// has the same deadlines and no pool, so it is not the unlimited budget of
+// the target. The BER of the model's search without any stop is printed
 // beside it. D is long enough that, past the first vectors, the slot gate
 // of the reorder buffer rather than D bounds how early a vector can be
 // dispatched. The sent bits come from the bench's own vector builder, and
@@ -572,10 +573,10 @@ class test_graceful extends sit_graceful_test;
   sit_symbol   sent             [int];
   int          bits             [$];
   int          errors           [$];
-  int          unlimited_errors [$];
+  int          no_pool_errors   [$];
   int          unstopped_errors [$];
   int          erased           [$];
-  int          unlimited_erased [$];
+  int          no_pool_erased   [$];
   int          unreferenced;
 
   function new(sit_env test_env, string name);
@@ -591,27 +592,27 @@ class test_graceful extends sit_graceful_test;
     int          vec = int'(tuser[25:16]);
     int          point;
     int          shadow_erased;
-    bit   [47:0] unlimited_bits;
+    bit   [47:0] no_pool_bits;
     bit   [47:0] unstopped_bits;
     sit_vector   vector;
     if (!point_of.exists(sym)) return;
     point = point_of[sym];
     vector = sent[sym].vectors[vec];
-    if (sit_model_shadow_bits(sym, vec, unlimited_bits, shadow_erased) == 0 ||
+    if (sit_model_shadow_bits(sym, vec, no_pool_bits, shadow_erased) == 0 ||
         sit_model_reference_bits(sym, vec, unstopped_bits) == 0) begin
       unreferenced++;
       return;
     end
     if (tuser[26]) erased[point]++;
-    if (shadow_erased != 0) unlimited_erased[point]++;
+    if (shadow_erased != 0) no_pool_erased[point]++;
     for (int b = 0; b < 48; b++) begin
       byte value;
       if (vector.tx_bit[b] < 0) continue;
       value = byte'(tdata[8*b+:8]);
       bits[point]++;
       if (tuser[26] || value == 0 || int'(value < 0) != vector.tx_bit[b]) errors[point]++;
-      if (shadow_erased != 0 || int'(unlimited_bits[b]) != vector.tx_bit[b])
-        unlimited_errors[point]++;
+      if (shadow_erased != 0 || int'(no_pool_bits[b]) != vector.tx_bit[b])
+        no_pool_errors[point]++;
       if (int'(unstopped_bits[b]) != vector.tx_bit[b]) unstopped_errors[point]++;
     end
   endfunction
@@ -624,7 +625,7 @@ class test_graceful extends sit_graceful_test;
     int          cap;
     int          pool;
     real         ber;
-    real         unlimited_ber;
+    real         no_pool_ber;
     real         unstopped_ber;
     real         ratio;
     int unsigned started_at;
@@ -659,10 +660,10 @@ class test_graceful extends sit_graceful_test;
       foreach (desc.sigma2[k]) desc.sigma2[k] = int'(noise_power * 65536.0 + 0.5);
       bits.push_back(0);
       errors.push_back(0);
-      unlimited_errors.push_back(0);
+      no_pool_errors.push_back(0);
       unstopped_errors.push_back(0);
       erased.push_back(0);
-      unlimited_erased.push_back(0);
+      no_pool_erased.push_back(0);
       program_descriptor(desc, cfg_reset, env.next_sym, p == 0);
       if (p == 0) begin
         env.new_channel(vectors, 2, matrices);
@@ -682,30 +683,30 @@ class test_graceful extends sit_graceful_test;
 
     foreach (snr_points[p]) begin
       ber = (bits[p] == 0) ? 0.0 : real'(errors[p]) / real'(bits[p]);
-      unlimited_ber = (bits[p] == 0) ? 0.0 : real'(unlimited_errors[p]) / real'(bits[p]);
+      no_pool_ber = (bits[p] == 0) ? 0.0 : real'(no_pool_errors[p]) / real'(bits[p]);
       unstopped_ber = (bits[p] == 0) ? 0.0 : real'(unstopped_errors[p]) / real'(bits[p]);
-      ratio = (unlimited_errors[p] == 0) ? 0.0 : real'(errors[p]) / real'(unlimited_errors[p]);
+      ratio = (no_pool_errors[p] == 0) ? 0.0 : real'(errors[p]) / real'(no_pool_errors[p]);
       $display(
-          "graceful (make test, %s): SNR %0.1f dB, %0d bits, default budget BER %0.5f (%0d errors, %0d erased beats), unlimited-budget model BER %0.5f (%0d errors, %0d erased beats), ratio %0.3f, limit %0.1f",
-          target_name, snr_points[p], bits[p], ber, errors[p], erased[p], unlimited_ber,
-          unlimited_errors[p], unlimited_erased[p], ratio, ratio_limit);
+          "graceful (make test, %s): SNR %0.1f dB, %0d bits, default budget BER %0.5f (%0d errors, %0d erased beats), model with the same deadlines and no pool BER %0.5f (%0d errors, %0d erased beats), ratio %0.3f, limit %0.1f",
+          target_name, snr_points[p], bits[p], ber, errors[p], erased[p], no_pool_ber,
+          no_pool_errors[p], no_pool_erased[p], ratio, ratio_limit);
       $display(
           "graceful (make test, %s): SNR %0.1f dB, model search without any stop BER %0.5f (%0d errors)",
           target_name, snr_points[p], unstopped_ber, unstopped_errors[p]);
-      if (unlimited_ber < 1e-3 || unlimited_ber > 1e-1)
+      if (no_pool_ber < 1e-3 || no_pool_ber > 1e-1)
         env.sb.fail($sformatf(
-                    "SNR %0.1f dB: unlimited-budget BER %0.5f outside 1e-3 to 1e-1",
+                    "SNR %0.1f dB: BER %0.5f of the model with the same deadlines and no pool outside 1e-3 to 1e-1",
                     snr_points[p],
-                    unlimited_ber
+                    no_pool_ber
                     ));
-      if (unlimited_errors[p] < 100 || errors[p] < 100)
+      if (no_pool_errors[p] < 100 || errors[p] < 100)
         env.sb.fail($sformatf(
                     "SNR %0.1f dB: %0d and %0d errors, fewer than 100",
                     snr_points[p],
                     errors[p],
-                    unlimited_errors[p]
+                    no_pool_errors[p]
                     ));
-      if (unlimited_errors[p] == 0 || ratio > ratio_limit)
+      if (no_pool_errors[p] == 0 || ratio > ratio_limit)
         env.sb.fail($sformatf(
                     "SNR %0.1f dB: BER ratio %0.3f above %0.1f", snr_points[p], ratio, ratio_limit));
     end
