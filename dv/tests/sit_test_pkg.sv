@@ -122,6 +122,7 @@ package sit_test_pkg;
   `include "sit_tests_coverage.svh"
   `include "sit_tests_budget.svh"
   `include "sit_tests_soft.svh"
+  `include "sit_tests_replay.svh"
 
   // ==========================================================================
   // Test list
@@ -339,6 +340,7 @@ package sit_test_pkg;
           "pool_with_cap", "pool_commit_check", "rev19_discarded_matrix", "graceful_qam64_4x4",
           "graceful_target_qam64_4x4", "pool_yield":
       return sit_make_budget_test(name, env);
+      "graceful_replay_qam64_4x4": return sit_make_replay_test(name, env);
       "soft_random", "soft_mixed", "soft_ties", "soft_near_singular", "soft_early_drop",
           "soft_early_keep", "soft_first_leaf", "soft_round_zero":
       return sit_make_soft_test(name, env);
