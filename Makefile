@@ -21,14 +21,21 @@ include tools/tools.mk
 
 all: lint test elab
 
-# Continuous integration. The proofs run beside the tests, whose last long
-# runs leave most processors idle.
-.PHONY: ci
+# Continuous integration. The tests, the proofs and the mutants run side by
+# side and share one lock file per processor (CI_SLOTS), so that the longest
+# runs of every suite start first and no run is crowded past its wall-clock
+# limit. Each top-level test runs once: the coverage build decides pass or
+# fail, and the tests of dv/coverage/skipped.list run on the simulator.
+CI_SLOTS_DIR := $(CURDIR)/$(BUILD)/slots
+
+.PHONY: ci test-ci
 ci:
 	$(MAKE) lint elab
-	$(MAKE) -k -j2 -Otarget test formal
-	$(MAKE) mutants
-	$(MAKE) coverage
+	@rm -rf $(CI_SLOTS_DIR) && mkdir -p $(CI_SLOTS_DIR) && nproc > $(CI_SLOTS_DIR)/count
+	CI_SLOTS=$(CI_SLOTS_DIR) $(MAKE) -k -j3 -Otarget test-ci formal mutants
+
+test-ci:
+	@bash dv/run_all.sh --ci $(SIM)
 
 # ============================================================================
 # Lint

@@ -4,7 +4,12 @@
 # ============================================================================
 set -u
 cd "$(dirname "$0")/.."
-sim="${1:?usage: run_all.sh SIMULATOR}"
+ci=0
+if [ "${1:-}" = "--ci" ]; then
+  ci=1
+  shift
+fi
+sim="${1:?usage: run_all.sh [--ci] SIMULATOR}"
 
 total_pass=0
 total_fail=0
@@ -14,14 +19,48 @@ mkdir -p build/logs
 # Suites, all started at once
 # ============================================================================
 
-# The two unit benches run on one or two processors each for most of their
-# time, so they run beside the top-level tests rather than ahead of them.
-# Each suite writes its own log, and the logs are shown in order at the end.
+# The two unit benches run on one processor each for most of their time,
+# so they run beside the top-level tests rather than ahead of them. Each
+# suite writes its own log, and the logs are shown in order at the end.
+#
+# With --ci every top-level test runs once. The coverage build decides pass
+# or fail and gives the coverage, and only the tests of the coverage skip
+# list run on SIMULATOR. Under CI_SLOTS (see dv/run_tests.sh) a unit bench
+# holds one processor slot for its whole run.
 pids=()
 
+slot_fds=()
+take_slots() {
+  local count index fd
+  slot_fds=()
+  [ -n "${CI_SLOTS:-}" ] || return 0
+  count=$(cat "$CI_SLOTS/count" 2>/dev/null || echo 1)
+  while [ "${#slot_fds[@]}" -eq 0 ]; do
+    for ((index = 1; index <= count && ${#slot_fds[@]} == 0; index++)); do
+      exec {fd}>>"$CI_SLOTS/slot_$index"
+      if flock -n "$fd"; then
+        slot_fds+=("$fd")
+      else
+        exec {fd}>&-
+      fi
+    done
+    [ "${#slot_fds[@]}" -gt 0 ] || sleep 1
+  done
+}
+
+drop_slots() {
+  local fd
+  for fd in "${slot_fds[@]}"; do
+    exec {fd}>&-
+  done
+  slot_fds=()
+}
+
+# NAME SLOTS SCRIPT ARGS...; SLOTS is 1 for a suite that runs one job at a
+# time and 0 for one that takes its own slots
 start_suite() {
-  local name="$1"
-  shift
+  local name="$1" slots="$2"
+  shift 2
   local log="build/logs/${name}.log"
   rm -f "$log" "build/logs/${name}.status" "build/logs/${name}.seconds"
   if [ ! -f "$1" ]; then
@@ -29,18 +68,39 @@ start_suite() {
     echo 127 >"build/logs/${name}.status"
     return
   fi
+  [ "$slots" -eq 1 ] && take_slots
   (
     start=$SECONDS
-    bash "$@" >"$log" 2>&1
+    if [ "$slots" -eq 1 ]; then
+      unset CI_SLOTS
+      bash "$@" >"$log" 2>&1
+    else
+      bash "$@" >"$log" 2>&1
+    fi
     echo $? >"build/logs/${name}.status"
     echo $((SECONDS - start)) >"build/logs/${name}.seconds"
   ) &
   pids+=($!)
+  drop_slots
 }
 
-start_suite top dv/run_tests.sh "$sim"
-start_suite tse dv/tse/run.sh
-start_suite qrd dv/qrd/run.sh
+suites=(tse qrd top)
+if [ "$ci" -eq 1 ]; then
+  mapfile -t skipped < <(grep -vE '^[[:space:]]*(#|$)' dv/coverage/skipped.list | awk '{print $1}')
+  suites=(tse qrd top coverage)
+  start_suite coverage 0 dv/coverage/run.sh
+  if [ "${#skipped[@]}" -gt 0 ]; then
+    start_suite top 0 dv/run_tests.sh "$sim" "${skipped[@]}"
+  else
+    echo "top: no test on the coverage skip list" >build/logs/top.log
+    echo "0 passed, 0 failed" >>build/logs/top.log
+    echo 0 >build/logs/top.status
+  fi
+else
+  start_suite top 0 dv/run_tests.sh "$sim"
+fi
+start_suite tse 1 dv/tse/run.sh
+start_suite qrd 1 dv/qrd/run.sh
 for pid in "${pids[@]}"; do
   wait "$pid"
 done
@@ -49,7 +109,7 @@ done
 # Results
 # ============================================================================
 
-for name in tse qrd top; do
+for name in "${suites[@]}"; do
   log="build/logs/${name}.log"
   echo "=== ${name} ($(cat "build/logs/${name}.seconds" 2>/dev/null || echo '?') s)"
   cat "$log"

@@ -17,6 +17,10 @@
 #   times of the previous run in the build folder or else by
 #   dv/tests/tests.seconds.
 #
+#   MODEL_BUILD names a folder where the reference model library was
+#   already built (by make -C dv/model, with a file "built" holding ok), so
+#   that runs on copies of the RTL share one build.
+#
 #   --coverage builds with line and user coverage (verilator only), also
 #   runs the coverage known-failure list, writes one database per test into
 #   TB_BUILD/dat (default build/coverage) and counts a test as passed only
@@ -48,6 +52,43 @@ if ! flock -n 9; then
   echo "waiting for another run in $build"
   flock 9
 fi
+
+# ============================================================================
+# Processor slots shared with the other suites of a CI run
+# ============================================================================
+
+# With CI_SLOTS naming a folder, a job holds one lock file of it (the file
+# count gives how many) for as long as it runs, so that suites started side
+# by side never run more jobs than there are processors and no job reaches
+# its wall-clock limit through crowding. The parent takes the lock and the
+# job inherits it as an open descriptor.
+slot_fds=()
+take_slots() {
+  local wanted="${1:-1}" count index fd
+  slot_fds=()
+  [ -n "${CI_SLOTS:-}" ] || return 0
+  count=$(cat "$CI_SLOTS/count" 2>/dev/null || echo 1)
+  [ "$wanted" -le "$count" ] || wanted="$count"
+  while [ "${#slot_fds[@]}" -lt "$wanted" ]; do
+    for ((index = 1; index <= count && ${#slot_fds[@]} < wanted; index++)); do
+      exec {fd}>>"$CI_SLOTS/slot_$index"
+      if flock -n "$fd"; then
+        slot_fds+=("$fd")
+      else
+        exec {fd}>&-
+      fi
+    done
+    [ "${#slot_fds[@]}" -ge "$wanted" ] || sleep 1
+  done
+}
+
+drop_slots() {
+  local fd
+  for fd in "${slot_fds[@]}"; do
+    exec {fd}>&-
+  done
+  slot_fds=()
+}
 
 # ============================================================================
 # Commands from the make variables
@@ -123,11 +164,16 @@ build_verilator() {
     echo ok >"$dir/built"
     return
   fi
+  if [ "$(cat "$model_dir/built" 2>/dev/null)" != "ok" ]; then
+    echo "model library build failed, see $model_dir/build.log" >"$dir/build.log"
+    echo failed >"$dir/built"
+    return
+  fi
   if $sim_cmd --binary --timing --assert -j "${BUILD_JOBS:-0}" --timescale 1ns/1ps \
       "${instrument[@]}" -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
       "${defines[@]}" --top-module tb -Mdir "$dir/obj" \
       "${optimize[@]}" -CFLAGS "-I$PWD/dv/model" \
-      -f "$rtl_list" "${macros[@]}" -f dv/tb/tb.f "${model[@]/#/$PWD/}" \
+      -f "$rtl_list" "${macros[@]}" -f dv/tb/tb.f "${model_lib}.a" \
       >"$dir/build.log" 2>&1; then
     echo ok >"$dir/built"
   else
@@ -140,18 +186,29 @@ build_verilator() {
 # ============================================================================
 
 # The model takes about 17 s of processor time to compile, twice the whole
-# run of a short test, so it is built once as a library.
-model_lib="$PWD/$build/model/libsit_model"
+# run of a short test, so it is built once as a library for every build and
+# test of the run, together with the model-only runner of the replay tests.
+model_dir="${MODEL_BUILD:-$build/model}"
+case "$model_dir" in
+  /*) ;;
+  *) model_dir="$PWD/$model_dir" ;;
+esac
+model_lib="$model_dir/libsit_model"
+runner_bin="$model_dir/sit_model_graceful"
 build_model() {
-  rm -f "$build/model/built"
-  mkdir -p "$build/model"
+  if [ -n "${MODEL_BUILD:-}" ]; then
+    [ -f "$model_dir/built" ] || echo "no model build in $model_dir" >"$model_dir/built"
+    return
+  fi
+  rm -f "$model_dir/built"
+  mkdir -p "$model_dir"
   local threads="${BUILD_JOBS:-0}"
   [ "$threads" -gt 0 ] || threads=$(nproc)
-  if make -C dv/model -j "$threads" BUILD="$PWD/$build/model" "${model_lib}.so" \
-      >"$build/model/build.log" 2>&1; then
-    echo ok >"$build/model/built"
+  if make -C dv/model -j "$threads" BUILD="$model_dir" "${model_lib}.so" "${model_lib}.a" \
+      "$runner_bin" >"$model_dir/build.log" 2>&1; then
+    echo ok >"$model_dir/built"
   else
-    echo failed >"$build/model/built"
+    echo failed >"$model_dir/built"
   fi
 }
 
@@ -204,6 +261,22 @@ run_test() {
         fi
         plusargs+=("+GEN_DIR=$gen_dir")
         ;;
+      replay:*)
+        # Trace of the model-only graceful runner, same seed, for the block
+        gen_dir="$build/${name}_replay.txt"
+        gen_args="${opt#replay:}"
+        read -r -a gen_args <<<"${gen_args//,/ }"
+        if [ "$(cat "$model_dir/built" 2>/dev/null)" != "ok" ]; then
+          echo "FAIL (model build failed, see $model_dir/build.log)" >"$out"
+          return
+        fi
+        if ! "$runner_bin" --seed "$seed" "${gen_args[@]}" --trace "$gen_dir" \
+            >"$build/${name}_runner.log" 2>&1; then
+          echo "FAIL (model-only runner failed, see $build/${name}_runner.log)" >"$out"
+          return
+        fi
+        plusargs+=("+REPLAY_FILE=$gen_dir")
+        ;;
     esac
   done
 
@@ -226,8 +299,8 @@ run_test() {
       echo "FAIL (no random initial state option ${rand_var} in the make variables)" >"$out"
       return
     fi
-    if [ -n "$dpi_opt" ] && [ "$(cat "$build/model/built" 2>/dev/null)" != "ok" ]; then
-      echo "FAIL (model library build failed, see $build/model/build.log)" >"$out"
+    if [ -n "$dpi_opt" ] && [ "$(cat "$model_dir/built" 2>/dev/null)" != "ok" ]; then
+      echo "FAIL (model library build failed, see $model_dir/build.log)" >"$out"
       return
     fi
     sim_options "$cfg" "$rand"
@@ -320,28 +393,34 @@ for name in "${names[@]}"; do
 done
 
 if [ -z "$missing" ]; then
+  # The Verilator builds link the model library, so it is built first
+  build_model
   if [ "$sim" = "verilator" ]; then
     # Only the configurations of this run keep a build marker
-    rm -f "$build"/*/built
+    for dir in "$build"/*/; do
+      [ "$dir" -ef "$model_dir" ] || rm -f "$dir/built"
+    done
     declare -A wanted
     for name in "${names[@]}"; do wanted[${cfg_of[$name]}]=1; done
     for cfg in "${!wanted[@]}"; do
+      take_slots 1
       build_verilator "$cfg" &
+      drop_slots
     done
     wait
   fi
-
-  [ -n "$dpi_opt" ] && build_model
 
   for name in "${order[@]}"; do
     while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
       wait -n
     done
+    take_slots 1
     (
       start=$SECONDS
       run_test "$name" "${cfg_of[$name]}" "${seed_of[$name]}" "${options_of[$name]}"
       echo $((SECONDS - start)) >"$build/${name}.seconds"
     ) &
+    drop_slots
   done
   wait
 fi

@@ -70,14 +70,17 @@ test_fail=$(echo "$line" | grep -oE '[0-9]+ failed' | grep -oE '[0-9]+')
 [ "$status" -ne 0 ] && [ "$test_fail" -eq 0 ] && test_fail=1
 failed=$((failed + test_fail))
 
-# Every configuration that was built counts as one check
+# Every configuration that was built, and the model library, count as one
+# check each
 for dir in "$build"/*/; do
   [ -f "$dir/built" ] || continue
   cfg=$(basename "$dir")
+  what="the $cfg configuration"
+  [ "$cfg" = "model" ] && what="the reference model"
   status=0
   [ "$(cat "$dir/built")" = "ok" ] || status=1
   [ "$status" -eq 0 ] || tail -n 20 "$dir/build.log"
-  check "build of the $cfg configuration, see $dir/build.log" "$status"
+  check "build of $what, see $dir/build.log" "$status"
 done
 
 databases=()

@@ -10,7 +10,7 @@
 #   The product RTL is never changed. Every test also runs once on an
 #   unchanged copy, and a row only counts as killed when that run passes.
 #   --record writes the results into the table's result column. JOBS sets
-#   how many runs go at once (default: half the processors), TIME_LIMIT the
+#   how many runs go at once (default: the number of processors), TIME_LIMIT the
 #   wall-clock limit of one run in seconds (default 900). MUTANT_TABLE and
 #   MUTANT_BUILD name another table and build folder.
 #   A row whose test is eqy:NAME is a fault shown equivalent: eqy compares
@@ -31,7 +31,7 @@ only=("$@")
 
 table="${MUTANT_TABLE:-dv/mutants/mutants.tsv}"
 build="${MUTANT_BUILD:-build/mutants}"
-jobs_max="${JOBS:-$(($(nproc) / 2))}"
+jobs_max="${JOBS:-$(nproc)}"
 [ "$jobs_max" -ge 1 ] || jobs_max=1
 time_limit="${TIME_LIMIT:-900}"
 eqy_time_limit="${EQY_TIME_LIMIT:-2400}"
@@ -188,7 +188,7 @@ run_one() {
       ;;
     *)
       log="$dir/tb/${test}.log"
-      RTL_F="$dir/sit.f" TB_BUILD="$dir/tb" JOBS=1 \
+      RTL_F="$dir/sit.f" TB_BUILD="$dir/tb" MODEL_BUILD="$model_build" JOBS=1 \
         timeout "$time_limit" bash dv/run_tests.sh "$sim" "$test" >"$dir/run.log" 2>&1
       status=$?
       if [ "$status" -eq 124 ] || grep -q "wall-clock time-out" "$dir/run.log"; then
@@ -235,6 +235,41 @@ run_base() {
 }
 
 # ============================================================================
+# Processor slots shared with the other suites of a CI run
+# ============================================================================
+
+# Under CI_SLOTS every run holds one lock file of that folder, as
+# dv/run_tests.sh describes, and the runners it calls take no slot of
+# their own.
+slot_fds=()
+take_slots() {
+  local wanted="${1:-1}" count index fd
+  slot_fds=()
+  [ -n "${CI_SLOTS:-}" ] || return 0
+  count=$(cat "$CI_SLOTS/count" 2>/dev/null || echo 1)
+  [ "$wanted" -le "$count" ] || wanted="$count"
+  while [ "${#slot_fds[@]}" -lt "$wanted" ]; do
+    for ((index = 1; index <= count && ${#slot_fds[@]} < wanted; index++)); do
+      exec {fd}>>"$CI_SLOTS/slot_$index"
+      if flock -n "$fd"; then
+        slot_fds+=("$fd")
+      else
+        exec {fd}>&-
+      fi
+    done
+    [ "${#slot_fds[@]}" -ge "$wanted" ] || sleep 1
+  done
+}
+
+drop_slots() {
+  local fd
+  for fd in "${slot_fds[@]}"; do
+    exec {fd}>&-
+  done
+  slot_fds=()
+}
+
+# ============================================================================
 # Runs
 # ============================================================================
 
@@ -256,12 +291,27 @@ for pass in long short; do
   done
 done
 
+# The reference model does not change with the RTL, so it is built once
+# for every run on a copy
+model_build="$PWD/$build/model"
+mkdir -p "$model_build"
+rm -f "$model_build/built"
+if make -C dv/model -j "$(nproc)" BUILD="$model_build" "$model_build/libsit_model.so" \
+    "$model_build/libsit_model.a" "$model_build/sit_model_graceful" \
+    >"$model_build/build.log" 2>&1; then
+  echo ok >"$model_build/built"
+else
+  echo failed >"$model_build/built"
+fi
+
 for item in "${order[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do wait -n; done
+  take_slots 1
   case "$item" in
-    base:*) run_base "${item#base:}" & ;;
-    row:*) run_mutant "${item#row:}" & ;;
+    base:*) (unset CI_SLOTS && run_base "${item#base:}") & ;;
+    row:*) (unset CI_SLOTS && run_mutant "${item#row:}") & ;;
   esac
+  drop_slots
 done
 wait
 
