@@ -44,6 +44,7 @@ class test_graceful_replay extends sit_test;
   int          out_mismatches;
   int          apb_seen;
   int          apb_mismatches;
+  bit          replayed;
   bit          offering;
 
   function new(sit_env test_env, string name);
@@ -149,7 +150,8 @@ class test_graceful_replay extends sit_test;
       @(posedge env.ctl.clk);
       if (!env.ctl.live()) continue;
 
-      if (env.apb_vif.psel && !env.apb_vif.penable) begin
+      // The counter reads after the body are not part of the trace
+      if (env.apb_vif.psel && !env.apb_vif.penable && !replayed) begin
         if (apb_seen >= apb_cycle.size() || int'(env.ctl.cycle) != int'(apb_cycle[apb_seen]) ||
             int'(env.apb_vif.paddr) != apb_addr[apb_seen])
           apb_mismatch($sformatf(
@@ -268,6 +270,7 @@ class test_graceful_replay extends sit_test;
     end
     env.wait_source_idle();
     env.drain();
+    replayed = 1'b1;
 
     if (offset != 0) env.sb.fail($sformatf("first beat offered %0d cycles off the runner", offset));
     if (apb_seen != apb_cycle.size())
