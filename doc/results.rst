@@ -37,11 +37,13 @@ Accuracy, hard decisions    at least 99.9 % equal to float        100.000 % (20,
                             exhaustive ML, 20,000 vectors         mode, 99.946 % in hard mode             ``accuracy_qam16_4x4``
 Accuracy, LLRs              within 1 LSB of float max-log on      100.000 % (192,365 of 192,365           ``accuracy_qam16_4x4_soft``
                             99 % of unclipped bits                unclipped LLRs)
-Graceful limits             BER under the default budget within   ratio 1.064 at 22 dB, 1.087 at 24 dB    ``graceful_target_qam64_4x4``
-                            1.2x of the unlimited budget,         and 1.119 at 26 dB; on another
-                            4x4 64-QAM                            stimulus 1.212 at 26 dB, missed;
-                                                                  on the model over 768 symbols per
-                                                                  point 1.041, 1.073 and 1.159
+Graceful limits             BER under the default budget within   ratio 1.041 at 22 dB, 1.073 at 24 dB    ``make -C dv/model graceful`` and
+                            1.2x of the unlimited budget,         and 1.159 at 26 dB on the model over    ``graceful_replay_qam64_4x4``;
+                            4x4 64-QAM                            768 symbols per point, whose stimulus   ``graceful_target_qam64_4x4``
+                                                                  the block repeats in every beat and
+                                                                  cycle; 1.064, 1.087 and 1.119 on two
+                                                                  symbols per point, and on another
+                                                                  stimulus 1.212 at 26 dB, missed
                                                                   (section 4)
 ==========================  ====================================  =====================================  ========================================
 
@@ -362,8 +364,16 @@ Larger sample on the model
 
 The ratio was also measured with the model alone on a larger sample, by
 the following command. It runs ``sit_model_graceful`` once for each of the
-seeds 1 to 96, three processes at a time, and pools the runs. Two runs
-gave the same figures and took 9.5 and 17.5 minutes on a shared machine.
+seeds 1 to 96, three processes at a time, and pools the runs. It took
+9.5 to 17.5 minutes on a shared machine. The figures in the table below
+come from the present runner, which makes its first register access in
+cycle 1 after its reset. Its 96 seeds were run with the same options in
+three parts on a heavily loaded machine and pooled by the same summary
+script. The runner before that change, whose every cycle was one earlier,
+gave the same ratios, intervals and reference errors, and 5 to 24 more or
+fewer errors under the default budget per point. The comparison of data
+periods and the sample of seeds 101 to 112 below were measured with that
+earlier runner.
 
 ``make -C dv/model graceful``
 
@@ -382,12 +392,13 @@ beat by beat, LLRs, flags and output cycles included, and in the run of
 ``graceful_target_qam64_4x4`` above every beat of the block equaled the
 model's. Without the block, the runner decides when an input beat
 transfers. A symbol start transfers when the model's admission rules hold,
-and the top-level tests check these rules against ``s_axis_tready`` in
-every cycle in which a start is offered. A data beat without sos transfers when fewer than V vectors
-are held in ingress, by the model's reading of the rule in the input
-section of the specification, which the top-level tests do not compare
-with the block. Channel beats are sent at one matrix per 30 cycles, slower
-than the QRD takes them, which shifts only the first start.
+and a data beat without sos when fewer than V vectors are held in ingress,
+by the model's reading of the rule in the input section of the
+specification. Channel beats are sent at one matrix per 30 cycles, slower
+than the QRD takes them, which shifts only the first start. The runner
+makes its first register access in cycle 1 after its reset, as the bench's
+driver does. The test ``graceful_replay_qam64_4x4`` compares this input
+timing and every output beat with the block (Replay on the block, below).
 
 The input timing matters little. On seeds 1 to 3 with 4 symbols per point,
 data beats offered only in every fifth cycle changed the errors under the
@@ -406,15 +417,15 @@ following table, each point with 18,874,368 bits.
 SNR     Symbols  BER, unstopped search  BER, default budget    Ratio  95 % interval   Seeds over  Limit
                                                                                       the limit
 ======  =======  =====================  =====================  =====  ==============  ==========  =====
-22 dB   768      0.05334 (1,006,843)    0.05554 (1,048,237)    1.041  1.039 to 1.043  0 of 96     1.2
-24 dB   768      0.02365 (446,378)      0.02538 (479,046)      1.073  1.070 to 1.077  0 of 96     1.2
-26 dB   768      0.00784 (147,903)      0.00908 (171,415)      1.159  1.150 to 1.168  20 of 96    1.2
+22 dB   768      0.05334 (1,006,843)    0.05554 (1,048,251)    1.041  1.039 to 1.043  0 of 96     1.2
+24 dB   768      0.02365 (446,378)      0.02538 (479,041)      1.073  1.070 to 1.077  0 of 96     1.2
+26 dB   768      0.00784 (147,903)      0.00908 (171,391)      1.159  1.150 to 1.168  20 of 96    1.2
 ======  =======  =====================  =====================  =====  ==============  ==========  =====
 
 On the model the target holds at all three points, and at 26 dB the upper
 end of the interval lies 0.032 below the limit. The ratio at 26 dB depends
 on the channel, however. Twenty of the 96 seeds exceed 1.2 on their own
-channel, and so do 92 of the 384 batches of two consecutive symbols, the
+channel, and so do 91 of the 384 batches of two consecutive symbols, the
 sample of the target test. A run of that test therefore misses the 26 dB
 point about one time in four, as it did on the coverage build's stimulus,
 while the BER ratio over many channels stays within the target. No run
@@ -436,21 +447,65 @@ symbols per point, with 95 % intervals of 1.035 to 1.041, 1.057 to 1.072
 and 1.113 to 1.164 over its 12 seeds, so longer runs on one channel do not
 move the ratio.
 
+Replay on the block
+-------------------
+
+The test ``graceful_replay_qam64_4x4`` offers the runner's own stimulus to
+the block in the full configuration. Before the simulation the runner is
+called as ``sit_model_graceful --seed 1 --symbols 2 --trace FILE`` (the
+seed is that of the test list), and it writes every register access with
+its setup cycle, every input beat with the cycle in which it was first
+offered and the cycle in which it transferred, and every output beat with
+the cycle in which it was first shown. After a reset the test makes the
+same accesses and offers the same beats in the same cycles. It fails on
+any access, transfer or output beat that does not fall in the runner's
+cycle, and on any output beat whose TUSER, TLAST or LLRs differ from the
+runner's. No offset is allowed, because the engines' slot phase follows
+the cycle count from reset. The scoreboard also compares every beat with
+the model, as in every test. The run of ``bash dv/run_tests.sh SIMULATOR
+graceful_replay_qam64_4x4`` gave the results in the following table.
+
+=====================================  =====================================================
+Quantity                               Value
+=====================================  =====================================================
+Register accesses                      75, every one set up in the runner's cycle
+Input beats                            10,240 (4,096 channel, 6 symbol starts, 6,138 data),
+                                       every one transferred in the runner's cycle
+Beats held by the input rules          1 symbol start for 164 cycles, 6,084 data beats for
+                                       18,246 cycles in all
+Output beats                           6,144, every one shown in the runner's cycle with
+                                       the runner's TUSER, TLAST and LLRs
+Offset to the runner's cycles          0
+Run time                               108 s on a shared machine
+=====================================  =====================================================
+
+Every input beat, the data beats held by the input rule included,
+transferred in the runner's cycle, so the model's reading of the input
+rule holds on this stimulus, and every output beat equaled the runner's.
+The figures of the larger sample above are therefore those of the block
+under the same stimulus rules. On this seed the runner's two-symbol
+ratios were 1.049, 1.045 and 1.246 at 22, 24 and 26 dB, another
+two-symbol sample above the limit at 26 dB. The test checks equality with
+the runner and not the target.
+
 Equal deadlines
 ---------------
 
 The test ``graceful_qam64_4x4`` keeps the earlier comparison. It runs the
 same shape back to back at C = 6 and D = 2,000 with ``llr_scale`` 256 and
 clip 100, and compares the block with a second model that takes the same
-calls with the budget policy set to unlimited, so that both see the same
-deadlines. It shows what the pooled policy costs or gains, and not the
-target. The second model has no yields, because its pool is inactive. The
-results of ``bash dv/run_tests.sh SIMULATOR graceful_qam64_4x4`` without and
-with yield stops are listed in the following table.
+calls with the budget policy set to unlimited. That model has the same
+deadlines as the block and no pool, so it is not the unlimited budget of
+the target, whose search nothing stops. The comparison shows what the pool
+costs or gains under equal deadlines. The second model has no yields,
+because its pool is inactive. The test prints its figures as those of the
+model with the same deadlines and no pool. The results of ``bash
+dv/run_tests.sh SIMULATOR graceful_qam64_4x4`` without and with yield stops
+are listed in the following table.
 
 ======  ======================  ======================  =====  ======================  =====  ======================
-SNR     BER, unlimited policy   BER, without yields     Ratio  BER, with yields        Ratio  BER, search without a
-                                                                                              stop
+SNR     BER, same deadlines,    BER, without yields     Ratio  BER, with yields        Ratio  BER, search without a
+        no pool                                                                               stop
 ======  ======================  ======================  =====  ======================  =====  ======================
 22 dB   0.05756 (2,829 errors)  0.06000 (2,949 errors)  1.042  0.05485 (2,696 errors)  0.953  0.05223 (2,567 errors)
 24 dB   0.03090 (1,519 errors)  0.03090 (1,519 errors)  1.000  0.02708 (1,331 errors)  0.876  0.02441 (1,200 errors)
