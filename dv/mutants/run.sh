@@ -10,9 +10,9 @@
 #   The product RTL is never changed. Every test also runs once on an
 #   unchanged copy, and a row only counts as killed when that run passes.
 #   --record writes the results into the table's result column. JOBS sets
-#   how many runs go at once (default: the number of processors), TIME_LIMIT the
-#   wall-clock limit of one run in seconds (default 900). MUTANT_TABLE and
-#   MUTANT_BUILD name another table and build folder.
+#   how many runs go at once (default: the number of processors),
+#   TIME_LIMIT the wall-clock limit of one run in seconds (default 900).
+#   MUTANT_TABLE and MUTANT_BUILD name another table and build folder.
 #   A row whose test is eqy:NAME is a fault shown equivalent: eqy compares
 #   the unchanged RTL with the copy using dv/mutants/NAME.eqy, under its own
 #   limit EQY_TIME_LIMIT (default 2400 s), and the row passes when the proof
@@ -293,7 +293,11 @@ done
 
 # The reference model does not change with the RTL, so it is built once
 # for every run on a copy
-model_build="$PWD/$build/model"
+model_build="$build/model"
+case "$model_build" in
+  /*) ;;
+  *) model_build="$PWD/$model_build" ;;
+esac
 mkdir -p "$model_build"
 rm -f "$model_build/built"
 if make -C dv/model -j "$(nproc)" BUILD="$model_build" "$model_build/libsit_model.so" \
