@@ -77,14 +77,22 @@ make ci
 
 This is the command that continuous integration runs (`.ci/run`, which
 first installs its distribution packages and checks every tool). It runs
-`make lint elab`, then `make test` beside `make formal`, then `make
-mutants` and `make coverage`. A run of `.ci/run` in a clean clone with an
-empty HOME took 1,845 s (31 minutes) on 8 cores and passed: 90 top-level
-tests, the engine and QR benches, 21 proofs, 49 mutant rows and the
-coverage report. `make
-lint` runs Verilator with `-Wall` and slang on the RTL. `make test` runs the
-unit benches of the search engine and the QR decomposition beside the
-top-level tests (`dv/tests/tests.list`, longest first after
+`make lint elab`, then the tests, `make formal` and `make mutants` side by
+side. The three share one lock file per processor, so that no more runs
+go at once than there are processors and no proof or test is crowded past
+its wall-clock limit, and each starts its longest runs first. Every
+top-level test runs once. The coverage build (Verilator, instrumented)
+runs every test but those of `dv/coverage/skipped.list`, decides whether it
+passes and gives the coverage, and the skipped tests (the two accuracy
+targets and the index wrap) run on the simulator. The unit benches of the
+search engine and the QR decomposition run beside them. The reference
+model is built once for all builds and runs of a suite. No check depends on
+the number of processors. The measured times are given in
+[Continuous integration time](#continuous-integration-time).
+
+`make lint` runs Verilator with `-Wall` and slang on the RTL. `make test`
+runs the unit benches of the search engine and the QR decomposition beside
+the top-level tests on the simulator (`dv/tests/tests.list`, longest first after
 `dv/tests/tests.seconds`), which check every output beat, its cycle and
 every APB response against the reference model in `dv/model`. `make elab`
 checks the elaborated design for latches, combinational loops and undriven
@@ -99,18 +107,68 @@ commands of the team's simulator, synthesis, layout and equivalence tools
 are kept in `tools/`, whose README names their versions and the step each
 one runs.
 
+### Continuous integration time
+
+A run of `.ci/run` must end within 90 minutes on a machine of two
+processors and 24 GiB, and should take about half an hour on eight. The
+runs below were made in clean clones (`git clone -b ci-time`) with an empty HOME,
+on a machine of eight processors that other simulation and synthesis jobs
+kept at a load average of 35 to 60, so every wall time below is an upper
+figure. The processor time (user and system time of `.ci/run` and all its
+children) does not depend on the number of processors, and half of it is
+the least wall time on two idle processors.
+
+The runs are listed in the following table.
+
+| Run | Processors | Started (UTC) | Wall time | Processor time | Result |
+|---|---|---|---|---|---|
+| 1 | 2 (`taskset -c 0,1`) | 2026-12-21 03:17:39 | stopped after 41 minutes | not counted | not valid, a process of its coverage suite was ended from outside the run |
+| 2 | 8 | 2026-12-21 03:17:39 | stopped after 33 minutes, unfinished | 2,348 s by then | no result |
+| 3 | 2 (`taskset -c 0,1`) | 2026-12-21 03:58:57 | not finished after 44 minutes | 5,109 s by then | still running; ended by then with no failure: lint and elaboration, both unit benches, the three simulator tests, 5 proofs, 3 mutant runs and the first coverage tests |
+
+All three runs are of commit 18d2330 of this branch, the tree of
+2026-12-21. Runs 1 and 2 ran beside each other at the machine's normal
+scheduling weight and got about 0.7 and 1.2 processors on average. Run 3
+ran alone, with the scheduling weight of its session raised, so that it
+held its two processors against the other jobs (1.9 processors on
+average). No run has yet shown the 90-minute limit on two processors or
+the half hour on eight, so both are open (Known issues).
+
+The parts of run 3 that had ended are listed in the following table.
+
+| Part | Wall time |
+|---|---|
+| `make lint elab` | 2.3 minutes |
+| Engine bench | 409 s |
+| QR bench | 76 s |
+| `accuracy_qam16_4x4_soft` on the simulator | 724 s |
+| Proofs `tse_cover` and `tse_leaf` | 413 s and 452 s |
+| Coverage build, reduced configuration | 10 minutes (04:06 to 04:16) |
+| Coverage build, full configuration | 21 minutes (04:16 to 04:37) |
+| `accuracy_qam16_4x4` and `rev4_index_wrap` on the simulator | 253 s and 69 s |
+| Proofs `tse`, `reorder_drop` and `sched_pool_cov` | 272 s, 198 s and 97 s |
+
+The full coverage build gates every full-configuration test of the
+coverage run and is the longest chain on two processors. It started 18
+minutes into the run, because the unit benches, the first simulator test
+and the reduced build took the two slots before it asked for one.
+
 ## Measured results
 
 The results against the customer's targets are listed below. Each names the
-make target that measured it, and `doc/results.rst` gives the conditions.
+make target and the build that measured it, and `doc/results.rst` gives the
+conditions. The simulator build is that of `make test`. In continuous
+integration the same tests decide pass or fail in the coverage build
+(Verilator, same configuration), except the accuracy targets, which run on
+the simulator there too.
 
-| Target | Customer's figure | Measured | Make target |
+| Target | Customer's figure | Measured | Make target and build |
 |---|---|---|---|
-| Timing | zero variation of D and C | 0 cycles in D and in C over every beat of the random and target tests | `make test` |
-| Accuracy, hard decisions | ≥ 99.9 % equal to float exhaustive ML, 20,000 Rayleigh 4x4 16-QAM vectors | 100.000 % (20,480 of 20,480) in soft mode at 20 dB, test `accuracy_qam16_4x4_soft`; 99.946 % in hard mode at 17 dB, test `accuracy_qam16_4x4` | `make test` |
-| Accuracy, LLRs | within 1 LSB of float max-log on 99 % of unclipped bits | 100.000 % (192,365 of 192,365), test `accuracy_qam16_4x4_soft` | `make test` |
-| Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test` |
-| Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.064, 1.087 and 1.119 times the BER of the search that nothing stops, at 22, 24 and 26 dB, default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, test `graceful_target_qam64_4x4`; on the stimulus that the coverage build draws, 1.038, 1.045 and 1.212, so 26 dB is missed on that sample; on the model alone over 768 symbols per point, 1.041, 1.073 and 1.159 (1.150 to 1.168 at 26 dB) | `make test`, `make coverage`, `make -C dv/model graceful` |
+| Timing | zero variation of D and C | 0 cycles in D and in C over every beat of the random and target tests | `make test`, simulator, reduced and full configurations |
+| Accuracy, hard decisions | ≥ 99.9 % equal to float exhaustive ML, 20,000 Rayleigh 4x4 16-QAM vectors | 100.000 % (20,480 of 20,480) in soft mode at 20 dB, test `accuracy_qam16_4x4_soft`; 99.946 % in hard mode at 17 dB, test `accuracy_qam16_4x4` | `make test`, simulator, full configuration |
+| Accuracy, LLRs | within 1 LSB of float max-log on 99 % of unclipped bits | 100.000 % (192,365 of 192,365), test `accuracy_qam16_4x4_soft` | `make test`, simulator, full configuration |
+| Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test`, simulator, full configuration |
+| Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.041, 1.073 and 1.159 times the BER of the search that nothing stops, at 22, 24 and 26 dB (1.150 to 1.168 at 26 dB), default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, over 768 symbols per point of the model-only runner, whose exact stimulus the block takes and answers in every beat and cycle in test `graceful_replay_qam64_4x4` (seed 1, two symbols per point); the two-symbol test `graceful_target_qam64_4x4` gave 1.064, 1.087 and 1.119 on the simulator's stimulus and 1.038, 1.045 and 1.212 on the coverage build's, so 26 dB is missed on that sample | `make -C dv/model graceful` (model only); `make test` (simulator, full configuration) for both tests, and `make coverage` (coverage build) for the target test |
 | Clock | 533 MHz (1,876 ps) in ASAP7 | the whole design meets the synthesis estimate by 34 ps (4,279,377 cells), and every unit alone meets it | `make synth` |
 | Clock after layout | 533 MHz (1,876 ps) in ASAP7 | all 10 units laid out alone at full size pass at WC and BC with no DRC violation and an equivalence proof; the worst setup slack is +29.2 ps (input unit) and the worst hold slack +1.3 ps (dispatch unit); the whole design is not laid out | `make pnr` |
 
@@ -118,7 +176,7 @@ The verification figures are listed below.
 
 | Check | Result | Make target |
 |---|---|---|
-| Engine bench, QR bench, top-level tests | engine bench 41,520 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, QR bench 9 runs, 90 top-level tests | `make test` |
+| Engine bench, QR bench, top-level tests | engine bench 41,520 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, QR bench 9 runs, 90 top-level tests; the 91st, `graceful_replay_qam64_4x4`, passed when run alone | `make test` |
 | Formal | 21 proofs: the engine's stack and stop bounds, its first leaf before any on-time deadline, the dispatch deadline margin, the input admission rule and the registered FIFO head fully proved; dispatch order (depth 25), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded | `make formal` |
 | Mutants | 48 of 49 rows killed, row 41 proved equivalent with eqy at a reduced size, none waived (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`) | `make mutants` |
 | Coverage | 99.6 % of lines and 96.7 % of branches against 90 %, 68 of 70 cover bins with 2 missed bins listed with their reasons (`doc/coverage.rst`) | `make coverage` |
@@ -162,7 +220,7 @@ The verification figures are listed below.
   checked by the top-level tests, the proof `fifo_head` and a bench
   assertion, and the mutant table has no rows on FIFO lines.
 - `graceful_target_qam64_4x4` runs two symbols per point, and at 26 dB
-  such a sample misses the limit of 1.2 about one time in four (92 of 384
+  such a sample misses the limit of 1.2 about one time in four (91 of 384
   two-symbol batches of the model-only run). It gave 1.119 on the
   simulator's stimulus and 1.212 on the stimulus that the Verilator build
   draws from the same seed, so it stays marked `known_failure` and a miss
@@ -172,9 +230,15 @@ The verification figures are listed below.
   while 20 of the 96 channels exceed 1.2 on their own. The extra errors
   come from vectors whose hard-mode search needs more passes than the
   dispatch window gives (mostly near-singular channels). No run of the
-  block used more than two symbols per point, and the model-only runner
-  decides when data beats transfer by the model's reading of the input
-  rule, which no test compares with the block.
+  block used more than two symbols per point. The model-only runner
+  decides when input beats transfer by the model's reading of the input
+  rules, and `graceful_replay_qam64_4x4` compares that reading with the
+  block on one seed with two symbols per point only.
+- In continuous integration the top-level tests other than those of
+  `dv/coverage/skipped.list` run only in the coverage build, so
+  `graceful_target_qam64_4x4` runs there on the stimulus that Verilator
+  draws, on which 26 dB misses the limit (1.212), and is counted apart.
+  `make test` runs the whole list on the simulator.
 - Most soft searches of the graceful-limits test are stopped in their second
   phase by yields (4,104 of 6,144), so their LLR magnitudes are those found
   by then. Every soft search of the 4096-QAM throughput test ends at its
@@ -207,13 +271,22 @@ The verification figures are listed below.
   the table because the timing changes rewrote their lines. Rows 52 to 56
   were drawn from the lines those changes added, and all five are killed.
 - The coverage run leaves out the two accuracy targets and the index wrap
-  test (`dv/coverage/skipped.list`), which run in `make test`. The cover bins "erasure with early stop" and
+  test (`dv/coverage/skipped.list`), which run on the simulator in `make
+  test` and in continuous integration. The cover bins "erasure with early stop" and
   "one 64-QAM stream" are never hit (`doc/coverage.rst`). The earlier crash
   of the full coverage build was not reproduced, and its cause is unknown.
 - The counter wrap after 2^31 idle cycles is proved for the admission rule
   at an 8-bit counter (`make formal`, `ingress_admit`) and not simulated at
   32 bits.
 - `make gls` runs only `identity_hard` on the reduced netlist, without cell
-  timing and without the bench's bound property checkers.
+  timing and without the bench's bound property checkers. It was not run
+  again after its model sources stopped taking the pass-count program,
+  which has its own `main`.
+- No run of `.ci/run` on this tree has ended yet, so it is not shown that
+  it ends within 90 minutes on two processors or near half an hour on
+  eight ([Continuous integration time](#continuous-integration-time)). On
+  two processors the coverage build of the full configuration and the
+  full-configuration tests behind it are the longest chain, and the slot
+  order does not yet start that build first.
 - The run times in the documents were measured while the machine was
   loaded by other jobs, so they are upper figures.
