@@ -84,10 +84,10 @@ start_suite() {
   drop_slots
 }
 
-suites=(tse qrd top)
+suites=(tse qrd rot ingress top)
 if [ "$ci" -eq 1 ]; then
   mapfile -t skipped < <(grep -vE '^[[:space:]]*(#|$)' dv/coverage/skipped.list | awk '{print $1}')
-  suites=(tse qrd top coverage)
+  suites=(tse qrd rot ingress top coverage)
   start_suite coverage 0 dv/coverage/run.sh
   if [ "${#skipped[@]}" -gt 0 ]; then
     start_suite top 0 dv/run_tests.sh "$sim" "${skipped[@]}"
@@ -101,6 +101,8 @@ else
 fi
 start_suite tse 1 dv/tse/run.sh
 start_suite qrd 1 dv/qrd/run.sh
+start_suite rot 1 dv/rot/run.sh
+start_suite ingress 1 dv/ingress/run.sh
 for pid in "${pids[@]}"; do
   wait "$pid"
 done

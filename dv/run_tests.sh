@@ -400,12 +400,14 @@ if [ -z "$missing" ]; then
     for dir in "$build"/*/; do
       [ "$dir" -ef "$model_dir" ] || rm -f "$dir/built"
     done
+    # The builds take no processor slot and the full one starts first,
+    # because every long test waits for it. On two processors it would
+    # otherwise queue behind the proofs and mutants that hold the slots.
     declare -A wanted
     for name in "${names[@]}"; do wanted[${cfg_of[$name]}]=1; done
-    for cfg in "${!wanted[@]}"; do
-      take_slots 1
+    for cfg in full small; do
+      [ -n "${wanted[$cfg]:-}" ] || continue
       build_verilator "$cfg" &
-      drop_slots
     done
     wait
   fi

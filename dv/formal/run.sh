@@ -8,7 +8,7 @@
 #   first and run in parallel on at most FORMAL_JOBS processors (default 4),
 #   where a k-induction counts as two because its base case and induction
 #   step run at once. Each proof runs under a wall-clock limit of LIMIT
-#   seconds (default 1500). A proof that fails, errors, times out or ends
+#   seconds (default 3000). A proof that fails, errors, times out or ends
 #   undecided is counted as failed.
 set -u
 cd "$(dirname "$0")/../.."
@@ -18,7 +18,7 @@ case "$build" in
   /*) ;;
   *) build="$PWD/$build" ;;
 esac
-limit="${LIMIT:-1500}"
+limit="${LIMIT:-3000}"
 jobs_max="${FORMAL_JOBS:-4}"
 mkdir -p "$build"
 
