@@ -190,8 +190,8 @@ not attempted.
 Search engine
 =============
 
-The wrapper loads contexts that are free, with ``n_levels`` of 2, 4, 6 or 8,
-and drives the stop pulses and ``res_ready_i`` freely. Every data output of
+The wrapper loads contexts that are free, with any even ``n_levels`` from 2
+to 16, the sixteen levels of the eight-stream build, and drives the stop pulses and ``res_ready_i`` freely. Every data output of
 the pass pipeline (PEDs, orders, indices, labels, residuals and centers)
 and every output of the threshold unit (bound, thresholds and prune flags)
 is a cut point. The valid bit, context, level and source of each pass stay exact.
@@ -367,6 +367,13 @@ empty, ``sit_qrd`` and the write sequencer not busy) is taken from the
 unit's own flags, one cycle late, in the proof and in the checker alike.
 The admission task offers data beats only. The flip task also offers
 channel beats and follows the active bank.
+
+The flip task also proves that the channel FIFO sends every matrix as
+columns 0 to C − 1 in order, where C is 4 or 8 as the matrix's own stream
+count gives, and that an end token follows a complete matrix
+(``a_column_order``, also a concurrent assertion of the bench checker as
+``a_ingress_column_order``). Its cover ``c_wide_matrix`` reaches the last
+column of an eight-column matrix.
 
 Both tasks are full proofs by k-induction (engine ``smtbmc`` with
 bitwuzla, induction depth 4). An ``abc pdr`` run of the admission task had

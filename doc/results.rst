@@ -528,6 +528,45 @@ over the random tests with the sink always ready. Over 1,370 beats of six
 random tests both deviations were 0 cycles. The target tests above showed
 no deviation over their 37,888 further beats.
 
+Eight streams
+=============
+
+The requirements give no figure for eight streams, so the eight-stream build
+is measured by acceptance checks of its own, at the thresholds of the
+four-stream targets where one exists. Each is a line of the top-level test
+list and was run with ``bash dv/run_tests.sh SIMULATOR NAME`` on the
+simulator, on the tree that carries this document. The results are listed
+in the following table.
+
+==========================  =========  =============================================  ==========================
+Check                       Build      Measured                                       Test
+==========================  =========  =============================================  ==========================
+8x8 64-QAM soft, default    full       3 symbols of 1,024 vectors at 6,400 cycles,    ``eight_qam64_throughput``
+budget, product rate                   none erased, missing or without a leaf, 0
+                                       cycles of deviation in D and C; every one of
+                                       the 3,072 searches was stopped early
+8x8 QPSK, unlimited budget  reduced    hard decisions equal to NumPy's float          ``eight_qpsk_accuracy``
+                                       exhaustive ML on 4,096 of 4,096 vectors
+                                       (100 %, threshold 99.9 %), 17,235 of 17,235
+                                       unclipped LLRs within 1 LSB of float max-log
+                                       (100 %, threshold 99 %)
+8x8 64-QAM, default budget  full       one symbol at 30 dB, BER 1.758e-2 against 0    ``eight_ber_qam64``
+against the unstopped                  for the search that nothing stops, reported
+search                                 without a limit
+Pooled budget, 8 streams    full       a pool of 16,383 passes is refused with the    ``eight_pool_reserve``
+                                       budget code, 16,384 accepted, and 2,048
+                                       beats equal the model
+==========================  =========  =============================================  ==========================
+
+The BER of the eight-stream search under the default budget is far above
+that of the unstopped search, because 16-level 64-QAM trees need far more
+passes than a dispatch window of the product rate gives. The BER figure
+rests on one symbol. The other eight-stream tests (identity channel, mixed
+modulation, near-singular channel, ties, mode switches, shape mismatch,
+commit and framing errors, reset in mid-traffic and the register map) check
+every beat, its cycle and every APB response against the model and have no
+figure of their own.
+
 Clock
 =====
 
@@ -564,6 +603,31 @@ sit_ingress    +10         22,888    6,318        3,401.7     4 s       a span e
 sit_chmem      +72         19,842    3,568        135,112.3   8 s       a bank's vector count, from its input
 sit_mon        +224        2,479     512          354.3       1 s       the margin minimum, from its input
 =============  ==========  ========  ===========  ==========  ========  ==========================================
+
+The units changed for eight streams were synthesized again alone, one
+call of ``make synth SYNTH_UNITS=UNIT`` each, on a machine loaded by other
+jobs. The figures are listed in the following table. The table above is
+that of the release-1.0 tree.
+
+=============  ==========  ========  ===========  ===========  ==========================================
+Unit           Slack (ps)  Cells     Registers    Area (um²)   Latest path
+=============  ==========  ========  ===========  ===========  ==========================================
+sit_qrd        +38         825,933   138,207      121,139.7    a half product to the sum stage of a row
+sit_tse        +7          515,925   99,628       not taken    a stage-2 product to stage 3
+sit_sched      +46         321,816   43,927       66,297.8     a 24x41 product of the prepare pipeline
+sit_llr        +10         54,124    5,472        7,430.3      the multiplier of an entry to its partial
+                                                               products
+sit_rot        +19         50,551    8,616        7,750.4      an adder stage after the products
+sit_regs       +2          36,962    10,383       not taken    not taken
+sit_chmem      +3          34,348    5,680        313,300.8    a bank's vector count, from its input
+sit_ingress    +17         31,279    8,882        4,706.8      not taken
+=============  ==========  ========  ===========  ===========  ==========================================
+
+The sixteen-level engine holds 2.33 times the cells of the 1.0 engine
+synthesized alone, within the budget of 2.5 times. The QR unit holds 2.1
+times its 1.0 cells, because eight row processors serve 8x8 matrices. The
+whole eight-stream design has not been synthesized, and no changed unit has
+been laid out again.
 
 The engine estimate was +32 ps before its slot phase was copied (below),
 and the tool's log notes that it trades the spare time of a loose clock
