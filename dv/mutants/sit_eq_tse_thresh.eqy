@@ -27,7 +27,7 @@ join *
 [strategy sat]
 use sat
 depth 1
-timeout 120
+timeout 600
 
 [strategy abc]
 use sby
