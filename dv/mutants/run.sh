@@ -16,7 +16,10 @@
 #   A row whose test is eqy:NAME is a fault shown equivalent: eqy compares
 #   the unchanged RTL with the copy using dv/mutants/NAME.eqy, under its own
 #   limit EQY_TIME_LIMIT (default 2400 s), and the row passes when the proof
-#   completes.
+#   completes. A row whose test is same:NAME is a fault that synthesis folds
+#   away: dv/mutants/NAME.ys writes the optimized netlist of the unchanged
+#   RTL and of the copy, under the same limit, and the row passes when the
+#   two netlists are identical.
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -156,6 +159,26 @@ run_one() {
         outcome="not equivalent"
       fi
       ;;
+    same:*)
+      log="$dir/same.log"
+      : >"$log"
+      status=0
+      for side in gold gate; do
+        local source="$PWD/rtl"
+        [ "$side" = "gate" ] && source="$PWD/$dir/rtl"
+        sed -e "s#@RTL@#$source#g" -e "s#@OUT@#$PWD/$dir/${side}.v#g" \
+          "dv/mutants/${test#same:}.ys" >"$dir/${side}.ys"
+        timeout "$eqy_time_limit" yosys -q -l "$dir/${side}.log" "$dir/${side}.ys" >>"$log" 2>&1 ||
+          status=1
+      done
+      if [ "$status" -ne 0 ]; then
+        outcome="no build"
+      elif cmp -s "$dir/gold.v" "$dir/gate.v"; then
+        outcome="same netlist"
+      else
+        outcome="not equivalent"
+      fi
+      ;;
     tse)
       log="$dir/tse.log"
       RTL_DIR="$PWD/$dir/rtl" TSE_BUILD="$PWD/$dir/tse" \
@@ -282,11 +305,11 @@ for id in "${ids[@]}"; do tests_wanted[${test_of[$id]}]=1; done
 order=()
 for pass in long short; do
   for test in "${!tests_wanted[@]}"; do
-    case "$test" in eqy:*) continue ;; tse | qrd) kind=long ;; *) kind=short ;; esac
+    case "$test" in eqy:* | same:*) continue ;; tse | qrd) kind=long ;; *) kind=short ;; esac
     [ "$kind" = "$pass" ] && order+=("base:$test")
   done
   for id in "${ids[@]}"; do
-    case "${test_of[$id]}" in eqy:* | tse | qrd) kind=long ;; *) kind=short ;; esac
+    case "${test_of[$id]}" in eqy:* | same:* | tse | qrd) kind=long ;; *) kind=short ;; esac
     [ "$kind" = "$pass" ] && order+=("row:$id")
   done
 done
@@ -343,12 +366,13 @@ for id in "${ids[@]}"; do
       ;;
     pass) result="survived" ;;
     equivalent) result="equivalent, proved by eqy" ;;
+    "same netlist") result="equivalent, same optimized netlist" ;;
     "not equivalent") result="not proved equivalent by eqy" ;;
     "") result="no result" ;;
     *) result="$outcome" ;;
   esac
   status="FAIL"
-  if [ "${result%% *}" = "killed" ] || [ "$result" = "equivalent, proved by eqy" ]; then
+  if [ "${result%% *}" = "killed" ] || [ "${result%%,*}" = "equivalent" ]; then
     status="PASS"
     passed=$((passed + 1))
   elif [ "$result" = "survived" ] && [ "${waived_of[$id]}" = "1" ]; then
