@@ -86,16 +86,27 @@ start_suite() {
 
 suites=(tse qrd rot ingress top)
 if [ "$ci" -eq 1 ]; then
+  # The instrumented build of the full configuration holds sixteen engines
+  # of sixteen levels and takes longer to compile than every test it would
+  # run, so the full-configuration tests and the coverage skip list run on
+  # SIMULATOR, and the coverage comes from the reduced configuration.
   mapfile -t skipped < <(grep -vE '^[[:space:]]*(#|$)' dv/coverage/skipped.list | awk '{print $1}')
+  reduced=()
+  on_sim=("${skipped[@]}")
+  while read -r name cfg _; do
+    case "$name" in '' | \#*) continue ;; esac
+    keep=1
+    for s in "${skipped[@]}"; do [ "$s" = "$name" ] && keep=0; done
+    [ "$keep" -eq 1 ] || continue
+    if [ "$cfg" = "small" ]; then
+      reduced+=("$name")
+    else
+      on_sim+=("$name")
+    fi
+  done < <(cat dv/tests/tests.list dv/coverage/known_failures.list)
   suites=(tse qrd rot ingress top coverage)
-  start_suite coverage 0 dv/coverage/run.sh
-  if [ "${#skipped[@]}" -gt 0 ]; then
-    start_suite top 0 dv/run_tests.sh "$sim" "${skipped[@]}"
-  else
-    echo "top: no test on the coverage skip list" >build/logs/top.log
-    echo "0 passed, 0 failed" >>build/logs/top.log
-    echo 0 >build/logs/top.status
-  fi
+  start_suite coverage 0 dv/coverage/run.sh "${reduced[@]}"
+  start_suite top 0 dv/run_tests.sh "$sim" "${on_sim[@]}"
 else
   start_suite top 0 dv/run_tests.sh "$sim"
 fi
