@@ -21,6 +21,15 @@ instrumented build takes close to the runner's limit of 30 minutes for.
 All three run in ``make test``. Only the databases of passing tests are summed, so a failing test
 adds nothing to the figures.
 
+Continuous integration runs the coverage build of the reduced
+configuration only, with every reduced-configuration test but the skipped
+ones, and its report decides the coverage checks. The full-configuration
+tests run there on the simulator. The instrumented full configuration of
+the eight-stream build (sixteen engines of sixteen levels) was still
+compiling after 45 minutes on six processors, longer than all the tests it
+would run. On release 1.0 the reduced configuration alone gave the same
+figures within 0.1 % and the same missed bins as both together (Results).
+
 ``make coverage`` runs ``dv/coverage/run.sh``. It runs the tests through the
 same runner as ``make test`` (``dv/run_tests.sh``) in its coverage mode,
 counts every build as one check, sums the databases of the passing tests and

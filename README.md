@@ -1,15 +1,18 @@
 # Situla-SD
 
 Situla-SD is a soft-output MIMO sphere detector in SystemVerilog for up to
-four spatial streams and eight receive antennas, BPSK to 4096-QAM per
-stream, and 1,024 subcarrier vectors per OFDM symbol. It hands out one beat
-of 48 max-log LLRs per vector at a fixed latency D and cadence C that never
-move with the data. The clock target is 533 MHz in ASAP7. This is release
-1.0 (VERSION register 0x00010000).
+eight spatial streams and eight receive antennas, BPSK to 4096-QAM per
+stream up to four streams and BPSK to 64-QAM beyond, and 1,024 subcarrier
+vectors per OFDM symbol. It hands out one beat of 48 max-log LLRs per
+vector at a fixed latency D and cadence C that never move with the data.
+The clock target is 533 MHz in ASAP7. The tree holds release 1.0 extended
+to eight streams. Traffic and descriptors of up to four streams keep the
+release-1.0 formats and timing. The eight-stream build is not released
+yet, so the VERSION register still reads 0x00010000.
 
 ```
  s_axis 256b --> sit_ingress --+--> sit_qrd -----------> sit_chmem (bank 0, bank 1)
-                               |                          | Q^H rows     | R records
+                               |                          | Q^H row pairs| R records
                                +--> sit_rot <-------------+              |
                                        | rotated vectors                 |
                                        v                                 v
@@ -25,20 +28,25 @@ move with the data. The clock target is 533 MHz in ASAP7. This is release
 
 ## Features
 
-- AXI4-Stream input of channel matrices (8x4 complex, four beats, with
-  upload markers) and data vectors (one beat), AXI4-Stream output of 48
-  8-bit LLRs per vector in subcarrier order.
+- AXI4-Stream input of channel matrices (8x4 complex in four beats for up
+  to four streams, 8x8 in eight beats beyond, with upload markers and a
+  17-bit TUSER) and data vectors (one beat), AXI4-Stream output of 48 8-bit
+  LLRs per vector in subcarrier order, 12 bytes per stream up to four
+  streams and 6 bytes per stream beyond.
 - APB4 descriptors (stream and antenna counts, per-stream modulation and
   noise variance, LLR scale and clip, bit-label tables, budget policy, D, C)
   applied at a programmed symbol index, with commit checks, serial
   derivation of σ, the LLR multiplier and the clip radius, status, error
-  and deadline counters and an interrupt. The register header is
-  `include/sit_regs.h`.
+  and deadline counters and an interrupt. Commits of more than four streams
+  with a stream above 64-QAM are refused with their own code. The register
+  header is `include/sit_regs.h`.
 - Two channel banks with a symbol-indexed swap, held or erased uploads as
   the bank states require, and erasure of symbols whose channel is not
-  ready.
-- Sorted MMSE QR decomposition, one matrix every 24 cycles.
-- Sixteen single-tree-search engines with four interleaved contexts each,
+  ready or whose bank was decomposed for another stream or antenna count.
+- Sorted MMSE QR decomposition, one 8x4 matrix every 24 cycles and one 8x8
+  matrix every 32 cycles.
+- Sixteen single-tree-search engines of up to sixteen real levels with four
+  interleaved contexts each,
   Schnorr-Euchner enumeration corrected by the pruning metric, one stored
   node per tree level, radius shrinking, continuous pruning, forwarding of
   the best child and per-level modulation. PEDs carry 20 fraction bits, and
@@ -53,7 +61,7 @@ move with the data. The clock target is 533 MHz in ASAP7. This is release
   exhaustive search under the same fixed-point metric.
 - Node budget: unlimited, a cap per vector, or a pool per symbol (the reset
   value, 102,400 passes) with a reserve of one pass per level for every
-  vector without a leaf. Under the pool a search in its second phase yields
+  vector without a leaf (up to 16,384 passes at eight streams). Under the pool a search in its second phase yields
   its context to a vector that waits for one, so long hard-mode searches
   get the passes of the whole dispatch window. Deadline stops keep every
   output beat at T0 + D + nC. Stopped searches give early-stop beats, and
@@ -81,18 +89,20 @@ first installs its distribution packages and checks every tool). It runs
 side. The three share one lock file per processor, so that no more runs
 go at once than there are processors and no proof or test is crowded past
 its wall-clock limit, and each starts its longest runs first. Every
-top-level test runs once. The coverage build (Verilator, instrumented)
-runs every test but those of `dv/coverage/skipped.list`, decides whether it
-passes and gives the coverage, and the skipped tests (the two accuracy
-targets and the index wrap) run on the simulator. The unit benches of the
-search engine and the QR decomposition run beside them. The reference
+top-level test runs once. The coverage build (Verilator, instrumented) of
+the reduced configuration runs every reduced-configuration test but those
+of `dv/coverage/skipped.list`, decides whether it passes and gives the
+coverage. The full-configuration tests and the skipped ones run on the
+simulator, because the instrumented full configuration (sixteen engines of
+sixteen levels) takes longer to build than all the tests it would run. The
+unit benches of the search engine, the QR decomposition, the rotation and
+the input framing run beside them. The reference
 model is built once for all builds and runs of a suite. No check depends on
 the number of processors. The measured times are given in
 [Continuous integration time](#continuous-integration-time).
 
 `make lint` runs Verilator with `-Wall` and slang on the RTL. `make test`
-runs the unit benches of the search engine and the QR decomposition beside
-the top-level tests on the simulator (`dv/tests/tests.list`, longest first after
+runs the unit benches beside the top-level tests on the simulator (`dv/tests/tests.list`, longest first after
 `dv/tests/tests.seconds`), which check every output beat, its cycle and
 every APB response against the reference model in `dv/model`. `make elab`
 checks the elaborated design for latches, combinational loops and undriven
@@ -169,17 +179,33 @@ the simulator there too.
 | Accuracy, LLRs | within 1 LSB of float max-log on 99 % of unclipped bits | 100.000 % (192,365 of 192,365), test `accuracy_qam16_4x4_soft` | `make test`, simulator, full configuration |
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test`, simulator, full configuration |
 | Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.041, 1.073 and 1.159 times the BER of the search that nothing stops, at 22, 24 and 26 dB (1.150 to 1.168 at 26 dB), default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, over 768 symbols per point of the model-only runner, whose exact stimulus the block takes and answers in every beat and cycle in test `graceful_replay_qam64_4x4` (seed 1, two symbols per point); the two-symbol test `graceful_target_qam64_4x4` gave 1.064, 1.087 and 1.119 on the simulator's stimulus and 1.038, 1.045 and 1.212 on the coverage build's, so 26 dB is missed on that sample | `make -C dv/model graceful` (model only); `make test` (simulator, full configuration) for both tests, and `make coverage` (coverage build) for the target test |
-| Clock | 533 MHz (1,876 ps) in ASAP7 | the whole design meets the synthesis estimate by 34 ps (4,279,377 cells), and every unit alone meets it | `make synth` |
-| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | all 10 units laid out alone at full size pass at WC and BC with no DRC violation and an equivalence proof; the worst setup slack is +29.2 ps (input unit) and the worst hold slack +1.3 ps (dispatch unit); the whole design is not laid out | `make pnr` |
+| Clock | 533 MHz (1,876 ps) in ASAP7 | release-1.0 tree: the whole design meets the synthesis estimate by 34 ps (4,279,377 cells), and every unit alone meets it; eight-stream tree: every changed unit alone meets it, the sixteen-level engine by 7 ps with 515,925 cells (2.33 times the 1.0 engine, budget 2.5), and the whole design is not synthesized | `make synth` |
+| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | release-1.0 tree: all 10 units laid out alone at full size pass at WC and BC with no DRC violation and an equivalence proof; the worst setup slack is +29.2 ps (input unit) and the worst hold slack +1.3 ps (dispatch unit); the whole design is not laid out; no unit changed for eight streams has been laid out again | `make pnr` |
+
+The four-stream figures above were measured on the release-1.0 tree. On
+the eight-stream tree the same tests pass (same beats, cycles and
+figures, as four-stream traffic keeps its 1.0 behaviour); the tree's last
+full run is given under [Continuous integration
+time](#continuous-integration-time).
+
+The eight-stream build has no customer figure, so it is measured by its
+own acceptance checks, listed below (`doc/results.rst`, Eight streams).
+
+| Check | Measured | Make target and build |
+|---|---|---|
+| 8x8 64-QAM soft, default budget, 1,024 vectors per 6,400 cycles | 3 symbols, none erased, missing or without a leaf, 0 cycles of variation in D and C, test `eight_qam64_throughput` | `make test`, simulator, full configuration |
+| 8x8 QPSK, unlimited budget, against NumPy's float exhaustive ML over 65,536 candidates (thresholds of the four-stream targets, 99.9 % and 99 %) | hard decisions equal on 4,096 of 4,096 vectors (100 %), 17,235 of 17,235 unclipped LLRs within 1 LSB of float max-log (100 %), test `eight_qpsk_accuracy` | `make test`, simulator, reduced configuration |
+| 8x8 64-QAM, default budget, BER against the search that nothing stops | 1.758e-2 against 0 on one symbol at 30 dB, reported without a limit, test `eight_ber_qam64` | `make test`, simulator, full configuration |
+| Pooled budget at eight streams, 1,024 vectors | the first-leaf reserve of 16,384 passes equals the model's, a pool of 16,383 is refused, test `eight_pool_reserve` | `make test`, simulator, full configuration |
 
 The verification figures are listed below.
 
 | Check | Result | Make target |
 |---|---|---|
-| Engine bench, QR bench, top-level tests | engine bench 41,520 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, QR bench 9 runs, 90 top-level tests; the 91st, `graceful_replay_qam64_4x4`, passed when run alone | `make test` |
+| Unit benches, top-level tests | engine bench 45,589 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, 41,520 of them in the four-stream runs and 4,069 in 13 runs of 10 to 16 levels in both bit mappings; QR bench 14 runs, bit-exact for 8x4 and 8x8 and within 3 and 4 LSB of NumPy's float QR; rotation bench 9 runs; input framing bench 5 runs; 105 top-level tests, 14 of them for eight streams | `make test` |
 | Formal | 21 proofs: the engine's stack and stop bounds, its first leaf before any on-time deadline, the dispatch deadline margin, the input admission rule and the registered FIFO head fully proved; dispatch order (depth 25), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded | `make formal` |
-| Mutants | 48 of 49 rows killed, row 41 proved equivalent with eqy at a reduced size, none waived (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`) | `make mutants` |
-| Coverage | 99.6 % of lines and 96.7 % of branches against 90 %, 68 of 70 cover bins with 2 missed bins listed with their reasons (`doc/coverage.rst`) | `make coverage` |
+| Mutants | 61 rows (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`), 13 of them drawn from the eight-stream lines: 55 killed, rows 41 and 59 proved equivalent with eqy, rows 60 and 64 shown equivalent by identical optimized netlists, rows 61 and 66 waived with their reasons | `make mutants` |
+| Coverage | release-1.0 tree: 99.6 % of lines and 96.7 % of branches against 90 %, 68 of 70 cover bins with 2 missed bins listed with their reasons (`doc/coverage.rst`); eight-stream tree: see [Continuous integration time](#continuous-integration-time) | `make coverage` |
 | Gate level | `identity_hard` passes on the netlist of the reduced configuration (1,070,666 cells), started from X, with every control output known after reset | `make gls` |
 
 ## Known issues
@@ -216,9 +242,7 @@ The verification figures are listed below.
 - The LLR unit is pin-bound alone (15,921 port bits) and is laid out at 4 %
   utilization. The macro libraries have a single corner, which both layout
   corners use.
-- The rotation unit has no unit bench. Its registered output head is
-  checked by the top-level tests, the proof `fifo_head` and a bench
-  assertion, and the mutant table has no rows on FIFO lines.
+- The mutant table has no rows on the lines of the FIFO.
 - `graceful_target_qam64_4x4` runs two symbols per point, and at 26 dB
   such a sample misses the limit of 1.2 about one time in four (91 of 384
   two-symbol batches of the model-only run). It gave 1.119 on the
@@ -234,11 +258,11 @@ The verification figures are listed below.
   decides when input beats transfer by the model's reading of the input
   rules, and `graceful_replay_qam64_4x4` compares that reading with the
   block on one seed with two symbols per point only.
-- In continuous integration the top-level tests other than those of
-  `dv/coverage/skipped.list` run only in the coverage build, so
-  `graceful_target_qam64_4x4` runs there on the stimulus that Verilator
-  draws, on which 26 dB misses the limit (1.212), and is counted apart.
-  `make test` runs the whole list on the simulator.
+- In continuous integration the reduced-configuration tests run only in
+  the coverage build and the full-configuration tests only on the
+  simulator, so the coverage of continuous integration comes from the
+  reduced configuration alone. `make coverage` still builds and runs both
+  configurations, and `make test` runs the whole list on the simulator.
 - Most soft searches of the graceful-limits test are stopped in their second
   phase by yields (4,104 of 6,144), so their LLR magnitudes are those found
   by then. Every soft search of the 4096-QAM throughput test ends at its
@@ -288,5 +312,48 @@ The verification figures are listed below.
   two processors the coverage build of the full configuration and the
   full-configuration tests behind it are the longest chain, and the slot
   order does not yet start that build first.
+- Eight streams: the whole eight-stream design has not been synthesized
+  (the hierarchical run with the engine kept as one block), no changed unit
+  has been laid out again, the gate-level run and the coverage of the
+  eight-stream tree have not been measured, and the release number is
+  still 1.0.
+- At 8x8 64-QAM under the default budget every search of
+  `eight_qam64_throughput` is stopped early, and `eight_ber_qam64` gives a
+  BER of 1.758e-2 against 0 for the search that nothing stops, on one
+  symbol. Sixteen-level 64-QAM trees need far more passes than the dispatch
+  window of the product rate gives.
+- `eight_qpsk_accuracy` runs on the reduced configuration (2 engines) with
+  D = 30,000 and C = 255, so that no search is stopped. It checks the
+  unlimited-budget decision and LLRs, not the product rate.
+- In `eight_mixed_mod`, `eight_near_singular` and `eight_reset_mid` some
+  searches reach their deadlines (18, 16 and 44 by the counters). Their
+  beats are checked against the model only, not against exhaustive ML.
+  `eight_ties` ties an axis with a probability of 1/8, because every tied
+  axis doubles the tied leaves that a search must visit.
+- The engine bench checks soft 8x8 QPSK against exhaustive max-log on only
+  27 metric sets, and its deep loads are run without a limit only when the
+  reference finishes them within 2,000 passes (6,000 for 8x8 QPSK).
+- The cover point of the stream count still holds the bins of one to four
+  streams. Cover points for five to eight streams, both byte layouts,
+  eight-column uploads, the shape-mismatch erasure and the new commit code
+  are not written yet.
+- The diagonal cell of the QR unit keeps the squares (up to 24x24 bits) and
+  products (24x26 and 24x20 bits) of release 1.0, one multiply deep per
+  stage but wider than 16x16. The unit meets the clock alone (+38 ps).
+- The engine relies on the commit check for at most three label bits per
+  level beyond eight levels, and no engine assertion checks it.
+- Dispatch at one load per 4 cycles for every stream count is shown by the
+  cover of two 16-level loads two cycles apart and by
+  `eight_qam64_throughput`, not proved as a property. The equivalence proof
+  of mutant row 41 no longer watches the coefficient fields of a load,
+  which reach no stop logic by reading of the RTL.
+- The channel memory meets the clock alone by 3 ps and the register unit by
+  2 ps, in the synthesis estimate.
+- The model's cross-check with the QR bench's own model
+  (`make -C dv/model check`, `check_qrd.py`) still packs the four-stream
+  result record and has not been run on the eight-stream tree.
+- `soft_ties` drew every negative constellation point as the largest sample
+  before the eight-stream work (an unsigned draw). The draw is mended, and
+  the earlier figures of that test rested on the saturated stimulus.
 - The run times in the documents were measured while the machine was
   loaded by other jobs, so they are upper figures.
