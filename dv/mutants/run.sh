@@ -163,13 +163,17 @@ run_one() {
       log="$dir/same.log"
       : >"$log"
       status=0
+      local pids=() pid
       for side in gold gate; do
         local source="$PWD/rtl"
         [ "$side" = "gate" ] && source="$PWD/$dir/rtl"
         sed -e "s#@RTL@#$source#g" -e "s#@OUT@#$PWD/$dir/${side}.v#g" \
           "dv/mutants/${test#same:}.ys" >"$dir/${side}.ys"
-        timeout "$eqy_time_limit" yosys -q -l "$dir/${side}.log" "$dir/${side}.ys" >>"$log" 2>&1 ||
-          status=1
+        timeout "$eqy_time_limit" yosys -q -l "$dir/${side}.log" "$dir/${side}.ys" >>"$log" 2>&1 &
+        pids+=($!)
+      done
+      for pid in "${pids[@]}"; do
+        wait "$pid" || status=1
       done
       if [ "$status" -ne 0 ]; then
         outcome="no build"
