@@ -12,8 +12,9 @@ Line and branch coverage of the RTL is measured on the top-level testbench,
 built by Verilator with ``--coverage-line`` and ``--coverage-user`` in each
 configuration that the top-level test list names (small and full). Every
 test of the list and of the coverage known-failure list runs into its own
-database, except three long tests listed with their reasons in
-``dv/coverage/skipped.list``. The two accuracy targets
+database, except four long tests listed with their reasons in
+``dv/coverage/skipped.list``. The eight-stream accuracy check
+(``eight_qpsk_accuracy``) is one of them. The two accuracy targets
 (``accuracy_qam16_4x4`` and ``accuracy_qam16_4x4_soft``) repeat paths of
 the shorter full-configuration tests on 20,480 vectors, and the index wrap
 test (``rev4_index_wrap``) runs about eight million cycles, which the

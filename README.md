@@ -121,47 +121,22 @@ one runs.
 
 A run of `.ci/run` must end within 90 minutes on a machine of two
 processors and 24 GiB, and should take about half an hour on eight. The
-runs below were made in clean clones (`git clone -b ci-time`) with an empty HOME,
-on a machine of eight processors that other simulation and synthesis jobs
-kept at a load average of 35 to 60, so every wall time below is an upper
-figure. The processor time (user and system time of `.ci/run` and all its
-children) does not depend on the number of processors, and half of it is
-the least wall time on two idle processors.
+runs below were made in clean clones with an empty HOME on a machine of
+eight processors that other simulation and synthesis jobs kept at a load
+average of 10 to 60, so every wall time is an upper figure. The runs are
+listed in the following table.
 
-The runs are listed in the following table.
+| Run | Tree | Processors | Wall time | Result |
+|---|---|---|---|---|
+| 1 to 3 | release 1.0 with the CI changes (18d2330) | 2 and 8 | none finished | run 3 (2 processors) had used 5,109 s of processor time after 44 minutes and was projected at 95 to 105 minutes |
+| 4 | eight streams (62b7d90) | 2 (`taskset -c 0,1`) | stopped after 50 minutes, unfinished | lint and elaboration 10 minutes, engine bench 1,488 s and QR bench 420 s passed, the two coverage builds still compiling |
+| 5 | eight streams (62b7d90) | 6 (`taskset -c 2-7`) | stopped after 50 minutes, unfinished | lint and elaboration passed, all 21 proofs passed, the four unit benches passed, the three simulator tests passed with the four-stream accuracy figures unchanged; the instrumented full configuration was still compiling after 45 minutes |
+| 6 | eight streams (3fb396b) | 8 | RESULT6 | the tests and mutants of `make ci` only (`make test-ci mutants`), as lint, elaboration and proofs had passed in run 5 on the same RTL; RESULT6B |
 
-| Run | Processors | Started (UTC) | Wall time | Processor time | Result |
-|---|---|---|---|---|---|
-| 1 | 2 (`taskset -c 0,1`) | 2026-12-21 03:17:39 | stopped after 41 minutes | not counted | not valid, a process of its coverage suite was ended from outside the run |
-| 2 | 8 | 2026-12-21 03:17:39 | stopped after 33 minutes, unfinished | 2,348 s by then | no result |
-| 3 | 2 (`taskset -c 0,1`) | 2026-12-21 03:58:57 | not finished after 44 minutes | 5,109 s by then | still running; ended by then with no failure: lint and elaboration, both unit benches, the three simulator tests, 5 proofs, 3 mutant runs and the first coverage tests |
-
-All three runs are of commit 18d2330 of this branch, the tree of
-2026-12-21. Runs 1 and 2 ran beside each other at the machine's normal
-scheduling weight and got about 0.7 and 1.2 processors on average. Run 3
-ran alone, with the scheduling weight of its session raised, so that it
-held its two processors against the other jobs (1.9 processors on
-average). No run has yet shown the 90-minute limit on two processors or
-the half hour on eight, so both are open (Known issues).
-
-The parts of run 3 that had ended are listed in the following table.
-
-| Part | Wall time |
-|---|---|
-| `make lint elab` | 2.3 minutes |
-| Engine bench | 409 s |
-| QR bench | 76 s |
-| `accuracy_qam16_4x4_soft` on the simulator | 724 s |
-| Proofs `tse_cover` and `tse_leaf` | 413 s and 452 s |
-| Coverage build, reduced configuration | 10 minutes (04:06 to 04:16) |
-| Coverage build, full configuration | 21 minutes (04:16 to 04:37) |
-| `accuracy_qam16_4x4` and `rev4_index_wrap` on the simulator | 253 s and 69 s |
-| Proofs `tse`, `reorder_drop` and `sched_pool_cov` | 272 s, 198 s and 97 s |
-
-The full coverage build gates every full-configuration test of the
-coverage run and is the longest chain on two processors. It started 18
-minutes into the run, because the unit benches, the first simulator test
-and the reduced build took the two slots before it asked for one.
+After run 5 the full-configuration tests of continuous integration moved
+to the simulator and the coverage to the reduced configuration alone. No
+run has shown the 90-minute limit on two processors, and on the
+eight-stream tree that limit is missed by far (Known issues).
 
 ## Measured results
 
@@ -294,9 +269,9 @@ The verification figures are listed below.
   differ. Row 38 repeats the line and fault of row 27. Rows 30 and 49 left
   the table because the timing changes rewrote their lines. Rows 52 to 56
   were drawn from the lines those changes added, and all five are killed.
-- The coverage run leaves out the two accuracy targets and the index wrap
-  test (`dv/coverage/skipped.list`), which run on the simulator in `make
-  test` and in continuous integration. The cover bins "erasure with early stop" and
+- The coverage run leaves out the two accuracy targets, the index wrap
+  test and the eight-stream accuracy check (`dv/coverage/skipped.list`),
+  which run on the simulator in `make test` and in continuous integration. The cover bins "erasure with early stop" and
   "one 64-QAM stream" are never hit (`doc/coverage.rst`). The earlier crash
   of the full coverage build was not reproduced, and its cause is unknown.
 - The counter wrap after 2^31 idle cycles is proved for the admission rule
@@ -306,12 +281,13 @@ The verification figures are listed below.
   timing and without the bench's bound property checkers. It was not run
   again after its model sources stopped taking the pass-count program,
   which has its own `main`.
-- No run of `.ci/run` on this tree has ended yet, so it is not shown that
-  it ends within 90 minutes on two processors or near half an hour on
-  eight ([Continuous integration time](#continuous-integration-time)). On
-  two processors the coverage build of the full configuration and the
-  full-configuration tests behind it are the longest chain, and the slot
-  order does not yet start that build first.
+- Continuous integration does not end within 90 minutes on two
+  processors, nor near half an hour on eight
+  ([Continuous integration time](#continuous-integration-time)). On the
+  eight-stream tree lint and elaboration take 10 minutes, the instrumented
+  build of the reduced configuration about 30 minutes, the engine bench
+  and the three engine proofs about 25 minutes each, all on a loaded
+  machine. No complete run of `.ci/run` on this tree has been measured.
 - Eight streams: the whole eight-stream design has not been synthesized
   (the hierarchical run with the engine kept as one block), no changed unit
   has been laid out again, the gate-level run and the coverage of the
