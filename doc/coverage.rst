@@ -171,6 +171,17 @@ runner now counts apart as a known failure. The report gave 1,866 of 1,873
 lines (99.6 %) and 1,113 of 1,151 branches (96.7 %), with the same two
 cover point bins missed, and passed its four checks.
 
+The eight-stream tree was measured in the coverage build of the reduced
+configuration of continuous integration, with its 85 tests of that
+configuration (the clean clone of a continuous integration run, databases
+summed by ``dv/coverage/report.py``) and ``gen_file@qam1024_3x4`` added.
+The report gave 2,047 of 2,054 lines (99.7 %) and 1,878 of 1,943 branches
+(96.7 %), with 15 of 16 beat bins and 54 of 54 symbol bins hit. The random
+tests now draw 1 to 8 streams, so the bin of three streams with a 1024-QAM
+stream was no longer drawn and ``gen_file@qam1024_3x4`` builds it, and the
+bin of one 64-QAM stream is now drawn and has left the exclusion file. The
+cover point of the stream count still holds the bins of one to four streams.
+
 Exclusions
 ==========
 

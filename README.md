@@ -271,8 +271,13 @@ The verification figures are listed below.
   were drawn from the lines those changes added, and all five are killed.
 - The coverage run leaves out the two accuracy targets, the index wrap
   test and the eight-stream accuracy check (`dv/coverage/skipped.list`),
-  which run on the simulator in `make test` and in continuous integration. The cover bins "erasure with early stop" and
-  "one 64-QAM stream" are never hit (`doc/coverage.rst`). The earlier crash
+  which run on the simulator in `make test` and in continuous integration. The cover bin "erasure with early stop" is never hit
+  (`doc/coverage.rst`). With random stream counts of 1 to 8 the bin of
+  three streams with a 1024-QAM stream was no longer drawn, so
+  `gen_file@qam1024_3x4` builds it, and the bin of one 64-QAM stream is now
+  drawn. On the eight-stream tree the reduced-configuration coverage of
+  continuous integration gave 99.7 % of lines and 96.7 % of branches, with
+  every cover bin hit or listed. The earlier crash
   of the full coverage build was not reproduced, and its cause is unknown.
 - The counter wrap after 2^31 idle cycles is proved for the admission rule
   at an 8-bit counter (`make formal`, `ingress_admit`) and not simulated at
