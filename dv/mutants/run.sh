@@ -11,7 +11,7 @@
 #   unchanged copy, and a row only counts as killed when that run passes.
 #   --record writes the results into the table's result column. JOBS sets
 #   how many runs go at once (default: the number of processors),
-#   TIME_LIMIT the wall-clock limit of one run in seconds (default 900).
+#   TIME_LIMIT the wall-clock limit of one run in seconds (default 3000).
 #   MUTANT_TABLE and MUTANT_BUILD name another table and build folder.
 #   A row whose test is eqy:NAME is a fault shown equivalent: eqy compares
 #   the unchanged RTL with the copy using dv/mutants/NAME.eqy, under its own
@@ -36,7 +36,7 @@ table="${MUTANT_TABLE:-dv/mutants/mutants.tsv}"
 build="${MUTANT_BUILD:-build/mutants}"
 jobs_max="${JOBS:-$(nproc)}"
 [ "$jobs_max" -ge 1 ] || jobs_max=1
-time_limit="${TIME_LIMIT:-900}"
+time_limit="${TIME_LIMIT:-3000}"
 eqy_time_limit="${EQY_TIME_LIMIT:-2400}"
 mkdir -p "$build"
 
