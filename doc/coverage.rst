@@ -18,7 +18,7 @@ database, except four long tests listed with their reasons in
 (``accuracy_qam16_4x4`` and ``accuracy_qam16_4x4_soft``) repeat paths of
 the shorter full-configuration tests on 20,480 vectors, and the index wrap
 test (``rev4_index_wrap``) runs about eight million cycles, which the
-instrumented build takes close to the runner's limit of 30 minutes for.
+instrumented build took close to the runner's former limit of 30 minutes for.
 All three run in ``make test``. Only the databases of passing tests are summed, so a failing test
 adds nothing to the figures.
 

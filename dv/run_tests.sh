@@ -292,7 +292,7 @@ run_test() {
       rm -f "$dat"
       runargs+=("+verilator+coverage+file+$dat")
     fi
-    timeout 1800 "$build/$cfg/obj/Vtb" "${runargs[@]}" "${plusargs[@]}" >"$log" 2>&1
+    timeout 3600 "$build/$cfg/obj/Vtb" "${runargs[@]}" "${plusargs[@]}" >"$log" 2>&1
     status=$?
   else
     if [ "$rand" -eq 1 ] && [ -z "$rand_init" ]; then
@@ -304,7 +304,7 @@ run_test() {
       return
     fi
     sim_options "$cfg" "$rand"
-    timeout 1800 $sim_cmd "${sim_args[@]}" --seed "$seed" "${plusargs[@]}" >"$log" 2>&1
+    timeout 3600 $sim_cmd "${sim_args[@]}" --seed "$seed" "${plusargs[@]}" >"$log" 2>&1
     status=$?
   fi
 
