@@ -131,10 +131,14 @@ listed in the following table.
 | 1 to 3 | release 1.0 with the CI changes (18d2330) | 2 and 8 | none finished | run 3 (2 processors) had used 5,109 s of processor time after 44 minutes and was projected at 95 to 105 minutes |
 | 4 | eight streams (62b7d90) | 2 (`taskset -c 0,1`) | stopped after 50 minutes, unfinished | lint and elaboration 10 minutes, engine bench 1,488 s and QR bench 420 s passed, the two coverage builds still compiling |
 | 5 | eight streams (62b7d90) | 6 (`taskset -c 2-7`) | stopped after 50 minutes, unfinished | lint and elaboration passed, all 21 proofs passed, the four unit benches passed, the three simulator tests passed with the four-stream accuracy figures unchanged; the instrumented full configuration was still compiling after 45 minutes |
-| 6 | eight streams (3fb396b) | 8 | RESULT6 | the tests and mutants of `make ci` only (`make test-ci mutants`), as lint, elaboration and proofs had passed in run 5 on the same RTL; RESULT6B |
+| 6 | eight streams (3fb396b) | 8 | not finished after 39 minutes | the tests and mutants of `make ci` only (`make test-ci mutants`), as lint, elaboration and proofs had passed in run 5 on the same RTL; the 19 simulator tests passed in 27 minutes, the four unit benches passed (engine bench 1,208 s), the reduced coverage build took 27 minutes and 85 of its 86 tests passed within 2 minutes after it, and `eight_qpsk_accuracy` was still running there after 9 minutes (it now runs on the simulator); every mutant row ended as recorded but row 35, whose engine bench run on the unchanged copy passed the former limit of 900 s (now 3,000 s) |
 
 After run 5 the full-configuration tests of continuous integration moved
-to the simulator and the coverage to the reduced configuration alone. No
+to the simulator and the coverage to the reduced configuration alone. After
+run 6 the eight-stream accuracy check left the coverage build, one
+generator test was added for a cover bin, and the wall-clock limits of a
+test run and a mutant run were raised. No complete run of the final tree
+has been measured. No
 run has shown the 90-minute limit on two processors, and on the
 eight-stream tree that limit is missed by far (Known issues).
 
