@@ -23,38 +23,11 @@ mkdir -p build/logs
 # so they run beside the top-level tests rather than ahead of them. Each
 # suite writes its own log, and the logs are shown in order at the end.
 #
-# With --ci every top-level test runs once. The coverage build decides pass
-# or fail and gives the coverage, and only the tests of the coverage skip
-# list run on SIMULATOR. Under CI_SLOTS (see dv/run_tests.sh) a unit bench
-# holds one processor slot for its whole run.
+# With --ci every top-level test runs once, see below. Under CI_SLOTS
+# (dv/ci_slots.sh) a unit bench holds one processor slot for its whole run.
 pids=()
 
-slot_fds=()
-take_slots() {
-  local count index fd
-  slot_fds=()
-  [ -n "${CI_SLOTS:-}" ] || return 0
-  count=$(cat "$CI_SLOTS/count" 2>/dev/null || echo 1)
-  while [ "${#slot_fds[@]}" -eq 0 ]; do
-    for ((index = 1; index <= count && ${#slot_fds[@]} == 0; index++)); do
-      exec {fd}>>"$CI_SLOTS/slot_$index"
-      if flock -n "$fd"; then
-        slot_fds+=("$fd")
-      else
-        exec {fd}>&-
-      fi
-    done
-    [ "${#slot_fds[@]}" -gt 0 ] || sleep 1
-  done
-}
-
-drop_slots() {
-  local fd
-  for fd in "${slot_fds[@]}"; do
-    exec {fd}>&-
-  done
-  slot_fds=()
-}
+source dv/ci_slots.sh
 
 # NAME SLOTS SCRIPT ARGS...; SLOTS is 1 for a suite that runs one job at a
 # time and 0 for one that takes its own slots

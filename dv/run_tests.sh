@@ -57,38 +57,8 @@ fi
 # Processor slots shared with the other suites of a CI run
 # ============================================================================
 
-# With CI_SLOTS naming a folder, a job holds one lock file of it (the file
-# count gives how many) for as long as it runs, so that suites started side
-# by side never run more jobs than there are processors and no job reaches
-# its wall-clock limit through crowding. The parent takes the lock and the
-# job inherits it as an open descriptor.
-slot_fds=()
-take_slots() {
-  local wanted="${1:-1}" count index fd
-  slot_fds=()
-  [ -n "${CI_SLOTS:-}" ] || return 0
-  count=$(cat "$CI_SLOTS/count" 2>/dev/null || echo 1)
-  [ "$wanted" -le "$count" ] || wanted="$count"
-  while [ "${#slot_fds[@]}" -lt "$wanted" ]; do
-    for ((index = 1; index <= count && ${#slot_fds[@]} < wanted; index++)); do
-      exec {fd}>>"$CI_SLOTS/slot_$index"
-      if flock -n "$fd"; then
-        slot_fds+=("$fd")
-      else
-        exec {fd}>&-
-      fi
-    done
-    [ "${#slot_fds[@]}" -ge "$wanted" ] || sleep 1
-  done
-}
-
-drop_slots() {
-  local fd
-  for fd in "${slot_fds[@]}"; do
-    exec {fd}>&-
-  done
-  slot_fds=()
-}
+# Under CI_SLOTS every test holds one slot, see dv/ci_slots.sh
+source dv/ci_slots.sh
 
 # ============================================================================
 # Commands from the make variables

@@ -72,35 +72,9 @@ fi
 # Processor slots shared with the other suites of a CI run
 # ============================================================================
 
-# Under CI_SLOTS a proof holds one lock file of that folder per processor
-# it uses, as dv/run_tests.sh describes.
-slot_fds=()
-take_slots() {
-  local wanted="${1:-1}" count index fd
-  slot_fds=()
-  [ -n "${CI_SLOTS:-}" ] || return 0
-  count=$(cat "$CI_SLOTS/count" 2>/dev/null || echo 1)
-  [ "$wanted" -le "$count" ] || wanted="$count"
-  while [ "${#slot_fds[@]}" -lt "$wanted" ]; do
-    for ((index = 1; index <= count && ${#slot_fds[@]} < wanted; index++)); do
-      exec {fd}>>"$CI_SLOTS/slot_$index"
-      if flock -n "$fd"; then
-        slot_fds+=("$fd")
-      else
-        exec {fd}>&-
-      fi
-    done
-    [ "${#slot_fds[@]}" -ge "$wanted" ] || sleep 1
-  done
-}
-
-drop_slots() {
-  local fd
-  for fd in "${slot_fds[@]}"; do
-    exec {fd}>&-
-  done
-  slot_fds=()
-}
+# Under CI_SLOTS a proof holds one slot per processor it uses, see
+# dv/ci_slots.sh
+source dv/ci_slots.sh
 
 # ============================================================================
 # Run
