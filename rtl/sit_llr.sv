@@ -15,6 +15,8 @@ module sit_llr
     input  logic           [CFG.NUM_ENGINES:0] res_valid_i,
     output logic           [CFG.NUM_ENGINES:0] res_ready_o,
     input  res_t           [CFG.NUM_ENGINES:0] res_i,
+    input  logic                               next_valid_i,
+    input  logic           [       SLOT_W-1:0] next_slot_i,
     output logic                               out_valid_o,
     input  logic                               out_ready_i,
     output out_t                               out_o,
@@ -22,6 +24,7 @@ module sit_llr
 );
 
   localparam int unsigned PORTS = CFG.NUM_ENGINES + 1;
+  localparam int unsigned ERASURE_PORT = PORTS - 1;
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned CREDIT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned OUT_W = $bits(out_t);
@@ -64,15 +67,32 @@ module sit_llr
   logic                           credit_free;
   logic                           out_pop;
 
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  slot_t [PORTS-1:0] offer_slot;
+
+  // While an erasure transfers, the erasure port offers the erasure waiting
+  // behind it, which the scheduler places on the port in the cycle of the
+  // last beat. Without this the port could offer only one result in six cycles.
+  always_comb begin
+    for (int unsigned i = 0; i < PORTS; i++) begin
+      offer[i]      = res_valid_i[i] && (res_i[i].beat == 2'd0);
+      offer_slot[i] = res_i[i].head.tag.slot;
+    end
+    if (res_valid_i[ERASURE_PORT] && (res_i[ERASURE_PORT].beat != 2'd0) && next_valid_i) begin
+      offer[ERASURE_PORT]      = 1'b1;
+      offer_slot[ERASURE_PORT] = next_slot_i;
+    end
+  end
+
   // Pairwise slot order, ties to the lower port
   always_comb begin
     precede = '0;
     for (int unsigned i = 0; i < PORTS; i++) begin
-      offer[i]      = res_valid_i[i] && (res_i[i].beat == 2'd0);
       precede[i][i] = 1'b1;
       for (int unsigned j = i + 1; j < PORTS; j++) begin
         logic [SLOT_W-1:0] difference;
-        difference    = res_i[i].head.tag.slot - res_i[j].head.tag.slot;
+        difference    = offer_slot[i] - offer_slot[j];
         precede[i][j] = (difference == '0) || difference[SLOT_W-1];
         precede[j][i] = !precede[i][j];
       end
@@ -708,6 +728,14 @@ module sit_llr
 
   a_granted_offers :
   assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> taken);
+
+  a_next_erasure_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant && winner[ERASURE_PORT] |=>
+                   res_valid_i[ERASURE_PORT] && (res_i[ERASURE_PORT].beat == 2'd0)
+                   && (res_i[ERASURE_PORT].head.tag.slot == $past(
+      offer_slot[ERASURE_PORT], 2
+  )));
 
   a_streams_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -41,6 +41,8 @@ module sit_sched
     output logic                                                                 ers_valid_o,
     input  logic                                                                 ers_ready_i,
     output res_t                                                                 ers_o,
+    output logic                                                                 ers_next_valid_o,
+    output logic           [                   SLOT_W-1:0]                       ers_next_slot_o,
     output sit_events_t                                                          events_o
 );
 
@@ -296,9 +298,7 @@ module sit_sched
       ers_head.erasure  <= 1'b1;
       ers_head.chan_bad <= erase_chan;
       ers_head.late     <= erase_late;
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        ers_head.perm[stream] <= PERM_W'(stream);
-      end
+      for (int stream = 0; stream < STREAMS; stream++) ers_head.perm[stream] <= PERM_W'(stream);
     end
   end
 
@@ -685,6 +685,24 @@ module sit_sched
     events_o.chan_not_ready = event_chan;
     events_o.deadline_stop  = |stop_fire;
     events_o.pool_exhausted = event_pool;
+  end
+
+  // ==========================================================================
+  // Next erasure
+  // ==========================================================================
+
+  // The LLR unit grants an erasure waiting behind the port's result with that
+  // result's last beat, so that erasures can leave one every four cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ers_next_valid_o <= 1'b0;
+    end else begin
+      ers_next_valid_o <= head_valid && (head.chan_bad || late) && gate_open && ers_valid_o;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ers_next_slot_o <= head.load.tag.slot;
   end
 
   // ==========================================================================

@@ -113,7 +113,7 @@ module sit_top
   logic                                                  qh_rd_en;
   logic                                                  qh_rd_bank;
   logic            [             SC_W-1:0]               qh_rd_sc;
-  logic            [                  1:0]               qh_rd_row;
+  logic            [       ROW_PAIR_W-1:0]               qh_rd_row;
   logic            [       2*S_DATA_W-1:0]               qh_rd_data;
   logic                                                  qh_rd_sc_valid;
 
@@ -145,6 +145,8 @@ module sit_top
   logic            [            PORTS-1:0]               res_valid;
   logic            [            PORTS-1:0]               res_ready;
   sit_result_t     [            PORTS-1:0]               res;
+  logic                                                  ers_next_valid;
+  logic            [           SLOT_W-1:0]               ers_next_slot;
 
   logic                                                  llr_valid;
   logic                                                  llr_ready;
@@ -344,6 +346,8 @@ module sit_top
       .ers_valid_o       (res_valid[ENGINES]),
       .ers_ready_i       (res_ready[ENGINES]),
       .ers_o             (res[ENGINES]),
+      .ers_next_valid_o  (ers_next_valid),
+      .ers_next_slot_o   (ers_next_slot),
       .events_o          (events_sched)
   );
 
@@ -398,6 +402,8 @@ module sit_top
       .res_valid_i   (res_valid),
       .res_ready_o   (res_ready),
       .res_i         (res),
+      .next_valid_i  (ers_next_valid),
+      .next_slot_i   (ers_next_slot),
       .out_valid_o   (llr_valid),
       .out_ready_i   (llr_ready),
       .out_o         (llr_beat),

@@ -60,6 +60,8 @@ yield_ctx_i               in         per engine, that context
 ers_valid_o               out        erasure result valid
 ers_ready_i               in         erasure result ready
 ers_o                     out        erasure result beat
+ers_next_valid_o          out        an erasure waits behind the port's result
+ers_next_slot_o           out        slot of that erasure
 events_o                  out        late_dispatch, chan_not_ready, deadline_stop,
                                      pool_exhausted
 ========================  =========  ================================================
@@ -225,6 +227,13 @@ A load decided in cycle d is presented in cycle d + 1, the dispatch cycle
 cycle). Because cycle(d) < t_disp, every load happens no later than
 t_disp. An erasure decided in cycle d presents beat 0 in cycle d + 1 and
 each further beat in the cycle after the previous one transferred.
+``ers_next_valid_o`` is high in cycle d + 1 when in cycle d the head is a
+channel or late erasure, the gate is open and ``ers_valid_o`` is high, and
+``ers_next_slot_o`` then holds the head's slot. The LLR unit can grant this
+erasure in the cycle in which beat 3 of the port's result transfers, which
+is the cycle in which the head leaves (Output, section Result arbitration).
+Erasures that wait behind each other therefore leave at one per four
+cycles, the rate at which vectors arrive at the shortest cadence.
 ``vec_dec_valid_o`` pulses with the vector's bank in cycle d + 1 for every
 load and every erasure, and the event of an erasure (``late_dispatch`` or
 ``chan_not_ready``) is high in the same cycle.

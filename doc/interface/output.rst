@@ -30,6 +30,9 @@ applied_desc_i    sit_desc_full_t   in         the two applied descriptor slots
 res_valid_i       P                 in         result beat valid, per port
 res_ready_o       P                 out        result beat ready, per port
 res_i             res_t [P]         in         result beat, per port
+next_valid_i      1                 in         an erasure waits behind the result
+                                               of the erasure port
+next_slot_i       16                in         slot id of that erasure
 out_valid_o       1                 out        LLR beat valid
 out_ready_i       1                 in         LLR beat ready
 out_o             out_t             out        LLR beat with its tag and flags
@@ -77,7 +80,10 @@ A grant is made in cycle g when all of the following hold.
 * No transfer is in progress, or beat 3 of the transfer in progress
   transfers in cycle g.
 * At least one port offered beat 0 (``res_valid_i`` high and ``beat`` = 0)
-  in cycle g − 1. These ports are the candidates.
+  in cycle g − 1. These ports are the candidates. The erasure port is also a
+  candidate when it shows beat 1, 2 or 3 in cycle g − 1 with
+  ``next_valid_i`` high, and it then takes part with the slot id
+  ``next_slot_i`` of the waiting erasure.
 * A place is free in the output queue. The queue has four places. A result
   takes one at its grant, and the place is free again from the cycle after
   its LLR beat transfers to ``sit_reorder``. Because ``sit_reorder`` accepts
@@ -87,10 +93,14 @@ The grant goes to the candidate with the lowest slot id. Slot a is lower
 than slot b when :math:`(a - b) \,\mathrm{mod}\, 2^{16} \ge 2^{15}`, and equal slots go
 to the lower port index. ``res_ready_o`` of the granted port is high in
 cycles g + 1 to g + 4, and beats 0 to 3 transfer in these cycles. A port
-that has offered beat 0 must keep its beats valid in these cycles. With
-results waiting, a transfer therefore starts every four cycles with no idle
-cycle between transfers. A port whose beat 0 first appears in cycle x while
-the arbiter is idle has its beats taken in cycles x + 2 to x + 5.
+that has offered beat 0 must keep its beats valid in these cycles. A grant
+of a waiting erasure is made in the cycle in which beat 3 of the erasure
+port's result transfers, and ``sit_sched`` places that erasure on the port
+in the same cycle, so its beat 0 is valid in cycle g + 1. With results
+waiting, a transfer therefore starts every four cycles with no idle cycle
+between transfers, also when every result is an erasure. A port whose beat
+0 first appears in cycle x while the arbiter is idle has its beats taken in
+cycles x + 2 to x + 5.
 
 LLR computation
 ~~~~~~~~~~~~~~~

@@ -161,6 +161,8 @@ struct Port {
   uint32_t   offered = 0;       // cycle beat 0 was first offered
   bool       beat0_now  = false;
   bool       beat0_prev = false;
+  ResultHead offer_now;         // head of the result offered as beat 0
+  ResultHead offer_prev;
 };
 
 struct LlrResult {
@@ -429,6 +431,8 @@ class Model {
   std::deque<ResultHead> ers_queue_;
   uint32_t ers_ready_ = 0;
   bool     ers_beat3_now_ = false;
+  bool     ers_next_ = false;     // erasure waiting behind the port's result
+  ResultHead ers_next_head_;
 
   // Engines
   std::vector<Context> contexts_;

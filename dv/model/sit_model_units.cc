@@ -588,21 +588,29 @@ void Model::step_sched(uint32_t t) {
 
   // Head decision
   load_decided_now_ = false;
+  ers_next_         = false;
   if (prep_.empty()) return;
   SchedItem& head = prep_.front();
   if (!head.prepared || before(t, head.read + 8)) return;
   int16_t distance = static_cast<int16_t>(head.tag.slot - slot_ptr_);
   bool gate     = distance < config_.rob_depth - config_.rob_slack;
-  bool ers_free = !ports_[config_.num_engines].active || ers_beat3_now_;
-  ers_free      = ers_free && ers_queue_.empty();
-  bool late     = static_cast<int32_t>(t - head.t_disp) >= 0;
+  bool ers_shown = ports_[config_.num_engines].active || ers_beat3_now_;
+  bool ers_free  = !ports_[config_.num_engines].active || ers_beat3_now_;
+  ers_free       = ers_free && ers_queue_.empty();
+  bool late      = static_cast<int32_t>(t - head.t_disp) >= 0;
   if (head.chan_erase || late) {
-    if (!gate || !ers_free) return;
     ResultHead res;
     res.tag      = head.tag;
     res.erasure  = true;
     res.chan_bad = head.chan_erase;
     res.late     = !head.chan_erase;
+
+    // Offered to the LLR unit in t + 1 while the port's result transfers
+    if (gate && ers_shown) {
+      ers_next_      = true;
+      ers_next_head_ = res;
+    }
+    if (!gate || !ers_free) return;
     ers_queue_.push_back(res);
     ers_ready_ = t + 1;
     event(t + 1, head.chan_erase ? kChanNotReady : kLateDispatch);
@@ -746,7 +754,17 @@ void Model::step_engines(uint32_t t) {
     port.offered = t;
     ers_queue_.pop_front();
   }
-  for (auto& port : ports_) port.beat0_now = port.active && port.beat == 0;
+  for (auto& port : ports_) {
+    port.beat0_now = port.active && port.beat == 0;
+    port.offer_now = port.head;
+  }
+
+  // While an erasure transfers, the erasure waiting behind it is offered
+  Port& ers_port = ports_[ers];
+  if (ers_port.active && ers_port.beat != 0 && ers_next_) {
+    ers_port.beat0_now = true;
+    ers_port.offer_now = ers_next_head_;
+  }
 
   // Beats taken by the LLR unit in g + 1 to g + 4
   ers_beat3_now_ = false;
@@ -774,7 +792,7 @@ void Model::step_engines(uint32_t t) {
     for (int p = 0; p <= engines; ++p) {
       if (!ports_[p].beat0_prev) continue;
       if (winner < 0 ||
-          slot_lower(ports_[p].head.tag.slot, ports_[winner].head.tag.slot)) {
+          slot_lower(ports_[p].offer_prev.tag.slot, ports_[winner].offer_prev.tag.slot)) {
         winner = p;
       }
     }
@@ -783,14 +801,17 @@ void Model::step_engines(uint32_t t) {
       llr_grant_     = t;
       llr_port_      = winner;
       LlrResult result;
-      result.head   = ports_[winner].head;
+      result.head   = ports_[winner].offer_prev;
       result.arrive = t + 10;
       llr_out_.push_back(result);
       if (result.head.budget_stop) event(t + 2, kBudget);
       if (result.head.no_leaf) event(t + 2, kNoLeaf);
     }
   }
-  for (auto& port : ports_) port.beat0_prev = port.beat0_now;
+  for (auto& port : ports_) {
+    port.beat0_prev = port.beat0_now;
+    port.offer_prev = port.offer_now;
+  }
 
   // Load decided in t - 1, latched at the end of t
   if (load_pending_ && load_decided_now_) {
