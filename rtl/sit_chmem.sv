@@ -16,7 +16,7 @@ module sit_chmem
     input  logic                         qh_rd_en_i,
     input  logic                         qh_rd_bank_i,
     input  logic        [      SC_W-1:0] qh_rd_sc_i,
-    input  logic        [           1:0] qh_rd_row_i,
+    input  logic        [ROW_PAIR_W-1:0] qh_rd_row_i,
     output logic        [2*S_DATA_W-1:0] qh_rd_data_o,
     output logic                         qh_rd_sc_valid_o,
     input  logic                         rrec_rd_en_i,

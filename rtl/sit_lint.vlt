@@ -4,8 +4,9 @@
 
 `verilator_config
 
-// The package holds constants for every unit and build; a single unit or
-// a reduced build leaves some of them unused.
+// The package also holds constants that only the benches, the proofs or
+// the reduced configuration read (TUSER bit positions, the reduced
+// configuration switch, the rotation interval, the σ fraction width).
 lint_off -rule UNUSEDPARAM -file "*/sit_pkg.sv"
 
 // Reset is asynchronous in the logic and also used in the disable clause of

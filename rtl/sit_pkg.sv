@@ -58,6 +58,7 @@ package sit_pkg;
   localparam int unsigned STREAM_W = 4;
   localparam int unsigned LEVEL_W = 5;
   localparam int unsigned PERM_W = 3;
+  localparam int unsigned ROW_PAIR_W = 2;
   localparam int unsigned OFF_DIAG = STREAMS * (STREAMS - 1) / 2;
   localparam int unsigned LLR_COUNT = 48;
   localparam int unsigned LLR_W = 8;
@@ -69,7 +70,6 @@ package sit_pkg;
   localparam int unsigned NARROW_STREAMS = 4;
   localparam int unsigned BITS_PER_STR = 12;
   localparam int unsigned BITS_PER_STR_WIDE = 6;
-  localparam int unsigned WIDE_MAX_MOD_BITS = 3;
 
   // Tree bit mapping: 6 bits per level up to 8 levels, 3 bits up to 16
   localparam int unsigned NARROW_LEVELS = 2 * NARROW_STREAMS;
@@ -154,20 +154,12 @@ package sit_pkg;
   // Timing constants (cycles)
   // ==========================================================================
 
-  localparam int unsigned PASS_STAGES = 4;
-  localparam int unsigned STOP_BOUND = 8;
   localparam int unsigned RESULT_BEATS = 4;
   localparam int unsigned L_TAIL = 40;
   localparam int unsigned LEAF_BASE = 16;
   localparam int unsigned D_MIN = 160;
   localparam int unsigned C_MIN = 4;
   localparam int unsigned ROT_INTERVAL = 4;
-  localparam int unsigned QRD_INTERVAL = 25;
-  localparam int unsigned QRD_INTERVAL_WIDE = 50;
-
-  function automatic logic [TIME_W-1:0] l_leaf(input logic [LEVEL_W-1:0] levels);
-    return TIME_W'(LEAF_BASE) + TIME_W'(PASS_STAGES) * TIME_W'(levels);
-  endfunction
 
   // ==========================================================================
   // Modulation
@@ -374,7 +366,7 @@ package sit_pkg;
   // ingress -> qrd: one column beat of a well-formed matrix, or an end token
   typedef struct packed {
     logic [ANTENNAS-1:0][1:0][SAMPLE_W-1:0] column;
-    logic [2:0]                             col_idx;
+    logic [PERM_W-1:0]                      col_idx;
     logic [SC_W-1:0]                        subcarrier;
     logic                                   bank;
     logic                                   end_only;

@@ -169,4 +169,29 @@ module sit_qrd_sort
   assign done_buf_o   = rank_buf;
   assign perm_o       = sort_perm;
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  function automatic logic perm_valid(input logic [STREAMS-1:0][PERM_W-1:0] perm,
+                                      input logic [STREAM_W-1:0] used);
+    logic [STREAMS-1:0] seen;
+    logic               ordered;
+    seen    = '0;
+    ordered = 1'b1;
+    for (int r = 0; r < STREAMS; r++) begin
+      seen[perm[r]] = 1'b1;
+      ordered = ordered && ((32'(r) < 32'(used)) == (32'(perm[r]) < 32'(used)));
+    end
+    return ordered && (&seen);
+  endfunction
+
+  // Every stream takes one rank, and the used streams take the first ones
+  a_perm_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid_o |-> perm_valid(
+      perm_o, buf_n_streams[rank_buf]
+  ));
+`endif
+
 endmodule

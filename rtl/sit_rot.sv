@@ -16,7 +16,7 @@ module sit_rot
     output logic                  qh_rd_en_o,
     output logic                  qh_rd_bank_o,
     output logic [      SC_W-1:0] qh_rd_sc_o,
-    output logic [           1:0] qh_rd_row_o,
+    output logic [ROW_PAIR_W-1:0] qh_rd_row_o,
     input  logic [2*S_DATA_W-1:0] qh_rd_data_i,
     input  logic                  qh_rd_sc_valid_i,
     output logic                  rsp_valid_o,

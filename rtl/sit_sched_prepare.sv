@@ -48,6 +48,7 @@ module sit_sched_prepare
 
   // Pair p = (k, j): the six pairs of four streams row by row, then
   // columns 4 to 7 from the top row down
+  // verilog_format: off
   localparam int unsigned PAIR_ROW[PAIRS] = '{
       0, 0, 0, 1, 1, 2,
       0, 1, 2, 3,
@@ -62,6 +63,7 @@ module sit_sched_prepare
       6, 6, 6, 6, 6, 6,
       7, 7, 7, 7, 7, 7, 7
   };
+  // verilog_format: on
 
   // Round to nearest, ties away from zero, then clamp to a signed width
   function automatic logic signed [WIDE_W-1:0] round_sat(
@@ -83,18 +85,18 @@ module sit_sched_prepare
 
   // Fields that ride along unchanged once the R record has been read
   typedef struct packed {
-    logic                          chan_bad;
+    logic                           chan_bad;
     logic [STREAMS-1:0][PERM_W-1:0] perm;
-    logic [LEVELS-1:0][2:0]        pam_bits;
-    logic [LEVEL_W-1:0]            levels;
-    logic [LEVELS-1:0][Z_W-1:0]    resid;
-    sit_tag_t                      tag;
-    logic                          soft_en;
-    logic                          cap_en;
-    logic [CAP_W-1:0]              cap;
-    logic [STREAMS-1:0][PED_W-1:0] clip;
-    logic [TIME_W-1:0]             t_disp;
-    logic [TIME_W-1:0]             t_stop_early;
+    logic [LEVELS-1:0][2:0]         pam_bits;
+    logic [LEVEL_W-1:0]             levels;
+    logic [LEVELS-1:0][Z_W-1:0]     resid;
+    sit_tag_t                       tag;
+    logic                           soft_en;
+    logic                           cap_en;
+    logic [CAP_W-1:0]               cap;
+    logic [STREAMS-1:0][PED_W-1:0]  clip;
+    logic [TIME_W-1:0]              t_disp;
+    logic [TIME_W-1:0]              t_stop_early;
   } side_t;
 
   // ==========================================================================

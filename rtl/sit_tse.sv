@@ -516,15 +516,15 @@ module sit_tse
   always_comb begin
     for (int c = 0; c < SLOTS; c++) begin
       for (int b = 0; b < BITS_PER_STR; b++) begin
-        logic [2:0] stream;
+        logic [PERM_W-1:0] stream;
         logic [INDEX_W-1:0] level;
         int unsigned bit_index;
         if (wide_q[c]) begin
-          stream = 3'({beat_q, 1'b0} + 3'(b / BITS_PER_STR_WIDE));
+          stream = PERM_W'({beat_q, 1'b0} + PERM_W'(b / BITS_PER_STR_WIDE));
           level = INDEX_W'({stream, ((b % BITS_PER_STR_WIDE) < LEVEL_BITS_WIDE)});
           bit_index = 32'(level) * LEVEL_BITS_WIDE + (b % LEVEL_BITS_WIDE);
         end else begin
-          stream = 3'(beat_q);
+          stream = PERM_W'(beat_q);
           level = INDEX_W'({stream, (b < LEVEL_BITS)});
           bit_index = 32'(level) * LEVEL_BITS + (b % LEVEL_BITS);
         end
@@ -748,6 +748,15 @@ module sit_tse
     return 1'b1;
   endfunction
 
+  // Levels in use of a deep load, whose bit mapping holds three bits a level
+  function automatic logic wide_bits_in_range(input logic [LEVEL_W-1:0] levels,
+                                              input logic [LEVELS-1:0][2:0] bits);
+    for (int level = 0; level < LEVELS; level++) begin
+      if ((LEVEL_W'(level) < levels) && (bits[level] > 3'(LEVEL_BITS_WIDE))) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // Every valid entry of a hard search has its key within the radius
   function automatic logic keys_within(input logic [LEVELS-1:0] valid,
                                        input logic [LEVELS-1:0][PED_W-1:0] entry_keys,
@@ -783,6 +792,14 @@ module sit_tse
   assert property (@(posedge clk) disable iff (!rst_n) load_valid_i |-> bits_in_range(
       load_i.pam_bits
   ));
+  // The commit check refuses a stream above 64-QAM beyond four streams, and
+  // the engine indexes the bits of a deep load by that limit without a test
+  a_load_wide_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_valid_i && (load_i.n_levels > LEVEL_W'(NARROW_LEVELS)) |->
+                   wide_bits_in_range(
+      load_i.n_levels, load_i.pam_bits
+  ));
   a_result_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    res_valid_o && !res_ready_i |=> res_valid_o && $stable(
@@ -804,7 +821,7 @@ module sit_tse
   a_lower_levels_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
                    issue |-> (buffer_valid_q[slot_ctx] &
-                              LEVELS'((17'd1 << select_level) - 17'd1)) == '0);
+                              LEVELS'((1 << select_level) - 1)) == '0);
   // Step 6 keeps every key of a hard search and of a first phase in the radius
   a_radius_keys_within_radius :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -230,7 +230,7 @@ module sit_tse_ctrl
       lowest_index_d[c] = '0;
       for (int level = 0; level < LEVELS; level++) begin
         lowest_d[c][level] = buffer_valid_d[c][level] &&
-            ((buffer_valid_d[c] & LEVELS'((17'd1 << level) - 17'd1)) == '0);
+            ((buffer_valid_d[c] & LEVELS'((1 << level) - 1)) == '0);
         if (lowest_d[c][level]) lowest_index_d[c] |= INDEX_W'(level);
       end
       has_entry_d[c]      = |buffer_valid_d[c];
