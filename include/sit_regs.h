@@ -12,9 +12,9 @@
  */
 
 #define SIT_ID_VALUE                0x53495453u
-#define SIT_VERSION_MAJOR           1u
+#define SIT_VERSION_MAJOR           2u
 #define SIT_VERSION_MINOR           0u
-#define SIT_VERSION_VALUE           0x00010000u  /* release 1.0 */
+#define SIT_VERSION_VALUE           0x00020000u  /* release 2.0 */
 
 /* ============================================================================
  * Register offsets, relative to the port base

@@ -65,7 +65,7 @@ and W1C (read, write one to clear).
 Offset   Name              Access  Reset        Description
 =======  ================  ======  ===========  ==================================
 0x000    ID                RO      0x53495453   block identifier
-0x004    VERSION           RO      0x00010000   major version [31:16], minor [15:0], release 1.0
+0x004    VERSION           RO      0x00020000   major version [31:16], minor [15:0], release 2.0
 0x008    PARAMS            RO      see below    build configuration
 0x010    STATUS            RO      0x00000000   descriptor state
 0x014    IRQ_STATUS        W1C     0x00000000   interrupt sources
@@ -101,8 +101,8 @@ Word w of a label table (offset 0x080 + 4w or 0x100 + 4w) holds bits
 32w + 31 to 32w of the 642-bit table, so word 20 holds only bits 641 and 640
 in its bits 1:0. Counter i is at offset 0x200 + 4i.
 
-PARAMS2 and the registers of streams 4 to 7 were added for eight streams.
-They sit at offsets that release 1.0 leaves unmapped, so every register of
+PARAMS2 and the registers of streams 4 to 7 came with release 2.0. They
+sit at offsets that release 1.0 leaves unmapped, so every register of
 release 1.0 keeps its offset and format, and the offsets 0x00C, 0x030,
 0x03C, 0x06C, 0x07C, 0x0D4 and 0x0FC stay unmapped.
 
@@ -191,8 +191,8 @@ A write to COMMIT commits the shadow registers, with the apply index and the
 new-channel flag taken from the written data. The commit is checked in the
 cycle after the setup cycle. The checks are made in the order of the
 following table, and the first that fails sets its status code. A used
-stream is a stream k below the stream count. Code 10 was added for eight
-streams and is checked after code 4.
+stream is a stream k below the stream count. Code 10 came with release 2.0
+and is checked right after code 4.
 
 ====  ==========  ===========================================================
 Code  Name        Commit fails if

@@ -457,7 +457,7 @@ int Model::apb_read(uint32_t cycle, uint32_t addr, uint32_t* data) {
   switch (addr) {
     case kRegId: *data = 0x53495453u; return 0;
     case kRegParams2: *data = kStreams | (8u << 4); return 0;
-    case kRegVersion: *data = 0x00010000u; return 0;
+    case kRegVersion: *data = 0x00020000u; return 0;
     case kRegParams:
       *data = (config_.num_engines & 0xFF) | ((config_.num_contexts & 0xFF) << 8) |
               ((config_.num_subcarriers & 0xFFFF) << 16);
