@@ -100,6 +100,7 @@ class sit_scoreboard;
     showing = 1'b0;
     have_last = 1'b0;
     prev_show_sym = -1;
+    coverage.on_reset();
   endfunction
 
   // ==========================================================================
@@ -141,6 +142,7 @@ class sit_scoreboard;
       apb_is_write = apb.pwrite;
       apb_addr = int'(apb.paddr);
       apb_accesses++;
+      coverage.apb_setup(apb.pwrite, int'(apb.paddr), int'(apb.pwdata), int'(apb.pstrb));
       if (apb.pwrite) begin
         exp_slverr =
             sit_model_apb_write(int'(cycle), int'(apb.paddr), int'(apb.pwdata), int'(apb.pstrb));
@@ -155,6 +157,7 @@ class sit_scoreboard;
         return;
       end
       apb_open = 1'b0;
+      coverage.apb_done(apb.pslverr, int'(apb.prdata));
       took = cycle - apb_setup;
       expected_took = APB_DONE_NORMAL;
       if (apb_is_write && apb_addr[11:0] == 12'(REG_COMMIT))
@@ -216,6 +219,7 @@ class sit_scoreboard;
             src.tuser[0] ? "channel" : (src.tuser[1] ? "sos" : "data")
         );
       sit_model_in_beat(int'(cycle), src.tdata, int'(src.tuser));
+      coverage.sample_input(src.tuser);
     end
   endfunction
 
@@ -327,6 +331,7 @@ class sit_scoreboard;
     end
     symbol.beats_seen++;
     if (symbol.beats_seen == 1) coverage.sample_symbol(symbol.desc);
+    coverage.sample_output(symbol.desc, sym, erasure_flag);
     if (int'(snk.tlast) != int'(vec == int'(symbol.desc.n_vec) - 1))
       fail($sformatf(
            "beat sym %0d vec %0d tlast %0d with N = %0d", sym, vec, snk.tlast, symbol.desc.n_vec));

@@ -123,6 +123,7 @@ package sit_test_pkg;
   `include "sit_tests_budget.svh"
   `include "sit_tests_soft.svh"
   `include "sit_tests_eight.svh"
+  `include "sit_tests_erasure_rate.svh"
   `include "sit_tests_replay.svh"
 
   // ==========================================================================
@@ -356,8 +357,10 @@ package sit_test_pkg;
       "eight_identity_hard", "eight_qam64_throughput", "eight_qpsk_accuracy", "eight_mixed_mod",
           "eight_near_singular", "eight_ties", "eight_mode_switch", "eight_shape_mismatch",
           "eight_commit_errors", "eight_framing_errors", "eight_pool_reserve", "eight_reset_mid",
-          "eight_ber_qam64", "regs_eight_map":
+          "eight_ber_qam64", "regs_eight_map", "eight_noise_refused":
       return sit_make_eight_test(name, env);
+      "erasure_rate_c4", "erasure_rate_c5", "erasure_rate_c6", "erasure_rate_late":
+      return sit_make_erasure_test(name, env);
       default: return sit_make_mutant_test(name, env);
     endcase
   endfunction

@@ -290,6 +290,52 @@ endclass
 // Commit checks of five to eight streams
 // ============================================================================
 
+class test_eight_noise_refused extends test_err_commit;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    sit_desc desc;
+    sit_desc good = plain(8, 8, MOD_QAM64, 400, 4, 8);
+    int      value;
+
+    env.write(REG_IRQ_ENABLE, 'h31FC7);
+
+    // A used stream of five to eight with no noise, soft or MMSE
+    for (int streams = 5; streams <= 8; streams++) begin
+      desc = good.copy();
+      desc.n_streams = streams;
+      desc.soft_en = 1'b1;
+      desc.sigma2[streams - 1] = 0;
+      try_commit(desc, 0, COMMIT_NOISE);
+      desc = good.copy();
+      desc.n_streams = streams;
+      desc.mmse_en = 1'b1;
+      desc.sigma2[$urandom_range(streams - 1, 4)] = 0;
+      try_commit(desc, 0, COMMIT_NOISE);
+    end
+
+    // Hard mode without MMSE takes a zero noise variance
+    desc = good.copy();
+    desc.sigma2[6] = 0;
+    try_commit(desc, 0, COMMIT_OK);
+    env.cycles(4);
+    env.read(REG_STATUS, value);
+
+    // A stream above the count may have none
+    env.reset();
+    env.program_labels();
+    desc = good.copy();
+    desc.n_streams = 5;
+    desc.soft_en = 1'b1;
+    desc.sigma2[5] = 0;
+    desc.sigma2[7] = 0;
+    try_commit(desc, 0, COMMIT_OK);
+    env.read(REG_IRQ_STATUS, value);
+  endtask
+endclass
+
 class test_eight_commit_errors extends test_err_commit;
   function new(sit_env test_env);
     super.new(test_env);
@@ -675,6 +721,10 @@ function automatic sit_test sit_make_eight_test(string name, sit_env env);
     end
     "eight_framing_errors": begin
       test_eight_framing_errors t = new(env);
+      return t;
+    end
+    "eight_noise_refused": begin
+      test_eight_noise_refused t = new(env);
       return t;
     end
     "eight_pool_reserve": begin
