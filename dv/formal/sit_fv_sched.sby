@@ -1,5 +1,5 @@
 # ============================================================================
-# sit_fv_sched.sby : Dispatch order, progress and budget pool proofs
+# sit_fv_sched.sby : Dispatch order, progress, rate, deadline and pool proofs
 # ============================================================================
 
 [tasks]
@@ -12,12 +12,16 @@ pool_bmc pool bmc
 pool_cover pool cover
 deadline_prove deadline
 deadline_cover deadline
+rate_prove rate timely prove
+rate_bmc rate exact bmc
+rate_cover rate exact cover
 
 [options]
 prove: mode prove
 bmc: mode bmc
 bmc: depth 25
 pool_bmc: depth 24
+rate_bmc: depth 40
 cover: mode cover
 cover: depth 24
 pool_cover: depth 24
@@ -48,6 +52,13 @@ pool: cutpoint w:u_sched.late w:u_sched.stop_hit
 # leaves only the slot gate free.
 deadline: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 -G DEADLINE=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
 deadline: cutpoint w:u_sched.gate_open
+# The rate tasks take the stop compare as free, since stops reach no load.
+# The bounded and cover tasks keep the late test exact, with every vector
+# arriving in time, and the full proofs hold it low as a cut point.
+timely: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=1 -G RATE=1 -G TIMELY=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
+exact: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=1 -G RATE=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
+rate: cutpoint w:u_sched.stop_hit
+timely: cutpoint w:u_sched.late
 # The prepare products carry no control and are cut to keep the model small
 cutpoint w:u_sched.u_prepare.s4_g_prod w:u_sched.u_prepare.s4_a_prod w:u_sched.u_prepare.s4_scale
 cutpoint w:u_sched.u_prepare.s6_an_prod w:u_sched.u_prepare.s6_center_prod

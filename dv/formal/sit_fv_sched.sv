@@ -11,6 +11,8 @@ module sit_fv_sched
     parameter bit          FRIENDLY    = 1'b0,
     parameter bit          POOL_ENV    = 1'b0,
     parameter bit          DEADLINE    = 1'b0,
+    parameter bit          RATE        = 1'b0,
+    parameter bit          TIMELY      = 1'b0,
     parameter int unsigned FLOOR       = 7 * ENGINES - 1 + ENGINES * CONTEXTS * LEVELS
 ) (
     input logic                                       clk,
@@ -25,7 +27,8 @@ module sit_fv_sched
     input logic                                       sym_valid_any,
     input sit_sym_info_t                              sym_any,
     input logic           [         ENGINES-1:0]      pass_any,
-    input logic           [         ENGINES-1:0][1:0] pass_ctx_any
+    input logic           [         ENGINES-1:0][1:0] pass_ctx_any,
+    input logic                                       backlog_any
 );
 
   // ==========================================================================
@@ -48,7 +51,7 @@ module sit_fv_sched
   localparam int unsigned TOTAL = ENGINES * CONTEXTS;
   localparam int unsigned ENGINE_W = $clog2(ENGINES + 1);
   localparam int unsigned PROGRESS_BOUND = 12;
-  localparam bit ORDER = !DEADLINE;
+  localparam bit ORDER = !DEADLINE && !RATE;
 
   logic                   rst_n;
   logic      [TIME_W-1:0] cycle_q;
@@ -535,6 +538,112 @@ module sit_fv_sched
       if (DEADLINE && rst_n && (2'(entry - u_sched.u_head.read_ptr) < u_sched.u_head.count)) begin
         l_head : assert (head_times(stored));
       end
+    end
+  end
+
+  // ==========================================================================
+  // Dispatch rate
+  // ==========================================================================
+
+  // Every vector is searchable and arrives at least RATE_LEAD cycles before
+  // its slot, the latest dispatch time of sixteen levels plus the ten cycles
+  // from acceptance to load. With TIMELY the late test is a cut point held
+  // low instead, so that the proof carries no time values. The input runs in
+  // one of two modes, chosen freely at the start and then held. At the
+  // rotation rate it hands over a vector at most every ROT_INTERVAL cycles,
+  // and with a backlog it offers one in every cycle.
+  localparam int unsigned LOAD_LATENCY = 10;
+  localparam int unsigned RATE_LEAD = DISP_LEAD + 4 * LEVELS + LOAD_LATENCY + 16;
+  localparam int unsigned RATE_RANGE = 1 << 30;
+
+  logic [LOAD_LATENCY-1:0] accepted_q;
+  logic [             2:0] load_gap_q;
+  logic                    loaded_once_q;
+  logic                    backlog_q;
+  logic [      TIME_W-1:0] lead;
+
+  assign lead = vec_any.tag.t_slot - cycle_q;
+
+  always_ff @(posedge clk) begin
+    backlog_q <= backlog_any;
+    if (!rst_n) begin
+      accepted_q    <= '0;
+      load_gap_q    <= '0;
+      loaded_once_q <= 1'b0;
+    end else begin
+      accepted_q <= {accepted_q[LOAD_LATENCY-2:0], accept};
+      if (load_valid) load_gap_q <= '0;
+      else if (load_gap_q != '1) load_gap_q <= load_gap_q + 1'b1;
+      if (load_valid) loaded_once_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (RATE && rst_n) begin
+      assume (!vec_any.tag.chan_bad);
+      assume (rrec_sc_valid);
+      if (TIMELY) begin
+        assume (!u_sched.late);
+      end else if (vec_valid) begin
+        assume (lead >= TIME_W'(RATE_LEAD) && lead < TIME_W'(RATE_RANGE));
+      end
+      assume (backlog_any == backlog_q);
+      if (backlog_any) begin
+        assume (vec_valid);
+      end else begin
+        assume (!(vec_valid && (accepted_q[ROT_INTERVAL-2:0] != '0)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (RATE && rst_n) begin
+      // At the rotation rate the queue never holds the input back, and every
+      // vector is loaded exactly LOAD_LATENCY cycles after it was accepted
+      if (!backlog_q) begin
+        a_rate_ready : assert (vec_ready);
+        a_rate_latency : assert (load_valid == accepted_q[LOAD_LATENCY-1]);
+      end
+
+      // With a backlog, loads follow each other at most ROT_INTERVAL cycles
+      // apart after the first
+      if (backlog_q) begin
+        a_rate_interval :
+        assert (!loaded_once_q || load_valid || (load_gap_q < 3'(ROT_INTERVAL - 1)));
+      end
+      a_rate_no_erasure : assert (!ers_valid);
+    end
+  end
+
+  // Two loads of the same level count ROT_INTERVAL cycles apart, for every
+  // stream count
+  logic [ROT_INTERVAL-1:0][LEVEL_W-1:0] levels_hist_q;
+  logic [ROT_INTERVAL-1:0]              load_hist_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_hist_q <= '0;
+    end else begin
+      load_hist_q   <= {load_hist_q[ROT_INTERVAL-2:0], load_valid};
+      levels_hist_q <= {levels_hist_q[ROT_INTERVAL-2:0], load.n_levels};
+    end
+  end
+
+  for (genvar streams = 1; streams <= STREAMS; streams++) begin : g_rate_cover
+    always_ff @(posedge clk) begin
+      if (RATE && !backlog_q && rst_n) begin
+        c_rate_streams :
+        cover (load_valid && (load.n_levels == LEVEL_W'(2 * streams))
+               && load_hist_q[ROT_INTERVAL-1]
+               && (levels_hist_q[ROT_INTERVAL-1] == LEVEL_W'(2 * streams)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (RATE && backlog_q && rst_n) begin
+      c_backlog_full : cover (!vec_ready && loaded_once_q);
+      c_backlog_gap : cover (load_valid && (load_gap_q == 3'(ROT_INTERVAL - 2)));
     end
   end
 
