@@ -21,18 +21,28 @@ include tools/tools.mk
 
 all: lint test elab
 
-# Continuous integration. The tests, the proofs and the mutants run side by
-# side and share one lock file per processor (CI_SLOTS), so that the longest
-# runs of every suite start first and no run is crowded past its wall-clock
-# limit. Each top-level test runs once: the coverage build decides pass or
-# fail, and the tests of dv/coverage/skipped.list run on the simulator.
+# Continuous integration. Lint, elaboration, the tests, the proofs and the
+# mutants run side by side and share one lock file per processor
+# (CI_SLOTS), so that the longest runs of every suite start first and no run
+# is crowded past its wall-clock limit. Each top-level test runs once: the
+# coverage build decides pass or fail, and the tests of
+# dv/coverage/skipped.list run on the simulator. The suite logs are cleared
+# first, because the mutant run takes the results of the unchanged engine
+# and QR benches from them.
 CI_SLOTS_DIR := $(CURDIR)/$(BUILD)/slots
+CI_LOGS_DIR  := $(CURDIR)/build/logs
+SLOT_RUN     := bash dv/ci_slots.sh
 
-.PHONY: ci test-ci
+.PHONY: ci test-ci lint-ci
 ci:
-	$(MAKE) lint elab
-	@rm -rf $(CI_SLOTS_DIR) && mkdir -p $(CI_SLOTS_DIR) && nproc > $(CI_SLOTS_DIR)/count
-	CI_SLOTS=$(CI_SLOTS_DIR) $(MAKE) -k -j3 -Otarget test-ci formal mutants
+	@rm -rf $(CI_SLOTS_DIR) $(CI_LOGS_DIR) && mkdir -p $(CI_SLOTS_DIR) && nproc > $(CI_SLOTS_DIR)/count
+	CI_SLOTS=$(CI_SLOTS_DIR) MUTANT_BASE_LOGS=$(CI_LOGS_DIR) \
+	  $(MAKE) -k -j4 -Otarget lint-ci test-ci formal mutants
+
+# Verilator's lint takes one processor for a few minutes, slang and the
+# elaboration check seconds
+lint-ci:
+	$(SLOT_RUN) 1 $(MAKE) --no-print-directory lint elab
 
 test-ci:
 	@bash dv/run_all.sh --ci $(SIM)

@@ -11,13 +11,20 @@
 
 slot_fds=()
 
-# Takes N slots (default 1, at most the slot count), waiting until they are free
+# Takes N slots (default 1, at most the slot count), waiting until they are
+# free. A job of several slots keeps each slot it gets while it waits for
+# the rest, so such jobs queue one at a time on the lock file "multi", or two
+# of them could each hold a slot that the other waits for.
 take_slots() {
-  local wanted="${1:-1}" count index fd
+  local wanted="${1:-1}" count index fd multi_fd=""
   slot_fds=()
   [ -n "${CI_SLOTS:-}" ] || return 0
   count=$(cat "$CI_SLOTS/count" 2>/dev/null || echo 1)
   [ "$wanted" -le "$count" ] || wanted="$count"
+  if [ "$wanted" -gt 1 ]; then
+    exec {multi_fd}>>"$CI_SLOTS/multi"
+    flock "$multi_fd"
+  fi
   while [ "${#slot_fds[@]}" -lt "$wanted" ]; do
     for ((index = 1; index <= count && ${#slot_fds[@]} < wanted; index++)); do
       exec {fd}>>"$CI_SLOTS/slot_$index"
@@ -29,6 +36,7 @@ take_slots() {
     done
     [ "${#slot_fds[@]}" -ge "$wanted" ] || sleep 1
   done
+  [ -z "$multi_fd" ] || exec {multi_fd}>&-
 }
 
 # Closes the parent's copies of the slot descriptors
@@ -39,3 +47,12 @@ drop_slots() {
   done
   slot_fds=()
 }
+
+# Run as a script, "bash dv/ci_slots.sh N COMMAND...", it takes N slots and
+# runs COMMAND holding them
+if [ "${BASH_SOURCE[0]}" = "$0" ]; then
+  wanted="${1:?usage: ci_slots.sh SLOTS COMMAND...}"
+  shift
+  take_slots "$wanted"
+  exec "$@"
+fi

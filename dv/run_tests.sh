@@ -123,8 +123,11 @@ build_verilator() {
   # instrumented bench takes over half an hour to compile in one piece. Its
   # constructors and coverage set-up (about 70 MB of C++ in the full
   # configuration) run once, so they are compiled without optimization.
+  # The C++ files are joined into a fixed number of groups, because by
+  # default Verilator makes one group per build job, so that on two
+  # processors the reduced configuration compiled as two pieces of 37 MB.
   if [ "$coverage" -eq 1 ]; then
-    instrument=(--coverage-line --coverage-user --output-split-cfuncs 300)
+    instrument=(--coverage-line --coverage-user --output-split-cfuncs 300 --output-groups 8)
     optimize=(-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
   fi
   mkdir -p "$dir"

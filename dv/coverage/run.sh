@@ -7,11 +7,15 @@
 #   Runs the tests (all, or the named ones) through dv/run_tests.sh in its
 #   coverage mode, merges the databases of the passing tests and prints the
 #   figures. JOBS, BUILD_JOBS and REUSE_BUILD are passed on to the runner.
+#   COVERAGE_CONFIG=small (or full) keeps only the listed tests of that
+#   configuration when no test is named, as continuous integration does
+#   for the reduced one. COVERAGE_BUILD sets the folder (build/coverage).
 set -u
 cd "$(dirname "$0")/../.."
 
 only=("$@")
-build="build/coverage"
+build="${COVERAGE_BUILD:-build/coverage}"
+config="${COVERAGE_CONFIG:-}"
 exclusions="dv/coverage/exclusions.txt"
 mkdir -p "$build"
 
@@ -49,9 +53,10 @@ fi
 skip_list="dv/coverage/skipped.list"
 if [ "${#only[@]}" -eq 0 ]; then
   mapfile -t skipped < <(grep -vE '^[[:space:]]*(#|$)' "$skip_list" | awk '{print $1}')
-  while read -r name _; do
+  while read -r name cfg _; do
     case "$name" in '' | \#*) continue ;; esac
     keep=1
+    [ -z "$config" ] || [ "$cfg" = "$config" ] || keep=0
     for s in "${skipped[@]}"; do [ "$s" = "$name" ] && keep=0; done
     [ "$keep" -eq 1 ] && only+=("$name")
   done < <(cat dv/tests/tests.list dv/coverage/known_failures.list)

@@ -13,6 +13,10 @@
 #   how many runs go at once (default: the number of processors),
 #   TIME_LIMIT the wall-clock limit of one run in seconds (default 3000).
 #   MUTANT_TABLE and MUTANT_BUILD name another table and build folder.
+#   MUTANT_BASE_LOGS names the log folder of a run of dv/run_all.sh that
+#   runs beside this one on the same tree (continuous integration): the
+#   unchanged engine and QR benches are then not run again here, and their
+#   outcome is read from that run's logs once it has written them.
 #   A row whose test is eqy:NAME is a fault shown equivalent: eqy compares
 #   the unchanged RTL with the copy using dv/mutants/NAME.eqy, under its own
 #   limit EQY_TIME_LIMIT (default 2400 s), and the row passes when the proof
@@ -138,6 +142,25 @@ EOF
 # Runs TEST on the copy in DIR; writes one of pass, fail, no build,
 # time-out, equivalent or not equivalent into DIR/outcome and the log name
 # into DIR/log_name
+# Line of a unit bench log that tells its build failed
+declare -A bench_build_failed=(
+  [tse]="^tse: build .* failed"
+  [qrd]="^FAIL bench build"
+)
+
+# Outcome of a unit bench run: TEST TIMED_OUT STATUS LOG
+bench_outcome() {
+  if [ "$2" -eq 1 ]; then
+    echo "time-out"
+  elif grep -q "${bench_build_failed[$1]}" "$4"; then
+    echo "no build"
+  elif [ "$3" -eq 0 ]; then
+    echo "pass"
+  else
+    echo "fail"
+  fi
+}
+
 run_one() {
   local dir="$1" test="$2"
   local log status outcome
@@ -188,30 +211,14 @@ run_one() {
       RTL_DIR="$PWD/$dir/rtl" TSE_BUILD="$PWD/$dir/tse" \
         timeout "$time_limit" bash dv/tse/run.sh >"$log" 2>&1
       status=$?
-      if [ "$status" -eq 124 ]; then
-        outcome="time-out"
-      elif grep -q "^tse: build .* failed" "$log"; then
-        outcome="no build"
-      elif [ "$status" -eq 0 ]; then
-        outcome="pass"
-      else
-        outcome="fail"
-      fi
+      outcome=$(bench_outcome tse "$((status == 124))" "$status" "$log")
       ;;
     qrd)
       log="$dir/qrd.log"
       RTL_DIR="$dir/rtl" QRD_BUILD="$dir/qrd" \
         timeout "$time_limit" bash dv/qrd/run.sh >"$log" 2>&1
       status=$?
-      if [ "$status" -eq 124 ]; then
-        outcome="time-out"
-      elif grep -q "^FAIL bench build" "$log"; then
-        outcome="no build"
-      elif [ "$status" -eq 0 ]; then
-        outcome="pass"
-      else
-        outcome="fail"
-      fi
+      outcome=$(bench_outcome qrd "$((status == 124))" "$status" "$log")
       ;;
     *)
       log="$dir/tb/${test}.log"
@@ -265,8 +272,8 @@ run_base() {
 # Processor slots shared with the other suites of a CI run
 # ============================================================================
 
-# Under CI_SLOTS every run holds one slot (dv/ci_slots.sh), and the
-# runners it calls take no slot of their own
+# Under CI_SLOTS every run holds one slot per processor it uses
+# (dv/ci_slots.sh), and the runners it calls take no slot of their own
 source dv/ci_slots.sh
 
 # ============================================================================
@@ -277,16 +284,25 @@ start=$(date +%s)
 declare -A tests_wanted
 for id in "${ids[@]}"; do tests_wanted[${test_of[$id]}]=1; done
 
-# The equivalence proofs and the unit benches run longest, so they start
-# first. A proof needs no run on the unchanged copy.
+# The unit benches and the equivalence checks run longest, so they start
+# first, the longest kind first. A proof needs no run on the unchanged copy,
+# and neither does a unit bench that the suite run beside this one already
+# runs on the same RTL.
+base_logs="${MUTANT_BASE_LOGS:-}"
 order=()
-for pass in long short; do
+for pass in tse same eqy qrd short; do
   for test in "${!tests_wanted[@]}"; do
-    case "$test" in eqy:* | same:*) continue ;; tse | qrd) kind=long ;; *) kind=short ;; esac
+    case "$test" in eqy:* | same:*) continue ;; tse | qrd) kind="$test" ;; *) kind=short ;; esac
+    [ -n "$base_logs" ] && [ "$kind" != "short" ] && continue
     [ "$kind" = "$pass" ] && order+=("base:$test")
   done
   for id in "${ids[@]}"; do
-    case "${test_of[$id]}" in eqy:* | same:* | tse | qrd) kind=long ;; *) kind=short ;; esac
+    case "${test_of[$id]}" in
+      eqy:*) kind=eqy ;;
+      same:*) kind=same ;;
+      tse | qrd) kind="${test_of[$id]}" ;;
+      *) kind=short ;;
+    esac
     [ "$kind" = "$pass" ] && order+=("row:$id")
   done
 done
@@ -308,9 +324,12 @@ else
   echo failed >"$model_build/built"
 fi
 
+# A same:NAME row runs its two syntheses at once, so it holds two slots
 for item in "${order[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do wait -n; done
-  take_slots 1
+  slots=1
+  case "$item" in row:*) case "${test_of[${item#row:}]}" in same:*) slots=2 ;; esac ;; esac
+  take_slots "$slots"
   case "$item" in
     base:*) (unset CI_SLOTS && run_base "${item#base:}") & ;;
     row:*) (unset CI_SLOTS && run_mutant "${item#row:}") & ;;
@@ -318,6 +337,35 @@ for item in "${order[@]}"; do
   drop_slots
 done
 wait
+
+# Outcome of each unit bench on the unchanged RTL from the suite logs, by the
+# same rules as run_one, with the wall-clock limit of a run here. The wait
+# holds no slot.
+if [ -n "$base_logs" ]; then
+  for test in "${!tests_wanted[@]}"; do
+    case "$test" in tse | qrd) ;; *) continue ;; esac
+    base_dir="$build/base_${test}"
+    rm -rf "$base_dir"
+    mkdir -p "$base_dir"
+    waited=0
+    # run_all.sh writes the seconds after the status
+    while [ ! -f "$base_logs/${test}.seconds" ] && [ "$waited" -lt "$((2 * time_limit))" ]; do
+      sleep 10
+      waited=$((waited + 10))
+    done
+    log="$base_logs/${test}.log"
+    status=$(cat "$base_logs/${test}.status" 2>/dev/null)
+    seconds=$(cat "$base_logs/${test}.seconds" 2>/dev/null || echo 0)
+    if [ -z "$status" ]; then
+      outcome="no result in $base_logs after ${waited} s"
+    else
+      outcome=$(bench_outcome "$test" "$((seconds > time_limit))" "$status" "$log")
+    fi
+    echo "$outcome" >"$base_dir/outcome"
+    echo "$log" >"$base_dir/log_name"
+    echo "mutants: unchanged $test bench from $log: $outcome"
+  done
+fi
 
 # ============================================================================
 # Results, one line per row in table order

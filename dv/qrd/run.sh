@@ -6,29 +6,8 @@ set -u
 cd "$(dirname "$0")/../.."
 
 build="${QRD_BUILD:-build/qrd}"
-rtl="${RTL_DIR:-rtl}"
 ref=dv/qrd/qrd_ref.py
-seed="${SEED:-1}"
-wide_limit=4
-passed=0
-failed=0
-mkdir -p "$build"
-
-record() {
-  if [ "$2" -eq 0 ]; then
-    echo "PASS $1"
-    passed=$((passed + 1))
-  else
-    echo "FAIL $1"
-    failed=$((failed + 1))
-  fi
-}
-
-finish() {
-  echo "qrd: ${passed} passed, ${failed} failed"
-  [ "$failed" -eq 0 ]
-  exit $?
-}
+source dv/bench_run.sh qrd || exit 1
 
 # ============================================================================
 # Generated seed table matches its generator
@@ -70,17 +49,8 @@ record "vector generation" $gen_ok
 # Build
 # ============================================================================
 
-verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_qrd -Mdir "$build/obj" -o tb_qrd \
-  -CFLAGS -O2 \
-  "$rtl/sit_pkg.sv" "$rtl/common/sit_fifo.sv" "$rtl/sit_qrd_rsqrt_rom.sv" "$rtl/sit_qrd_row.sv" \
-  "$rtl/sit_qrd_sort.sv" "$rtl/sit_qrd.sv" dv/qrd/tb_qrd.sv >"$build/build.log" 2>&1
-status=$?
-record "bench build" $status
-if [ "$status" -ne 0 ]; then
-  tail -n 30 "$build/build.log"
-  finish
-fi
+build_bench tb_qrd "$rtl/sit_pkg.sv" "$rtl/common/sit_fifo.sv" "$rtl/sit_qrd_rsqrt_rom.sv" \
+  "$rtl/sit_qrd_row.sv" "$rtl/sit_qrd_sort.sv" "$rtl/sit_qrd.sv" dv/qrd/tb_qrd.sv
 
 # ============================================================================
 # Runs
@@ -90,17 +60,10 @@ run_mode() {
   local name="$1"
   local dir="$2"
   shift 2
-  local log="$build/$name.log"
-  "$build/obj/tb_qrd" +verilator+seed+"$seed" +req="$build/$dir/req.hex" \
-    +rsp="$build/$dir/rsp.hex" "$@" >"$log" 2>&1
-  local status=$?
-  grep -E "^(random|stress|tokens|throughput|latency):" "$log" | sed "s/^[a-z]*:/${name}:/"
-  if [ "$status" -ne 0 ] || ! grep -q "TEST PASSED" "$log"; then
-    grep -E "differs|expected|watchdog|Assertion|%Error" "$log" | head -n 10
-    record "$name" 1
-  else
-    record "$name" 0
-  fi
+  run_case "$name" "random|stress|tokens|throughput|latency" \
+    "differs|expected|watchdog|Assertion|%Error" \
+    "$build/obj/tb_qrd" +verilator+seed+"$seed" +req="$build/$dir/req.hex" \
+    +rsp="$build/$dir/rsp.hex" "$@"
 }
 
 run_mode random random +mode=random +valid_pct=70 +ready_pct=70 \
@@ -117,6 +80,7 @@ run_mode wide_throughput wide_throughput +mode=throughput +valid_pct=100 +ready_
 run_mode mixed_latency mixed_latency +mode=latency +valid_pct=100 +ready_pct=100
 
 # Error of the design's results against a floating-point sorted QR
+wide_limit=4
 for dir in random mixed; do
   if [ -f "$build/$dir/got.hex" ]; then
     python3 "$ref" check "$build/$dir" --limit-q-wide "$wide_limit" --limit-r-wide "$wide_limit"

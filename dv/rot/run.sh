@@ -6,28 +6,8 @@ set -u
 cd "$(dirname "$0")/../.."
 
 build="${ROT_BUILD:-build/rot}"
-rtl="${RTL_DIR:-rtl}"
 ref=dv/rot/rot_ref.py
-seed="${SEED:-1}"
-passed=0
-failed=0
-mkdir -p "$build"
-
-record() {
-  if [ "$2" -eq 0 ]; then
-    echo "PASS $1"
-    passed=$((passed + 1))
-  else
-    echo "FAIL $1"
-    failed=$((failed + 1))
-  fi
-}
-
-finish() {
-  echo "rot: ${passed} passed, ${failed} failed"
-  [ "$failed" -eq 0 ]
-  exit $?
-}
+source dv/bench_run.sh rot || exit 1
 
 # ============================================================================
 # Vectors
@@ -49,17 +29,7 @@ record "vector generation" $gen_ok
 # Build
 # ============================================================================
 
-verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_rot -Mdir "$build/obj" -o tb_rot \
-  -CFLAGS -O2 \
-  "$rtl/sit_pkg.sv" "$rtl/common/sit_fifo.sv" "$rtl/sit_rot.sv" dv/rot/tb_rot.sv \
-  >"$build/build.log" 2>&1
-status=$?
-record "bench build" $status
-if [ "$status" -ne 0 ]; then
-  tail -n 30 "$build/build.log"
-  finish
-fi
+build_bench tb_rot "$rtl/sit_pkg.sv" "$rtl/common/sit_fifo.sv" "$rtl/sit_rot.sv" dv/rot/tb_rot.sv
 
 # ============================================================================
 # Runs
@@ -69,17 +39,8 @@ run_mode() {
   local name="$1"
   local dir="$2"
   shift 2
-  local log="$build/$name.log"
-  "$build/obj/tb_rot" +verilator+seed+"$seed" +dir="$build/$dir" +mode="$name" "$@" \
-    >"$log" 2>&1
-  local status=$?
-  grep -E "^${name}:" "$log"
-  if [ "$status" -ne 0 ] || ! grep -q "TEST PASSED" "$log"; then
-    grep -E "differs|ytilde|timing|watchdog|Assertion|%Error" "$log" | head -n 10
-    record "$name" 1
-  else
-    record "$name" 0
-  fi
+  run_case "$name" "$name" "differs|ytilde|timing|watchdog|Assertion|%Error" \
+    "$build/obj/tb_rot" +verilator+seed+"$seed" +dir="$build/$dir" +mode="$name" "$@"
 }
 
 run_mode random random +valid_pct=70 +ready_pct=70

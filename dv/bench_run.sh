@@ -1,0 +1,63 @@
+# ============================================================================
+# bench_run.sh : Build, run and tally steps of the unit benches
+# ============================================================================
+#
+# Sourced by a unit bench with its name as the argument, after it has set
+# build.
+
+bench="$1"
+rtl="${RTL_DIR:-rtl}"
+seed="${SEED:-1}"
+passed=0
+failed=0
+mkdir -p "$build"
+
+# NAME STATUS
+record() {
+  if [ "$2" -eq 0 ]; then
+    echo "PASS $1"
+    passed=$((passed + 1))
+  else
+    echo "FAIL $1"
+    failed=$((failed + 1))
+  fi
+}
+
+finish() {
+  echo "${bench}: ${passed} passed, ${failed} failed"
+  [ "$failed" -eq 0 ]
+  exit $?
+}
+
+# TOP SOURCES..., giving $build/obj/TOP
+build_bench() {
+  local top="$1"
+  shift
+  verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+    --top-module "$top" -Mdir "$build/obj" -o "$top" \
+    -CFLAGS -O2 \
+    "$@" >"$build/build.log" 2>&1
+  local status=$?
+  record "bench build" $status
+  if [ "$status" -ne 0 ]; then
+    tail -n 30 "$build/build.log"
+    finish
+  fi
+}
+
+# NAME SUMMARY ERRORS COMMAND...
+# A run passes only when COMMAND exits 0 and its log holds TEST PASSED.
+run_case() {
+  local name="$1" summary="$2" errors="$3"
+  shift 3
+  local log="$build/$name.log"
+  "$@" >"$log" 2>&1
+  local status=$?
+  grep -E "^(${summary}):" "$log" | sed -E "s/^(${summary}):/${name}:/"
+  if [ "$status" -ne 0 ] || ! grep -q "TEST PASSED" "$log"; then
+    grep -E "$errors" "$log" | head -n 10
+    record "$name" 1
+  else
+    record "$name" 0
+  fi
+}
