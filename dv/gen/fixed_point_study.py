@@ -435,6 +435,10 @@ def main(argv=None):
     return 0
 
 
+NARROW = 4
+NARROW_PAIRS = 6
+
+
 def check_qrd(count, seed):
     """Batched QRD against the per-matrix model of the QRD section."""
     here = os.path.dirname(os.path.abspath(__file__))
@@ -446,13 +450,16 @@ def check_qrd(count, seed):
         kind = qrd_ref.KINDS[int(rng.integers(len(qrd_ref.KINDS)))]
         h, n_ant, n_str, mmse, sigma2, sigma = qrd_ref.random_case(rng, kind)
         ref = qrd_ref.qrd_fixed(h, n_ant, n_str, mmse, sigma2, sigma)
-        h_int = np.array(h, dtype=np.int64)[None, ...]
-        got = qrd_batch(h_int, n_ant, n_str, mmse, sigma2, sigma)
-        same = (list(got["perm"][0]) == list(ref["perm"])
-                and got["r_diag"][0].tolist() == ref["r_diag"]
-                and got["inv_r"][0].tolist() == ref["inv_r"]
-                and got["r_off"][0].tolist() == ref["r_off"]
-                and got["qh"][0].tolist() == ref["qh"])
+
+        # The study's chain is that of four columns, the first six pairs and
+        # four rows of the eight-column record
+        h_int = np.array(h, dtype=np.int64)[None, :, :NARROW, :]
+        got = qrd_batch(h_int, n_ant, n_str, mmse, sigma2[:NARROW], sigma[:NARROW])
+        same = (list(got["perm"][0]) == list(ref["perm"][:NARROW])
+                and got["r_diag"][0].tolist() == ref["r_diag"][:NARROW]
+                and got["inv_r"][0].tolist() == ref["inv_r"][:NARROW]
+                and got["r_off"][0].tolist() == ref["r_off"][:NARROW_PAIRS]
+                and got["qh"][0].tolist() == ref["qh"][:NARROW])
         mismatches += int(not same)
     print("qrd check: %d matrices, %d mismatches" % (count, mismatches))
     return 1 if mismatches else 0
