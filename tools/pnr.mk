@@ -12,9 +12,11 @@ PNR_CONFIG   := $(abspath syn/pnr/config.mk)
 PNR_CHECK    := python3 syn/pnr/check_layout.py
 PNR_EQ_WALL  ?= 1800
 
-# The proof of the search engine has needed 1,400 to 2,400 s of CPU time,
-# which a loaded machine stretches past the common budget.
-PNR_EQ_WALL_sit_tse ?= 2700
+# The proofs of the eight-stream engine and QR unit hold about twice the
+# cells of release 1.0, whose proofs took 1,400 to 2,400 s and 800 to 900 s
+# of CPU time, so a loaded machine stretches them past the common budget.
+PNR_EQ_WALL_sit_tse ?= 3600
+PNR_EQ_WALL_sit_qrd ?= 3600
 
 # Free memory wanted before a layout starts, in GB
 PNR_MEMORY   ?= 4

@@ -60,6 +60,10 @@ SYNTH_DEFINES ?=
 SYNTH_REPORT_UNITS ?= u_regs. u_ingress. u_qrd. u_chmem. u_rot. u_sched. g_engine u_llr. \
                       u_reorder. u_mon.
 
+# Modules kept as blocks, each built once for all its places with the ports
+# of the text (SYNTH_KEEP=sit_tse is the hierarchical run of the top)
+SYNTH_KEEP    ?=
+
 .PHONY: synth
 synth:
 	@mkdir -p $(BUILD)/synth
@@ -69,7 +73,7 @@ synth:
 	  $(GATESYN) tools/synth.tcl top=$$unit netlist=$(BUILD)/synth/$$unit.v \
 	    reports=$(BUILD)/synth/$$unit sdc=syn/sit.sdc filelist=$(RTL_F) \
 	    threads=$(SYNTH_THREADS) paths=$(SYNTH_PATHS) "defines=$(SYNTH_DEFINES)" \
-	    "units=$(SYNTH_REPORT_UNITS)" \
+	    "units=$(SYNTH_REPORT_UNITS)" "keep=$(SYNTH_KEEP)" \
 	    "libs=$(SYNTH_LIBS) $(MACRO_LIBS)" "dont_use=$(SYNTH_DONT_USE)" \
 	    > $(BUILD)/synth/$$unit.log 2>&1 || status=1; \
 	  echo "run time $$(( $$(date +%s) - start )) s" >> $(BUILD)/synth/$$unit.log; \

@@ -65,44 +65,125 @@ module sit_top
   );
 
   // ==========================================================================
-  // Control outputs after reset
+  // Synchronized release
   // ==========================================================================
 
-  // The block leaves reset on the second rising edge after rst_n rises, as
-  // the bench's release. From there every control output must be known.
-  logic [1:0] sync_edges;
-  int unsigned checked_cycles;
-  int unsigned unknown_cycles;
+  // The logic leaves reset on the second rising edge after rst_n rises, as
+  // in the bench. A check at a rising edge samples the cycle before it, so
+  // the first known cycle checked is the one after that edge.
+  localparam int unsigned CONTROL_OUTPUTS = 5;
+
+  logic [                1:0] sync_edges;
+  logic                       released;
+  logic [CONTROL_OUTPUTS-1:0] control;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) sync_edges <= 2'd0;
     else if (sync_edges != 2'd2) sync_edges <= sync_edges + 2'd1;
   end
 
+  assign released = (sync_edges == 2'd2);
+  assign control  = {s_axis_tready, m_axis_tvalid, pready, pslverr, irq};
+
+  // ==========================================================================
+  // Control outputs
+  // ==========================================================================
+
+  // Known in every cycle after the release
+  property p_known(logic signal);
+    @(posedge clk) disable iff (!rst_n) released |-> !$isunknown(
+        signal
+    );
+  endproperty
+
+  // Low from the assertion of rst_n to the release, as the interface gives.
+  // The first edge comes after the falling edge of rst_n at the start.
+  property p_low_in_reset(logic signal);
+    @(posedge clk) !released |-> (signal === 1'b0);
+  endproperty
+
+  a_tready_known :
+  assert property (p_known(s_axis_tready))
+  else $error("gls: s_axis_tready unknown after reset");
+
+  a_tvalid_known :
+  assert property (p_known(m_axis_tvalid))
+  else $error("gls: m_axis_tvalid unknown after reset");
+
+  a_pready_known :
+  assert property (p_known(pready))
+  else $error("gls: pready unknown after reset");
+
+  a_pslverr_known :
+  assert property (p_known(pslverr))
+  else $error("gls: pslverr unknown after reset");
+
+  a_irq_known :
+  assert property (p_known(irq))
+  else $error("gls: irq unknown after reset");
+
+  a_tready_low :
+  assert property (p_low_in_reset(s_axis_tready))
+  else $error("gls: s_axis_tready not low in reset");
+
+  a_tvalid_low :
+  assert property (p_low_in_reset(m_axis_tvalid))
+  else $error("gls: m_axis_tvalid not low in reset");
+
+  a_pready_low :
+  assert property (p_low_in_reset(pready))
+  else $error("gls: pready not low in reset");
+
+  a_pslverr_low :
+  assert property (p_low_in_reset(pslverr))
+  else $error("gls: pslverr not low in reset");
+
+  a_irq_low :
+  assert property (p_low_in_reset(irq))
+  else $error("gls: irq not low in reset");
+
+  // Qualified by their valid or access phase
+  a_framing_known :
+  assert property (@(posedge clk) disable iff (!rst_n || !released) m_axis_tvalid |-> !$isunknown(
+      {m_axis_tlast, m_axis_tuser}
+  ))
+  else $error("gls: m_axis_tlast or m_axis_tuser unknown on a valid beat");
+
+  a_read_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n || !released)
+      psel && penable && pready && !pwrite |-> !$isunknown(
+      prdata
+  ))
+  else $error("gls: prdata unknown on a completed read");
+
+  // ==========================================================================
+  // Cycle counts for the log
+  // ==========================================================================
+
+  int unsigned reset_cycles;
+  int unsigned checked_cycles;
+  int unsigned unknown_cycles;
+
   initial begin
+    reset_cycles   = 0;
     checked_cycles = 0;
     unknown_cycles = 0;
   end
 
   always @(posedge clk) begin
-    if (rst_n && (sync_edges == 2'd2)) begin
+    if (rst_n && released) begin
       checked_cycles <= checked_cycles + 1;
-      if ($isunknown({s_axis_tready, m_axis_tvalid, pready, pslverr, irq})) begin
-        unknown_cycles <= unknown_cycles + 1;
-        if (unknown_cycles < 10) begin
-          $error(
-              "control output unknown after reset: tready %b tvalid %b pready %b pslverr %b irq %b",
-              s_axis_tready, m_axis_tvalid, pready, pslverr, irq);
-        end
-      end
+      if ($isunknown(control)) unknown_cycles <= unknown_cycles + 1;
+    end else begin
+      reset_cycles <= reset_cycles + 1;
     end
   end
 
   final begin
     $display(
-        "gate-level control outputs: %0d cycles after reset checked, %0d with an unknown value",
-        checked_cycles, unknown_cycles);
-    if (checked_cycles == 0) $error("no cycle after reset was checked");
+        "gate-level control outputs: %0d cycles in reset, %0d cycles after reset checked, %0d with an unknown value",
+        reset_cycles, checked_cycles, unknown_cycles);
+    if (checked_cycles == 0) $error("gls: no cycle after reset was checked");
   end
 
 endmodule

@@ -8,7 +8,8 @@ import re
 import sys
 from pathlib import Path
 
-SECTIONS = ("slack", "size", "routing")
+SECTIONS = ("slack", "port_clock", "size", "routing")
+CORNERS = ("WC", "BC")
 
 
 class Missing(Exception):
@@ -43,10 +44,22 @@ def read_slacks(rows):
         if len(row) != 5 or row[1] != "setup" or row[3] != "hold":
             raise Missing(f"unparsed slack line: {' '.join(row)}")
         slacks[row[0]] = (float(row[2]), float(row[4]))
-    for corner in ("WC", "BC"):
+    for corner in CORNERS:
         if corner not in slacks:
             raise Missing(f"no slack of corner {corner}")
     return slacks
+
+
+def read_port_clock(rows):
+    latencies = {}
+    for row in rows:
+        if len(row) != 5 or row[1] != "early" or row[3] != "late":
+            raise Missing(f"unparsed port clock line: {' '.join(row)}")
+        latencies[row[0]] = (float(row[2]), float(row[4]))
+    for corner in CORNERS:
+        if corner not in latencies:
+            raise Missing(f"no port clock latency of corner {corner}")
+    return latencies
 
 
 def read_values(rows, keys):
@@ -78,27 +91,38 @@ def read_equivalence(path):
     return {0: "equal", 1: "not equal", 2: "no answer"}.get(status, f"refused ({status})")
 
 
-def run_time(folder):
+def read_stamp(path):
     try:
-        start = int((folder / "start").read_text())
-        end_file = folder / "end"
-        if not end_file.is_file():
-            end_file = folder / "layout.done"
-        return int(end_file.read_text()) - start
+        return int(path.read_text())
     except (OSError, ValueError):
         return None
 
 
+def run_time(folder):
+    start = read_stamp(folder / "start")
+    end = read_stamp(folder / "end")
+    if end is None:
+        end = read_stamp(folder / "layout.done")
+    return end - start if start is not None and end is not None else None
+
+
+def proof_time(folder):
+    layout = read_stamp(folder / "layout.done")
+    end = read_stamp(folder / "end")
+    return end - layout if layout is not None and end is not None else None
+
+
 def check_unit(unit, folder):
     reports = folder / "reports" / "asap7" / unit / "base"
-    figures = {"unit": unit, "time": run_time(folder)}
+    figures = {"unit": unit, "time": run_time(folder), "proof_time": proof_time(folder)}
     faults = []
     try:
         sections = read_sections(reports / "6_signoff.rpt")
         slacks = read_slacks(sections["slack"])
+        port_clock = read_port_clock(sections["port_clock"])
         size = read_values(sections["size"], ("cells", "area", "core", "utilization"))
         routing = read_values(sections["routing"], ("unrouted", "wiring_faults"))
-        figures.update(slacks=slacks, size=size, routing=routing)
+        figures.update(slacks=slacks, port_clock=port_clock, size=size, routing=routing)
         figures["drc"] = count_drc(reports / "5_route_drc.rpt")
         figures["equivalence"] = read_equivalence(folder / "equivalence.log")
     except Missing as missing:
@@ -108,10 +132,10 @@ def check_unit(unit, folder):
 
     # Pass criteria
     if "slacks" in figures:
-        if figures["slacks"]["WC"][0] < 0:
-            faults.append(f"setup slack {figures['slacks']['WC'][0]} ps at WC")
-        if figures["slacks"]["BC"][1] < 0:
-            faults.append(f"hold slack {figures['slacks']['BC'][1]} ps at BC")
+        for corner in CORNERS:
+            for side, check in enumerate(("setup", "hold")):
+                if figures["slacks"][corner][side] < 0:
+                    faults.append(f"{check} slack {figures['slacks'][corner][side]} ps at {corner}")
         if figures["routing"]["unrouted"] > 0:
             faults.append(f"{figures['routing']['unrouted']:.0f} unrouted nets")
         if figures["routing"]["wiring_faults"] > 0:
@@ -124,29 +148,40 @@ def check_unit(unit, folder):
     return figures
 
 
+ROW = "{:<12} {:>9} {:>11} {:>5} {:>8} {:>8} {:>8} {:>8} {:>13} {:>13} {:>5} {:<10} {:>6} {:>6}  {}"
+
+
 def format_row(figures):
     def slack(corner, side):
         value = figures.get("slacks", {}).get(corner)
         return f"{value[side]:+.1f}" if value else "-"
 
+    def port_clock(corner):
+        value = figures.get("port_clock", {}).get(corner)
+        return f"{value[0]:.1f}/{value[1]:.1f}" if value else "-"
+
+    def minutes(seconds):
+        return f"{seconds / 60:.1f}" if seconds is not None else "-"
+
     size = figures.get("size", {})
-    minutes = f"{figures['time'] / 60:.1f}" if figures["time"] is not None else "-"
-    return "{:<12} {:>9} {:>11} {:>5} {:>8} {:>8} {:>8} {:>8} {:>5} {:<10} {:>6}  {}".format(
+    return ROW.format(
         figures["unit"],
         f"{size['cells']:.0f}" if size else "-",
         f"{size['area']:.1f}" if size else "-",
         f"{size['utilization']:.1f}" if size else "-",
         slack("WC", 0), slack("WC", 1), slack("BC", 0), slack("BC", 1),
+        port_clock("WC"), port_clock("BC"),
         figures.get("drc", "-"),
         figures.get("equivalence", "-"),
-        minutes,
+        minutes(figures["proof_time"]),
+        minutes(figures["time"]),
         "pass" if not figures["faults"] else "FAIL: " + "; ".join(figures["faults"]),
     )
 
 
-HEADER = "{:<12} {:>9} {:>11} {:>5} {:>8} {:>8} {:>8} {:>8} {:>5} {:<10} {:>6}  {}".format(
+HEADER = ROW.format(
     "unit", "cells", "area_um2", "util", "WC_setup", "WC_hold", "BC_setup", "BC_hold",
-    "DRC", "equiv", "min", "result")
+    "io_clk_WC", "io_clk_BC", "DRC", "equiv", "eq_min", "min", "result")
 
 
 def main():

@@ -19,9 +19,11 @@ export ADDITIONAL_LIBS          = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DI
 export GDS_ALLOW_EMPTY          = fake.*
 export MACRO_PLACE_HALO         = 2 2
 
-# Corners
+# Corners. The flow reads the WC libraries alone, and every step then
+# gives each corner a timing mode of its own (scenes.tcl), so that the port
+# clock of each corner follows the tree of that corner.
 export CORNER                   = WC
-export CORNERS                  = WC BC
+export LAYOUT_CORNERS           = WC BC
 export WC_LIB_FILES             = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES             = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
@@ -33,7 +35,7 @@ export PLACE_DENSITY_LB_ADDON  ?= 0.20
 
 # Units whose ports need a longer die edge than their cells give
 ifeq ($(UNIT),sit_regs)
-export CORE_UTILIZATION         = 35
+export CORE_UTILIZATION         = 30
 endif
 ifeq ($(UNIT),sit_reorder)
 export CORE_UTILIZATION         = 30
@@ -56,14 +58,21 @@ export HOLD_SLACK_MARGIN       ?= 10
 export SETUP_SLACK_MARGIN      ?= 0
 export SKIP_LAST_GASP          ?= 1
 
-# The dispatch event output events_o[7] is combinational from ctx_free_i,
-# and its port clock takes the early tree of BC and the late tree of WC. On
-# estimated wires that spread leaves repair no setup slack to pad the hold
-# of this path, so hold is repaired again on the extracted routed wires.
+# The dispatch unit's input vec_i reaches the write data of the queue
+# macros through a few cells, and the macros' clock pins lie late on the
+# tree. Laid out without a second hold repair, that path missed hold at BC
+# by 1.55 ps on the routed wires, so hold is repaired again on the
+# extracted wires after detailed routing.
 ifeq ($(UNIT),sit_sched)
 export POST_DETAIL_ROUTE_TCL    = $(abspath $(LAYOUT_DIR)/route_hold.tcl)
 endif
 
 # Hooks
+LAYOUT_SCENES                   = $(abspath $(LAYOUT_DIR)/scenes.tcl)
+LAYOUT_STEPS                    = FLOORPLAN MACRO_PLACE PDN GLOBAL_PLACE_SKIP_IO IO_PLACEMENT \
+                                  GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE \
+                                  GLOBAL_ROUTE DETAIL_ROUTE FILLCELL DENSITY_FILL FINAL_REPORT
+$(foreach step,$(LAYOUT_STEPS),$(eval export PRE_$(step)_TCL = $(LAYOUT_SCENES)))
+
 export PRE_CTS_TCL              = $(abspath $(LAYOUT_DIR)/reset_delay.tcl)
 export POST_FINAL_REPORT_TCL    = $(abspath $(LAYOUT_DIR)/signoff.tcl)

@@ -10,3 +10,6 @@ set reset_period [get_property $reset_clock period]
 
 set_input_delay -max [expr {0.30 * $reset_period}] -clock $reset_clock [get_ports rst_n]
 set_input_delay -min 20 -clock $reset_clock [get_ports rst_n]
+
+# Modes of the corners, which take these delays with the rest
+source [file join [file dirname [info script]] scenes.tcl]

@@ -8,9 +8,32 @@ set dbu    [$block getDbUnitsPerMicron]
 
 # Slack per corner
 puts $report "\[slack\]"
-foreach corner $::env(CORNERS) {
+foreach corner $::env(LAYOUT_CORNERS) {
   puts $report [format "%-4s setup %10.2f hold %10.2f" $corner \
     [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]]
+}
+
+# Source latency of the port clock in the mode of each corner
+puts $report "\[port_clock\]"
+foreach corner $::env(LAYOUT_CORNERS) {
+  set constraints $::env(RESULTS_DIR)/6_final_$corner.sdc
+  write_sdc -mode $corner $constraints
+  set latency [dict create early - late -]
+  set file [open $constraints r]
+  foreach line [split [read $file] "\n"] {
+    if { ![regexp {^set_clock_latency -source (-early |-late )?([0-9.]+) \[get_clocks \{clk_io\}\]} \
+        $line -> side value] } {
+      continue
+    }
+    foreach edge {early late} {
+      if { $side eq "" || [string trim $side] eq "-$edge" } {
+        dict set latency $edge $value
+      }
+    }
+  }
+  close $file
+  puts $report [format "%-4s early %10s late %10s" $corner \
+    [dict get $latency early] [dict get $latency late]]
 }
 
 # Cells and area
