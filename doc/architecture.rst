@@ -8,7 +8,9 @@ Design
 ======
 
 Situla-SD is a depth-first sphere detector with soft output for up to eight
-spatial streams and eight receive antennas. It detects every subcarrier
+spatial streams and eight receive antennas. This document describes release
+2.0, which detects up to eight streams where release 1.0 detected four
+(section Eight streams). It detects every subcarrier
 vector of an OFDM symbol with its own tree search and hands the LLRs to the
 decoder on a fixed schedule. The detection itself follows the partial
 Euclidean distance recursion over the QR-reduced system of "A Multi-mode
@@ -77,10 +79,14 @@ A symbol of 1,024 vectors arrives every 6,400 cycles, one vector every 6.25
 cycles. Sixteen engines complete one pass each per cycle, so a symbol has a
 budget of 102,400 passes, 100 per vector. A 4x4 tree has eight real-valued
 levels, and the first leaf costs eight passes. An 8x8 tree has sixteen, and
-its first leaf costs sixteen. The QRD accepts one matrix of at most four
-streams every 25 cycles, so a full channel of 1,024 subcarriers is
-decomposed in four symbol periods while the other bank serves detection. An
-8x8 channel takes eight symbol periods.
+its first leaf costs sixteen. The QRD must accept a matrix of at most four
+streams at least every 25 cycles, so a full channel of 1,024 subcarriers is
+decomposed within four symbol periods while the other bank serves
+detection. An 8x8 matrix must be accepted at least every 50 cycles, so an
+8x8 channel takes at most eight symbol periods. The cycle rules of the QR
+unit give one four-column matrix every 24 cycles and one eight-column
+matrix every 32 (Interface Specification, section Sorted MMSE QR
+decomposition).
 
 Timing model
 ============
@@ -215,10 +221,10 @@ ROB             256 beats                           one write per LLR beat, one 
 Eight streams
 =============
 
-The block detects up to eight streams in one build. Every invariant and
-rate of the four-stream block holds for every stream count, and traffic and
-descriptors of at most four streams keep the formats, timing constants and
-figures of release 1.0.
+Release 2.0 detects up to eight streams in one build. Every invariant and
+rate of the four-stream block of release 1.0 holds for every stream count,
+and traffic and descriptors of at most four streams keep the formats,
+timing constants and figures of release 1.0.
 
 Output and tree bits
 --------------------
@@ -233,11 +239,11 @@ bits per level up to eight levels and three bits per level up to sixteen,
 and its threshold unit masks follow the same mapping. Beyond four streams a
 result beat carries the metrics of two streams instead of one.
 
-Changes per unit
-----------------
+Changes from release 1.0
+------------------------
 
-The changes per unit are listed in the following table. ``sit_reorder`` and
-``sit_mon`` do not change.
+The changes of each unit against release 1.0 are listed in the following
+table. ``sit_reorder`` and ``sit_mon`` are those of release 1.0.
 
 ============  ==========================================================  ===========================
 Unit          Change                                                      Rate
@@ -253,23 +259,23 @@ sit_chmem     Q^H read as a row pair of 512 bits, 8x8 R records, the      two Q^
               shape of each bank's upload
 sit_rot       sixteen complex multipliers                                 one vector per 4 cycles
 sit_sched     prepare for 16 levels and 28 complex coefficients, a        one dispatch per 2 cycles
-              first-leaf reserve of 2 N_s passes per vector
+              first-leaf reserve of 2 N_s passes per vector               at peak
 sit_tse       16 levels with their buffers and stores, both bit           one pass per cycle
               mappings, still four stages and four contexts
 sit_llr       eight multipliers, both byte layouts, the permutation       one vector per 4 cycles
               undo over eight streams
 sit_regs      a 4-bit stream count, modulation and noise variance of      one APB access per 2 cycles
-              eight streams in new registers, eight derivation units,
-              the new commit check
+              streams 4 to 7 in registers of their own, PARAMS2, eight
+              derivation units, the commit check of code 10
 ============  ==========================================================  ===========================
 
 Every count sized for the release-1.0 maxima is widened for sixteen levels,
 eight streams and a first-leaf reserve of 16,384 passes (15 bits). With
 L = 2 N_s = 16 the latest dispatch lies L_leaf(16) = 80 cycles before the
 stop deadline. L_tail stays 40, because a result keeps its four beats and
-its path to the reorder buffer. The new registers sit at offsets that
-release 1.0 leaves unmapped, so every release-1.0 register keeps its
-offset and format.
+its path to the reorder buffer. The registers added in release 2.0 sit at
+offsets that release 1.0 leaves unmapped, so every release-1.0 register
+keeps its offset and format.
 
 Bank shape
 ----------
@@ -286,11 +292,12 @@ Size and closure
 
 The engines hold most of the area, and their level stores grow with the
 square of the level count. One context holds about 21,000 bits of state at
-16 levels against 8,100 at 8, so an engine has about 94,000 registers and
-540,000 cells, and the design about 10 million cells. The engine budget is
-2.5 times the cells of the release-1.0 engine. A flat synthesis of that
+16 levels against 8,100 at 8, which puts an engine at about 94,000
+registers and 540,000 cells and the design at about 10 million cells
+(Measured Results, section Units alone, gives the synthesized figures). The
+engine budget is 2.5 times the cells of the release-1.0 engine. A flat synthesis of that
 design would need more memory than the project's machines have, so the
-flow is hierarchical: the engine is synthesized once at 1,876 ps and kept
+flow is hierarchical. The engine is synthesized once at 1,876 ps and kept
 as one block when the whole design is synthesized and timed. The sixteen
 levels widen exactly the engine paths that limited release 1.0 (the node
 select, the store reads, the coefficient choice, the lowest-valid-level

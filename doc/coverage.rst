@@ -10,47 +10,60 @@ Method
 
 Line and branch coverage of the RTL is measured on the top-level testbench,
 built by Verilator with ``--coverage-line`` and ``--coverage-user`` in each
-configuration that the top-level test list names (small and full). Every
-test of the list and of the coverage known-failure list runs into its own
-database, except four long tests listed with their reasons in
-``dv/coverage/skipped.list``. The eight-stream accuracy check
-(``eight_qpsk_accuracy``) is one of them. The two accuracy targets
+configuration that the selected tests name (small and full). Every selected
+test of the top-level list and of the coverage known-failure list runs into
+its own database, except four long tests listed with their reasons in
+``dv/coverage/skipped.list``. The two accuracy targets
 (``accuracy_qam16_4x4`` and ``accuracy_qam16_4x4_soft``) repeat paths of
-the shorter full-configuration tests on 20,480 vectors, and the index wrap
-test (``rev4_index_wrap``) runs about eight million cycles, which the
-instrumented build took close to the runner's former limit of 30 minutes for.
-All three run in ``make test``. Only the databases of passing tests are summed, so a failing test
-adds nothing to the figures.
-
-Continuous integration runs the coverage build of the reduced
-configuration only, with every reduced-configuration test but the skipped
-ones, and its report decides the coverage checks. The full-configuration
-tests run there on the simulator. The instrumented full configuration of
-the eight-stream build (sixteen engines of sixteen levels) was still
-compiling after 45 minutes on six processors, longer than all the tests it
-would run. On release 1.0 the reduced configuration alone gave the same
-figures within 0.1 % and the same missed bins as both together (Results).
+the shorter full-configuration tests on 20,480 vectors, the eight-stream
+accuracy check (``eight_qpsk_accuracy``) searches 4,096 vectors of 8x8
+QPSK without a limit, and the index wrap test (``rev4_index_wrap``) runs
+about eight million cycles. All four run on the simulator in ``make test``.
+Only the databases of passing tests are summed, so a failing test adds
+nothing to the figures.
 
 ``make coverage`` runs ``dv/coverage/run.sh``. It runs the tests through the
 same runner as ``make test`` (``dv/run_tests.sh``) in its coverage mode,
 counts every build as one check, sums the databases of the passing tests and
-runs the report (``dv/coverage/report.py``). The runner reads ``JOBS``,
-``BUILD_JOBS`` and ``REUSE_BUILD`` as for ``make test``. Named tests can be
-run alone, as in ``bash dv/coverage/run.sh identity_hard random_basic``.
+runs the report (``dv/coverage/report.py``). The variables of the run are
+listed in the following table.
+
+===================  ==========================================================
+Variable             Effect
+===================  ==========================================================
+``JOBS``             tests run at once, as for ``make test``
+``BUILD_JOBS``       compiler threads of each build, as for ``make test``
+``REUSE_BUILD``      1 runs the tests on the builds of the previous run
+``COVERAGE_CONFIG``  small or full keeps only the listed tests of that
+                     configuration when no test is named
+``COVERAGE_BUILD``   build folder, ``build/coverage`` by default
+===================  ==========================================================
+
+Named tests can be run alone, as in
+``bash dv/coverage/run.sh identity_hard random_basic``.
+
+Continuous integration runs the coverage build of the reduced configuration
+only, with every reduced-configuration test but the skipped ones, and its
+report decides the coverage checks. The full-configuration tests run there
+on the simulator. The instrumented full configuration of the eight-stream
+build (sixteen engines of sixteen levels) was still compiling after 45
+minutes on six processors, longer than all the tests it would run. On
+release 1.0 the reduced configuration alone gave the same line and branch
+figures within 0.1 % and the same missed bins as both configurations
+together.
 
 The measured points are defined in the following table.
 
 =============  =============================================================
 Figure         Definition
 =============  =============================================================
-line           source line inside a statement block that the simulator
+line           source line inside a statement block that Verilator
                instruments; a line is hit when every block spanning it
                was entered at least once
 branch         one arm of an if, a case item or a conditional operator;
                both arms of every decision are counted
-cover point    one bin of a covergroup of the testbench (``cg_beat`` for
-               the flags of an output beat, ``cg_symbol`` for the shape
-               of a detected symbol, in ``dv/tb/sit_tb_coverage.svh``)
+cover point    one bin of a covergroup of the testbench
+               (``dv/tb/sit_tb_coverage.svh``)
 =============  =============================================================
 
 A unit is one file under ``rtl/``. Points of one source location are summed
@@ -59,6 +72,86 @@ once per engine. The memory macro models and the testbench are not counted.
 Cover point bins are read from the per-test databases and summed by the
 report, because the merge of the coverage tool folds every bin of one
 coverpoint into a single point.
+
+Cover points
+============
+
+The covergroups are sampled by the scoreboard from the port traffic that it
+already checks against the reference model. They are listed in the
+following table.
+
+=============  ================================================  ====
+Covergroup     Sampled at                                        Bins
+=============  ================================================  ====
+``cg_beat``    every output beat, when first shown               16
+``cg_symbol``  every used stream of a symbol the bench built,    118
+               at its first shown beat
+``cg_output``  every shown beat of a symbol the bench built      12
+``cg_upload``  every channel matrix whose columns arrived in     10
+               order
+``cg_commit``  every read of COMMIT_STATUS                       17
+=============  ================================================  ====
+
+The points of each covergroup are listed in the following table.
+
+=========================  ==================================================
+Point                      Bins
+=========================  ==================================================
+``cg_beat``, six flags     erasure, missing, early_stop, prev_dropped, tlast
+                           and a held beat, each 0 and 1
+``cg_beat.x_flags``        erasure crossed with early_stop
+``cg_symbol.cp_streams``   stream count 1 to 8
+``cg_symbol``, others      antenna count 1 to 8, modulation 0 to 6, budget
+                           policy 0 to 2, and soft and MMSE, each 0 and 1
+``cg_symbol.x_shape``      stream count 1 to 4 crossed with modulation 0 to 6
+``x_wide_shape``           stream count 5 to 8 crossed with modulation 0 to 3
+``x_streams_soft``         stream count 1 to 8 crossed with soft
+``x_streams_mmse``         stream count 1 to 8 crossed with MMSE
+``cg_output.x_layout``     12 or 6 bytes per stream, crossed with soft, on
+                           beats that are not erased
+``cg_output.cp_bank``      bank state, see below
+``cg_upload.cp_columns``   4 or 8 columns
+``cg_upload.cp_streams``   stream count 1 to 8 of the upload
+``cg_commit.cp_code``      status code 0 to 10
+``cp_wide_code``           codes OK, SHAPE, MODULATION, NOISE, BUDGET and
+                           WIDE_MOD after a commit of five to eight streams
+=========================  ==================================================
+
+The coverpoints that feed a cross hold bins of their own, such as the
+narrow and wide stream counts and the wide modulations of the two shape
+crosses, and the layout and soft points of ``x_layout``.
+
+Verilator names the bins of an array bin by position, so ``count[0]``
+of ``cp_streams`` is one stream and ``count[0]`` of ``cp_wide_streams`` is
+five streams.
+
+The bank state tells why a beat was or was not erased. Its bins are
+defined in the following table.
+
+=========================  ===================================================
+Bin                        Beat
+=========================  ===================================================
+detected                   not erased
+erased                     erased, and the active bank at the symbol's
+                           admission holds an upload of the symbol's stream
+                           and antenna counts, or no upload
+erased_other_streams       erased, and that upload has another stream count
+erased_other_antennas      erased, and that upload has the symbol's stream
+                           count and another antenna count
+=========================  ===================================================
+
+The testbench follows the bank shapes from the ports. It takes the stream
+and antenna counts of CFG at each accepted commit, gives them to the bank
+that is not active when a column 0 beat with the first marker transfers,
+and flips the active bank when a descriptor with a new channel applies to
+an admitted symbol. An upload refused with a bank error is taken as
+started, so a test of bank errors can place a beat in the wrong erased
+bin. The two shape-mismatch bins were checked against the tests that hit
+them (Results).
+
+An upload takes the stream count of the last accepted commit, and its
+matrices have four columns up to four streams and eight above. A matrix is
+counted when its last column has followed columns 0 to C − 1 in order.
 
 Pass rule
 =========
@@ -73,151 +166,218 @@ run.
 Builds
 ======
 
-The instrumented full configuration holds about 160 MB of generated C++,
-with the code of each of the 16 engines generated apart. Functions are split
-at 300 statements (``--output-split-cfuncs``), because the settle function
-takes over half an hour to compile in one piece. The constructors and the
-coverage set-up run once and are compiled without optimization
-(``OPT_SLOW=-O0``), and the evaluation code with ``-O2``.
+Functions are split at 300 statements (``--output-split-cfuncs``), because
+the settle function takes over half an hour to compile in one piece. The
+constructors and the coverage set-up run once and are compiled without
+optimization (``OPT_SLOW=-O0``), and the evaluation code with ``-O2``. The
+instrumented reduced configuration of the eight-stream tree holds 141.5 MB
+of generated C++ in 549 files, which compiled in 1,189 s with two threads
+on the loaded machine of the run below.
 
-Earlier builds compiled every file with ``-O2``, and every test of the full
-configuration then ended in a crash of the simulation (exit status 139)
-before its result line. With the present build options, the 11 tests of the
-full configuration other than the two accuracy tests pass in the coverage
-build with the default 8 MB stack, against a stack estimate of about 0.5 MB
-in the generated model. The crash was not reproduced, so whether the build
-options or a later change of the bench or the RTL removed it is not known.
+Earlier builds of release 1.0 compiled every file with ``-O2``, and every
+test of the full configuration then ended in a crash of the simulation
+(exit status 139) before its result line. With the present build options
+the full-configuration tests passed on release 1.0 with the default 8 MB
+stack. The crash was not reproduced, so whether the build options or a
+later change removed it is not known.
 
 Results
 =======
 
-The figures below were measured on the small configuration only. The run
-was ``REUSE_BUILD=1 JOBS=3 bash dv/coverage/run.sh`` with the 72 tests of
-the small configuration named, the script of ``make coverage``. Of these,
-71 passed and were counted. rev4_index_wrap reached the 30-minute
-wall-clock limit of the runner on a machine with a load average of 40 to
-70, and is not counted. The 13 tests of the full configuration were not
-run for the figures. The run took 2,310 s of wall time with the builds
-reused.
+The figures below were measured on the eight-stream tree at commit 7fc1f7e,
+in the reduced configuration only. The run was
+``REUSE_BUILD=1 JOBS=2 BUILD_JOBS=2 bash dv/coverage/run.sh`` (the script
+of ``make coverage``) with the 88 tests of the reduced configuration named,
+which is the selection that ``COVERAGE_CONFIG=small make coverage`` makes
+and continuous integration runs. It reused the build of a run of the same
+tests at commit f4bbc9a, whose RTL, testbench and tests are those of
+7fc1f7e, and took 810 s of wall time. All 88 tests passed and were counted,
+and the report passed its seven checks. The earlier run with its build took
+2,075 s on a machine shared with other jobs and gave the same figures but
+for the three exclusions of sit_tse, which were added after it. The 18
+tests of the full configuration were not run for these figures.
 
 The line and branch figures per unit are given in the following table.
 
 ======================  =====  =====  ======  ========  =====  ========
 Unit                    Lines  Hit    Line %  Branches  Hit    Branch %
 ======================  =====  =====  ======  ========  =====  ========
-sit_fifo                7      7      100.0   70        70     100.0
+sit_fifo                9      9      100.0   72        72     100.0
 sit_ram_1r1w            1      1      100.0   4         4      100.0
 sit_ram_sp              1      1      100.0   4         4      100.0
 sit_rst_sync            1      1      100.0   2         2      100.0
-sit_chmem               23     23     100.0   34        34     100.0
-sit_ingress             80     80     100.0   60        60     100.0
-sit_ingress_chan        30     30     100.0   46        46     100.0
-sit_llr                 132    132    100.0   50        50     100.0
+sit_chmem               26     26     100.0   36        36     100.0
+sit_ingress             80     80     100.0   64        64     100.0
+sit_ingress_chan        36     36     100.0   50        50     100.0
+sit_llr                 177    177    100.0   66        66     100.0
 sit_mon                 29     29     100.0   6         6      100.0
-sit_qrd                 95     95     100.0   104       99     95.2
-sit_qrd_row             81     79     97.5    288       268    93.1
+sit_qrd                 81     81     100.0   114       108    94.7
+sit_qrd_row             95     93     97.9    592       547    92.4
 sit_qrd_rsqrt_rom       387    387    100.0   0         0      100.0
-sit_regs                148    148    100.0   40        40     100.0
+sit_qrd_sort            23     23     100.0   24        24     100.0
+sit_regs                172    172    100.0   42        42     100.0
 sit_regs_derive         24     24     100.0   22        22     100.0
 sit_regs_div            7      7      100.0   4         4      100.0
 sit_regs_sqrt           9      9      100.0   4         4      100.0
-sit_reorder             74     74     100.0   58        58     100.0
-sit_rot                 61     61     100.0   24        20     83.3
-sit_sched               90     90     100.0   66        66     100.0
-sit_sched_prepare       79     79     100.0   46        44     95.7
-sit_tse                 151    151    100.0   99        97     98.0
-sit_tse_expand          256    251    98.0    66        62     93.9
-sit_tse_thresh          78     78     100.0   46        46     100.0
-total                   1844   1837   99.6    1143      1106   96.8
+sit_reorder             81     81     100.0   58        58     100.0
+sit_rot                 66     66     100.0   24        20     83.3
+sit_sched               107    107    100.0   74        74     100.0
+sit_sched_prepare       84     84     100.0   46        44     95.7
+sit_tse                 149    149    100.0   55        55     100.0
+sit_tse_ctrl            46     46     100.0   38        37     97.4
+sit_tse_expand          246    241    98.0    76        72     94.7
+sit_tse_store           37     37     100.0   410       409    99.8
+sit_tse_thresh          83     83     100.0   52        52     100.0
+total                   2057   2050   99.7    1939      1876   96.8
 ======================  =====  =====  ======  ========  =====  ========
 
-Both totals are above the 90 % target. The branch gaps are the saturation
-arms of the rounding functions of the QR decomposition, the rotation and
-the prepare stage, the saturation of the pass counter and one stop test of
-the search engine, and the clamps of the search start point. The five line
-gaps of sit_tse_expand are the items of a small case statement in a
-function (lines 464 to 468), which were not examined for counters and are
-not excluded.
+Both totals are above the 90 % target. The 63 missed branch points and the
+7 missed lines were read from the miss list of the run (``misses.txt`` in
+the build folder). None of them is excluded. The generated model of the
+build was then searched for the increment of each missed point, and 53
+branch points and 5 lines have none. These are the arms of an if that
+returns from a function and the items of a small case statement in a
+function, so they read zero whatever the stimulus. They are listed in the
+following table.
 
-Of the 70 cover point bins, 68 were hit. The two missed bins are listed in
-the following table, and their reasons are in the exclusion file.
+===================================  ======  =============================
+Location                             Points  Function
+===================================  ======  =============================
+sit_qrd, lines 83 to 99              5       saturation of Q^H, R and
+                                             diagonal entries
+sit_qrd, line 106                    1       pair_index of columns 4 to 7
+sit_qrd_row, lines 93 to 102         32      sat_cs and sat_lane clamps,
+                                             eight rows
+sit_qrd_row, line 113                8       state_entry of a wide
+                                             context, eight rows
+sit_rot, line 77                     1       in-range return of the
+                                             saturation
+sit_sched_prepare, lines 81 and 82   2       clamps of the search start
+sit_tse_expand, line 114             1       pair_of below four streams
+sit_tse_expand, lines 120 to 142     3       in-range returns of
+                                             saturate_z and saturate_c,
+                                             and the PED saturation
+sit_tse_expand, lines 534 to 538     5       case items (lines)
+===================================  ======  =============================
 
-=========================  ===============================================
-Bin                        Reason
-=========================  ===============================================
-x_flags, 1 and 1           a beat with both erasure and early_stop; the
-                           error table of the interface specification sets
-                           no early-stop flag with an erasure
-x_shape, 1 stream, 64-QAM  no directed test builds it, and the random tests
-                           of the small configuration did not draw it
-=========================  ===============================================
+The paths of pair_index, state_entry and pair_of, and the in-range returns
+of the rotation and of saturate_z and saturate_c, are taken by every
+eight-stream or four-stream detection, which the reference model checks,
+so their zero is the missing counter alone. Whether the saturation arms of
+this table are reached is not measured.
 
-With the two bins listed, the report of the run passes its four checks.
+The other 10 branch points and 2 lines have counters that no test reached.
+They are listed in the following table.
 
-The 11 tests of the full configuration other than the two accuracy tests
-were then run in a second coverage build folder, by the same runner in its
-coverage mode, and all passed. With their databases added to those of the
-small configuration, the report gives 1,837 of 1,844 lines (99.6 %) and
-1,114 of 1,151 branches (96.8 %), with the same two cover point bins
-missed. The full configuration adds eight branch points, every one hit.
+===================================  ======  =============================
+Location                             Points  Arm
+===================================  ======  =============================
+sit_qrd_row, line 197                5       else arm of a negative
+                                             normalizing shift
+sit_qrd_row, lines 259 and 262       2       lines of the saturated root
+                                             and reciprocal
+sit_rot, lines 77 and 78             3       saturation of a rotated
+                                             sample
+sit_tse_ctrl, line 161               1       saturation of the pass
+                                             counter
+sit_tse_store, line 176              1       if arm of the root read
+===================================  ======  =============================
 
-A complete ``make coverage`` of both configurations was then run in a clean
-clone of the tree with yield stops, before the last timing change of the
-engine, on a machine shared with other jobs (3,426 s). Of 92 tests, 90
-passed. ``rev4_index_wrap`` reached the 30-minute limit and is now in the
-skip list, and ``graceful_target_qam64_4x4`` missed its target at 26 dB on
-the stimulus of this build (Measured Results, Graceful limits), which the
-runner now counts apart as a known failure. The report gave 1,866 of 1,873
-lines (99.6 %) and 1,113 of 1,151 branches (96.7 %), with the same two
-cover point bins missed, and passed its four checks.
+Of the 173 cover point bins, 171 were hit. The bins per covergroup are
+given in the following table.
 
-The eight-stream tree was measured in the coverage build of the reduced
-configuration of continuous integration, with its 85 tests of that
-configuration (the clean clone of a continuous integration run, databases
-summed by ``dv/coverage/report.py``) and ``gen_file@qam1024_3x4`` added.
-The report gave 2,047 of 2,054 lines (99.7 %) and 1,878 of 1,943 branches
-(96.7 %), with 15 of 16 beat bins and 54 of 54 symbol bins hit. The random
-tests now draw 1 to 8 streams, so the bin of three streams with a 1024-QAM
-stream was no longer drawn and ``gen_file@qam1024_3x4`` builds it, and the
-bin of one 64-QAM stream is now drawn and has left the exclusion file. The
-cover point of the stream count still holds the bins of one to four streams.
+=============  =====  ====
+Covergroup     Bins   Hit
+=============  =====  ====
+``cg_beat``    16     15
+``cg_symbol``  118    118
+``cg_output``  12     12
+``cg_upload``  10     10
+``cg_commit``  17     16
+total          173    171
+=============  =====  ====
+
+The two missed bins of that run are listed in the following table. The
+first keeps its entry in the exclusion file, and the second is now hit by
+``eight_noise_refused`` (Known issues).
+
+===============================  ==============================================
+Bin                              Reason
+===============================  ==============================================
+``x_flags``, 1 and 1             a beat with both erasure and early_stop, which
+                                 the error table of the interface
+                                 specification never gives
+``cp_wide_code``, NOISE          no test of that run committed a descriptor
+                                 of five to eight streams with SOFT or MMSE
+                                 set and a zero σ² on streams 4 to 7
+===============================  ==============================================
+
+The two shape-mismatch bins were hit by ``eight_shape_mismatch`` alone,
+with 32 beats of another stream count and 16 of another antenna count,
+which are the 48 vectors that the test expects to be erased as
+channel-not-ready. Eight-column matrices were counted in 16 tests, and the
+wide byte layout was shown in the same 16. Code 10 (WIDE_MOD) was read 12
+times, every one in ``eight_commit_errors``.
+
+In a first run of the same tests, the bins of six streams with BPSK and
+with 64-QAM and of seven streams with MMSE were not drawn by the random
+tests. ``gen_file@mixed_6x8`` (BPSK and 64-QAM on six streams) and
+``gen_file@mmse_7x8`` (seven QPSK streams with MMSE) build them, and they
+are the only tests that hit them. Both also passed on the simulator, run
+alone by ``dv/run_tests.sh``, the runner of ``make test``.
+
+Every bin is hit in the reduced configuration or listed, so continuous
+integration, which runs the same build, misses no bin that only the full
+configuration would hit. Whether the full configuration adds
+line or branch points was not measured on the eight-stream tree. On
+release 1.0 it added eight branch points, every one hit.
 
 Exclusions
 ==========
 
-Every exclusion is listed with its reason in the exclusion file. The
-exclusions are summarized in the following table.
+Every exclusion is listed with its reason in the exclusion file. The line
+and branch exclusions are summarized in the following table.
 
 ================================  =======  ===================================
 Location                          Points   Reason
 ================================  =======  ===================================
 sit_tse, bits_in_range            2        helper of the load assertions,
                                            not built for synthesis
+sit_tse, wide_bits_in_range,      6        helpers of the deep load, radius
+keys_within, oldest_busy                   and yield assertions, not built for
+                                           synthesis, whose false return only
+                                           a failing assertion takes
 sit_tse, context slot select      1        the else arm of a slot at or above
                                            the context count, which no top-
                                            level configuration builds
 sit_qrd, pair_index               3        case items of a small function that
-                                           the simulator turns into a lookup
-                                           table without counters
-sit_tse_expand, pair_of           6        as above
+                                           Verilator turns into a lookup table
+                                           without counters
 ================================  =======  ===================================
 
-For the last two rows the generated model of the small configuration was
-searched for the counters of these items, and none is incremented. The five
-entries of the former diff_at function of sit_tse_expand matched no point
-of the present RTL and were removed.
+For the last row the generated model of the small configuration of
+release 1.0 was searched for the counters of these items, and none is
+incremented.
 
 Known issues
 ============
 
 The following issues were open when the figures were measured.
 
-* The accuracy tests of the full configuration (accuracy_qam16_4x4 and
-  accuracy_qam16_4x4_soft) were not run in the coverage build, and no single
-  ``make coverage`` run of both configurations has been completed. The
-  instrumented full build took over an hour on the loaded machine.
-* rev4_index_wrap did not finish within the 30-minute limit of the runner
-  in the coverage build on the loaded machine.
+* The coverage build of the full configuration of the eight-stream tree
+  has not been run to its end, so its figures are not measured. Its 18
+  tests run on the simulator only.
+* The four tests of the skip list do not count towards the figures.
+* When the figures were measured no test committed a descriptor of five
+  to eight streams with a zero noise variance on streams 4 to 7 while SOFT
+  or MMSE is set, so that refusal was a missed bin. The test
+  ``eight_noise_refused`` was added for it afterwards. In a coverage run of
+  that test and the four erasure rate tests alone it passed and hit the
+  bin eight times, so the bin's entry left the exclusion list. The figures
+  above were not measured again with these tests.
+* 53 branch points and 5 lines of the RTL have no increment in the
+  generated model (Results). They count as missed, and whether their
+  saturation arms are reached is not measured.
 * The unit benches of the search engine and the QR decomposition are not
   part of the measurement. The exclusion of the else arm of the context
   slot select rests on the top-level configurations only.

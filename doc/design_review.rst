@@ -13,8 +13,8 @@ fault below comes with its failing case. A second reading of the plan and the
 requirements added the cases of the second table, and a reading of the
 channel path added row 19. The two-phase soft search was reviewed in the
 same way after it was specified, which added rows 20 and 21, and so were
-yield stops, which added rows 22 to 24. The eight-stream extension
-(Architecture, section Eight streams) added rows 25 and 26. Every fix is in the
+yield stops, which added rows 22 to 24. The eight-stream design of release
+2.0 (Architecture, section Eight streams) added rows 25 and 26. Every fix is in the
 specification, and every row names the test or run that covers it, or says
 that none does. Test names are those of ``dv/tests/tests.list`` (``make
 test``) unless another target is named.
@@ -31,8 +31,8 @@ No.   Failing case                                        Severity  Fix         
       multiply and a multiply before a subtract in one              residual kept beside every center, with g·s         (met); the engine bench
       stage, and the soft threshold recompute sat                   merged into the subtract. The leaf and prune        (``dv/tse/run.sh``) against exhaustive
       between stage 4 and the next stage 1.                         compares of stage 4 run in parallel. The soft       ML and max-log under the same metric,
-                                                                    threshold unit follows stage 4 and prunes stored    both modes. The whole design meets
-                                                                    nodes four cycles after a leaf, and passes before   the clock by 30 ps (``make synth
+                                                                    threshold unit follows stage 4 and prunes stored    both modes. The release-1.0 whole design
+                                                                    nodes four cycles after a leaf, and passes before   met the clock by 34 ps (``make synth
                                                                     that use the previous bound, which never rises.     SYNTH_UNITS=sit_top``)
 2     A pool stop ends all 64 contexts at once with       serious   Results are granted oldest slot first across all    ``rev2_cap_stop`` (cap stops at C = 4
       C = 6, and round-robin arbitration delivers an                engines and the erasure port, one transfer per      with every context busy),
@@ -359,8 +359,8 @@ No.   Failing case                                        Severity  Fix         
 Eight streams
 =============
 
-The eight-stream extension was reviewed by one reviewer who had only the
-requirements, the plan and the release-1.0 specification. The reviewer
+The eight-stream design of release 2.0 was reviewed by one reviewer who had
+only the requirements, the plan and the release-1.0 specification. The reviewer
 worked an 8x8 symbol end to end, switches between four and eight streams
 with an upload in flight and a bank draining, and the budget and register
 limits at eight streams. The faults found are listed in the following
@@ -370,12 +370,12 @@ table.
 No.   Failing case                                        Severity  Fix                                                 Covered by
 ====  ==================================================  ========  ==================================================  ==========================================
 25    The eight-stream build is synthesized at 1,876 ps   serious   The engine budget is 2.5 times the release-1.0      ``make synth`` of the sixteen-level engine
-      and then as a whole on a machine of 24 GiB. One               engine. The flow is hierarchical, with the engine   alone and of the whole design
-      context holds about 21,400 bits at 16 levels                  synthesized once and kept as one block in the       (hierarchical), both at 1,876 ps, with
-      against 8,100 at 8, so an engine has about 94,000             whole-design run. The sixteen-level engine is       cells and memory in the results
-      registers and 540,000 cells and the design about              synthesized alone at 1,876 ps before the other
-      9.9 million cells, which needs about 28 GB for a              units are built on it, with the node choice moved
-      flat synthesis. Release 1.0 met the clock by 30 ps            out of stage 1 and each level's coefficients
+      and then as a whole on a machine of 24 GiB. One               engine. The flow is hierarchical, with the engine   alone (met) and of the whole design with
+      context holds about 21,400 bits at 16 levels                  synthesized once and kept as one block in the       the engine kept as one block, both at
+      against 8,100 at 8, so an engine has about 94,000             whole-design run. The sixteen-level engine is       1,876 ps. Their figures are in the
+      registers and 540,000 cells and the design about              synthesized alone at 1,876 ps before the other      measured results (sections Units alone
+      9.9 million cells, which needs about 28 GB for a              units are built on it, with the node choice moved   and Whole design).
+      flat synthesis. Release 1.0 met the clock by 34 ps            out of stage 1 and each level's coefficients
       on engine paths that sixteen levels widen (node               arranged at load.
       select from 10 to 18 sources, store reads 2.4
       times, coefficient choice from 3 pairs to 7, a

@@ -50,13 +50,18 @@ in_sat      saturated input samples (%)
 
 The QR step of the study is checked bit for bit against the executable
 model of the QR section (``python3 dv/gen/fixed_point_study.py --check-qrd
-500``: 500 matrices, 0 mismatches).
+500``, 500 matrices, 0 mismatches on release 2.0). The study's step covers
+four columns, so the check compares the first four rows, diagonals and
+permutation entries and the first six off-diagonal pairs of the
+eight-column record.
 
 Results
 =======
 
 Every run below uses the specified 40-bit PED with 20 fraction bits, which
-is the default of the study (``--ped-frac 20``).
+is the default of the study (``--ped-frac 20``). The runs were made on the
+release-1.0 tree, and neither the study nor the formats it models have
+changed since.
 
 4x4 16-QAM
 ----------
@@ -124,6 +129,14 @@ vector at every SNR. For 256-QAM to 4096-QAM the rare differences are
 between leaves whose float metrics lie within the metric error, and the
 symbol error rates are equal within 0.004 at every point.
 
+The study covers one to four streams and was not run with five to eight.
+Release 2.0 keeps every format of the number format table for all stream
+counts. At eight streams the float accuracy of the QR unit is checked by
+the mixed float accuracy check of its testbench (Interface Specification,
+section Sorted MMSE QR decomposition), and ``eight_qpsk_accuracy`` compares
+the hard decisions and LLRs of 8x8 QPSK with float exhaustive ML and
+max-log (``make test``).
+
 The earlier 32-bit PED with 12 fraction bits kept too little of a metric in
 which neighbouring points of 4096-QAM lie :math:`4K^2 = 1.5 \cdot 10^{-3}`
 apart. With it, 4096-QAM 1x1 at 50 dB has a symbol error rate of 0.203
@@ -149,16 +162,18 @@ command that wrote the file.
 File          Contents
 ============  ================================================================
 beats.hex     one input beat per line in transfer order, ``TTTT DDDD...``,
-              TUSER in 4 hex digits and TDATA in 64 hex digits, most
-              significant first
+              TUSER in 4 hex digits (5 where bit 16 is set) and TDATA
+              in 64 hex digits, most significant first
 program.txt   APB writes that program and commit the descriptor, one per
               line, ``W ADDR DATA`` in hex, the commit last
 desc.txt      the descriptor, one ``field value`` pair per line, with the
-              field names of ``sit_desc_t``
+              field names of ``sit_desc_t`` (four modulation and σ² values
+              up to four streams, eight beyond)
 expected.txt  one line per data vector, ``sym vec | idx ... | llr ...``:
               the I and Q point indices of every input stream of the float
-              exhaustive ML decision, then the 12 float max-log LLRs of
-              every stream, :math:`(d_1 - d_0)/\sigma^2`
+              exhaustive ML decision, then the W float max-log LLRs of
+              every stream (W = 12 up to four streams, 6 beyond),
+              :math:`(d_1 - d_0)/\sigma^2`
 llr.txt       one line per data vector, ``sym vec | clip | L ...``: the
               LLR clip of the descriptor, then the float max-log LLR of
               every bit of every stream in LLR units,
@@ -172,8 +187,9 @@ channel.txt   float sorted QR per subcarrier (permutation and
 meta.txt      seed, SNR, σ², channel scale and saturated sample count
 ============  ================================================================
 
-Channels are uploaded as one matrix per subcarrier, columns 0 to 3, with the
-first and last markers on the first and last matrix, and every symbol sends
+Channels are uploaded as one matrix per subcarrier, columns 0 to 3 up to
+four streams and 0 to 7 beyond, with the first and last markers on the
+first and last matrix, and every symbol sends
 vectors 0 to N−1 with sos on vector 0. The channel scale (default 1.0)
 multiplies H and y before quantization and σ² by its square, which leaves an
 entry of H 11 standard deviations and a received sample of four streams 5.6
@@ -188,23 +204,44 @@ following table.
 =============================================  ================================
 Command                                        Result
 =============================================  ================================
-``make -C dv/model check``                     self-test, 39 checks passed:
-                                               the unlimited search equals
-                                               exhaustive ML on 19,051 random
-                                               problems (BPSK to 64-QAM, one
-                                               to four streams, MMSE on and
-                                               off, no saturated center), and
-                                               five end-to-end scenarios; then
-                                               the model QRD against the QR
-                                               section's model, 5,400
-                                               matrices of every kind, 0
-                                               differ
+``make -C dv/model check``                     self-test, 142 checks passed.
+                                               The unlimited search equals
+                                               exhaustive ML on 17,965
+                                               problems through the QR chain
+                                               (one to four streams, BPSK to
+                                               64-QAM, MMSE on and off), 400
+                                               of five to eight streams (BPSK
+                                               and QPSK) and 13,009 random
+                                               engine loads, and 13
+                                               end-to-end scenarios pass,
+                                               three of them with six or
+                                               eight streams. The model QRD
+                                               then equals the QR section's
+                                               model on 10,860 matrices, 5,430
+                                               of them of eight columns.
 ``build/model/sit_model_selftest --replay D``  hard LLR signs of the model
                                                against the float max-log
                                                LLRs of a generated folder D
 =============================================  ================================
 
-For a 4x4 16-QAM folder at 30 dB without MMSE (``--seed 2``) and one at
-14 dB with MMSE (``--seed 3 --mmse 1``), both written with ``gen_vectors.py
---streams 4 --antennas 4 --mod 2 --subcarriers 32 --symbols 2``, all 1,024
-compared bits of each folder agree.
+The replays of the following table were run on folders written with
+``gen_vectors.py --subcarriers 32 --symbols 2`` and the streams, antennas,
+modulation code, seed, MMSE flag and SNR given, so each compares 1,024 bits.
+D and C are the generator's defaults (400 and 8) unless given.
+
+=====  ==========  ====  ====  =====  ========  ======  ===  ===========
+Size   Modulation  Code  Seed  MMSE   SNR (dB)  D       C    Bits differ
+=====  ==========  ====  ====  =====  ========  ======  ===  ===========
+4x4    16-QAM      2     2     off    30        400     8    0
+4x4    16-QAM      2     3     on     14        400     8    0
+8x8    QPSK        1     3     on     14        400     8    0
+8x8    QPSK        1     2     off    30        400     8    11
+8x8    QPSK        1     2     off    30        20,000  255  0
+=====  ==========  ====  ====  =====  ========  ======  ===  ===========
+
+The 11 differing bits of the 8x8 folder at D = 400 all lie in its two
+beats with the early-stop flag (vector 3 of each symbol), whose searches
+were stopped before they reached the ML leaf. With D = 20,000
+and C = 255 the same draw has no early stop and agrees in every bit. The
+early-stop count was taken with a copy of the replay that prints the flags
+of every beat.

@@ -28,8 +28,9 @@ free values (a cut point). The proof then holds for every value the datapath
 could produce, which includes the values it does produce. The cut points
 are listed with each unit.
 
-Every property is also written as a concurrent assertion in a checker that
-is bound into the unit of the top level, so that the bench can check it on
+Every property but those of the dispatch rate is also written as a
+concurrent assertion in a checker that is bound into the unit of the top
+level, so that the bench can check it on
 the full configuration. The checkers are listed in the
 section Bench assertions.
 
@@ -106,7 +107,8 @@ a_progress             while A waits, some vector leaves at least        depth 2
 
 Together, these properties mean that every accepted vector leaves the queue
 exactly once, in order, as a load or an erasure. The cover task reaches an
-erasure of A, a load of B after A has left, and a full queue while A waits.
+erasure of A, a load of B after A has left, a full queue while A waits,
+and two sixteen-level loads two cycles apart.
 
 Deadline margin
 ---------------
@@ -147,6 +149,64 @@ pulse in its first 4L cycles holds its first leaf 4L + 4 cycles after the
 load. The test
 err_no_leaf_bound drives many searches into their deadlines and checks that
 the no-leaf counter stays at zero.
+
+Dispatch rate
+-------------
+
+The rate task (``RATE``) shows that the unit loads contexts at the rate of
+the rotation unit, one vector in four cycles, for every stream count. It
+keeps the slot gate open, holds ``ers_ready_i`` high and keeps at least one
+context free, as the progress task does. Every vector is searchable
+(``tag.chan_bad`` clear and its subcarrier valid), and both applied
+descriptors may take any stream count from 1 to 8 in every cycle, so
+consecutive loads can have different level counts, up to sixteen. The
+input runs in one of two modes, chosen freely in the first cycle and then
+held. At the rotation rate a vector is handed over at most once in four
+cycles. With a backlog a vector is offered in every cycle, so the queue
+fills.
+
+Every vector arrives at least 146 cycles before its slot, so no head is
+late. That lead is the latest dispatch time of a sixteen-level search
+(56 + 4 · 16 cycles before the slot), the ten cycles from acceptance to
+load and 16 cycles of margin. The bounded and cover tasks keep the late
+test exact under this assumption. The full proof holds the late test low
+as a cut point instead, so that no cycle or slot time remains in its model.
+An ``abc pdr`` run with the exact late test, of the rotation-rate
+properties alone, had not finished after 11 minutes and was stopped.
+
+The properties are listed in the following table.
+
+=====================  ================================================  ==========  ======
+Property               Statement                                         Kind        Result
+=====================  ================================================  ==========  ======
+a_rate_ready           at the rotation rate, ``vec_ready_o`` is high     full        pass
+                       in every cycle
+a_rate_latency         at the rotation rate, a load comes in cycle       full        pass
+                       w + 10 exactly when a vector was accepted in
+                       cycle w
+a_rate_interval        with a backlog, every load after the first        full        pass
+                       comes at most four cycles after the one before
+a_rate_no_erasure      no erasure is issued                              full        pass
+=====================  ================================================  ==========  ======
+
+The full proof is found by ``abc pdr``. The bounded task checks the same
+properties with the exact late test to depth 40. A load comes ten cycles
+after the acceptance of its vector, so that depth holds about thirty cycles
+of loads.
+
+Because every load follows the acceptance of its vector by exactly ten
+cycles, the loads repeat the spacing of the input, and a vector every four
+cycles gives a load every four cycles whatever the stream counts. The
+cover task reaches, for each stream count from 1 to 8, two loads of
+:math:`2 N_s` levels four cycles apart (step 16), a full queue under a
+backlog (step 14), and two loads three cycles apart under a backlog (step
+21). The order cover task reaches two sixteen-level loads two cycles apart
+(``c_wide_back_to_back``), the peak rate that the dispatch rules allow.
+
+The rate holds while a context is free at every decision. Whether the
+engines free their contexts that fast depends on the searches and is not
+part of the proof. The rate properties rest on the input modes of the
+wrapper and have no bench checker.
 
 Node pools
 ----------
@@ -202,7 +262,8 @@ The properties are listed in the following table.
 =======================  ==============================================  ==========  ======
 Property                 Statement                                       Kind        Result
 =======================  ==============================================  ==========  ======
-a_levels_legal           a busy context holds 2, 4, 6 or 8 levels        full        pass
+a_levels_legal           a busy context holds an even level count from   full        pass
+                         2 to 16
 a_buffer_below           no buffer entry at or above ``n_levels`` is     full        pass
                          valid
 a_forward_level          the forwarded node lies at or below the root    full        pass
@@ -224,7 +285,7 @@ a_valid_by_write         a buffer entry becomes valid only by the write  full   
 =======================  ==============================================  ==========  ======
 
 The cover task reaches a valid buffer entry at level 7 of an eight-level
-tree, a pass at level 0, and a stopped context whose result carries
+tree and at level 15 of a sixteen-level tree, a pass at level 0, and a stopped context whose result carries
 ``deadline_stop`` after more than two passes.
 
 The result port belongs to the busy context with the lowest slot id, so a
@@ -457,49 +518,79 @@ In the bench the concurrent assertion a_head_matches of ``sit_fifo`` checks
 that an offered head equals the entry at the read pointer, which holds by
 construction where the head is not registered.
 
+Mutant row 41
+=============
+
+Mutant row 41 is a deliberate test bug applied to a copy of ``sit_sched``:
+the registered deadline pulse ``stop_q`` resets to one instead of zero. Its
+equivalence proof (``dv/mutants/sit_eq_sched.eqy``, 2 engines of 2
+contexts, a queue of 4) brings out only the tag and the level count of a
+load, and leaves out the coefficient fields (``g``, ``a``, ``a_norm``,
+``center``, ``resid`` and the other prepared fields).
+
+The fields cannot be watched again at that size within the time of a
+mutant run. Both runs below used the faulted copy and the set-up of the
+mutant runner, one at a time, while other jobs loaded the machine.
+
+======================  ====================================================  =========
+Wrapper outputs         Outcome                                               Wall (s)
+======================  ====================================================  =========
+tag and level count     pass, 122 partitions                                  882
+every field of a load   stopped at the limit of 2,400 s with 5 of 131         2,402
+                        partitions proved. Reading and partitioning took
+                        14 minutes, and the partition of the load port was
+                        not settled by SAT (stopped after about 2 minutes)
+                        nor by SMT in the remaining 24 minutes.
+======================  ====================================================  =========
+
+A fan-out query of the elaborated faulted copy at the same size, run once
+by hand with Yosys (``select w:*stop_q* %co* o:* %i`` after ``flatten``
+and ``chformal -remove``), finds only ``stop_o`` and ``events_o`` among the
+outputs reached from the pulse register through any number of cells and
+registers, and the fan-in of ``load_o`` holds no ``stop_q``. No field of a
+load can therefore differ between the two copies. The query is not part of
+``make mutants``.
+
 Results
 =======
 
-The proofs of ``make formal`` are listed in the following table. The run
-was measured while other jobs kept the load average of the eight
-processors between 16 and 20, so the wall-clock times are upper figures.
-All 18 proofs passed, and the whole run (``LIMIT=1500 make formal``) took
-1,585 seconds (26 minutes). The column CPU gives the processor
-time that the solvers and Yosys used. It adds up to 2,659 seconds, so on
-four idle processors the run should take about 11 minutes, an estimate
-that was not measured. The default limit of a proof is 1,500 seconds,
-because under such a load the three search engine tasks exceed 570
-seconds. An earlier run at a load average of 40 to 67 took 46 minutes.
+The proofs of ``make formal`` are listed in the following table. They
+were measured in one run of ``FORMAL_JOBS=2 bash dv/formal/run.sh`` on the
+RTL of commit 1c3b144, while other synthesis, layout and simulation jobs
+kept the load average of the eight processors between about 12 and 36, so
+the wall-clock times are upper figures. All 24 proofs passed, and the run
+took 2,729 seconds (46 minutes) on at most two processors. The column CPU
+gives the processor time that the solvers and Yosys used. It adds up to
+3,591 seconds. The default limit of a proof is 3,000 seconds (``LIMIT``).
 
 ================  ============  =====  ==========  =========  ======
 Proof             Kind          Depth  Wall (s)    CPU (s)    Result
 ================  ============  =====  ==========  =========  ======
-tse_cover         covers (6)    24     1039        493        pass
-tse_leaf          full proof    ---    1173        471        pass
-tse               full proof    ---    959         382        pass
-reorder_drop      bounded       27     811         323        pass
-sched_pool_cov    covers (8)    24     282         123        pass
-sched_pool        bounded       24     308         145        pass
-drop_cover        covers (6)    27     216         123        pass
-sched_deadline    full proof    ---    143         98         pass
-reorder           bounded       22     151         91         pass
-sched_progress    bounded       25     95          52         pass
-ingress_admit     full proof    ---    87          65         pass
-ingress_flip      full proof    ---    89          52         pass
-sched_dl_cover    covers (1)    16     86          48         pass
-sched_order       bounded       25     145         70         pass
-ingress_cover     covers (2)    48     88          51         pass
-sched_cover       covers (3)    24     69          34         pass
-reorder_cover     covers (3)    20     51          31         pass
-flip_cover        covers (2)    48     15          7          pass
-fifo_head         full proof    ---    5           1          pass
-fifo_head_odd     full proof    ---    3           1          pass
-fifo_cover        covers (3)    12     2           0          pass
+tse_cover         covers (7)    24     1147        635        pass
+tse_leaf          full proof    ---    1121        494        pass
+tse               full proof    ---    651         475        pass
+sched_rate        full proof    ---    407         270        pass
+reorder_drop      bounded       27     218         169        pass
+sched_rate_cov    covers (10)   24     145         135        pass
+sched_rate_bmc    bounded       40     187         168        pass
+sched_pool_cov    covers (9)    24     220         204        pass
+sched_pool        bounded       24     255         228        pass
+drop_cover        covers (6)    27     76          69         pass
+sched_deadline    full proof    ---    123         131        pass
+reorder           bounded       22     53          47         pass
+sched_progress    bounded       25     95          89         pass
+ingress_admit     full proof    ---    37          41         pass
+ingress_flip      full proof    ---    42          45         pass
+sched_dl_cover    covers (1)    16     115         112        pass
+sched_order       bounded       25     116         111        pass
+ingress_cover     covers (2)    48     33          31         pass
+sched_cover       covers (4)    24     102         102        pass
+reorder_cover     covers (3)    20     22          21         pass
+flip_cover        covers (3)    48     14          12         pass
+fifo_head         full proof    ---    2           2          pass
+fifo_head_odd     full proof    ---    1           0          pass
+fifo_cover        covers (3)    12     1           0          pass
 ================  ============  =====  ==========  =========  ======
-
-The three FIFO head proofs were added after that run and were run alone,
-with ``bash dv/formal/run.sh fifo_head fifo_head_odd fifo_cover``. Their
-times are not part of the totals above.
 
 Bench assertions
 ================
@@ -572,12 +663,13 @@ The limits of these results are listed below.
   nothing about the metrics or the returned leaf. Those are checked against
   the reference model by the tests.
 * The stop properties use the five-cycle bound of the search engine
-  section. The constant ``STOP_BOUND`` of the package (8) is not referred to
-  by any unit section and is not checked.
-* ``make formal`` is estimated at about 11 minutes on four idle processors,
-  above the aim of about ten, and three search engine tasks take almost
-  half of it. Under the load of the measured run they exceed 570 seconds,
-  which is why the default limit of a proof is 1,500 seconds.
+  section.
+* ``make formal`` has not been timed on idle processors. In the measured
+  run the three search engine tasks used 1,604 of the 3,591 seconds of
+  processor time, and the longest of them took 1,147 seconds of wall time.
+* The full rate proof holds the late test low, and the bounded one reaches
+  depth 40 with the exact test. Both need a free context at every decision
+  and vectors that arrive at least 146 cycles before their slots.
 * The first-leaf proof assumes the soft bound at PED_MAX before the first
   leaf, because the threshold unit is a cut point. The bench assertion
   a_tse_leaf_bound checks it in every test, which is not a proof.

@@ -19,10 +19,11 @@ subcarrier order. Every output beat leaves at a time fixed by the input and
 by two programmed values, the latency D and the cadence C. Configuration,
 status and counters are on an APB4 port.
 
-This document specifies what is seen at the ports and registers. It is the
-reference for the transaction-level model and the testbench. The sections on
-individual units give the exact arithmetic and cycle rules that the model
-reproduces.
+This document specifies release 2.0 as it is seen at the ports and
+registers. Traffic and descriptors of at most four streams keep the formats
+and timing of release 1.0. The document is the reference for the
+transaction-level model and the testbench, and the sections on individual
+units give the exact arithmetic and cycle rules that the model reproduces.
 
 Clock and reset
 ===============

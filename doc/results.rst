@@ -47,6 +47,17 @@ Graceful limits             BER under the default budget within   ratio 1.041 at
                                                                   (section 4)
 ==========================  ====================================  =====================================  ========================================
 
+The four-stream figures above were measured again on the release-2.0 tree
+(commit a2b8241) in a two-processor run of continuous integration, on the
+simulator in the full configuration, and gave the same figures as release
+1.0: 99.946 % and 100.000 % of the decisions, 192,365 of 192,365 LLRs,
+four 4096-QAM symbols at 6,400 cycles with none erased or missing, and
+1.064, 1.087 and 1.119 on the two-symbol graceful test, whose replay of the
+model-only stimulus matched in every access, transfer and beat. The RTL
+changes after that commit touch the erasure path, the assertions and
+declarations only. The clock of the whole design is given in section
+Clock.
+
 Accuracy
 ========
 
@@ -613,9 +624,10 @@ that of the release-1.0 tree.
 Unit           Slack (ps)  Cells     Registers    Area (um²)   Latest path
 =============  ==========  ========  ===========  ===========  ==========================================
 sit_qrd        +38         825,933   138,207      121,139.7    a half product to the sum stage of a row
-sit_tse        +7          515,925   99,628       not taken    a stage-2 product to stage 3
-sit_sched      +46         321,816   43,927       66,297.8     a 24x41 product of the prepare pipeline
-sit_llr        +10         54,124    5,472        7,430.3      the multiplier of an entry to its partial
+sit_tse        +7          515,925   99,628       72,850.0     a stage-2 product to stage 3
+sit_sched      +10         318,536   43,944       65,931.8     a product of the prepare pipeline, from
+                                                               the scale to the center products
+sit_llr        +19         54,106    5,472        7,429.8      the multiplier of an entry to its partial
                                                                products
 sit_rot        +19         50,551    8,616        7,750.4      an adder stage after the products
 sit_regs       +2          36,962    10,383       not taken    not taken
@@ -623,11 +635,23 @@ sit_chmem      +3          34,348    5,680        313,300.8    a bank's vector c
 sit_ingress    +17         31,279    8,882        4,706.8      not taken
 =============  ==========  ========  ===========  ===========  ==========================================
 
+The dispatch and LLR rows were measured again after the erasure port
+gained its waiting erasure (``make synth SYNTH_UNITS="sit_sched sit_llr"
+SYNTH_THREADS=2``). Before that change the dispatch unit gave +46 ps with
+321,816 cells and the LLR unit +10 ps with 54,124 cells. The dispatch
+unit's latest path did not move, and synthesis reports that it trades the
+spare time of a loose clock for area, so its slack varies between runs.
+
 The sixteen-level engine holds 2.33 times the cells of the 1.0 engine
 synthesized alone, within the budget of 2.5 times. The QR unit holds 2.1
-times its 1.0 cells, because eight row processors serve 8x8 matrices. The
-whole eight-stream design has not been synthesized, and no changed unit has
-been laid out again.
+times its 1.0 cells, because eight row processors serve 8x8 matrices.
+
+The engine was synthesized alone once more with ``make synth
+SYNTH_UNITS=sit_tse SYNTH_THREADS=3`` under ``taskset -c 2-7``, beside run 6
+of the whole design (below) and on its tree. It gave the cells, registers
+and slack of the table, and the area of the engine row comes from this
+run. The call took 469 s on a loaded machine and peaked at 1.7 GiB of
+memory by ``/usr/bin/time -v``.
 
 The engine estimate was +32 ps before its slot phase was copied (below),
 and the tool's log notes that it trades the spare time of a loose clock
@@ -637,9 +661,141 @@ of its output buffer.
 Whole design
 ------------
 
-The whole design was synthesized with ``make synth SYNTH_UNITS=sit_top
-SYNTH_THREADS=4``, which takes about 12 GB of memory. The runs are listed in the
-following table, the first on the tree of the previous release.
+The eight-stream design is synthesized hierarchically (architecture,
+section 11.5), because a flat run at the rate of release 1.0, 12 GB for 4.3
+million cells, would need more memory than the machine's 23 GiB. The engine
+is kept as one block with the ports of its text and built once for all
+sixteen places, for the least time that any place leaves it. The rest of
+the design is built flat around it. Each run was the following command
+under ``taskset -c 2-7``, on a machine that other jobs kept at a load of 20
+to 37 on 8 cores, so the run times are upper figures.
+
+``make synth SYNTH_UNITS=sit_top SYNTH_KEEP=sit_tse SYNTH_THREADS=3``
+
+The runs are listed in the following table. The synthesis time ends with
+the netlist, and the whole call includes the reports. The peak memory of
+synthesis is that of its own report (``results.txt``), and that of the
+whole call was measured by ``/usr/bin/time -v``. The path reports of the
+sixteen engines set the peak of the call.
+
+===  ==========  =========  =========  ===========  =========  ============  ===============  ==========  ==================================
+Run  Slack (ps)  Cells      Registers  Area (um²)   Synthesis  Whole call    Peak, synthesis  Peak, call  Tree
+===  ==========  =========  =========  ===========  =========  ============  ===============  ==========  ==================================
+6    −20         9,536,344  1,820,368  1,689,235.3  20 min     40 min [#m]_  5,182 MB         7.2 GiB     commit 916c80f
+7    −21         9,551,400  1,820,368  1,690,556.4  33 min     55 min        4,574 MB         11.0 GiB    commit d4e7d4f with the first-leaf
+                                                                                                          flags of the engine held inverted
+===  ==========  =========  =========  ===========  =========  ============  ===============  ==========  ==================================
+
+.. [#m] The out-of-memory killer of the machine stopped the call in the
+   unit reports, after every other report had been written.
+
+Both runs miss the clock, and the best figure is the −20 ps of run 6. In
+both the miss lies on the same path, the first-leaf flags of the engine,
+which run from a register straight to the engine's output port. Synthesis
+gives each path that crosses the border of a kept block a share of the
+period on either side, by estimate. For these flags the engine's share ends
+130 ps (run 6) and 134 ps (run 7) after the clock edge. That is less than
+the clock-to-output time of the library's only register with an
+asynchronous reset, ``DFFASRHQNx1`` at single drive, with the port's load
+behind it, which took 150 ps and 155 ps. By its RTL the scheduler's side
+of these paths is an AND and an OR ahead of the registers of the budget
+pools, and no path from a port or block border into a register of the top is among
+the latest of the top's estimate, whose latest such path has 165 ps to
+spare. Synthesis does not time paths across the borders of its blocks in a
+design of over 4 million cells, however, so the slack of the whole path is
+not known and the miss stands.
+
+In run 6 the engine also missed on three paths inside it: a threshold
+round of the soft search (``u_thresh.round_all_q`` to
+``u_thresh.compare_threshold_q``, −11.4 ps) and two adder chains of the
+expand stages (stage 3 to 4, −7.9 ps, and stage 2 to 3, −7.0 ps). The
+engine met these paths alone (+7 ps) and in run 7 (+37.0 ps or more),
+and no change between the runs touched them.
+
+Run 7 held the first-leaf flags inverted, as the engine holds its busy
+flags, so that the inverted output of the register could drive the port
+without a gate. Synthesis put two inverters there to drive the port's load,
+and the path came out 1.9 ps later than in run 6. The change gained nothing
+and was not kept. Before the run it passed the engine testbench (``bash
+dv/tse/run.sh``, 45,589 checks), ``make lint`` and twelve top-level tests
+that reach the first-leaf flags (``soft_first_leaf``,
+``pool_first_leaf_soft``, ``err_no_leaf``, ``err_no_leaf_bound``,
+``err_budget``, ``pool_consecutive``, ``pool_with_cap``, ``pool_yield``,
+``rev9_pool_skip``, ``identity_hard``, ``eight_identity_hard`` and
+``eight_pool_reserve``). A faster register needs either no asynchronous
+reset on these flags or flags formed in the scheduler from a combinational
+output of the engine. Both change the engine beyond a small fix, and
+neither was tried.
+
+The five latest paths of the estimate of run 7 are listed in the following
+table. The first stands for the four first-leaf flags, which have the same
+slack.
+
+===  ======  ========================================  ================================================  ==========
+No.  Block   From                                      To                                                Slack (ps)
+===  ======  ========================================  ================================================  ==========
+1    engine  ``first_leaf_n_q[0]``                     output port ``first_leaf_o[0]``                   −21.5
+2    top     ``u_sched.u_prepare.s5_scale_pair[201]``  ``u_sched.u_prepare.s6_an_prod[778]``             +8.2
+3    top     ``u_sched.u_prepare.s5_scale_pair[201]``  ``u_sched.u_prepare.s6_an_prod[777]``             +20.2
+4    top     ``u_sched.load_ctx_o[0]``                 engine port ``g_engine[15].u_tse/load_ctx_i[0]``  +24.1
+5    engine  ``u_expand.s2_node_point_c[80]``          ``u_expand.s3[1941]``                             +37.0
+===  ======  ========================================  ================================================  ==========
+
+The twenty worst endpoints of the path report (``paths.txt``) are the same
+in both runs. They are address pins of the RAM macros of bank 1 of the
+channel memory, at −1,669.5 ps, and start at the register
+``u_chmem.write_buffer[2]``. Its select of the write address reaches the
+macros through an AND gate driving 46 pins (186 fF), an inverter driving 35
+pins (140 fF) and one AO32 gate per address bit driving 24 macro pins. The
+report times the netlist before repair, with these nets unbuffered, and
+every one of the 500 endpoints of ``ends.txt`` starts at this register or
+at ``u_chmem.write_busy``. The estimate counts the buffer trees that repair
+adds and does not place these paths among its latest, so they were left as
+they are.
+
+Before repair, the worst endpoint of each unit in the unit reports of run 7
+(``units.txt``) lies in the channel memory (−1,669.5 ps, the net above),
+the QR row unit (−473.0 ps), the prepare products of the dispatch unit
+(−323.7 ps), the node level of an engine's control from stage 4 (−294.7 ps,
+alike in all sixteen places), the LLR unit (−263.5 ps), the products of the
+rotation unit (−115.1 ps), the close distance of the reorder unit
+(−73.6 ps), the register unit (−64.4 ps, from its address), the span
+product of the input unit (−57.0 ps) and the monitor (−39.7 ps, from its
+input). The unit reports of run 6 stopped at the engines.
+
+Synthesis names every cell of the kept engines after their place, but of
+the flat units only the registers and macros keep their unit's name. The
+area by unit is therefore complete for the engines and covers the registers
+and macros of the other units, whose logic is counted together. The figures
+of run 7 (``areas.txt`` and ``cells.txt`` of the report folder) are listed in
+the following table.
+
+==================================  =========  =========  ======  ============
+Part                                Cells      Registers  Macros  Area (um²)
+==================================  =========  =========  ======  ============
+Engines, 16 places of one build     8,167,136  1,594,048  0       1,155,469.7
+sit_chmem, registers and macros     5,792      5,680      112     310,051.9
+sit_qrd, registers                  137,572    137,572    0       40,148.0
+sit_sched, registers and macros     43,984     43,912     72      32,715.0
+sit_reorder, registers and macros   6,302      6,288      14      5,902.8
+sit_regs, registers                 9,597      9,597      0       3,638.0
+sit_ingress, registers              8,858      8,858      0       2,625.9
+sit_rot, registers                  8,606      8,606      0       2,515.8
+sit_llr, registers                  5,293      5,293      0       1,572.5
+sit_mon, registers                  512        512        0       194.1
+Logic and reset synchronizer        1,157,748  2          0       135,722.6
+Whole design                        9,551,400  1,820,368  198     1,690,556.4
+==================================  =========  =========  ======  ============
+
+One engine place holds 510,446 cells and 72,216.9 um², 1.1 % fewer cells
+than the engine built alone, with the same 99,628 registers. The engines
+hold 85.5 % of the cells and 68.3 % of the area, and the RAM macros of the
+channel memory most of the rest.
+
+Release 1.0 synthesized the whole design flat with ``make synth
+SYNTH_UNITS=sit_top SYNTH_THREADS=4``, which took about 12 GB of memory.
+Its runs are listed in the following table, the first on the tree of the
+release before it. These are figures of the earlier release.
 
 ===  ==========  ==========  =========  ==========  ============  ========================================
 Run  Slack (ps)  Cells       Registers  Area (um²)  Run time      Change against the run before
@@ -778,23 +934,41 @@ small top-level tests with the simulator (``identity_hard``, ``timing``,
 Gate-level run
 --------------
 
-``make gls`` synthesizes the top in the reduced configuration and runs the
-top-level test ``identity_hard`` on the netlist in the simulator, in four
-states from an unknown start state, with the ASAP7 cell models and without
-their timing. The bench's bound property checkers reach into the units and
-are left out of this run. The results are listed in the following table.
+``make gls`` synthesizes the top in the reduced configuration (two engines,
+64 subcarriers) and runs one top-level test on the netlist in the
+simulator, in four states from an unknown start state, with the ASAP7 cell
+models and without their timing. The engine and the QR row processor are
+kept as modules, because the flat netlist did not fit beside the other
+jobs of the machine. The gate-level bench asserts that every control
+output of the top (``s_axis_tready``, ``m_axis_tvalid``, ``pready``,
+``pslverr``, ``irq``) is low in reset and known in every cycle after it,
+and that the framing of a valid output beat and the data of a completed
+read are known. The bench's bound property checkers reach into the units
+and are left out of this run. The results on the eight-stream tree are
+listed in the following table.
 
 =====================================  =============================================
 Quantity                               Value
 =====================================  =============================================
-Netlist                                1,063,143 cells, 185,959 registers,
-                                       +24 ps by the estimate
-Synthesis time                         581 s (4 threads)
-Simulation time                        64 s
-Test                                   ``identity_hard`` passed, 16 beats equal to
-                                       the model
-Control outputs after reset            1,421 cycles checked, none unknown
+Netlist                                2,411,264 cells, 422,719 registers, 32 RAM
+                                       macros
+Synthesis time                         1,004 s (3 threads, shared machine)
+Test (default ``GLS_TEST``)            ``eight_identity_hard`` passed, 192 beats of
+                                       8, 5, 6 and 7 streams equal to the model,
+                                       D and C variation 0, 810 s
+Control outputs after reset            5,831 cycles checked, none unknown
+Other tests on the same netlist        ``identity_hard`` (1,421 cycles),
+                                       ``eight_reset_mid`` (7,984 cycles) and
+                                       ``eight_commit_errors`` (1,564 cycles)
+                                       passed, none unknown
 =====================================  =============================================
+
+Synthesis turned 469 register bits without reset into constants and takes
+them to power up at that value (``d4_q[0]`` is one), so these bits do not
+start unknown in the netlist. With a single macro row, the read select of
+the RAM wrappers can index past the row array before the first read, which
+the RTL reads as unknown and the netlist as any value. Release 1.0 ran
+``identity_hard`` on a flat netlist of 1,063,143 cells.
 
 Layout
 ======
@@ -802,10 +976,11 @@ Layout
 ``make pnr`` synthesizes each unit again and lays it out with the
 OpenROAD flow for ASAP7, from the synthesis netlist to GDS, with the
 settings of ``syn/pnr/config.mk`` and the constraints of
-``syn/pnr/sit_pnr.sdc``. Every unit is laid out at full size and alone, the
-engine as one engine of the sixteen, so the port delays stand for the
-neighbouring units. The whole design is not laid out. The conditions are
-listed in the following table.
+``syn/pnr/sit_pnr.sdc``, and ``make pnr-UNIT`` does the same for one unit
+and prints its check (``syn/pnr/check_layout.py``). Every unit is laid out
+at full size and alone, the engine as one engine of the sixteen, so the
+port delays stand for the neighbouring units. The whole design is not laid
+out. The conditions are listed in the following table.
 
 ==================  ==========================================================
 Condition           Value
@@ -813,11 +988,13 @@ Condition           Value
 Clock               1,876 ps (533 MHz), uncertainty 50 ps for setup and
                     10 ps for hold
 Port delays         maximum 30 % of the period, minimum 20 ps, on a virtual
-                    clock that follows the clock tree, the reset port from
-                    clock tree synthesis on
+                    clock that follows the clock tree of each corner, the
+                    reset port from clock tree synthesis on
 Corners             WC (slow libraries) and BC (fast libraries), regular
-                    threshold voltage, with the one macro library in both
-Floorplan           50 % initial utilization (register unit 35 %, reorder
+                    threshold voltage, each timed in a mode of its own
+                    (``syn/pnr/scenes.tcl``), with the one macro library in
+                    both
+Floorplan           50 % initial utilization (register unit 30 %, reorder
                     unit 30 %, LLR unit 4 %), square core
 Macros              the queue macros of the dispatch unit and the buffer
                     macros of the reorder unit in an aligned array
@@ -826,83 +1003,153 @@ Macros              the queue macros of the dispatch unit and the buffer
 Hold repair         after clock tree synthesis and global routing, and for
                     the dispatch unit once more on extracted wires after
                     detailed routing (``syn/pnr/route_hold.tcl``)
-Proof budget        1,800 s of wall time, 2,700 s for the engine
+Proof budget        1,800 s of wall time, 3,600 s for the engine and the QR
+                    unit
 ==================  ==========================================================
 
 A unit passes when no net is left unrouted, the router reports no DRC
-violation, the setup slack at WC and the hold slack at BC are not negative
-and the equivalence checker proves the routed netlist equal to the RTL. A
+violation, the setup and hold slacks at WC and at BC are not negative and
+the equivalence checker proves the routed netlist equal to the RTL. A
 proof that runs out of its budget fails the unit.
 
-The results are listed in the following table. Slacks are in ps, the area
-is that of the cells without fillers and taps in square microns, the
-utilization is that share of the core in percent, and the run time in
-minutes covers synthesis, layout and the proof of the unit.
+The results of the eight-stream tree are listed in the following table.
+Slacks are in ps, the area is that of the cells without fillers and taps in
+square microns, the utilization is that share of the core in percent, the
+proof time is the wall time of the equivalence check in minutes, and the
+run time in minutes covers synthesis, layout and the proof of the unit.
+The reorder and monitor units did not change for eight streams and keep
+their rows of release 1.0, which was timed with both corners in one mode.
 
-===========  =======  ==========  =====  ========  =======  ========  =======  ===  ===========  =====  ======
-Unit         Cells    Area (um2)  Util.  WC setup  WC hold  BC setup  BC hold  DRC  Equivalence  Min.   Result
-===========  =======  ==========  =====  ========  =======  ========  =======  ===  ===========  =====  ======
-sit_qrd      479,909  64,271.7    56.4   +62.8     +34.4    +304.5    +16.8    0    equal        55.8   pass
-sit_tse      258,638  34,061.6    55.3   +53.5     +47.7    +552.1    +17.9    0    equal        44.6   pass
-sit_sched    145,716  29,989.1    55.7   +48.2     +54.4    +310.9    +1.3     0    equal        16.0   pass
-sit_llr      83,179   9,546.9     5.5    +151.2    +43.6    +580.6    +17.9    0    equal        6.0    pass
-sit_chmem    48,837   139,645.9   50.9   +134.3    +51.0    +546.3    +14.3    0    equal        8.9    pass
-sit_regs     43,404   6,051.9     44.4   +195.4    +24.6    +732.7    +15.0    0    equal        2.7    pass
-sit_ingress  29,336   3,981.2     58.9   +29.2     +37.1    +328.1    +17.6    0    equal        2.2    pass
-sit_rot      31,753   4,573.5     55.4   +104.0    +34.5    +892.3    +12.4    0    equal        4.2    pass
-sit_reorder  31,387   8,211.7     33.1   +128.4    +43.2    +611.0    +12.1    0    equal        4.4    pass
-sit_mon      3,183    408.2       58.8   +335.4    +18.5    +777.2    +28.8    0    equal        1.2    pass
-===========  =======  ==========  =====  ========  =======  ========  =======  ===  ===========  =====  ======
+===========  =======  ===========  =====  ========  =======  ========  =======  ===  ===========  =====  =====  ============
+Unit         Cells    Area (um2)   Util.  WC setup  WC hold  BC setup  BC hold  DRC  Equivalence  Proof  Min.   Result
+===========  =======  ===========  =====  ========  =======  ========  =======  ===  ===========  =====  =====  ============
+sit_qrd      -        -            -      -         -        -         -        -    -            -      -      not finished
+sit_tse      618,978  80,766.7     55.6   +62.5     +40.6    +668.5    +17.1    0    equal        54.8   233.5  pass
+sit_sched    378,777  70,927.8     53.7   +74.0     +36.9    +410.4    +14.3    0    equal        13.2   102.2  pass
+sit_llr      84,644   9,723.8      5.2    +69.3     +51.3    +652.0    +13.2    0    equal        1.5    27.6   pass
+sit_chmem    106,975  324,277.2    51.0   -80.2     +20.8    +347.5    +9.9     0    equal        0.7    40.1   fail
+sit_regs     46,630   7,033.8      33.7   +154.8    +33.7    +798.9    +22.8    0    equal        0.9    29.6   pass
+sit_ingress  35,684   5,089.2      54.3   +131.6    +31.6    +420.9    +17.7    0    equal        2.2    29.4   pass
+sit_rot      57,154   8,353.0      53.6   +115.9    +42.8    +891.1    +12.9    0    equal        2.1    22.7   pass
+sit_reorder  31,387   8,211.7      33.1   +128.4    +43.2    +611.0    +12.1    0    equal        -      4.4    release 1.0
+sit_mon      3,183    408.2        58.8   +335.4    +18.5    +777.2    +28.8    0    equal        -      1.2    release 1.0
+===========  =======  ===========  =====  ========  =======  ========  =======  ===  ===========  =====  =====  ============
 
-All ten units pass. The LLR, channel memory, register, input, monitor and
-rotation units were laid out on the tree that carries this document. The
-engine, the QR unit and the dispatch and reorder units were laid out
-before the FIFO gained the option of a registered head, whose default
-leaves every other buffer as it was. Their layout synthesis on the present
-tree gives netlists equal byte for byte to those laid out.
+Six of the eight changed units pass, the LLR, register, input, rotation,
+dispatch and engine units. The channel memory misses setup at WC by
+80.2 ps, and the QR unit was stopped in placement. The attempts below give
+the reasons.
 
-The register and LLR units need large dies for their ports, 4,607 and
-15,921 port bits, so they start at 35 % and 4 % utilization. The LLR unit
-is pin-bound, with a core about 420 um square for about 9,500 um2 of cells.
+The units were laid out by separate calls of ``make pnr-UNIT`` with the
+same build folder, up to five at once, on a machine of 8 cores and 23 GB
+that other jobs loaded to a load average of up to 39, whose memory ran out
+for a while and whose disk filled once, so the run times are upper
+figures. ``make pnr`` takes the
+units one after another.
 
-The units were laid out by separate calls of ``make pnr-unit``, up to four
-at once on a machine of 8 cores that also ran proofs and a whole-design
-synthesis, so the run times are upper figures. Together they took 146
-minutes, of which the QR unit took 56 and the engine 45. ``make pnr`` takes
-the units one after another.
+Port clock
+----------
+
+The ports of a unit face registers of the neighbouring units, whose tree
+is taken to be like the unit's own. Their delays are given against the
+virtual clock ``clk_io``, whose source latency follows the arrival of the
+clock at the unit's registers from clock tree synthesis on. A clock has
+one latency in a timing mode, so each corner is timed in a mode of its own.
+Every step of the flow reads the WC libraries and the constraints into one
+mode, and ``syn/pnr/scenes.tcl`` then reads the BC libraries and gives each
+corner a mode, with a copy of the constraints, and a scene with its own
+libraries. The port clock of each corner thus takes the early and late
+arrival of the tree of that corner. The routed figures of
+``6_signoff.rpt`` are listed in the following table, in ps.
+
+=====================  ========  ========  ========  ========
+Unit                   WC early  WC late   BC early  BC late
+=====================  ========  ========  ========  ========
+sit_mon, one mode      49.9      97.0      49.9      97.0
+sit_mon                89.6      92.7      47.7      51.0
+sit_ingress            182.6     189.6     101.5     108.1
+sit_rot                188.0     195.5     107.1     114.6
+sit_regs               229.9     244.4     129.4     144.1
+sit_llr                331.0     371.9     190.2     224.7
+sit_sched              412.5     488.8     242.9     296.3
+sit_chmem              533.0     638.8     325.4     400.0
+=====================  ========  ========  ========  ========
+
+With the two corners in one mode, the monitor unit's port clock took
+49.9 ps, the early arrival of BC, and 97.0 ps, the late arrival of WC, so
+every path from an input port to an output port lost 47 ps at BC hold and
+at WC setup. That run met the same checks with WC hold +18.5 ps and BC
+setup +777.2 ps, against +33.0 ps and +804.3 ps with a mode per corner. A
+path between ports now loses only the spread of the tree of its own
+corner, 3 ps on the monitor unit and 76 ps at WC on the dispatch unit,
+whose two corners would have spanned 243 to 489 ps in one mode.
 
 Attempts
 --------
 
-The dispatch and reorder units routed only once their macros stood in an
-aligned array. Each macro has its signal pins on M4 along one edge, closer
-to its own M4 supply rails than the wide-metal spacing allows. Where an M5
-track crossed a pin, the router dropped a via on it and extended the M4
-end for minimum area into the macro, against the rails. The flow's macro
-placer had put the macros at unaligned places in four orientations, and
-the router left 1,029 violations on the reorder unit at 50 % utilization,
-2,079 at 30 % and 3,460 on the dispatch unit. The array holds every macro
-in R0, its columns four M5 strap pitches apart and its rows on cell-row
-boundaries, so every pin lies on an M4 track midway between two M5 tracks.
-The same array shifted by 24 nm, so that an M5 track crosses each pin,
-left 5,204 violations on the reorder unit.
+The QR unit (823,070 cells after synthesis) was stopped after 47 minutes
+of global placement, at its 160th iteration, when it held 4.8 GB of memory
+and 5.1 GB of swap and the machine had no memory left. It was not started
+again, because it could not have finished before these results were taken.
+No figure of it is given.
 
-The dispatch unit then missed hold at BC by 10.4 ps at the output
-``events_o[7]`` (the deadline-stop event), whose path from the input
-``ctx_free_i`` holds no register. The virtual clock of the ports takes one
-latency for both corners, 152 ps from the BC tree and 321 ps from the WC
-tree, so a path from an input port to an output port loses about 170 ps at
-BC hold and as much at WC setup. The hold repair after global routing had
-no setup slack left on the shared output net and gave up. A second hold
-repair on the extracted wires after detailed routing pads the short input
-branches instead, with 34 hold buffers, and the unit meets hold by 1.3 ps.
-The event is high in the cycle of the stop, as the specification states,
-so no register was added in the RTL.
+The engine's first run was ended by the kernel in global placement, when
+the machine ran out of memory, and its second run started again from the
+floorplan. That run routed the engine, and its next step stopped on a full
+disk. The flow then went on from the routed design. The routed engine
+meets setup and hold at both corners with no DRC violation. Its first
+proof was stopped without an answer after 1,380 s of its 3,600 s, and a
+second run of the same proof (``make
+build/pnr_h/pnr/sit_tse/equivalence.log``) proved the routed netlist equal
+to the RTL in about 30 minutes of wall time. The proof time of the table
+counts from the end of the layout to that answer, and the run time
+includes the restarts.
 
-The engine's proof gave no answer in an earlier run on older RTL. The
-routed netlist of that run was proved equal afterwards in 866 s on a
-lightly loaded machine, with 2,427 s of processor time, so the earlier
-miss came from a loaded machine and not from the layout's changes to the
-netlist. The proof of the present engine took 840 s (1,409 s of processor
-time), and that of the synthesized netlist 793 s, so the timing repair does
-not slow it. Its budget is 2,700 s.
+The register unit holds 5,698 port bits. At 35 % utilization its die gave
+5,684 pin positions, so the pin placer stopped. The unit passes at 30 %.
+
+The dispatch unit was laid out without its second hold repair
+(``make pnr-sit_sched POST_DETAIL_ROUTE_TCL=``), to see whether a port
+clock for each corner makes it needless. Every path to an output port,
+among them the path of release 1.0 from ``ctx_free_i`` to ``events_o[7]``,
+now meets hold at BC by 23.1 ps or more. The input ``vec_i[211]`` missed hold at BC by 1.55 ps at the write
+data of a queue macro, whose clock pin lies 59 ps behind the earliest
+register (302 ps against the port clock's 243 ps), with a hold time of
+50 ps. The second hold repair therefore stays in ``syn/pnr/config.mk``,
+with this path as its reason. The unit has not been laid out with it under
+the present timing set-up. Its netlist was synthesized before the LLR
+arbiter's change added the output ``ers_next_valid_o`` to the dispatch
+unit, so the equivalence checker refused it for that port (exit 3), and
+this run tells nothing of the present dispatch RTL. The dispatch row of
+the table is that of a second layout of the present RTL (commit d2425dc)
+with the second hold repair, in a build folder of its own (``make
+pnr-sit_sched BUILD=build/pnr_sched2``). Its run time counts from its
+synthesis and includes two restarts from the floorplan after the shared
+disk filled, and its last attempt took 57 minutes from the floorplan to
+the proof.
+
+The channel memory misses setup at WC by 80.2 ps on the paths from its
+write inputs and the reset to the write pair registers (``wr_i[1]`` to
+``write_pair[0]`` misses by 67.9 ps). Its cells cover 324,277 um2, nearly
+all macros, and the path from the input pin to the register crosses the
+die through 1,254 ps of buffers and inverters. Layout added 72,627 cells,
+most of them such repeaters, to the 34,348 of synthesis. The register's
+clock arrives at 569 ps, 70 ps before the late port clock of WC. The unit
+had one attempt, and no second one could start in time.
+
+The proofs of release 1.0 took 840 s on the engine and 800 to 900 s of
+processor time on the QR unit. The eight-stream engine and QR unit hold
+about twice those cells, so their budgets are 3,600 s.
+
+The dispatch and reorder units route only with their macros in an aligned
+array. Each macro has its signal pins on M4 along one edge, closer to its
+own M4 supply rails than the wide-metal spacing allows. Where an M5 track
+crossed a pin, the router dropped a via on it and extended the M4 end for
+minimum area into the macro, against the rails. In release 1.0 the flow's
+macro placer had put the macros at unaligned places in four orientations,
+and the router left 1,029 violations on the reorder unit at 50 %
+utilization, 2,079 at 30 % and 3,460 on the dispatch unit. The array holds
+every macro in R0, its columns four M5 strap pitches apart and its rows on
+cell-row boundaries, so every pin lies on an M4 track midway between two
+M5 tracks. The same array shifted by 24 nm, so that an M5 track crosses
+each pin, left 5,204 violations on the reorder unit.

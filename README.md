@@ -5,10 +5,10 @@ eight spatial streams and eight receive antennas, BPSK to 4096-QAM per
 stream up to four streams and BPSK to 64-QAM beyond, and 1,024 subcarrier
 vectors per OFDM symbol. It hands out one beat of 48 max-log LLRs per
 vector at a fixed latency D and cadence C that never move with the data.
-The clock target is 533 MHz in ASAP7. The tree holds release 1.0 extended
-to eight streams. Traffic and descriptors of up to four streams keep the
-release-1.0 formats and timing. The eight-stream build is not released
-yet, so the VERSION register still reads 0x00010000.
+The clock target is 533 MHz in ASAP7. This is release 2.0 (VERSION
+0x00020000), which extends release 1.0 from four to eight streams. Traffic
+and descriptors of up to four streams keep the release-1.0 formats and
+timing.
 
 ```
  s_axis 256b --> sit_ingress --+--> sit_qrd -----------> sit_chmem (bank 0, bank 1)
@@ -85,26 +85,21 @@ make ci
 
 This is the command that continuous integration runs (`.ci/run`, which
 first installs its distribution packages and checks every tool). It runs
-`make lint elab`, then the tests, `make formal` and `make mutants` side by
-side. The three share one lock file per processor, so that no more runs
-go at once than there are processors and no proof or test is crowded past
-its wall-clock limit, and each starts its longest runs first. Every
-top-level test runs once. The coverage build (Verilator, instrumented) of
-the reduced configuration runs every reduced-configuration test but those
-of `dv/coverage/skipped.list`, decides whether it passes and gives the
-coverage. The full-configuration tests and the skipped ones run on the
-simulator, because the instrumented full configuration (sixteen engines of
-sixteen levels) takes longer to build than all the tests it would run. The
-unit benches of the search engine, the QR decomposition, the rotation and
-the input framing run beside them. The reference
-model is built once for all builds and runs of a suite. No check depends on
-the number of processors. The measured times are given in
-[Continuous integration time](#continuous-integration-time).
+lint, the elaboration check, the unit benches, the top-level tests, `make
+formal` and `make mutants` side by side (see [Continuous integration
+time](#continuous-integration-time)). Every top-level test runs once. The
+coverage build (Verilator, instrumented) of the reduced configuration runs
+every reduced-configuration test but those of `dv/coverage/skipped.list`,
+decides whether it passes and gives the coverage. The full-configuration
+tests and the skipped ones run on the simulator, because the instrumented
+full configuration (sixteen engines of sixteen levels) takes longer to
+build than all the tests it would run. No check depends on the number of
+processors.
 
 `make lint` runs Verilator with `-Wall` and slang on the RTL. `make test`
-runs the unit benches beside the top-level tests on the simulator (`dv/tests/tests.list`, longest first after
-`dv/tests/tests.seconds`), which check every output beat, its cycle and
-every APB response against the reference model in `dv/model`. `make elab`
+runs the unit benches beside the top-level tests on the simulator
+(`dv/tests/tests.list`, longest first after `dv/tests/tests.seconds`),
+which check every output beat, its cycle and every APB response against the reference model in `dv/model`. `make elab`
 checks the elaborated design for latches, combinational loops and undriven
 or multiply driven nets. `make formal` runs the SymbiYosys proofs, `make
 mutants` the mutant table (deliberate one-line faults, each applied to a
@@ -120,27 +115,44 @@ one runs.
 ### Continuous integration time
 
 A run of `.ci/run` must end within 90 minutes on a machine of two
-processors and 24 GiB, and should take about half an hour on eight. The
-runs below were made in clean clones with an empty HOME on a machine of
-eight processors that other simulation and synthesis jobs kept at a load
-average of 10 to 60, so every wall time is an upper figure. The runs are
-listed in the following table.
+processors and 24 GiB, and should take about half an hour on eight. `make
+ci` starts lint with the elaboration check, the unit benches, the
+top-level tests, the proofs and the mutant rows at once. They share one
+lock file per processor (`dv/ci_slots.sh`), each suite starts its longest
+runs first, and the instrumented build of the reduced configuration starts
+at once with its C++ joined into eight groups, so the processor count
+changes only the order and overlap of runs. Each top-level test runs once,
+in that build or on the simulator, and the mutant rows of the engine and
+QR benches take the unchanged bench's outcome from the same run.
+
+The measured runs are listed in the following table. Each was made in a
+clean clone with an empty HOME, the two-processor runs under `taskset -c
+0,1` while other jobs kept the other six processors busy.
 
 | Run | Tree | Processors | Wall time | Result |
 |---|---|---|---|---|
-| 1 to 3 | release 1.0 with the CI changes (18d2330) | 2 and 8 | none finished | run 3 (2 processors) had used 5,109 s of processor time after 44 minutes and was projected at 95 to 105 minutes |
-| 4 | eight streams (62b7d90) | 2 (`taskset -c 0,1`) | stopped after 50 minutes, unfinished | lint and elaboration 10 minutes, engine bench 1,488 s and QR bench 420 s passed, the two coverage builds still compiling |
-| 5 | eight streams (62b7d90) | 6 (`taskset -c 2-7`) | stopped after 50 minutes, unfinished | lint and elaboration passed, all 21 proofs passed, the four unit benches passed, the three simulator tests passed with the four-stream accuracy figures unchanged; the instrumented full configuration was still compiling after 45 minutes |
-| 6 | eight streams (3fb396b) | 8 | not finished after 39 minutes | the tests and mutants of `make ci` only (`make test-ci mutants`), as lint, elaboration and proofs had passed in run 5 on the same RTL; the 19 simulator tests passed in 27 minutes, the four unit benches passed (engine bench 1,208 s), the reduced coverage build took 27 minutes and 85 of its 86 tests passed within 2 minutes after it, and `eight_qpsk_accuracy` was still running there after 9 minutes (it now runs on the simulator); every mutant row ended as recorded but row 35, whose engine bench run on the unchanged copy passed the former limit of 900 s (now 3,000 s) |
+| 1 to 6 | release 1.0 and early eight-stream trees | 2, 6 and 8 | none finished | stopped after 39 to 50 minutes on a machine shared at a load of 10 to 60 |
+| 7 | a2b8241, 21 December 2026 | 2 | stopped after 74 minutes | lint, elaboration, the four unit benches and the 20 simulator tests passed (3,782 s of wall time), 4 of 24 proofs, 4 of 61 mutant rows and 5 of 88 coverage tests had passed; the machine's shared disk filled and the run was lost |
+| 8 | ae377eb, 21 December 2026 | 2 | stopped after 91 minutes, unfinished | lint, elaboration and the unit benches passed; 5 of 24 proofs, 11 of 61 mutant rows (with the unchanged copies they need), 6 of 88 coverage tests and 11 of 20 simulator tests had passed, none had failed; the other six processors ran layouts and proofs |
+| landed | 550ed27, 21 December 2026 | those of the CI machine, not known | 2,291 s | passed |
 
-After run 5 the full-configuration tests of continuous integration moved
-to the simulator and the coverage to the reduced configuration alone. After
-run 6 the eight-stream accuracy check left the coverage build, one
-generator test was added for a cover bin, and the wall-clock limits of a
-test run and a mutant run were raised. No complete run of the final tree
-has been measured. No
-run has shown the 90-minute limit on two processors, and on the
-eight-stream tree that limit is missed by far (Known issues).
+The processor time of the pieces over five minutes, measured alone on the
+tree of 21 December 2026 on a loaded machine, is listed below. Together
+they need about 13,000 processor-seconds, against 10,800 for 90 minutes on
+two processors, so the limit cannot be met by the order of runs alone
+(Known issues).
+
+| Piece | Processor time |
+|---|---|
+| Instrumented build of the reduced configuration | about 1,200 s |
+| `accuracy_qam16_4x4_soft` on the simulator | about 1,300 s |
+| The 19 other simulator tests | about 2,700 s |
+| Engine bench | 561 s |
+| Engine proofs `tse_cover`, `tse`, `tse_leaf` | 632 s, 426 s and 354 s |
+| The 21 other proofs | about 1,800 s |
+| Six QR-bench mutant rows | about 1,140 s |
+| Mutant row 35 (engine bench) and row 41 (equivalence proof) | about 560 s and 434 s |
+| The other mutant rows on the simulator | about 1,100 s |
 
 ## Measured results
 
@@ -158,14 +170,14 @@ the simulator there too.
 | Accuracy, LLRs | within 1 LSB of float max-log on 99 % of unclipped bits | 100.000 % (192,365 of 192,365), test `accuracy_qam16_4x4_soft` | `make test`, simulator, full configuration |
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test`, simulator, full configuration |
 | Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.041, 1.073 and 1.159 times the BER of the search that nothing stops, at 22, 24 and 26 dB (1.150 to 1.168 at 26 dB), default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, over 768 symbols per point of the model-only runner, whose exact stimulus the block takes and answers in every beat and cycle in test `graceful_replay_qam64_4x4` (seed 1, two symbols per point); the two-symbol test `graceful_target_qam64_4x4` gave 1.064, 1.087 and 1.119 on the simulator's stimulus and 1.038, 1.045 and 1.212 on the coverage build's, so 26 dB is missed on that sample | `make -C dv/model graceful` (model only); `make test` (simulator, full configuration) for both tests, and `make coverage` (coverage build) for the target test |
-| Clock | 533 MHz (1,876 ps) in ASAP7 | release-1.0 tree: the whole design meets the synthesis estimate by 34 ps (4,279,377 cells), and every unit alone meets it; eight-stream tree: every changed unit alone meets it, the sixteen-level engine by 7 ps with 515,925 cells (2.33 times the 1.0 engine, budget 2.5), and the whole design is not synthesized | `make synth` |
-| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | release-1.0 tree: all 10 units laid out alone at full size pass at WC and BC with no DRC violation and an equivalence proof; the worst setup slack is +29.2 ps (input unit) and the worst hold slack +1.3 ps (dispatch unit); the whole design is not laid out; no unit changed for eight streams has been laid out again | `make pnr` |
+| Clock | 533 MHz (1,876 ps) in ASAP7 | missed by 20 ps in the synthesis estimate of the whole design (9,536,344 cells, the engine kept as one block built once), on the first-leaf flags, a register that drives an engine output port (Known issues); the sixteen-level engine alone meets it by 7 ps with 515,925 cells (2.33 times the 1.0 engine, budget 2.5), and every other changed unit alone meets it, by 2 ps (register unit) to 38 ps (QR unit); release 1.0 met it by 34 ps flat | `make synth SYNTH_UNITS=sit_top SYNTH_KEEP=sit_tse`, `make synth` |
+| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | each unit laid out alone at full size, every corner timed against its own port clock: the input, rotation, LLR, register, dispatch and engine units pass at WC and BC with no DRC violation and an equivalence proof (worst setup +62.5 ps, engine, worst hold +12.9 ps, rotation unit); the channel memory misses WC setup by 80.2 ps; the QR unit is not laid out; the reorder and monitor units, unchanged, passed in release 1.0; the whole design is not laid out | `make pnr-UNIT` |
 
-The four-stream figures above were measured on the release-1.0 tree. On
-the eight-stream tree the same tests pass (same beats, cycles and
-figures, as four-stream traffic keeps its 1.0 behaviour); the tree's last
-full run is given under [Continuous integration
-time](#continuous-integration-time).
+The four-stream figures above were measured again on the release-2.0
+tree in the two-processor run of continuous integration (commit a2b8241,
+[Continuous integration time](#continuous-integration-time)), and gave the
+same beats, cycles and figures as release 1.0, because four-stream traffic
+keeps its 1.0 behaviour.
 
 The eight-stream build has no customer figure, so it is measured by its
 own acceptance checks, listed below (`doc/results.rst`, Eight streams).
@@ -181,43 +193,54 @@ The verification figures are listed below.
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit benches, top-level tests | engine bench 45,589 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, 41,520 of them in the four-stream runs and 4,069 in 13 runs of 10 to 16 levels in both bit mappings; QR bench 14 runs, bit-exact for 8x4 and 8x8 and within 3 and 4 LSB of NumPy's float QR; rotation bench 9 runs; input framing bench 5 runs; 105 top-level tests, 14 of them for eight streams | `make test` |
-| Formal | 21 proofs: the engine's stack and stop bounds, its first leaf before any on-time deadline, the dispatch deadline margin, the input admission rule and the registered FIFO head fully proved; dispatch order (depth 25), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded | `make formal` |
+| Unit benches, top-level tests | engine bench 45,589 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, 41,520 of them in the four-stream runs and 4,069 in 13 runs of 10 to 16 levels in both bit mappings; QR bench 14 runs, bit-exact for 8x4 and 8x8 and within 3 and 4 LSB of NumPy's float QR; rotation bench 9 runs; input framing bench 5 runs; 113 top-level tests, 17 of them for five to eight streams and 4 for erasures at the shortest cadences | `make test` |
+| Formal | 24 proofs: the engine's stack and stop bounds at sixteen levels, its first leaf before any on-time deadline, the dispatch deadline margin, the dispatch rate of one load per 4 cycles for one to eight streams with no late vector, the input admission rule and the registered FIFO head fully proved; dispatch order (depth 25), the dispatch rate with the exact late test (40), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded | `make formal` |
 | Mutants | 61 rows (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`), 13 of them drawn from the eight-stream lines: 55 killed, rows 41 and 59 proved equivalent with eqy, rows 60 and 64 shown equivalent by identical optimized netlists, rows 61 and 66 waived with their reasons | `make mutants` |
-| Coverage | release-1.0 tree: 99.6 % of lines and 96.7 % of branches against 90 %, 68 of 70 cover bins with 2 missed bins listed with their reasons (`doc/coverage.rst`); eight-stream tree: see [Continuous integration time](#continuous-integration-time) | `make coverage` |
-| Gate level | `identity_hard` passes on the netlist of the reduced configuration (1,070,666 cells), started from X, with every control output known after reset | `make gls` |
+| Coverage | reduced configuration (commit 7fc1f7e): 99.7 % of lines and 96.8 % of branches against 90 %, 171 of 173 cover bins, among them stream counts 1 to 8 by modulation, both byte layouts, four- and eight-column uploads, both shape-mismatch erasures and every commit code; the 2 missed bins are listed with their reasons (`doc/coverage.rst`) | `make coverage` (`COVERAGE_CONFIG=small`) |
+| Gate level | `eight_identity_hard` (8, 5, 6 and 7 streams) passes on the netlist of the reduced configuration (2,411,264 cells, engine and QR row kept as modules), started from X, with every control output low in reset and known in each of the 5,831 cycles after it; `identity_hard`, `eight_reset_mid` and `eight_commit_errors` pass on the same netlist | `make gls` |
 
 ## Known issues
 
-- The whole-design clock of 533 MHz is met in the synthesis estimate only
-  (`make synth SYNTH_UNITS=sit_top`, +34 ps). The whole design is not laid
-  out. Two nets are left to layout to buffer: the cycle count to the slot
-  phase copies of the engines (177 register inputs), and the read pointer
-  of the rotation unit's output buffer, which synthesis joins with the
-  dispatch queue's write pointer and which selects the next head (−909 ps
-  in the path report before repair).
-- `make pnr` (not in continuous integration) lays out the ten units one
-  at a time, at full size, with their port delays standing for the
-  neighbouring units, and the engine as one of the sixteen. The whole
-  design and a reduced configuration of it are not laid out. All ten units
-  pass (`doc/results.rst`, Layout), and together they took 146 minutes,
-  the QR unit 56 and the engine 45, on a shared machine.
-- The dispatch unit meets hold at BC by only 1.3 ps at `events_o[7]` (the
-  deadline-stop event), whose path from the input `ctx_free_i` holds no
-  register because the event is specified in the cycle of the stop. It is
-  held by a second hold repair after detailed routing, which aims at zero
-  slack. The virtual clock of the ports takes one latency for both corners
-  (152 ps from the BC tree, 321 ps from the WC tree), so every path from an
-  input port to an output port loses about 170 ps at BC hold and at WC
-  setup.
+- The whole design misses 533 MHz by 20 ps in the synthesis estimate
+  (`make synth SYNTH_UNITS=sit_top SYNTH_KEEP=sit_tse`, two runs, −20 and
+  −21 ps). The late path is the engine's first-leaf flags, a register that
+  drives the engine's output port with no gate between. Synthesis splits
+  each path that crosses the border of the kept engine and gives the
+  engine's side 130 to 134 ps, less than the 150 ps that the library's
+  only register with an asynchronous reset takes to drive the port. The
+  scheduler's side of the path is an AND and an OR, but synthesis does not
+  time the whole path across the border, so its slack is not known. Holding
+  the flags inverted gained nothing (−21 ps). The engine alone meets the
+  clock by 7 ps. Release 1.0 met it flat by 34 ps. The whole design is not
+  laid out, and the 20 worst paths of its report are channel memory
+  address nets before repair (−1,670 ps on nets of 24 to 46 pins), which
+  the estimate counts as buffered.
+- Layout (`make pnr-UNIT`, not in continuous integration) lays out each
+  unit alone at full size, with its port delays standing for the
+  neighbouring units, each corner timed in a mode of its own so that the
+  port clock follows that corner's tree. Of the eight units changed for
+  eight streams, the input, rotation, LLR, register, dispatch and engine
+  units pass at WC and BC with no DRC violation and an equivalence proof
+  (`doc/results.rst`, Layout). The QR unit (823,070 cells) was
+  stopped in global placement when the machine ran out of memory and was
+  not laid out. The channel memory misses setup at WC by 80.2 ps on the
+  paths from its write inputs to the write pair registers, which cross its
+  macro-filled die through 1,254 ps of repeaters (one attempt).
+  The whole design is not laid out.
+- The dispatch unit keeps a second hold repair after detailed routing.
+  With a port clock per corner the release-1.0 reason for it, the path
+  from `ctx_free_i` to `events_o[7]`, meets hold at BC by 23.1 ps without
+  it, but the input `vec_i[211]` then misses hold at BC by 1.55 ps at the
+  write data of a queue macro, whose clock pin lies 59 ps behind the
+  earliest register.
 - The dispatch and reorder units route only with their macros in the
   aligned array of `syn/pnr/macro_array.tcl`. The macros' M4 pins lie
   closer to their own supply rails than the spacing rule allows, and the
   same array shifted by 24 nm left 5,204 router violations.
-- The routed proofs of the engine and the QR unit need about 1,400 to
-  2,400 s and 800 to 900 s of processor time. On a heavily loaded machine
-  they can run out of their wall-clock budgets (2,700 s and 1,800 s) with no
-  answer, which fails the unit, as the engine's did once on older RTL.
+- The routed proofs of the engine and the QR unit took 840 s and 800 to
+  900 s of processor time in release 1.0, and both units now hold about
+  twice those cells, so their wall-clock budgets are 3,600 s. A proof that
+  runs out of its budget fails the unit.
 - The LLR unit is pin-bound alone (15,921 port bits) and is laid out at 4 %
   utilization. The macro libraries have a single corner, which both layout
   corners use.
@@ -275,33 +298,41 @@ The verification figures are listed below.
   were drawn from the lines those changes added, and all five are killed.
 - The coverage run leaves out the two accuracy targets, the index wrap
   test and the eight-stream accuracy check (`dv/coverage/skipped.list`),
-  which run on the simulator in `make test` and in continuous integration. The cover bin "erasure with early stop" is never hit
-  (`doc/coverage.rst`). With random stream counts of 1 to 8 the bin of
-  three streams with a 1024-QAM stream was no longer drawn, so
-  `gen_file@qam1024_3x4` builds it, and the bin of one 64-QAM stream is now
-  drawn. On the eight-stream tree the reduced-configuration coverage of
-  continuous integration gave 99.7 % of lines and 96.7 % of branches, with
-  every cover bin hit or listed. The earlier crash
-  of the full coverage build was not reproduced, and its cause is unknown.
+  which run on the simulator in `make test` and in continuous integration.
+  The cover bin "erasure with early stop" cannot be hit under the
+  interface rules. The bin of a five-to-eight-stream commit refused for a
+  missing noise variance was missed in the coverage run of commit 7fc1f7e;
+  `eight_noise_refused` was added for it afterwards, passes on the
+  simulator and hits the bin in the coverage build. The coverage tool counts no hit on 53 branch points and 5
+  lines of functions in its generated model, so they read as missed
+  whatever the stimulus (`doc/coverage.rst`). The full configuration's
+  coverage build was not run on the eight-stream tree.
 - The counter wrap after 2^31 idle cycles is proved for the admission rule
   at an 8-bit counter (`make formal`, `ingress_admit`) and not simulated at
   32 bits.
-- `make gls` runs only `identity_hard` on the reduced netlist, without cell
-  timing and without the bench's bound property checkers. It was not run
-  again after its model sources stopped taking the pass-count program,
-  which has its own `main`.
+- `make gls` runs one test of the reduced configuration on a netlist in
+  which the engine and the QR row are kept as modules, without cell timing
+  and without the bench's bound property checkers. Synthesis takes 469
+  register bits without reset to power up at their constant values, and
+  with one macro row the read select of the RAM wrappers indexes past the
+  row array before the first read, which the RTL reads as unknown.
 - Continuous integration does not end within 90 minutes on two
-  processors, nor near half an hour on eight
-  ([Continuous integration time](#continuous-integration-time)). On the
-  eight-stream tree lint and elaboration take 10 minutes, the instrumented
-  build of the reduced configuration about 30 minutes, the engine bench
-  and the three engine proofs about 25 minutes each, all on a loaded
-  machine. No complete run of `.ci/run` on this tree has been measured.
-- Eight streams: the whole eight-stream design has not been synthesized
-  (the hierarchical run with the engine kept as one block), no changed unit
-  has been laid out again, the gate-level run and the coverage of the
-  eight-stream tree have not been measured, and the release number is
-  still 1.0.
+  processors ([Continuous integration time](#continuous-integration-time)).
+  Its pieces need about 13,000 processor-seconds against 10,800 for 90
+  minutes on two processors. Run 7 was projected at 105 to 125 minutes,
+  and run 8 had not ended after 91 minutes. The checks that do not fit stay in CI, each with its
+  processor time on a loaded machine and its reason: the 24 proofs,
+  over 3,200 s, the three engine proofs 350 to 630 s each, because the
+  sixteen-level engine is large for the solvers; the 20 simulator tests,
+  about 4,000 s, `accuracy_qam16_4x4_soft` about 1,300 s of it, because
+  the accuracy and graceful targets need thousands of vectors in the full
+  configuration; the 61 mutant rows, about 3,500 s, because each of the
+  six QR rows and of the engine row builds and runs its whole bench on
+  its copy; and the instrumented build, about 1,200 s, for its 140 MB of
+  C++. A runner whose run ends takes that slot again before the other
+  suites poll for it, so in run 7 the mutant rows waited 67 minutes for
+  their first slot. This costs no processor time but leaves the long
+  mutant rows to the end of a run.
 - At 8x8 64-QAM under the default budget every search of
   `eight_qam64_throughput` is stopped early, and `eight_ber_qam64` gives a
   BER of 1.758e-2 against 0 for the search that nothing stops, on one
@@ -318,27 +349,37 @@ The verification figures are listed below.
 - The engine bench checks soft 8x8 QPSK against exhaustive max-log on only
   27 metric sets, and its deep loads are run without a limit only when the
   reference finishes them within 2,000 passes (6,000 for 8x8 QPSK).
-- The cover point of the stream count still holds the bins of one to four
-  streams. Cover points for five to eight streams, both byte layouts,
-  eight-column uploads, the shape-mismatch erasure and the new commit code
-  are not written yet.
 - The diagonal cell of the QR unit keeps the squares (up to 24x24 bits) and
   products (24x26 and 24x20 bits) of release 1.0, one multiply deep per
   stage but wider than 16x16. The unit meets the clock alone (+38 ps).
-- The engine relies on the commit check for at most three label bits per
-  level beyond eight levels, and no engine assertion checks it.
-- Dispatch at one load per 4 cycles for every stream count is shown by the
-  cover of two 16-level loads two cycles apart and by
-  `eight_qam64_throughput`, not proved as a property. The equivalence proof
-  of mutant row 41 no longer watches the coefficient fields of a load,
-  which reach no stop logic by reading of the RTL.
+- The dispatch rate of one load per 4 cycles is proved for one to eight
+  streams with no late vector (`sched_rate`), and with the exact late test
+  only to a depth of 40 cycles (`sched_rate_bmc`). No bench checker watches
+  it, and the proofs say nothing of whether the engines free their
+  contexts that fast. The equivalence proof of mutant row 41 leaves out the
+  coefficient fields of a load, because with them it did not finish in
+  2,400 s (`doc/formal.rst`, Mutant row 41).
 - The channel memory meets the clock alone by 3 ps and the register unit by
   2 ps, in the synthesis estimate.
-- The model's cross-check with the QR bench's own model
-  (`make -C dv/model check`, `check_qrd.py`) still packs the four-stream
-  result record and has not been run on the eight-stream tree.
+- `make -C dv/model check` compares the eight-column record of the model's
+  QR decomposition with the QR bench's model. The four-column entry of the
+  model (`sit_model_qrd_one`) has no caller and is no longer checked.
 - `soft_ties` drew every negative constellation point as the largest sample
   before the eight-stream work (an unsigned draw). The draw is mended, and
   the earlier figures of that test rested on the saturated stimulus.
+- A reading of the eight-stream RTL left these unmended: the LLR unit
+  would cut a stream beyond four to three bits per axis without an
+  assertion (the commit check refuses such descriptors), the first-leaf
+  reserve widths of the dispatch and register units are literals (15 and
+  16 bits), and `rtl/sit_tse.sv` holds about 600 lines of logic, at the
+  limit for one file. The testbench takes an upload refused with a bank
+  error as started when it sorts erasures into the cover bins of the bank
+  shape.
+- Release 1.0 issued at most one erasure result every 6 cycles, so at a
+  cadence of 4 or 5 a run of erased vectors left as missing beats. The LLR
+  unit now grants the erasure waiting behind the current one with its last
+  beat, so erasures leave one every 4 cycles, and `err_late_dispatch`,
+  `err_no_leaf` and `err_no_leaf_bound` give flagged erasures where they
+  gave missing beats.
 - The run times in the documents were measured while the machine was
   loaded by other jobs, so they are upper figures.
