@@ -11,32 +11,58 @@
 
 slot_fds=()
 
+# Ticket of a waiting job, a name in CI_SLOTS/queue that sorts by arrival
+queue_ticket() {
+  local number
+  mkdir -p "$CI_SLOTS/queue"
+  exec {number}>>"$CI_SLOTS/queue.lock"
+  flock "$number"
+  local next
+  next=$(($(cat "$CI_SLOTS/queue.next" 2>/dev/null || echo 0) + 1))
+  echo "$next" >"$CI_SLOTS/queue.next"
+  exec {number}>&-
+  printf '%09d' "$next"
+}
+
+# First live ticket of the queue. A ticket whose job has gone is removed.
+queue_head() {
+  local ticket
+  for ticket in $(ls "$CI_SLOTS/queue" 2>/dev/null); do
+    if kill -0 "${ticket#*_}" 2>/dev/null; then
+      echo "$ticket"
+      return
+    fi
+    rm -f "$CI_SLOTS/queue/$ticket"
+  done
+}
+
 # Takes N slots (default 1, at most the slot count), waiting until they are
-# free. A job of several slots keeps each slot it gets while it waits for
-# the rest, so such jobs queue one at a time on the lock file "multi", or two
-# of them could each hold a slot that the other waits for.
+# free. Jobs are served in the order they asked, so a suite whose job has
+# just ended cannot take the slot again ahead of a suite that has waited.
+# A job of several slots keeps each slot it gets while it waits for the
+# rest, and the jobs behind it wait too.
 take_slots() {
-  local wanted="${1:-1}" count index fd multi_fd=""
+  local wanted="${1:-1}" count index fd ticket
   slot_fds=()
   [ -n "${CI_SLOTS:-}" ] || return 0
   count=$(cat "$CI_SLOTS/count" 2>/dev/null || echo 1)
   [ "$wanted" -le "$count" ] || wanted="$count"
-  if [ "$wanted" -gt 1 ]; then
-    exec {multi_fd}>>"$CI_SLOTS/multi"
-    flock "$multi_fd"
-  fi
+  ticket="$(queue_ticket)_$BASHPID"
+  : >"$CI_SLOTS/queue/$ticket"
   while [ "${#slot_fds[@]}" -lt "$wanted" ]; do
-    for ((index = 1; index <= count && ${#slot_fds[@]} < wanted; index++)); do
-      exec {fd}>>"$CI_SLOTS/slot_$index"
-      if flock -n "$fd"; then
-        slot_fds+=("$fd")
-      else
-        exec {fd}>&-
-      fi
-    done
+    if [ "$(queue_head)" = "$ticket" ]; then
+      for ((index = 1; index <= count && ${#slot_fds[@]} < wanted; index++)); do
+        exec {fd}>>"$CI_SLOTS/slot_$index"
+        if flock -n "$fd"; then
+          slot_fds+=("$fd")
+        else
+          exec {fd}>&-
+        fi
+      done
+    fi
     [ "${#slot_fds[@]}" -ge "$wanted" ] || sleep 1
   done
-  [ -z "$multi_fd" ] || exec {multi_fd}>&-
+  rm -f "$CI_SLOTS/queue/$ticket"
 }
 
 # Closes the parent's copies of the slot descriptors
