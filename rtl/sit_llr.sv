@@ -787,6 +787,16 @@ module sit_llr
                    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       out_o
   ));
+
+  // Beyond four streams the byte layout keeps three bits per axis and drops
+  // the rest. Only the commit check keeps wider modulations out.
+  for (genvar h = 0; h < HALVES; h++) begin : g_half_checks
+    a_wide_bits_fit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     valid1_q && ctrl1_q.wide && ctrl1_q.half[h].write |->
+                     (ctrl1_q.half[h].bits_i <= 3'(BITS_PER_STR_WIDE / 2)) &&
+                     (ctrl1_q.half[h].bits_q <= 3'(BITS_PER_STR_WIDE / 2)));
+  end
 `endif
 
 endmodule
