@@ -82,6 +82,10 @@ module sit_regs
   localparam logic [CAP_W-1:0] CAP_RESET = '1;
   localparam logic [POOL_W-1:0] POOL_RESET = POOL_W'(16 * 6400);
 
+  // The pool floor is formed before the shape and vector count are checked,
+  // so it is sized for any value of the two fields
+  localparam int unsigned FIRST_LEAF_W = NVEC_W + LEVEL_W;
+
   localparam int unsigned LABEL_WORDS = (LABEL_BITS + 31) / 32;
   localparam int unsigned WORD_IDX_W = 5;
   localparam int unsigned LABEL_PAD_W = (2 ** WORD_IDX_W) * 32;
@@ -311,16 +315,16 @@ module sit_regs
   // Commit checks
   // ==========================================================================
 
-  logic [ CODE_W-1:0] check_code;
-  logic [LEVEL_W-1:0] levels;
-  logic [       15:0] first_leaf_passes;
-  logic               mod_bad;
-  logic               wide_mod_bad;
-  logic               noise_bad;
-  logic [  SYM_W-1:0] apply_distance;
+  logic [      CODE_W-1:0] check_code;
+  logic [     LEVEL_W-1:0] levels;
+  logic [FIRST_LEAF_W-1:0] first_leaf_passes;
+  logic                    mod_bad;
+  logic                    wide_mod_bad;
+  logic                    noise_bad;
+  logic [       SYM_W-1:0] apply_distance;
 
   assign levels            = {shadow.n_streams, 1'b0};
-  assign first_leaf_passes = 16'(shadow.n_vec) * 16'(levels);
+  assign first_leaf_passes = FIRST_LEAF_W'(shadow.n_vec) * FIRST_LEAF_W'(levels);
   assign apply_distance    = commit_apply - cur_sym_i;
 
   // Above four streams every used stream must fit three bits per axis

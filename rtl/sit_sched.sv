@@ -67,7 +67,7 @@ module sit_sched
 
   localparam int unsigned POOLS = 2;
   localparam int unsigned REMAINDER_W = POOL_W + 2;
-  localparam int unsigned RESERVE_W = 15;
+  localparam int unsigned RESERVE_W = $clog2((2 ** SC_W) * LEVELS + 1);
   localparam int unsigned GROUPS = (ENGINES + 3) / 4;
   localparam int unsigned GROUP_SUM_W = 3;
   localparam int unsigned CHARGE_W = $clog2(ENGINES + 1);
