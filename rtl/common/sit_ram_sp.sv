@@ -36,19 +36,25 @@ module sit_ram_sp #(
     logic [           ROWS-1:0][COLUMNS*MACRO_W-1:0] row_data;
     logic [COLUMNS*MACRO_W-1:0]                      wide_wdata;
     logic [          ROW_W-1:0]                      row_sel;
-    logic [          ROW_W-1:0]                      row_sel_q;
 
     assign wide_wdata = (COLUMNS * MACRO_W)'(wdata);
 
+    // A single row needs no read select. A register there would be unknown
+    // until the first read and could point past the row array.
     if (ROWS > 1) begin : g_row_sel
+      logic [ROW_W-1:0] row_sel_q;
+
       assign row_sel = ROW_W'(addr >> MACRO_A);
+
+      // Read row follows the macro's one-cycle read
+      always_ff @(posedge clk) begin
+        if (en && !we) row_sel_q <= row_sel;
+      end
+
+      assign rdata = WIDTH'(row_data[row_sel_q]);
     end else begin : g_one_row
       assign row_sel = '0;
-    end
-
-    // Read row follows the macro's one-cycle read
-    always_ff @(posedge clk) begin
-      if (en && !we) row_sel_q <= row_sel;
+      assign rdata   = WIDTH'(row_data[0]);
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -80,8 +86,6 @@ module sit_ram_sp #(
         end
       end
     end
-
-    assign rdata = WIDTH'(row_data[row_sel_q]);
 
   end
 
