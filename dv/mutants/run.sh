@@ -43,6 +43,7 @@ jobs_max="${JOBS:-$(nproc)}"
 time_limit="${TIME_LIMIT:-3000}"
 eqy_time_limit="${EQY_TIME_LIMIT:-2400}"
 mkdir -p "$build"
+build="$(cd "$build" && pwd)"
 
 # ============================================================================
 # Table
@@ -144,7 +145,7 @@ EOF
 # into DIR/log_name
 # Line of a unit bench log that tells its build failed
 declare -A bench_build_failed=(
-  [tse]="^tse: build .* failed"
+  [tse]="^tse: (build .* failed|no engine module)"
   [qrd]="^FAIL bench build"
 )
 
@@ -152,7 +153,7 @@ declare -A bench_build_failed=(
 bench_outcome() {
   if [ "$2" -eq 1 ]; then
     echo "time-out"
-  elif grep -q "${bench_build_failed[$1]}" "$4"; then
+  elif grep -Eq "${bench_build_failed[$1]}" "$4"; then
     echo "no build"
   elif [ "$3" -eq 0 ]; then
     echo "pass"
@@ -167,7 +168,7 @@ run_one() {
   case "$test" in
     eqy:*)
       log="$dir/eqy.log"
-      sed -e "s#@GOLD@#$PWD/rtl#g" -e "s#@GATE@#$PWD/$dir/rtl#g" \
+      sed -e "s#@GOLD@#$PWD/rtl#g" -e "s#@GATE@#$dir/rtl#g" \
         -e "s#@MACROS@#$PWD/dv/macros#g" -e "s#@WRAPPER@#$PWD/dv/mutants/${test#eqy:}.sv#g" \
         "dv/mutants/${test#eqy:}.eqy" >"$dir/${test#eqy:}.eqy"
       (cd "$dir" && timeout "$eqy_time_limit" eqy -f -j 1 "${test#eqy:}.eqy") >"$log" 2>&1
@@ -189,8 +190,8 @@ run_one() {
       local pids=() pid
       for side in gold gate; do
         local source="$PWD/rtl"
-        [ "$side" = "gate" ] && source="$PWD/$dir/rtl"
-        sed -e "s#@RTL@#$source#g" -e "s#@OUT@#$PWD/$dir/${side}.v#g" \
+        [ "$side" = "gate" ] && source="$dir/rtl"
+        sed -e "s#@RTL@#$source#g" -e "s#@OUT@#$dir/${side}.v#g" \
           "dv/mutants/${test#same:}.ys" >"$dir/${side}.ys"
         timeout "$eqy_time_limit" yosys -q -l "$dir/${side}.log" "$dir/${side}.ys" >>"$log" 2>&1 &
         pids+=($!)
@@ -208,7 +209,7 @@ run_one() {
       ;;
     tse)
       log="$dir/tse.log"
-      RTL_DIR="$PWD/$dir/rtl" TSE_BUILD="$PWD/$dir/tse" \
+      RTL_DIR="$dir/rtl" TSE_BUILD="$dir/tse" \
         timeout "$time_limit" bash dv/tse/run.sh >"$log" 2>&1
       status=$?
       outcome=$(bench_outcome tse "$((status == 124))" "$status" "$log")
