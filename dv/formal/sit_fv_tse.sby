@@ -12,6 +12,9 @@ prove: mode prove
 leaf_prove: mode prove
 cover: mode cover
 cover: depth 24
+# Cover traces are kept as witness and testbench files only. Writing a VCD
+# of every wire took about 40 % of the cover run.
+cover: vcd off
 
 [engines]
 prove: abc pdr
@@ -36,7 +39,9 @@ prep -top sit_fv_tse
 # staying in it.
 flatten
 memory_map
-opt -full
+# The fast pass gives the same netlist within a few gates after techmap. A
+# full opt spends minutes in opt_reduce after memory_map.
+opt -fast -full
 techmap
 opt -fast
 opt_clean -purge
