@@ -199,14 +199,13 @@ def quantize(values, frac=IN_FRAC, low=IN_MIN, high=IN_MAX):
     return np.clip(rounded, low, high).astype(np.int64), saturated
 
 
-def pack_samples(real_parts, imag_parts):
-    """Eight complex samples into a 256-bit integer."""
-    word = 0
-    for antenna in range(8):
-        real = int(real_parts[antenna]) & 0xFFFF
-        imag = int(imag_parts[antenna]) & 0xFFFF
-        word |= (real | (imag << 16)) << (32 * antenna)
-    return word
+def pack_rows(real_parts, imag_parts):
+    """Rows of eight complex samples into 256-bit integers, antenna i in
+    bits 32i+31:32i with the real part in the low half."""
+    words = ((real_parts & 0xFFFF) | ((imag_parts & 0xFFFF) << 16)).astype("<u4")
+    data = words.reshape(-1, 8).tobytes()
+    return [int.from_bytes(data[start:start + 32], "little")
+            for start in range(0, len(data), 32)]
 
 
 def tuser_channel(subcarrier, column, first, last):
@@ -394,61 +393,51 @@ def draw_case(rng, args):
                 + 1j * rng.standard_normal((n_sc, n_ant, n_str))) / np.sqrt(2)
     channels *= args.scale
 
-    beats = []
-    saturated = 0
-    quant_channels = np.zeros_like(channels)
-    for sc in range(n_sc):
-        for column in range(n_columns):
-            real = np.zeros(8)
-            imag = np.zeros(8)
-            if column < n_str:
-                real[:n_ant] = channels[sc, :, column].real
-                imag[:n_ant] = channels[sc, :, column].imag
-            q_real, sat_r = quantize(real)
-            q_imag, sat_i = quantize(imag)
-            saturated += sat_r + sat_i
-            if column < n_str:
-                quant_channels[sc, :, column] = (
-                    q_real[:n_ant] + 1j * q_imag[:n_ant]) / (1 << IN_FRAC)
-            first = sc == 0 and column == 0
-            last = sc == n_sc - 1 and column == 0
-            beats.append((tuser_channel(sc, column, first, last),
-                          pack_samples(q_real, q_imag)))
+    # Channel beats, every column of every subcarrier
+    columns = np.zeros((n_sc, n_columns, 8), dtype=complex)
+    columns[:, :n_str, :n_ant] = channels.transpose(0, 2, 1)
+    chan_real, sat_r = quantize(columns.real)
+    chan_imag, sat_i = quantize(columns.imag)
+    saturated = sat_r + sat_i
+    quant_channels = np.ascontiguousarray(
+        ((chan_real + 1j * chan_imag) / (1 << IN_FRAC))[:, :n_str, :n_ant].transpose(0, 2, 1))
+    beats = [(tuser_channel(sc, column, sc == 0 and column == 0,
+                            sc == n_sc - 1 and column == 0), word)
+             for (sc, column), word in zip(np.ndindex(n_sc, n_columns),
+                                           pack_rows(chan_real, chan_imag))]
+
+    # Data vectors. The draws stay one vector at a time, because their
+    # order fixes the stimulus of every seed.
+    n_vectors = args.symbols * n_sc
+    drawn = np.zeros((n_vectors, n_str), dtype=np.int64)
+    received = np.zeros((n_vectors, 8), dtype=complex)
+    noise_scale = np.sqrt(sigma2_float / 2)
+    for n in range(n_vectors):
+        picks = [int(rng.integers(constellations[k].size)) for k in range(n_str)]
+        sent = np.array([constellations[k].points[picks[k]] for k in range(n_str)])
+        noise = (rng.standard_normal(n_ant)
+                 + 1j * rng.standard_normal(n_ant)) * noise_scale
+        received[n, :n_ant] = channels[n % n_sc] @ (sent * args.scale) + noise
+        drawn[n] = picks
+    data_real, sat_r = quantize(received.real)
+    data_imag, sat_i = quantize(received.imag)
+    saturated += sat_r + sat_i
+    beats += [(tuser_data(n % n_sc, n % n_sc == 0), word)
+              for n, word in enumerate(pack_rows(data_real, data_imag))]
+    vector_channels = quant_channels[np.arange(n_vectors) % n_sc]
+    vector_received = (data_real[:, :n_ant] + 1j * data_imag[:, :n_ant]) / (1 << IN_FRAC)
+    sent_indices = np.zeros((n_vectors, 2 * n_str), dtype=np.int64)
+    for k, const in enumerate(constellations):
+        sent_indices[:, 2 * k] = const.index_i[drawn[:, k]]
+        sent_indices[:, 2 * k + 1] = const.index_q[drawn[:, k]]
 
     expected = []
-    sent_indices = []
-    vector_channels = []
-    vector_received = []
-    positions = []
-    for symbol in range(args.symbols):
-        for vec in range(n_sc):
-            drawn = [int(rng.integers(constellations[k].size)) for k in range(n_str)]
-            sent = np.array([constellations[k].points[drawn[k]] for k in range(n_str)])
-            noise = (rng.standard_normal(n_ant)
-                     + 1j * rng.standard_normal(n_ant)) * np.sqrt(
-                         sigma2_float / 2)
-            received = channels[vec] @ (sent * args.scale) + noise
-            real = np.zeros(8)
-            imag = np.zeros(8)
-            real[:n_ant] = received.real
-            imag[:n_ant] = received.imag
-            q_real, sat_r = quantize(real)
-            q_imag, sat_i = quantize(imag)
-            saturated += sat_r + sat_i
-            beats.append((tuser_data(vec, vec == 0),
-                          pack_samples(q_real, q_imag)))
-            vector_channels.append(quant_channels[vec])
-            vector_received.append((q_real[:n_ant] + 1j * q_imag[:n_ant]) / (1 << IN_FRAC))
-            sent_indices.append([int(v) for k in range(n_str) for v in (
-                constellations[k].index_i[drawn[k]], constellations[k].index_q[drawn[k]])])
-            positions.append((symbol, vec))
-    all_indices, all_llr, _ = solve_all(np.array(vector_channels),
-                                        np.array(vector_received), sigma2_used,
+    all_indices, all_llr, _ = solve_all(vector_channels, vector_received, sigma2_used,
                                         args.mmse, constellations, args.jobs)
     llr_unit = args.llr_scale / 256.0
-    for n, (symbol, vec) in enumerate(positions):
-        expected.append((symbol, vec, [int(i) for i in all_indices[n]], all_llr[n],
-                         llr_unit * all_llr[n], sent_indices[n]))
+    for n in range(n_vectors):
+        expected.append((n // n_sc, n % n_sc, all_indices[n].tolist(), all_llr[n],
+                         llr_unit * all_llr[n], sent_indices[n].tolist()))
 
     descriptor = {
         "n_streams": n_str,
