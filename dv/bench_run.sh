@@ -8,9 +8,16 @@
 bench="$1"
 rtl="${RTL_DIR:-rtl}"
 seed="${SEED:-1}"
+stop_on_fail="${BENCH_STOP_ON_FAIL:-0}"
 passed=0
 failed=0
+not_run=0
 mkdir -p "$build"
+
+# With BENCH_STOP_ON_FAIL=1 (a faulted copy of the mutant runner) no run
+# starts once a check has failed. The build still runs, so that a copy that
+# does not build is reported as such and not as a failed run.
+[ "$stop_on_fail" = 1 ] && echo "${bench}: stopping at the first failing run"
 
 # NAME STATUS
 record() {
@@ -23,8 +30,18 @@ record() {
   fi
 }
 
+# NAME; true, with NAME counted as not run, once a check has failed under
+# BENCH_STOP_ON_FAIL
+stopped() {
+  [ "$stop_on_fail" = 1 ] && [ "$failed" -gt 0 ] || return 1
+  echo "NOT RUN $1"
+  not_run=$((not_run + 1))
+}
+
 finish() {
-  echo "${bench}: ${passed} passed, ${failed} failed"
+  local line="${bench}: ${passed} passed, ${failed} failed"
+  [ "$not_run" -eq 0 ] || line+=", ${not_run} not run"
+  echo "$line"
   [ "$failed" -eq 0 ]
   exit $?
 }
@@ -50,6 +67,7 @@ build_bench() {
 run_case() {
   local name="$1" summary="$2" errors="$3"
   shift 3
+  stopped "$name" && return
   local log="$build/$name.log"
   "$@" >"$log" 2>&1
   local status=$?

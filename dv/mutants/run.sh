@@ -17,6 +17,8 @@
 #   runs beside this one on the same tree (continuous integration): the
 #   unchanged engine and QR benches are then not run again here, and their
 #   outcome is read from that run's logs once it has written them.
+#   On a faulted copy the engine and QR benches stop at their first failing
+#   run (BENCH_STOP_ON_FAIL), and the unchanged copy runs them in full.
 #   A row whose test is eqy:NAME is a fault shown equivalent: eqy compares
 #   the unchanged RTL with the copy using dv/mutants/NAME.eqy, under its own
 #   limit EQY_TIME_LIMIT (default 2400 s), and the row passes when the proof
@@ -140,9 +142,6 @@ EOF
 # One run
 # ============================================================================
 
-# Runs TEST on the copy in DIR; writes one of pass, fail, no build,
-# time-out, equivalent or not equivalent into DIR/outcome and the log name
-# into DIR/log_name
 # Line of a unit bench log that tells its build failed
 declare -A bench_build_failed=(
   [tse]="^tse: (build .* failed|no engine module)"
@@ -162,8 +161,13 @@ bench_outcome() {
   fi
 }
 
+# DIR TEST STOP; runs TEST on the copy in DIR and writes one of pass, fail,
+# no build, time-out, equivalent or not equivalent into DIR/outcome and the
+# log name into DIR/log_name. With STOP 1 a unit bench stops at its first
+# failing run, which is enough to kill a row. The unchanged copy runs with
+# STOP 0, so that its outcome covers every run.
 run_one() {
-  local dir="$1" test="$2"
+  local dir="$1" test="$2" stop="$3"
   local log status outcome
   case "$test" in
     eqy:*)
@@ -209,14 +213,14 @@ run_one() {
       ;;
     tse)
       log="$dir/tse.log"
-      RTL_DIR="$dir/rtl" TSE_BUILD="$dir/tse" \
+      BENCH_STOP_ON_FAIL="$stop" RTL_DIR="$dir/rtl" TSE_BUILD="$dir/tse" \
         timeout "$time_limit" bash dv/tse/run.sh >"$log" 2>&1
       status=$?
       outcome=$(bench_outcome tse "$((status == 124))" "$status" "$log")
       ;;
     qrd)
       log="$dir/qrd.log"
-      RTL_DIR="$dir/rtl" QRD_BUILD="$dir/qrd" \
+      BENCH_STOP_ON_FAIL="$stop" RTL_DIR="$dir/rtl" QRD_BUILD="$dir/qrd" \
         timeout "$time_limit" bash dv/qrd/run.sh >"$log" 2>&1
       status=$?
       outcome=$(bench_outcome qrd "$((status == 124))" "$status" "$log")
@@ -259,14 +263,14 @@ run_mutant() {
       return
       ;;
   esac
-  run_one "$dir" "${test_of[$id]}"
+  run_one "$dir" "${test_of[$id]}" 1
 }
 
 run_base() {
   local test="$1"
   local dir="$build/base_${test//@/_}"
   prepare none "$dir"
-  run_one "$dir" "$test"
+  run_one "$dir" "$test" 0
 }
 
 # ============================================================================

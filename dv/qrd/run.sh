@@ -21,29 +21,54 @@ record "seed table up to date" $?
 # Vectors
 # ============================================================================
 
-# Four-column sets as in the previous release, then sets with eight-column
-# matrices, two generators at a time
+# Sets: seed offset and generator options. Four-column sets as in the
+# previous release, then sets with eight-column matrices.
+declare -A set_seed=(
+  [random]=0 [stress]=1 [throughput]=2 [latency]=3 [tokens]=4
+  [mixed]=5 [mixed_stress]=6 [wide_throughput]=7 [mixed_latency]=8
+)
+declare -A set_options=(
+  [random]="--count 400"
+  [stress]="--count 150 --token-rate 0.15"
+  [throughput]="--count 1024 --token-rate 0"
+  [latency]="--count 60 --token-rate 0.1"
+  [tokens]="--count 200 --token-rate 0.6"
+  [mixed]="--count 400 --wide-rate 0.5"
+  [mixed_stress]="--count 150 --token-rate 0.15 --wide-rate 0.5"
+  [wide_throughput]="--count 1024 --token-rate 0 --wide-rate 1"
+  [mixed_latency]="--count 60 --token-rate 0.1 --wide-rate 0.5"
+)
+
+# SET
 gen() {
-  python3 "$ref" gen "$build/$1" --seed "$2" "${@:3}" || echo fail >>"$build/gen.status"
+  local options
+  read -ra options <<<"${set_options[$1]}"
+  python3 "$ref" gen "$build/$1" --seed $((seed + set_seed[$1])) "${options[@]}" ||
+    echo "$1" >>"$build/gen.status"
 }
+
+# Two sets at a time. A faulted copy makes each set just before its run
+# instead, so that a stopped bench makes none that it does not run.
 rm -f "$build/gen.status"
-gen random "$seed" --count 400 &
-gen stress $((seed + 1)) --count 150 --token-rate 0.15
-wait
-gen throughput $((seed + 2)) --count 1024 --token-rate 0 &
-gen latency $((seed + 3)) --count 60 --token-rate 0.1
-gen tokens $((seed + 4)) --count 200 --token-rate 0.6
-wait
-gen mixed $((seed + 5)) --count 400 --wide-rate 0.5 &
-gen mixed_stress $((seed + 6)) --count 150 --token-rate 0.15 --wide-rate 0.5
-wait
-gen wide_throughput $((seed + 7)) --count 1024 --token-rate 0 --wide-rate 1 &
-gen mixed_latency $((seed + 8)) --count 60 --token-rate 0.1 --wide-rate 0.5
-wait
-gen_ok=0
-[ -f "$build/gen.status" ] && gen_ok=1
-record "vector generation" $gen_ok
-[ "$gen_ok" -eq 0 ] || finish
+if [ "$stop_on_fail" != 1 ]; then
+  gen random &
+  gen stress
+  wait
+  gen throughput &
+  gen latency
+  gen tokens
+  wait
+  gen mixed &
+  gen mixed_stress
+  wait
+  gen wide_throughput &
+  gen mixed_latency
+  wait
+  gen_ok=0
+  [ -f "$build/gen.status" ] && gen_ok=1
+  record "vector generation" $gen_ok
+  [ "$gen_ok" -eq 0 ] || finish
+fi
 
 # ============================================================================
 # Build
@@ -56,32 +81,59 @@ build_bench tb_qrd "$rtl/sit_pkg.sv" "$rtl/common/sit_fifo.sv" "$rtl/sit_qrd_rsq
 # Runs
 # ============================================================================
 
+declare -A run_options=(
+  [random]="+mode=random +valid_pct=70 +ready_pct=70"
+  [stress]="+mode=stress +valid_pct=30 +ready_pct=10"
+  [tokens]="+mode=tokens +valid_pct=95 +ready_pct=3"
+  [throughput]="+mode=throughput +valid_pct=100 +ready_pct=100 +limit=25600"
+  [latency]="+mode=latency +valid_pct=100 +ready_pct=100"
+  [mixed]="+mode=random +valid_pct=70 +ready_pct=70"
+  [mixed_stress]="+mode=stress +valid_pct=30 +ready_pct=10"
+  [wide_throughput]="+mode=throughput +valid_pct=100 +ready_pct=100 +limit=51200"
+  [mixed_latency]="+mode=latency +valid_pct=100 +ready_pct=100"
+)
+runs=(random stress tokens throughput latency mixed mixed_stress wide_throughput mixed_latency)
+
+# NAME, on the set of the same name. The random runs also write their
+# results for the float check.
 run_mode() {
-  local name="$1"
-  local dir="$2"
-  shift 2
+  local name="$1" options
+  read -ra options <<<"${run_options[$name]}"
+  case "$name" in random | mixed) options+=(+got="$build/$name/got.hex") ;; esac
+  if [ "$stop_on_fail" = 1 ]; then
+    stopped "$name" && return
+    gen "$name"
+    if [ -f "$build/gen.status" ]; then
+      record "vector generation $name" 1
+      return
+    fi
+  fi
   run_case "$name" "random|stress|tokens|throughput|latency" \
     "differs|expected|watchdog|Assertion|%Error" \
-    "$build/obj/tb_qrd" +verilator+seed+"$seed" +req="$build/$dir/req.hex" \
-    +rsp="$build/$dir/rsp.hex" "$@"
+    "$build/obj/tb_qrd" +verilator+seed+"$seed" +req="$build/$name/req.hex" \
+    +rsp="$build/$name/rsp.hex" "${options[@]}"
 }
 
-run_mode random random +mode=random +valid_pct=70 +ready_pct=70 \
-  +got="$build/random/got.hex"
-run_mode stress stress +mode=stress +valid_pct=30 +ready_pct=10
-run_mode tokens tokens +mode=tokens +valid_pct=95 +ready_pct=3
-run_mode throughput throughput +mode=throughput +valid_pct=100 +ready_pct=100 \
-  +limit=25600
-run_mode latency latency +mode=latency +valid_pct=100 +ready_pct=100
-run_mode mixed mixed +mode=random +valid_pct=70 +ready_pct=70 +got="$build/mixed/got.hex"
-run_mode mixed_stress mixed_stress +mode=stress +valid_pct=30 +ready_pct=10
-run_mode wide_throughput wide_throughput +mode=throughput +valid_pct=100 +ready_pct=100 \
-  +limit=51200
-run_mode mixed_latency mixed_latency +mode=latency +valid_pct=100 +ready_pct=100
+# A faulted copy starts with the shortest runs that mix four- and
+# eight-column matrices with end tokens, and then takes the others in their
+# usual order
+if [ "$stop_on_fail" = 1 ]; then
+  first=(mixed_latency mixed)
+  ordered=()
+  for name in "${first[@]}" "${runs[@]}"; do
+    [[ " ${runs[*]} " == *" $name "* && " ${ordered[*]} " != *" $name "* ]] && ordered+=("$name")
+  done
+  runs=("${ordered[@]}")
+fi
+
+for name in "${runs[@]}"; do
+  run_mode "$name"
+done
 
 # Error of the design's results against a floating-point sorted QR
 wide_limit=4
 for dir in random mixed; do
+  stopped "float accuracy $dir" && continue
   if [ -f "$build/$dir/got.hex" ]; then
     python3 "$ref" check "$build/$dir" --limit-q-wide "$wide_limit" --limit-r-wide "$wide_limit"
     record "float accuracy $dir" $?

@@ -133,10 +133,41 @@ runs=(
   "obj2 -1 412 150 70 50 -1 50 20 20 50 50"
 )
 
+# With BENCH_STOP_ON_FAIL=1 (a faulted copy of the mutant runner) no run
+# starts after the first that fails. The short runs of modes 6 and 4, whose
+# centers reach the clamps of the start point, and the shortest mixed-mode
+# run of five to eight streams go first, and the others follow in their
+# usual order. Both builds still run, so that a copy that does not build is
+# reported as such.
+stop_on_fail="${BENCH_STOP_ON_FAIL:-0}"
+if [ "${stop_on_fail}" = 1 ]; then
+  echo "tse: stopping at the first failing run"
+  first=(405 408 412 92 51)
+  declare -A taken
+  ordered=()
+  for wanted in "${first[@]}" all; do
+    for run in "${runs[@]}"; do
+      read -r _ _ seed _ <<<"${run}"
+      [ -z "${taken[${seed}]:-}" ] || continue
+      if [ "${wanted}" = all ] || [ "${wanted}" = "${seed}" ]; then
+        ordered+=("${run}")
+        taken[${seed}]=1
+      fi
+    done
+  done
+  runs=("${ordered[@]}")
+fi
+
 total_pass=0
 total_fail=0
+not_run=0
 for run in "${runs[@]}"; do
   read -r bench mode seed loads ready rate reset soft stray target yield deep <<<"${run}"
+  if [ "${stop_on_fail}" = 1 ] && [ "${total_fail}" -gt 0 ]; then
+    echo "mode ${mode} seed ${seed}: not run"
+    not_run=$((not_run + 1))
+    continue
+  fi
   log="${build}/run_${bench}_m${mode}_s${seed}.log"
   "${build}/${bench}/tb_tse" +mode="${mode}" +seed="${seed}" +loads="${loads}" \
     +ready="${ready}" +rate="${rate}" +reset_at="${reset}" +soft="${soft}" +stray="${stray}" \
@@ -162,5 +193,9 @@ for run in "${runs[@]}"; do
   total_fail=$((total_fail + fail))
 done
 
-echo "${total_pass} passed, ${total_fail} failed"
+if [ "${not_run}" -eq 0 ]; then
+  echo "${total_pass} passed, ${total_fail} failed"
+else
+  echo "${total_pass} passed, ${total_fail} failed, ${not_run} runs not run"
+fi
 [ "${total_fail}" -eq 0 ]
