@@ -592,6 +592,54 @@ fifo_head_odd     full proof    ---    1           0          pass
 fifo_cover        covers (3)    12     1           0          pass
 ================  ============  =====  ==========  =========  ======
 
+Search engine model build
+-------------------------
+
+The three search engine tasks build the same large model, and most of
+their processor time went into that build and, in the cover task, into
+the trace files. Two settings of ``sit_fv_tse.sby`` were changed for that
+reason, and the properties, assumptions, engines and depths stayed as they
+were.
+
+* After ``memory_map`` the script runs ``opt -fast -full`` instead of
+  ``opt -full``. On the same flattened design the fast form took 40 s
+  instead of 118 s of processor time, because the full form spends most of
+  its time in ``opt_reduce``. After ``techmap`` the two netlists differ by
+  three gates (46,486 against 46,483 cells, the same flip-flops).
+* The cover task writes no VCD (``vcd off``). Each trace is still written
+  as a witness file and a testbench. In the CI run of 21 December 2026 the
+  VCD files of the first six traces took 614 of the 1,675 seconds of the
+  cover engine's wall-clock time, and the task was stopped at the limit of
+  3,000 s while it wrote the seventh.
+
+The pieces that were measured are listed in the following table. The
+first row was measured once by hand with Yosys on one processor, the second
+comes from the logs of the CI run, and both were taken on a loaded machine.
+
+==============================  ===========  ==========  ===================
+Piece                           Before (s)   After (s)   Measured by
+==============================  ===========  ==========  ===================
+model build after flatten,      118          40          Yosys by hand, same
+``memory_map`` to                                        flattened design
+``opt_clean -purge``
+VCD files of the first six      614 of       none        ``.ci/run``, log of
+traces, engine wall-clock time  1,675                    ``tse_cover``
+==============================  ===========  ==========  ===================
+
+Each of the three tasks runs the build once, so the first row saves about
+80 s of processor time per task. The whole tasks have not been timed with
+the new settings. Before the change they took 632 s (``tse_cover``),
+354 s (``tse_leaf``) and 426 s (``tse``) of processor time, measured alone
+on a loaded machine (Situla-SD, section Continuous integration time).
+
+Other solvers were tried on the cover task with the model already built,
+side by side with yices on the same loaded processors. Engine ``smtbmc``
+with bitwuzla needed about four times the wall-clock time of yices to reach
+step 5, and boolector about twice that of yices to reach step 2, so both
+runs were stopped and yices was kept. The other proofs and the other engine
+options (``abc pdr`` settings, ``btor btormc``, ``--nopresat``) were not
+compared.
+
 Bench assertions
 ================
 

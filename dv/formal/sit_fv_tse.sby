@@ -13,7 +13,7 @@ leaf_prove: mode prove
 cover: mode cover
 cover: depth 24
 # Cover traces are kept as witness and testbench files only. Writing a VCD
-# of every wire took about 40 % of the cover run.
+# of every wire took over a third of the cover run.
 cover: vcd off
 
 [engines]
