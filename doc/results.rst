@@ -1134,8 +1134,43 @@ write inputs and the reset to the write pair registers (``wr_i[1]`` to
 all macros, and the path from the input pin to the register crosses the
 die through 1,254 ps of buffers and inverters. Layout added 72,627 cells,
 most of them such repeaters, to the 34,348 of synthesis. The register's
-clock arrives at 569 ps, 70 ps before the late port clock of WC. The unit
-had one attempt, and no second one could start in time.
+clock arrives at 569 ps, 70 ps before the late port clock of WC. The row
+of the table is that of this first attempt, with the default settings.
+
+A second attempt tried the layout settings alone, on the netlist of
+commit 1ef89a7, with ``make pnr-sit_chmem`` in build folders of its own
+and each setting given on the command line. The machine ran at a load
+average of 40 to 70, and none of the runs was routed, so the attempt gives
+no figure for the table. The runs are listed in the following table, with
+the worst WC setup slack of the setup repair after clock tree synthesis.
+
+==========================  ==========  =======================================
+Settings                    WC setup    Outcome
+==========================  ==========  =======================================
+65 % utilization            -308.1 ps   807 failing ends, the worst at
+                                        ``write_buffer[2874]``, stopped in
+                                        global routing with 13,158 tracks
+                                        still over capacity after 10 of 30
+                                        extra iterations
+72 % utilization            -           stopped in clock tree synthesis to
+                                        free memory
+55 %, fence and pins        -769.3 ps   1,946 failing ends, the worst at the
+                                        output ``qh_rd_data_o[21]``, stopped
+                                        in the fourth pass of the repair
+==========================  ==========  =======================================
+
+At 65 % utilization the macro placer spread the 112 macros over the whole
+die. The load enable of the 3,557 bits of the write result
+register comes from ``wr_valid_i`` and ``wr_i[1]`` (the end token flag)
+through the write handshake, so one input fans out to every bit across the
+macros. After detailed placement that path to ``write_buffer[1893]`` took
+1,759 ps of inverters and buffers. In the third run the fence of the
+macro placer kept the macros 100 um from the left core edge, and every
+port but the clock and the read data was placed on that edge. The write
+paths then no longer led, but the read data outputs did, from the
+read bank register ``qh_read_bank_q`` through the bank multiplexer to the
+pins. Neither run came close to closing the write path, so the next step
+is in the RTL of the write sequencer.
 
 The proofs of release 1.0 took 840 s on the engine and 800 to 900 s of
 processor time on the QR unit. The eight-stream engine and QR unit hold

@@ -39,20 +39,26 @@ module sit_ram_1r1w #(
     logic [COLUMNS*MACRO_W-1:0]                      wide_wdata;
     logic [          ROW_W-1:0]                      rd_row;
     logic [          ROW_W-1:0]                      wr_row;
-    logic [          ROW_W-1:0]                      rd_row_q;
 
     assign wide_wdata = (COLUMNS * MACRO_W)'(wr_data);
 
+    // A single row needs no read select. A register there would be unknown
+    // until the first read and could point past the row array.
     if (ROWS > 1) begin : g_row_sel
+      logic [ROW_W-1:0] rd_row_q;
+
       assign rd_row = ROW_W'(rd_addr >> MACRO_A);
       assign wr_row = ROW_W'(wr_addr >> MACRO_A);
-    end else begin : g_one_row
-      assign rd_row = '0;
-      assign wr_row = '0;
-    end
 
-    always_ff @(posedge clk) begin
-      if (rd_en) rd_row_q <= rd_row;
+      always_ff @(posedge clk) begin
+        if (rd_en) rd_row_q <= rd_row;
+      end
+
+      assign rd_data = WIDTH'(row_data[rd_row_q]);
+    end else begin : g_one_row
+      assign rd_row  = '0;
+      assign wr_row  = '0;
+      assign rd_data = WIDTH'(row_data[0]);
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -84,8 +90,6 @@ module sit_ram_1r1w #(
         end
       end
     end
-
-    assign rd_data = WIDTH'(row_data[rd_row_q]);
 
   end
 
