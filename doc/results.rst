@@ -1169,8 +1169,8 @@ macro placer kept the macros 100 um from the left core edge, and every
 port but the clock and the read data was placed on that edge. The write
 paths then no longer led, but the read data outputs did, from the
 read bank register ``qh_read_bank_q`` through the bank multiplexer to the
-pins. Neither run came close to closing the write path, so the next step
-is in the RTL of the write sequencer.
+pins. Neither run came near zero slack, so the next step is in the RTL
+of the write sequencer.
 
 The proofs of release 1.0 took 840 s on the engine and 800 to 900 s of
 processor time on the QR unit. The eight-stream engine and QR unit hold
