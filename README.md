@@ -313,9 +313,8 @@ The verification figures are listed below.
 - `make gls` runs one test of the reduced configuration on a netlist in
   which the engine and the QR row are kept as modules, without cell timing
   and without the bench's bound property checkers. Synthesis takes 469
-  register bits without reset to power up at their constant values, and
-  with one macro row the read select of the RAM wrappers indexes past the
-  row array before the first read, which the RTL reads as unknown.
+  register bits without reset to power up at their constant values (counted
+  before the RAM wrappers lost their read select for a single macro row).
 - Continuous integration does not end within 90 minutes on two
   processors ([Continuous integration time](#continuous-integration-time)).
   Its pieces need about 13,000 processor-seconds against 10,800 for 90
@@ -367,14 +366,9 @@ The verification figures are listed below.
 - `soft_ties` drew every negative constellation point as the largest sample
   before the eight-stream work (an unsigned draw). The draw is mended, and
   the earlier figures of that test rested on the saturated stimulus.
-- A reading of the eight-stream RTL left these unmended: the LLR unit
-  would cut a stream beyond four to three bits per axis without an
-  assertion (the commit check refuses such descriptors), the first-leaf
-  reserve widths of the dispatch and register units are literals (15 and
-  16 bits), and `rtl/sit_tse.sv` holds about 600 lines of logic, at the
-  limit for one file. The testbench takes an upload refused with a bank
-  error as started when it sorts erasures into the cover bins of the bank
-  shape.
+- `rtl/sit_tse.sv` holds about 600 lines of logic, at the limit for one
+  file. The testbench takes an upload refused with a bank error as started
+  when it sorts erasures into the cover bins of the bank shape.
 - Release 1.0 issued at most one erasure result every 6 cycles, so at a
   cadence of 4 or 5 a run of erased vectors left as missing beats. The LLR
   unit now grants the erasure waiting behind the current one with its last
