@@ -85,17 +85,16 @@ export POST_FINAL_REPORT_TCL    = $(abspath $(LAYOUT_DIR)/signoff.tcl)
 # iteration when the machine ran out of memory. The unit is placed on wire
 # length alone, without the timing-driven passes that repair and time its
 # 823,070 cells in both corner modes, and setup is left to the repairs
-# after placement, clock tree synthesis and global routing.
+# of clock tree synthesis and global routing.
 #
-# The buffering after placement peaked at 9.7 GB with both corner modes
-# and was killed when the machine ran out of memory. In the WC mode alone
-# it peaked at 3.3 GB. The steps up to the clock tree therefore run in the
-# WC mode alone, because before the tree both modes hold the same
+# The buffering and the detailed placement took 10.0 GB and 9.4 GB with
+# both corner modes and were killed when the machine ran out of memory. In
+# the WC mode alone they took 3.3 GB and 3.4 GB. The steps up to the clock
+# tree therefore run in the WC mode alone, because before the tree both modes hold the same
 # constraints and the slow libraries give the larger slews, loads and
 # delays. Hold is repaired in both modes from clock tree synthesis on.
 ifeq ($(UNIT),sit_qrd)
-export GPL_TIMING_DRIVEN                 = 0
-export PRE_RESIZE_TCL                    =
-export PRE_DETAIL_PLACE_TCL              =
-export PRE_REPAIR_TIMING_POST_PLACE_TCL  =
+export GPL_TIMING_DRIVEN        = 0
+export PRE_RESIZE_TCL           =
+export PRE_DETAIL_PLACE_TCL     =
 endif
