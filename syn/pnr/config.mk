@@ -90,9 +90,10 @@ export POST_FINAL_REPORT_TCL    = $(abspath $(LAYOUT_DIR)/signoff.tcl)
 # The buffering and the detailed placement took 10.0 GB and 9.4 GB with
 # both corner modes and were killed when the machine ran out of memory. In
 # the WC mode alone they took 3.3 GB and 3.4 GB. The steps up to the clock
-# tree therefore run in the WC mode alone, because before the tree both modes hold the same
-# constraints and the slow libraries give the larger slews, loads and
-# delays. Hold is repaired in both modes from clock tree synthesis on.
+# tree therefore run in the WC mode alone, because before the tree both
+# modes hold the same constraints and the slow libraries give the larger
+# slews, loads and delays. Hold is repaired in both modes from clock tree
+# synthesis on.
 ifeq ($(UNIT),sit_qrd)
 export GPL_TIMING_DRIVEN        = 0
 export PRE_RESIZE_TCL           =
