@@ -61,7 +61,7 @@ module sit_chmem
   // Write sequencer
   // ==========================================================================
 
-  // The end_only bit of a stored result is always clear
+  // The end_only bit of a result in write is always clear
   /* verilator lint_off UNUSEDSIGNAL */
   wr_t               write_buffer;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -84,22 +84,27 @@ module sit_chmem
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_busy <= 1'b0;
-      write_pair <= '0;
-    end else begin
-      if (write_take) begin
-        write_busy <= 1'b1;
-        write_pair <= '0;
-      end else if (write_done) begin
-        write_busy <= 1'b0;
-      end else if (write_busy) begin
-        write_pair <= write_pair + 1'b1;
-      end
+    end else if (write_take) begin
+      write_busy <= 1'b1;
+    end else if (write_done) begin
+      write_busy <= 1'b0;
     end
   end
 
-  // Result payload, no reset
+  // The pair count is cleared and the result loaded in every idle cycle,
+  // without reset, so that neither the write inputs nor the reset reach
+  // them. In layout those paths crossed the macros and missed the clock.
   always_ff @(posedge clk) begin
-    if (write_take) write_buffer <= wr_i;
+    if (!write_busy || write_done) begin
+      write_pair <= '0;
+    end else begin
+      write_pair <= write_pair + 1'b1;
+    end
+  end
+
+  // Result payload
+  always_ff @(posedge clk) begin
+    if (!write_busy) write_buffer <= wr_i;
   end
 
   // ==========================================================================
