@@ -1172,6 +1172,14 @@ read bank register ``qh_read_bank_q`` through the bank multiplexer to the
 pins. Neither run came near zero slack, so the next step is in the RTL
 of the write sequencer.
 
+The write sequencer now clears its pair count and loads its result in
+every idle cycle, without reset, so that neither the write inputs nor the
+reset reach them. The changed RTL passes the elaboration check, slang,
+Verilator's lint of the unit and the 12 top-level tests that write and
+read the channel banks (among them ``identity_hard``, ``random_full``,
+``eight_identity_hard``, ``channel_swap`` and ``err_bank_busy``). It has
+not been laid out.
+
 The proofs of release 1.0 took 840 s on the engine and 800 to 900 s of
 processor time on the QR unit. The eight-stream engine and QR unit hold
 about twice those cells, so their budgets are 3,600 s.
