@@ -1174,9 +1174,9 @@ of the write sequencer.
 
 The write sequencer now clears its pair count and loads its result in
 every idle cycle, without reset, so that neither the write inputs nor the
-reset reach them. The changed RTL passes the elaboration check, slang,
-Verilator's lint of the unit and the 12 top-level tests that write and
-read the channel banks (among them ``identity_hard``, ``random_full``,
+reset reach them. The changed RTL passes lint (Verilator and slang), the
+elaboration check and the 12 top-level tests that write and read the
+channel banks (among them ``identity_hard``, ``random_full``,
 ``eight_identity_hard``, ``channel_swap`` and ``err_bank_busy``). It has
 not been laid out.
 
