@@ -775,6 +775,8 @@ module sit_sched
                    ers_valid_o && !ers_ready_i |=> ers_valid_o && $stable(
       ers_o
   ));
+  a_next_erasure_shown :
+  assert property (@(posedge clk) disable iff (!rst_n) ers_next_valid_o |-> $past(ers_valid_o));
   a_one_leave :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {erase_chan, erase_late, dispatch}
