@@ -612,9 +612,12 @@ were.
   cover engine's wall-clock time, and the task was stopped at the limit of
   3,000 s while it wrote the seventh.
 
-The pieces that were measured are listed in the following table. The
-first row was measured once by hand with Yosys on one processor, the second
-comes from the logs of the CI run, and both were taken on a loaded machine.
+The pieces that were measured are listed in the following table, all on
+a loaded machine. The first row was measured once by hand with Yosys on one
+processor. The second compares the Yosys logs of the CI run with those of a
+run of ``make formal`` (``FORMAL_JOBS=6``, processors 2 to 7) on the new
+settings, for ``tse`` and ``tse_leaf`` before and all three tasks after.
+The third row comes from the log of the CI run.
 
 ==============================  ===========  ==========  ===================
 Piece                           Before (s)   After (s)   Measured by
@@ -622,15 +625,19 @@ Piece                           Before (s)   After (s)   Measured by
 model build after flatten,      118          40          Yosys by hand, same
 ``memory_map`` to                                        flattened design
 ``opt_clean -purge``
+whole model build of each       275 to 280   143 to 147  ``.ci/run`` and
+task, user time                                          ``make formal``
 VCD files of the first six      614 of       none        ``.ci/run``, log of
 traces, engine wall-clock time  1,675                    ``tse_cover``
 ==============================  ===========  ==========  ===================
 
-Each of the three tasks runs the build once, so the first row saves about
-80 s of processor time per task. The whole tasks have not been timed with
-the new settings. Before the change they took 632 s (``tse_cover``),
-354 s (``tse_leaf``) and 426 s (``tse``) of processor time, measured alone
-on a loaded machine (Situla-SD, section Continuous integration time).
+Each of the three tasks runs the build once. Under the load of the second
+row its system time rose from about 6 s to 37 s, which leaves a saving of
+about 100 s of processor time per task. The whole tasks have not been
+timed to the end with the new settings. Before the change they took 632 s
+(``tse_cover``), 354 s (``tse_leaf``) and 426 s (``tse``) of processor
+time, measured alone on a loaded machine (Situla-SD, section Continuous
+integration time).
 
 Other solvers were tried on the cover task with the model already built,
 side by side with yices on the same loaded processors. Engine ``smtbmc``
