@@ -1000,6 +1000,9 @@ Macros              the queue macros of the dispatch unit and the buffer
                     macros of the reorder unit in an aligned array
                     (``syn/pnr/macro_array.tcl``), those of the other units
                     placed by the flow with a 2 um halo
+Placement           routability-driven mode off, and for the QR unit the
+                    timing-driven mode off too, with the steps up to clock
+                    tree synthesis in the WC mode alone
 Hold repair         after clock tree synthesis and global routing, and for
                     the dispatch unit once more on extracted wires after
                     detailed routing (``syn/pnr/route_hold.tcl``)
@@ -1037,8 +1040,8 @@ sit_mon      3,183    408.2        58.8   +335.4    +18.5    +777.2    +28.8    
 
 Six of the eight changed units pass, the LLR, register, input, rotation,
 dispatch and engine units. The channel memory misses setup at WC by
-80.2 ps, and the QR unit was stopped in placement. The attempts below give
-the reasons.
+80.2 ps, and the QR unit was stopped in clock tree synthesis. The
+attempts below give the reasons.
 
 The units were laid out by separate calls of ``make pnr-UNIT`` with the
 same build folder, up to five at once, on a machine of 8 cores and 23 GB
@@ -1087,11 +1090,51 @@ whose two corners would have spanned 243 to 489 ps in one mode.
 Attempts
 --------
 
-The QR unit (823,070 cells after synthesis) was stopped after 47 minutes
-of global placement, at its 160th iteration, when it held 4.8 GB of memory
-and 5.1 GB of swap and the machine had no memory left. It was not started
-again, because it could not have finished before these results were taken.
-No figure of it is given.
+The QR unit (823,070 cells, 120,708 um2 after synthesis) has not been laid
+out. Its first attempt was stopped after 47 minutes of timing-driven
+global placement, at its 160th iteration, when it held 4.8 GB of memory
+and 5.1 GB of swap and the machine had no memory left.
+
+The second attempt (``make pnr-sit_qrd`` in a build folder of its own, six
+threads) places the unit on wire length alone and runs the steps up to the
+clock tree in the WC mode alone (``syn/pnr/config.mk``, QR unit). The
+floorplan gives a square die of 495.3 um and a core of 241,262 um2 at 50 %
+utilization. Global placement converged in 126 iterations and about four
+minutes, with a peak of 6.1 GB in the placer and 7.1 GB in the step. The
+buffering that follows was killed by the kernel after 13 minutes when the
+machine ran out of memory, at a peak of 10.0 GB with both corner modes. In
+the WC mode alone it took 11 minutes and 3.3 GB, inserted 23,261 buffers,
+resized 5,415 cells and left 871,659 instances and 51 % utilization. The
+worst setup slack was then -804 ps at WC, before the clock tree and before
+any setup repair, with a total of -812.7 ns. The worst path runs from the
+result read pointer ``res_read_ptr[1]`` to the output ``rsp_o[637]``. The
+pointer crosses the die through a chain of repeaters, whose later stages
+drive 27 to 34 loads each, and arrives at 2,067 ps against 1,263 ps of
+required time after the output delay. The worst path between registers
+misses by 365 ps inside one row (``g_row[2].u_row.d_root[10][6]`` to
+``g_row[2].u_row.d11_si[3][0]``), through a chain of full adders. The same
+placement buffered in both modes gave -731 ps. No RTL change is proposed
+from these figures, because the setup repairs of clock tree synthesis and
+global routing have not run.
+
+Detailed placement then left a worst setup slack of -785.6 ps at WC and a
+total of -745.0 ns, with a half-perimeter wire length of 3.90 m. In both
+corner modes it held 9.4 GB and was killed by the kernel after 30 minutes,
+as it wrote its result. In the WC mode alone it gave the same figures in
+4.6 minutes and 3.4 GB. The kernel also killed one run at the end of
+global placement, and one run was stopped at global placement to leave the
+memory to a run of continuous integration. Each kill came while other
+layouts, proofs and tests filled the machine's 23 GB, and the kernel took
+the largest process.
+
+Clock tree synthesis, in both corner modes, built a tree of 5,183 buffers
+to 138,207 registers, whose port clock spans 501.0 to 514.6 ps at WC and
+299.6 to 332.1 ps at BC. Before its repair the worst setup slack was
+-832.8 ps at WC, with a total of -918.8 ns over 4,619 endpoints, the worst
+at the output ``rsp_o[287]``. The step was stopped in its first repair
+pass, after 16 minutes and at 10.5 GB, 134 minutes after synthesis
+started, because the time of the attempt ran out. No routed figure, DRC
+count or proof exists.
 
 The engine's first run was ended by the kernel in global placement, when
 the machine ran out of memory, and its second run started again from the
