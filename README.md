@@ -171,7 +171,7 @@ the simulator there too.
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test`, simulator, full configuration |
 | Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.041, 1.073 and 1.159 times the BER of the search that nothing stops, at 22, 24 and 26 dB (1.150 to 1.168 at 26 dB), default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, over 768 symbols per point of the model-only runner, whose exact stimulus the block takes and answers in every beat and cycle in test `graceful_replay_qam64_4x4` (seed 1, two symbols per point); the two-symbol test `graceful_target_qam64_4x4` gave 1.064, 1.087 and 1.119 on the simulator's stimulus and 1.038, 1.045 and 1.212 on the coverage build's, so 26 dB is missed on that sample | `make -C dv/model graceful` (model only); `make test` (simulator, full configuration) for both tests, and `make coverage` (coverage build) for the target test |
 | Clock | 533 MHz (1,876 ps) in ASAP7 | missed by 20 ps in the synthesis estimate of the whole design (9,536,344 cells, the engine kept as one block built once), on the first-leaf flags, a register that drives an engine output port (Known issues); the sixteen-level engine alone meets it by 7 ps with 515,925 cells (2.33 times the 1.0 engine, budget 2.5), and every other changed unit alone meets it, by 2 ps (register unit) to 38 ps (QR unit); release 1.0 met it by 34 ps flat | `make synth SYNTH_UNITS=sit_top SYNTH_KEEP=sit_tse`, `make synth` |
-| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | each unit laid out alone at full size, every corner timed against its own port clock: the input, rotation, LLR, register, dispatch and engine units pass at WC and BC with no DRC violation and an equivalence proof (worst setup +62.5 ps, engine, worst hold +12.9 ps, rotation unit); the channel memory misses WC setup by 80.2 ps; the QR unit is not laid out; the reorder and monitor units, unchanged, passed in release 1.0; the whole design is not laid out | `make pnr-UNIT` |
+| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | each unit laid out alone at full size, every corner timed against its own port clock: the input, rotation, LLR, register, dispatch and engine units pass at WC and BC with no DRC violation and an equivalence proof (worst setup +62.5 ps, engine, worst hold +12.9 ps, rotation unit); the channel memory missed WC setup by 80.2 ps, its best routed figure, before its write sequencer was changed, and the changed RTL is not yet laid out; the QR unit is not laid out (two attempts, the second stopped in clock tree synthesis at −832.8 ps of WC setup slack before repair); the reorder and monitor units, unchanged, passed in release 1.0; the whole design is not laid out | `make pnr-UNIT` |
 
 The four-stream figures above were measured again on the release-2.0
 tree in the two-processor run of continuous integration (commit a2b8241,
@@ -195,7 +195,7 @@ The verification figures are listed below.
 |---|---|---|
 | Unit benches, top-level tests | engine bench 45,589 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, 41,520 of them in the four-stream runs and 4,069 in 13 runs of 10 to 16 levels in both bit mappings; QR bench 14 runs, bit-exact for 8x4 and 8x8 and within 3 and 4 LSB of NumPy's float QR; rotation bench 9 runs; input framing bench 5 runs; 113 top-level tests, 17 of them for five to eight streams and 4 for erasures at the shortest cadences | `make test` |
 | Formal | 24 proofs: the engine's stack and stop bounds at sixteen levels, its first leaf before any on-time deadline, the dispatch deadline margin, the dispatch rate of one load per 4 cycles for one to eight streams with no late vector, the input admission rule and the registered FIFO head fully proved; dispatch order (depth 25), the dispatch rate with the exact late test (40), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded | `make formal` |
-| Mutants | 61 rows (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`), 13 of them drawn from the eight-stream lines: 55 killed, rows 41 and 59 proved equivalent with eqy, rows 60 and 64 shown equivalent by identical optimized netlists, rows 61 and 66 waived with their reasons | `make mutants` |
+| Mutants | 64 rows (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`), 13 of them drawn from the eight-stream lines and 3 from the lines that let erasures leave one every four cycles: 58 killed, rows 41 and 59 proved equivalent with eqy, rows 60 and 64 shown equivalent by identical optimized netlists, rows 61 and 66 waived with their reasons | `make mutants` |
 | Coverage | reduced configuration (commit 7fc1f7e): 99.7 % of lines and 96.8 % of branches against 90 %, 171 of 173 cover bins, among them stream counts 1 to 8 by modulation, both byte layouts, four- and eight-column uploads, both shape-mismatch erasures and every commit code; the 2 missed bins are listed with their reasons (`doc/coverage.rst`) | `make coverage` (`COVERAGE_CONFIG=small`) |
 | Gate level | `eight_identity_hard` (8, 5, 6 and 7 streams) passes on the netlist of the reduced configuration (2,411,264 cells, engine and QR row kept as modules), started from X, with every control output low in reset and known in each of the 5,831 cycles after it; `identity_hard`, `eight_reset_mid` and `eight_commit_errors` pass on the same netlist | `make gls` |
 
@@ -221,11 +221,20 @@ The verification figures are listed below.
   port clock follows that corner's tree. Of the eight units changed for
   eight streams, the input, rotation, LLR, register, dispatch and engine
   units pass at WC and BC with no DRC violation and an equivalence proof
-  (`doc/results.rst`, Layout). The QR unit (823,070 cells) was
-  stopped in global placement when the machine ran out of memory and was
-  not laid out. The channel memory misses setup at WC by 80.2 ps on the
-  paths from its write inputs to the write pair registers, which cross its
-  macro-filled die through 1,254 ps of repeaters (one attempt).
+  (`doc/results.rst`, Layout). The QR unit (823,070 cells) is not laid
+  out after two attempts. The first was stopped in global placement when
+  the machine ran out of memory. The second placed it on wire length
+  alone, with the steps before the clock tree timed at WC alone to keep
+  its memory near 3.4 GB, and was stopped in clock tree synthesis at
+  10.5 GB, where setup missed by 832.8 ps at WC before any repair, mostly
+  on the paths from the result read pointer to `rsp_o`. The channel memory
+  missed setup at WC by 80.2 ps in its one routed layout, on the paths
+  from the write inputs and the reset to the write pair count, which cross
+  its macro-filled die. Higher utilization and a macro fence with the
+  write ports on one edge did not close it (second attempt, none routed).
+  The write sequencer now clears the pair count and loads the write
+  result in every idle cycle, so those paths are gone, but the changed
+  RTL has not been laid out and routed.
   The whole design is not laid out.
 - The dispatch unit keeps a second hold repair after detailed routing.
   With a port clock per corner the release-1.0 reason for it, the path
@@ -296,6 +305,10 @@ The verification figures are listed below.
   differ. Row 38 repeats the line and fault of row 27. Rows 30 and 49 left
   the table because the timing changes rewrote their lines. Rows 52 to 56
   were drawn from the lines those changes added, and all five are killed.
+  Row 70, the reset value of the next-erasure flag, changes no output and
+  is killed only by the dispatch unit's assertion `a_next_erasure_shown`.
+  Rows 70 to 72 hold two control rows and one data row, because the
+  next-erasure lines held a single data line.
 - The coverage run leaves out the two accuracy targets, the index wrap
   test and the eight-stream accuracy check (`dv/coverage/skipped.list`),
   which run on the simulator in `make test` and in continuous integration.
