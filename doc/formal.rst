@@ -633,11 +633,24 @@ traces, engine wall-clock time  1,675                    ``tse_cover``
 
 Each of the three tasks runs the build once. Under the load of the second
 row its system time rose from about 6 s to 37 s, which leaves a saving of
-about 100 s of processor time per task. The whole tasks have not been
-timed to the end with the new settings. Before the change they took 632 s
-(``tse_cover``), 354 s (``tse_leaf``) and 426 s (``tse``) of processor
-time, measured alone on a loaded machine (Situla-SD, section Continuous
-integration time).
+about 100 s of processor time per task.
+
+The processor time of the whole tasks is listed in the following table,
+as SymbiYosys reports it for all its processes. The CI column comes from
+the CI run of 21 December 2026, the overview column from Situla-SD,
+section Continuous integration time, and the After column from the run of
+``make formal`` above, in which each of the three took about 2,800 s of
+wall time. All three were taken on loaded machines, so they differ
+by more than the change alone explains. The three tasks passed.
+
+==========  ==================  ==============  =============  ======
+Proof       CI run, before (s)  Overview (s)    After (s)      Result
+==========  ==================  ==============  =============  ======
+tse_cover   stopped at 3,000 s  632             420            pass
+            of wall time
+tse_leaf    490                 354             389            pass
+tse         523                 426             372            pass
+==========  ==================  ==============  =============  ======
 
 Other solvers were tried on the cover task with the model already built,
 side by side with yices on the same loaded processors. Engine ``smtbmc``
