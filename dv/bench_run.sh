@@ -46,13 +46,15 @@ finish() {
   exit $?
 }
 
-# TOP SOURCES..., giving $build/obj/TOP
+# TOP SOURCES..., giving $build/obj/TOP. The C++ is compiled at -O1 and its
+# initial code at -O0, as the engine bench is: the QR bench's runs take
+# seconds, and at -O2 its build took 1.4 times the processor time.
 build_bench() {
   local top="$1"
   shift
   verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
     --top-module "$top" -Mdir "$build/obj" -o "$top" \
-    -CFLAGS -O2 \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     "$@" >"$build/build.log" 2>&1
   local status=$?
   record "bench build" $status
