@@ -1030,7 +1030,7 @@ sit_qrd      -        -            -      -         -        -         -        
 sit_tse      618,978  80,766.7     55.6   +62.5     +40.6    +668.5    +17.1    0    equal        54.8   233.5  pass
 sit_sched    378,777  70,927.8     53.7   +74.0     +36.9    +410.4    +14.3    0    equal        13.2   102.2  pass
 sit_llr      84,644   9,723.8      5.2    +69.3     +51.3    +652.0    +13.2    0    equal        1.5    27.6   pass
-sit_chmem    106,975  324,277.2    51.0   -80.2     +20.8    +347.5    +9.9     0    equal        0.7    40.1   fail
+sit_chmem    114,565  325,059.1    51.1   +136.9    +24.6    +450.8    +8.8     0    equal        0.5    17.8   pass
 sit_regs     46,630   7,033.8      33.7   +154.8    +33.7    +798.9    +22.8    0    equal        0.9    29.6   pass
 sit_ingress  35,684   5,089.2      54.3   +131.6    +31.6    +420.9    +17.7    0    equal        2.2    29.4   pass
 sit_rot      57,154   8,353.0      53.6   +115.9    +42.8    +891.1    +12.9    0    equal        2.1    22.7   pass
@@ -1038,10 +1038,11 @@ sit_reorder  31,387   8,211.7      33.1   +128.4    +43.2    +611.0    +12.1    
 sit_mon      3,183    408.2        58.8   +335.4    +18.5    +777.2    +28.8    0    equal        -      1.2    release 1.0
 ===========  =======  ===========  =====  ========  =======  ========  =======  ===  ===========  =====  =====  ============
 
-Six of the eight changed units pass, the LLR, register, input, rotation,
-dispatch and engine units. The channel memory misses setup at WC by
-80.2 ps, and the QR unit was stopped in clock tree synthesis. The
-attempts below give the reasons.
+Seven of the eight changed units pass, the LLR, register, input,
+rotation, dispatch, engine and channel memory units. The channel memory
+passes in its third layout, after the change to its write sequencer, and
+the QR unit was stopped in clock tree synthesis. The attempts below give
+the reasons.
 
 The units were laid out by separate calls of ``make pnr-UNIT`` with the
 same build folder, up to five at once, on a machine of 8 cores and 23 GB
@@ -1075,7 +1076,7 @@ sit_rot                188.0     195.5     107.1     114.6
 sit_regs               229.9     244.4     129.4     144.1
 sit_llr                331.0     371.9     190.2     224.7
 sit_sched              412.5     488.8     242.9     296.3
-sit_chmem              533.0     638.8     325.4     400.0
+sit_chmem              637.7     716.0     380.2     430.6
 =====================  ========  ========  ========  ========
 
 With the two corners in one mode, the monitor unit's port clock took
@@ -1171,14 +1172,13 @@ synthesis and includes two restarts from the floorplan after the shared
 disk filled, and its last attempt took 57 minutes from the floorplan to
 the proof.
 
-The channel memory misses setup at WC by 80.2 ps on the paths from its
-write inputs and the reset to the write pair registers (``wr_i[1]`` to
+In its first attempt the channel memory missed setup at WC by 80.2 ps on
+the paths from its write inputs and the reset to the write pair registers (``wr_i[1]`` to
 ``write_pair[0]`` misses by 67.9 ps). Its cells cover 324,277 um2, nearly
 all macros, and the path from the input pin to the register crosses the
 die through 1,254 ps of buffers and inverters. Layout added 72,627 cells,
 most of them such repeaters, to the 34,348 of synthesis. The register's
-clock arrives at 569 ps, 70 ps before the late port clock of WC. The row
-of the table is that of this first attempt, with the default settings.
+clock arrives at 569 ps, 70 ps before the late port clock of WC.
 
 A second attempt tried the layout settings alone, on the netlist of
 commit 1ef89a7, with ``make pnr-sit_chmem`` in build folders of its own
@@ -1220,8 +1220,16 @@ every idle cycle, without reset, so that neither the write inputs nor the
 reset reach them. The changed RTL passes lint (Verilator and slang), the
 elaboration check and the 12 top-level tests that write and read the
 channel banks (among them ``identity_hard``, ``random_full``,
-``eight_identity_hard``, ``channel_swap`` and ``err_bank_busy``). It has
-not been laid out.
+``eight_identity_hard``, ``channel_swap`` and ``err_bank_busy``).
+
+The changed RTL was then laid out with the default settings
+(``make pnr-sit_chmem``, four threads, while a continuous-integration run
+held two other cores). It passes with the figures of the table: 114,565
+cells, worst setup +136.9 ps at WC and +450.8 ps at BC, worst hold
++24.6 ps at WC and +8.8 ps at BC, no DRC violation, and the routed netlist
+proved equal to the RTL in 0.5 minutes, 17.8 minutes from synthesis to
+the proof. The port clock spans 637.7 to 716.0 ps at WC and 380.2 to
+430.6 ps at BC.
 
 The proofs of release 1.0 took 840 s on the engine and 800 to 900 s of
 processor time on the QR unit. The eight-stream engine and QR unit hold
