@@ -171,7 +171,7 @@ the simulator there too.
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test`, simulator, full configuration |
 | Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.041, 1.073 and 1.159 times the BER of the search that nothing stops, at 22, 24 and 26 dB (1.150 to 1.168 at 26 dB), default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, over 768 symbols per point of the model-only runner, whose exact stimulus the block takes and answers in every beat and cycle in test `graceful_replay_qam64_4x4` (seed 1, two symbols per point); the two-symbol test `graceful_target_qam64_4x4` gave 1.064, 1.087 and 1.119 on the simulator's stimulus and 1.038, 1.045 and 1.212 on the coverage build's, so 26 dB is missed on that sample | `make -C dv/model graceful` (model only); `make test` (simulator, full configuration) for both tests, and `make coverage` (coverage build) for the target test |
 | Clock | 533 MHz (1,876 ps) in ASAP7 | missed by 20 ps in the synthesis estimate of the whole design (9,536,344 cells, the engine kept as one block built once), on the first-leaf flags, a register that drives an engine output port (Known issues); the sixteen-level engine alone meets it by 7 ps with 515,925 cells (2.33 times the 1.0 engine, budget 2.5), and every other changed unit alone meets it, by 2 ps (register unit) to 38 ps (QR unit); release 1.0 met it by 34 ps flat | `make synth SYNTH_UNITS=sit_top SYNTH_KEEP=sit_tse`, `make synth` |
-| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | each unit laid out alone at full size, every corner timed against its own port clock: the input, rotation, LLR, register, dispatch and engine units pass at WC and BC with no DRC violation and an equivalence proof (worst setup +62.5 ps, engine, worst hold +12.9 ps, rotation unit); the channel memory missed WC setup by 80.2 ps, its best routed figure, before its write sequencer was changed, and the changed RTL is not yet laid out; the QR unit is not laid out (two attempts, the second stopped in clock tree synthesis at −832.8 ps of WC setup slack before repair); the reorder and monitor units, unchanged, passed in release 1.0; the whole design is not laid out | `make pnr-UNIT` |
+| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | each unit laid out alone at full size, every corner timed against its own port clock: the input, rotation, LLR, register, dispatch, engine and channel memory units pass at WC and BC with no DRC violation and an equivalence proof (worst setup +62.5 ps, engine, worst hold +8.8 ps, channel memory), the channel memory in its third layout after a change to its write sequencer; the QR unit is not laid out (two attempts, the second stopped in clock tree synthesis at −832.8 ps of WC setup slack before repair); the reorder and monitor units, unchanged, passed in release 1.0; the whole design is not laid out | `make pnr-UNIT` |
 
 The four-stream figures above were measured again on the release-2.0
 tree in the two-processor run of continuous integration (commit a2b8241,
@@ -219,8 +219,8 @@ The verification figures are listed below.
   unit alone at full size, with its port delays standing for the
   neighbouring units, each corner timed in a mode of its own so that the
   port clock follows that corner's tree. Of the eight units changed for
-  eight streams, the input, rotation, LLR, register, dispatch and engine
-  units pass at WC and BC with no DRC violation and an equivalence proof
+  eight streams, the input, rotation, LLR, register, dispatch, engine and
+  channel memory units pass at WC and BC with no DRC violation and an equivalence proof
   (`doc/results.rst`, Layout). The QR unit (823,070 cells) is not laid
   out after two attempts. The first was stopped in global placement when
   the machine ran out of memory. The second placed it on wire length
@@ -228,13 +228,11 @@ The verification figures are listed below.
   its memory near 3.4 GB, and was stopped in clock tree synthesis at
   10.5 GB, where setup missed by 832.8 ps at WC before any repair, mostly
   on the paths from the result read pointer to `rsp_o`. The channel memory
-  missed setup at WC by 80.2 ps in its one routed layout, on the paths
-  from the write inputs and the reset to the write pair count, which cross
-  its macro-filled die. Higher utilization and a macro fence with the
-  write ports on one edge did not close it (second attempt, none routed).
-  The write sequencer now clears the pair count and loads the write
-  result in every idle cycle, so those paths are gone, but the changed
-  RTL has not been laid out and routed.
+  missed setup at WC by 80.2 ps in its first layout, on the paths from
+  the write inputs and the reset to the write pair count, and its second
+  attempt with layout settings alone was not routed. Its write sequencer
+  now clears the pair count and loads the write result in every idle
+  cycle, and its third layout passes (WC setup +136.9 ps).
   The whole design is not laid out.
 - The dispatch unit keeps a second hold repair after detailed routing.
   With a port clock per corner the release-1.0 reason for it, the path
