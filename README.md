@@ -369,8 +369,9 @@ The verification figures are listed below.
   contexts that fast. The equivalence proof of mutant row 41 leaves out the
   coefficient fields of a load, because with them it did not finish in
   2,400 s (`doc/formal.rst`, Mutant row 41).
-- The channel memory meets the clock alone by 3 ps and the register unit by
-  2 ps, in the synthesis estimate.
+- The channel memory met the clock alone by 3 ps in the synthesis estimate
+  before its write sequencer was changed (not synthesized again since),
+  and the register unit meets it by 2 ps.
 - `make -C dv/model check` compares the eight-column record of the model's
   QR decomposition with the QR bench's model. The four-column entry of the
   model (`sit_model_qrd_one`) has no caller and is no longer checked.
