@@ -125,9 +125,11 @@ changes only the order and overlap of runs. Each top-level test runs once,
 in that build or on the simulator, and the mutant rows of the engine and
 QR benches take the unchanged bench's outcome from the same run.
 
-The measured runs are listed in the following table. Each was made in a
-clean clone with an empty HOME, the two-processor runs under `taskset -c
-0,1` while other jobs kept the other six processors busy.
+Jobs are served in the order they ask for a slot, so a suite whose job
+ends cannot take the slot again ahead of the suites that wait. The
+measured runs are listed in the following table. Each was made in a clean
+clone with an empty HOME, the two-processor runs under `taskset -c 0,1`
+while other jobs kept the other six processors busy.
 
 | Run | Tree | Processors | Wall time | Result |
 |---|---|---|---|---|
@@ -135,24 +137,34 @@ clean clone with an empty HOME, the two-processor runs under `taskset -c
 | 7 | a2b8241, 21 December 2026 | 2 | stopped after 74 minutes | lint, elaboration, the four unit benches and the 20 simulator tests passed (3,782 s of wall time), 4 of 24 proofs, 4 of 61 mutant rows and 5 of 88 coverage tests had passed; the machine's shared disk filled and the run was lost |
 | 8 | ae377eb, 21 December 2026 | 2 | stopped after 91 minutes, unfinished | lint, elaboration and the unit benches passed; 5 of 24 proofs, 11 of 61 mutant rows (with the unchanged copies they need), 6 of 88 coverage tests and 11 of 20 simulator tests had passed, none had failed; the other six processors ran layouts and proofs |
 | landed | 550ed27, 21 December 2026 | those of the CI machine, not known | 2,291 s | passed |
+| 9 | 1ef89a7, 21 December 2026 | 8 | stopped after 61 minutes, unfinished | the input framing, QR and rotation benches passed, 4 of 24 proofs passed and `tse_cover` reached its 3,000 s limit, 2 of 64 mutant rows and 2 of 20 simulator tests had ended; other jobs held the machine at a load average of 20 to 50 and ran it out of memory once, so the run measured nothing and was stopped |
+| 10 | 49ab0e4, 21 December 2026 | 2 | stopped after 77 minutes, unfinished | lint, elaboration and the four unit benches passed; 11 of 24 proofs, 9 of 20 simulator tests (among them both accuracy targets, `graceful_qam64_4x4`, `rev4_index_wrap` and the 4096-QAM soft throughput test) and 9 of 88 coverage tests had passed, 9 of 64 mutant rows had ended as killed or equivalent, none had failed; the runners of an earlier stopped run were left alive and competed for the slots in its first 30 minutes, and a layout ran on four other processors; stopped so that the tree could land |
+
 
 The processor time of the pieces over five minutes, measured alone on the
 tree of 21 December 2026 on a loaded machine, is listed below. Together
-they need about 13,000 processor-seconds, against 10,800 for 90 minutes on
+they needed about 13,000 processor-seconds, against 10,800 for 90 minutes on
 two processors, so the limit cannot be met by the order of runs alone
-(Known issues).
+(Known issues). Since then the engine proofs build their model with a
+faster optimization pass and write no waveform for their cover traces, the
+QR, rotation and input framing benches are compiled as the engine bench is
+(the QR bench from 136 to 94 processor-seconds), and the bench of a mutant
+copy stops at its first failing run (row 35 from about 743 to 410
+processor-seconds on a loaded machine), which together save roughly 1,000
+processor-seconds. The second column gives the figures before these
+changes and the third the figures after them, where they were measured.
 
-| Piece | Processor time |
-|---|---|
-| Instrumented build of the reduced configuration | about 1,200 s |
-| `accuracy_qam16_4x4_soft` on the simulator | about 1,300 s |
-| The 19 other simulator tests | about 2,700 s |
-| Engine bench | 561 s |
-| Engine proofs `tse_cover`, `tse`, `tse_leaf` | 632 s, 426 s and 354 s |
-| The 21 other proofs | about 1,800 s |
-| Six QR-bench mutant rows | about 1,140 s |
-| Mutant row 35 (engine bench) and row 41 (equivalence proof) | about 560 s and 434 s |
-| The other mutant rows on the simulator | about 1,100 s |
+| Piece | Processor time before | Processor time after |
+|---|---|---|
+| Instrumented build of the reduced configuration | about 1,200 s | not measured again |
+| `accuracy_qam16_4x4_soft` on the simulator | about 1,300 s | not measured again |
+| The 19 other simulator tests | about 2,700 s | not measured again |
+| Engine bench | 561 s | 743 s on a loaded machine, unchanged bench |
+| Engine proofs `tse_cover`, `tse`, `tse_leaf` | 632 s, 426 s and 354 s | 420 s, 372 s and 389 s on a loaded machine |
+| The 21 other proofs | about 1,800 s | 2,124 s on a loaded machine, unchanged proofs |
+| Six QR-bench mutant rows | about 1,140 s | about 215 s each for rows 10 and 11 on a loaded machine, before the faster QR bench build |
+| Mutant row 35 (engine bench) and row 41 (equivalence proof) | about 560 s and 434 s | 410 s on a loaded machine, and unchanged |
+| The other mutant rows on the simulator | about 1,100 s | not measured again |
 
 ## Measured results
 
@@ -328,21 +340,24 @@ The verification figures are listed below.
   before the RAM wrappers lost their read select for a single macro row).
 - Continuous integration does not end within 90 minutes on two
   processors ([Continuous integration time](#continuous-integration-time)).
-  Its pieces need about 13,000 processor-seconds against 10,800 for 90
-  minutes on two processors. Run 7 was projected at 105 to 125 minutes,
-  and run 8 had not ended after 91 minutes. The checks that do not fit stay in CI, each with its
+  Its pieces needed about 13,000 processor-seconds against 10,800 for 90
+  minutes on two processors, of which the changes since then save about
+  1,000. Run 7 was projected at 105 to 125 minutes, run 8 had not ended
+  after 91 minutes, and run 10 had finished less than half of its proofs
+  and mutant rows after 77 minutes. No run on all eight processors has
+  finished on a quiet machine. On the simulator of run 10 the accuracy
+  targets took 231 s and 1,000 s of wall time and `graceful_qam64_4x4`
+  419 s, against 1,872 s, 1,950 s and 1,657 s in `dv/tests/tests.seconds`,
+  which were measured on a loaded machine. The checks that do not fit stay in CI, each with its
   processor time on a loaded machine and its reason: the 24 proofs,
   over 3,200 s, the three engine proofs 350 to 630 s each, because the
   sixteen-level engine is large for the solvers; the 20 simulator tests,
   about 4,000 s, `accuracy_qam16_4x4_soft` about 1,300 s of it, because
   the accuracy and graceful targets need thousands of vectors in the full
-  configuration; the 61 mutant rows, about 3,500 s, because each of the
+  configuration; the 64 mutant rows, about 3,500 s, because each of the
   six QR rows and of the engine row builds and runs its whole bench on
   its copy; and the instrumented build, about 1,200 s, for its 140 MB of
-  C++. A runner whose run ends takes that slot again before the other
-  suites poll for it, so in run 7 the mutant rows waited 67 minutes for
-  their first slot. This costs no processor time but leaves the long
-  mutant rows to the end of a run.
+  C++.
 - At 8x8 64-QAM under the default budget every search of
   `eight_qam64_throughput` is stopped early, and `eight_ber_qam64` gives a
   BER of 1.758e-2 against 0 for the search that nothing stops, on one
@@ -389,3 +404,8 @@ The verification figures are listed below.
   gave missing beats.
 - The run times in the documents were measured while the machine was
   loaded by other jobs, so they are upper figures.
+- Long simulator runs of the accuracy tests on a loaded machine printed a
+  note that the simulator had started a run anew after an internal fault
+  of its own. The tests passed, but such a restart may repeat processor
+  time. It was not seen on short tests and not examined further
+  (`tools/README.rst` names the simulator).
