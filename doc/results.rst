@@ -965,9 +965,9 @@ Other tests on the same netlist        ``identity_hard`` (1,421 cycles),
 
 Synthesis turned 469 register bits without reset into constants and takes
 them to power up at that value (``d4_q[0]`` is one), so these bits do not
-start unknown in the netlist. With a single macro row, the read select of
-the RAM wrappers can index past the row array before the first read, which
-the RTL reads as unknown and the netlist as any value. Release 1.0 ran
+start unknown in the netlist. This run was made before the RAM wrappers
+lost their read select for a single macro row, which could index past the
+row array before the first read. Release 1.0 ran
 ``identity_hard`` on a flat netlist of 1,063,143 cells.
 
 Layout
