@@ -197,6 +197,7 @@ module sit_sched
   logic [CONTEXT_INDEX_W-1:0] free_index;
   logic [       ENGINE_W-1:0] free_engine;
   logic [                1:0] free_ctx;
+  logic                       erase_wanted;
   logic                       erase_chan;
   logic                       erase_late;
   logic                       dispatch;
@@ -229,8 +230,9 @@ module sit_sched
     end
   end
 
-  assign erase_chan = head_valid && head.chan_bad && gate_open && ers_free;
-  assign erase_late = head_valid && !head.chan_bad && late && gate_open && ers_free;
+  assign erase_wanted = head_valid && (head.chan_bad || late) && gate_open;
+  assign erase_chan = erase_wanted && head.chan_bad && ers_free;
+  assign erase_late = erase_wanted && !head.chan_bad && ers_free;
   assign dispatch = head_valid && !head.chan_bad && !late && gate_open && free_any && !load_valid_o;
   assign head_leave = erase_chan || erase_late || dispatch;
 
@@ -697,7 +699,7 @@ module sit_sched
     if (!rst_n) begin
       ers_next_valid_o <= 1'b0;
     end else begin
-      ers_next_valid_o <= head_valid && (head.chan_bad || late) && gate_open && ers_valid_o;
+      ers_next_valid_o <= erase_wanted && ers_valid_o;
     end
   end
 
