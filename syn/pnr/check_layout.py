@@ -38,28 +38,17 @@ def read_sections(path):
     return sections
 
 
-def read_slacks(rows):
-    slacks = {}
+def read_corner_pairs(rows, first, second, what):
+    """Rows of CORNER FIRST A SECOND B, as {corner: (A, B)} for every corner"""
+    pairs = {}
     for row in rows:
-        if len(row) != 5 or row[1] != "setup" or row[3] != "hold":
-            raise Missing(f"unparsed slack line: {' '.join(row)}")
-        slacks[row[0]] = (float(row[2]), float(row[4]))
+        if len(row) != 5 or row[1] != first or row[3] != second:
+            raise Missing(f"unparsed {what} line: {' '.join(row)}")
+        pairs[row[0]] = (float(row[2]), float(row[4]))
     for corner in CORNERS:
-        if corner not in slacks:
-            raise Missing(f"no slack of corner {corner}")
-    return slacks
-
-
-def read_port_clock(rows):
-    latencies = {}
-    for row in rows:
-        if len(row) != 5 or row[1] != "early" or row[3] != "late":
-            raise Missing(f"unparsed port clock line: {' '.join(row)}")
-        latencies[row[0]] = (float(row[2]), float(row[4]))
-    for corner in CORNERS:
-        if corner not in latencies:
-            raise Missing(f"no port clock latency of corner {corner}")
-    return latencies
+        if corner not in pairs:
+            raise Missing(f"no {what} of corner {corner}")
+    return pairs
 
 
 def read_values(rows, keys):
@@ -118,8 +107,8 @@ def check_unit(unit, folder):
     faults = []
     try:
         sections = read_sections(reports / "6_signoff.rpt")
-        slacks = read_slacks(sections["slack"])
-        port_clock = read_port_clock(sections["port_clock"])
+        slacks = read_corner_pairs(sections["slack"], "setup", "hold", "slack")
+        port_clock = read_corner_pairs(sections["port_clock"], "early", "late", "port clock latency")
         size = read_values(sections["size"], ("cells", "area", "core", "utilization"))
         routing = read_values(sections["routing"], ("unrouted", "wiring_faults"))
         figures.update(slacks=slacks, port_clock=port_clock, size=size, routing=routing)
