@@ -37,6 +37,9 @@
 #define SIT_REG_CFG                 0x040u
 #define SIT_REG_MOD                 0x044u
 #define SIT_REG_SIGMA2_0            0x048u
+#define SIT_REG_SIGMA2_1            0x04Cu
+#define SIT_REG_SIGMA2_2            0x050u
+#define SIT_REG_SIGMA2_3            0x054u
 #define SIT_REG_LLR                 0x058u
 #define SIT_REG_LATENCY             0x05Cu
 #define SIT_REG_CADENCE             0x060u
@@ -50,6 +53,9 @@
 /* Streams 4 to 7, in words left free above the I-axis label table */
 #define SIT_REG_MOD_HI              0x0E0u
 #define SIT_REG_SIGMA2_4            0x0E4u
+#define SIT_REG_SIGMA2_5            0x0E8u
+#define SIT_REG_SIGMA2_6            0x0ECu
+#define SIT_REG_SIGMA2_7            0x0F0u
 
 #define SIT_REG_LABEL_Q_0           0x100u
 #define SIT_REG_LABEL_Q(w)          (SIT_REG_LABEL_Q_0 + 4u * (unsigned)(w))
@@ -160,6 +166,13 @@
 #define SIT_CAP_RESET               0x0000FFFFu
 #define SIT_POOL_RESET              0x00019000u
 
+/* Build and status values after reset */
+#define SIT_PARAMS_DEFAULT          0x04000410u  /* 16 engines, 4 contexts, 1,024 vectors */
+#define SIT_PARAMS_SMALL            0x00400402u  /* 2 engines, 4 contexts, 64 vectors */
+#define SIT_PARAMS2_VALUE           0x00000088u
+#define SIT_BANK_RESET              0x00000100u  /* both banks free, bank 1 active */
+#define SIT_MIN_MARGIN_RESET        0xFFFFFFFFu
+
 /* Limits checked at commit */
 #define SIT_MAX_STREAMS             8u
 #define SIT_MAX_ANTENNAS            8u
@@ -180,6 +193,7 @@
 #define SIT_MOD_QAM256              4u
 #define SIT_MOD_QAM1024             5u
 #define SIT_MOD_QAM4096             6u
+#define SIT_MOD_RESERVED            7u
 
 #define SIT_BUDGET_UNLIMITED        0u
 #define SIT_BUDGET_CAP              1u
