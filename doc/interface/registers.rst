@@ -102,9 +102,10 @@ Word w of a label table (offset 0x080 + 4w or 0x100 + 4w) holds bits
 in its bits 1:0. Counter i is at offset 0x200 + 4i.
 
 PARAMS2 and the registers of streams 4 to 7 came with release 2.0. They
-sit at offsets that release 1.0 leaves unmapped, so every register of
-release 1.0 keeps its offset and format, and the offsets 0x00C, 0x030,
-0x03C, 0x06C, 0x07C, 0x0D4 and 0x0FC stay unmapped.
+take offsets that release 1.0 left unmapped, so every register of release
+1.0 keeps its offset and format. The unmapped offsets below 0x240 are
+0x00C, 0x030, 0x038 to 0x03C, 0x06C to 0x07C, 0x0D4 to 0x0DC, 0x0F4 to
+0x0FC and 0x154 to 0x1FC.
 
 Register fields
 ~~~~~~~~~~~~~~~
