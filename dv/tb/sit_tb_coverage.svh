@@ -130,6 +130,7 @@ class sit_coverage;
   int next_symbol;
   int active_bank;
   int bank_shape[2];
+  bit target_taken;
   int symbol_bank_shape[int];
 
   // Channel framing
@@ -159,6 +160,7 @@ class sit_coverage;
     next_symbol = 0;
     active_bank = 1;
     bank_shape = '{0, 0};
+    target_taken = 1'b0;
     symbol_bank_shape.delete();
     upload_open = 1'b0;
     upload_columns = 0;
@@ -218,7 +220,16 @@ class sit_coverage;
         upload_open = 1'b1;
         upload_streams = commit_shape >> 4;
         upload_columns = (upload_streams > NARROW_STREAMS) ? STREAMS : NARROW_STREAMS;
-        bank_shape[1-active_bank] = commit_shape;
+
+        // The bank that is not active is free or draining from a flip until
+        // an upload starts on it, and a draining bank holds the first beat
+        // until it is free. After that start it is loading or loaded, so
+        // every further upload before the next flip is refused with a bank
+        // error and leaves the bank's shape alone.
+        if (!target_taken) begin
+          bank_shape[1-active_bank] = commit_shape;
+          target_taken = 1'b1;
+        end
       end
       next_column = upload_open ? 1 : 0;
       if (upload_open && tuser[3]) upload_open = 1'b0;
@@ -241,7 +252,10 @@ class sit_coverage;
     if (pending && (!applied_any || ((next_symbol - pending_apply) & 'hFFFF) < 'h8000)) begin
       pending = 1'b0;
       applied_any = 1'b1;
-      if (pending_new_channel) active_bank = 1 - active_bank;
+      if (pending_new_channel) begin
+        active_bank = 1 - active_bank;
+        target_taken = 1'b0;
+      end
     end
     symbol_bank_shape[next_symbol] = bank_shape[active_bank];
     next_symbol = (next_symbol + 1) & 'hFFFF;
