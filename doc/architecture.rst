@@ -56,8 +56,8 @@ sit_regs        APB4 slave, descriptor shadow, commit       one APB access per 2
 sit_ingress     framing, cycle and symbol counters,         one beat per cycle           channel FIFO (2 matrices),
                 admission, timestamps, tags                                              data FIFO (8 vectors)
 sit_qrd         sorted MMSE QR, Q^H, R, 1/r_kk              one matrix of at most four   flops
-                                                            streams per 25 cycles, one
-                                                            8x8 matrix per 50 cycles
+                                                            streams per 24 cycles, one
+                                                            8x8 matrix per 32 cycles
 sit_chmem       two banks of channel records, valid bits,   two Q^H rows per cycle       SRAM macros
                 bank states and upload shapes
 sit_rot         Q^H y with sixteen complex multipliers      one vector per 4 cycles      none
@@ -211,8 +211,8 @@ Memory          Organization                        Access
 ==============  ==================================  ======================================
 Q^H banks       2 x 4,096 words x 512 bits          rotation reads a row pair per cycle,
                 (4 Mbit)                            QRD writes the other bank
-R record banks  2 x 1,024 records of about          scheduler reads one record per
-                1,700 bits                          dispatch, QRD writes the other bank
+R record banks  2 x 1,024 records of 1,496 bits     scheduler reads one record per
+                (``sit_rrec_t``)                    dispatch, QRD writes the other bank
 vector queue    1,024 rotated vectors of about      one write per 4 cycles, one read per
                 480 bits with tags                  dispatch
 ROB             256 beats                           one write per LLR beat, one read per slot
@@ -253,8 +253,8 @@ sit_ingress   17-bit ``s_axis_tuser`` with the high column bit in bit     one be
               count taken at the upload's first beat, a channel FIFO of
               two eight-column matrices, the bank shape check
 sit_qrd       sorted MMSE QR of 8x8 H (the augmented system is 16x8),     a matrix of at most four
-              eight Q^H rows, 8x8 R, eight reciprocals, a permutation     streams per 25 cycles, an
-              of eight                                                    8x8 matrix per 50 cycles
+              eight Q^H rows, 8x8 R, eight reciprocals, a permutation     streams per 24 cycles, an
+              of eight                                                    8x8 matrix per 32 cycles
 sit_chmem     Q^H read as a row pair of 512 bits, 8x8 R records, the      two Q^H rows per cycle
               shape of each bank's upload
 sit_rot       sixteen complex multipliers                                 one vector per 4 cycles
@@ -291,13 +291,16 @@ Size and closure
 ----------------
 
 The engines hold most of the area, and their level stores grow with the
-square of the level count. One context holds about 21,000 bits of state at
-16 levels against 8,100 at 8, which puts an engine at about 94,000
-registers and 540,000 cells and the design at about 10 million cells
-(Measured Results, section Units alone, gives the synthesized figures). The
-engine budget is 2.5 times the cells of the release-1.0 engine. A flat synthesis of that
-design would need more memory than the project's machines have, so the
-flow is hierarchical. The engine is synthesized once at 1,876 ps and kept
+square of the level count. One context holds about 21,400 bits of state at
+16 levels against 8,100 at 8. The sixteen-level engine synthesized alone
+has 515,925 cells and 99,628 registers, 2.33 times the cells of the
+release-1.0 engine against a budget of 2.5 (``make synth
+SYNTH_UNITS=sit_tse``). The whole design has 9,536,344 cells with the
+engine kept as one block (``make synth SYNTH_UNITS=sit_top
+SYNTH_KEEP=sit_tse``). Measured Results, sections Units alone and Whole
+design, give the slack of both. A flat synthesis of the whole design would
+need more memory than the project's machines have, so the flow is
+hierarchical. The engine is synthesized once at 1,876 ps and kept
 as one block when the whole design is synthesized and timed. The sixteen
 levels widen exactly the engine paths that limited release 1.0 (the node
 select, the store reads, the coefficient choice, the lowest-valid-level
