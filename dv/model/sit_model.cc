@@ -289,35 +289,6 @@ int sit_model_reference_bits(int sym_idx, int vec_idx, svBitVecVal* bits) {
   return 1;
 }
 
-void sit_model_qrd_one(const svBitVecVal* h, int n_streams, int n_antennas,
-                       int mmse_en, const svBitVecVal* sigma2,
-                       const svBitVecVal* sigma, svBitVecVal* qh,
-                       svBitVecVal* rrec) {
-  int32_t matrix[8][sit::kStreams][2] = {};
-  for (int j = 0; j < 4; ++j) {
-    for (int i = 0; i < 8; ++i) {
-      uint32_t word = h[8 * j + i];
-      matrix[i][j][0] = static_cast<int16_t>(word & 0xffffu);
-      matrix[i][j][1] = static_cast<int16_t>(word >> 16);
-    }
-  }
-  uint32_t var[sit::kStreams] = {};
-  uint32_t dev[sit::kStreams] = {};
-  for (int k = 0; k < 4; ++k) {
-    var[k] = sigma2[k];
-    dev[k] = sigma[k];
-  }
-  sit::QrdResult out =
-      sit::qrd_matrix(matrix, n_antennas, n_streams, mmse_en, var, dev);
-  for (int r = 0; r < 4; ++r) {
-    for (int i = 0; i < 8; ++i) {
-      qh[8 * r + i] = (static_cast<uint32_t>(out.qh[r][i][0]) & 0xffffu) |
-                      (static_cast<uint32_t>(out.qh[r][i][1]) << 16);
-    }
-  }
-  sit::pack_rrec(out.rrec, rrec);
-}
-
 void sit_model_qrd_wide(const svBitVecVal* h, int n_streams, int n_antennas,
                         int mmse_en, const svBitVecVal* sigma2,
                         const svBitVecVal* sigma, svBitVecVal* qh,

@@ -190,15 +190,6 @@ void sit_model_variant_yields(int index, int* yields, int* yield_stops);
 // Trace level: 0 silent, 1 symbols and errors, 2 every vector
 void sit_model_trace(int level);
 
-// QRD of one matrix alone, for unit benches. h holds 32 words of the four
-// column beats (column j in words 8j..8j+7, one complex sample per word).
-// qh gets 4 x 8 words (row r, antenna i in word 8r+i), rrec gets the packed
-// sit_rrec_t (424 bits, 14 words). sigma2 and sigma hold four values each.
-void sit_model_qrd_one(const svBitVecVal* h, int n_streams, int n_antennas,
-                       int mmse_en, const svBitVecVal* sigma2,
-                       const svBitVecVal* sigma, svBitVecVal* qh,
-                       svBitVecVal* rrec);
-
 // QRD of one matrix of up to eight streams. h holds 64 words of the eight
 // column beats, qh gets 8 x 8 words, rrec gets the packed sit_rrec_t of
 // eight streams (1,496 bits, 47 words). sigma2 and sigma hold eight values.

@@ -211,19 +211,6 @@ QrdResult qrd_matrix(const int32_t h_in[8][kStreams][2], int n_antennas,
   return out;
 }
 
-void pack_rrec(const RRecord& rrec, uint32_t* words) {
-  for (int w = 0; w < 14; ++w) words[w] = 0;
-  for (int k = 0; k < 4; ++k) set_bits(words, 2 * k, 2, rrec.perm[k] & 3);
-  for (int p = 0; p < 6; ++p) {
-    for (int c = 0; c < 2; ++c) {
-      set_bits(words, 8 + (2 * p + c) * 20, 20,
-               static_cast<uint32_t>(rrec.r_off[p][c]) & 0xfffffu);
-    }
-  }
-  for (int k = 0; k < 4; ++k) set_bits(words, 248 + 24 * k, 24, rrec.inv_r[k]);
-  for (int k = 0; k < 4; ++k) set_bits(words, 344 + 20 * k, 20, rrec.r_diag[k]);
-}
-
 void pack_rrec_wide(const RRecord& rrec, uint32_t* words) {
   constexpr int kOffLsb  = 3 * kStreams;
   constexpr int kInvLsb  = kOffLsb + 2 * 20 * kOffDiag;

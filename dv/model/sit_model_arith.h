@@ -30,10 +30,6 @@ QrdResult qrd_matrix(const int32_t h[8][kStreams][2], int n_antennas,
 void rotate(const QrdResult& channel, const int32_t y[8][2],
             int64_t ytilde[kStreams][2]);
 
-// Packed R record of four streams as release 1.0 laid it out, 424 bits in
-// 14 words
-void pack_rrec(const RRecord& rrec, uint32_t* words);
-
 // Packed sit_rrec_t of eight streams, 1,496 bits in 47 words
 void pack_rrec_wide(const RRecord& rrec, uint32_t* words);
 
