@@ -336,7 +336,8 @@ package sit_test_pkg;
         test_throughput t = new(env, name, 4, MOD_QAM4096, 600, 6, 6400, 0, 40.0);
         return t;
       end
-      "cov_counter_clear", "cov_noisy", "cov_degenerate", "cov_upload_drained":
+      "cov_counter_clear", "cov_noisy", "cov_degenerate", "cov_upload_drained",
+          "cov_refused_shape":
       return sit_make_coverage_test(name, env);
       "pool_consecutive", "rev9_pool_skip", "rev2_pool_stop_all", "pool_first_leaf_soft",
           "pool_with_cap", "pool_commit_check", "rev19_discarded_matrix", "graceful_qam64_4x4",

@@ -196,6 +196,57 @@ class test_cov_upload_drained extends sit_test;
 endclass
 
 // ============================================================================
+// Shape of a refused upload
+// ============================================================================
+
+// An upload refused with a bank error leaves the loaded bank with the shape
+// of the upload before it. The refused upload's three streams are then a
+// mismatch on the two-stream bank, and a change of antenna count is one too.
+class test_cov_refused_shape extends sit_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    sit_desc   held = plain(2, 4, MOD_QPSK, 300, 6, 8);
+    sit_desc   more_streams = plain(3, 4, MOD_QPSK, 300, 6, 8);
+    sit_desc   fewer_antennas = plain(2, 3, MOD_QPSK, 300, 6, 8);
+    sit_matrix loaded[$];
+    sit_matrix refused[$];
+    sit_symbol sym;
+
+    // Bank 0 active, bank 1 loaded, both with two streams
+    switch_channel(held, 1, 0);
+    sym = env.symbol(held, 0.0, 0, 1'b1);
+    env.wait_started(sym);
+    env.new_channel(8, 0, loaded);
+    env.upload(loaded);
+    env.wait_source_idle();
+
+    // Three-stream upload refused, then its symbol flips onto bank 1
+    env.commit_ok(more_streams, env.next_sym, 1'b1);
+    env.new_channel(8, 2, refused);
+    env.upload(refused);
+    sym = env.symbol(more_streams, 0.0, 0, 1'b0);
+    env.wait_started(sym);
+
+    // Three antennas on the same bank
+    env.commit_ok(fewer_antennas, env.next_sym, 1'b0);
+    sym = env.symbol(fewer_antennas, 0.0, 0, 1'b0);
+    env.wait_started(sym);
+
+    // The bank's own shape detects again
+    env.commit_ok(held, env.next_sym, 1'b0);
+    env.use_channel(loaded);
+    sym = env.symbol(held, 0.0, 0, 1'b1);
+    sym.expect_valid = 1'b1;
+    env.drain();
+    expect_counter(CNT_BANK_IDX, 1);
+    expect_counter(CNT_CNR_IDX, 16);
+  endtask
+endclass
+
+// ============================================================================
 // Test names
 // ============================================================================
 
@@ -215,6 +266,10 @@ function automatic sit_test sit_make_coverage_test(string name, sit_env env);
     end
     "cov_upload_drained": begin
       test_cov_upload_drained t = new(env);
+      return t;
+    end
+    "cov_refused_shape": begin
+      test_cov_refused_shape t = new(env);
       return t;
     end
     default: return null;
