@@ -182,7 +182,7 @@ Case  Worked case                         Outcome under the rules               
 14    dispatcher reserve and first leaf   The first leaf still comes after L passes and raises        engine bench (one first-leaf pulse per
                                           ``first_leaf_o`` once. The root pass records no first leaf  load), ``pool_first_leaf_soft``,
                                           because the leaf is kept, so the release, the reserve of L  ``rev2_pool_stop_all``
-                                          passes and the bound of R − V (−623) are unchanged. A
+                                          passes and the bound of R − V are unchanged. A
                                           context in phase 2 holds a leaf and obeys a budget pulse.
 15    unlimited budget                    Phase 1 leaves every λ̄ at or above its exact value, and     engine bench. The reference compares the
                                           phase 2 keeps every node within a bound at least its exact  two searches on every unlimited soft
@@ -241,13 +241,15 @@ and the context is free in :math:`t_F + 7`, so in u + 9 at the earliest.
 The engine bench (``dv/tse/run.sh``) checks ``yield_valid_o`` and
 ``yield_ctx_o`` in every cycle and gives yields as the dispatcher does, a
 budget pulse in the cycle after an offer, in the runs with a yield rate.
-Against the engine with yield stops its 48 runs passed 41,520 checks with
-no failure (``bash dv/tse/run.sh``, part of ``make test``). The offer was
-high in 926,977 cycles and matched the reference in every cycle. Of 1,197
-yields, 870 ended by the budget pulse, 273 by a deadline pulse beside it, 7
-at the cap and 47 naturally, and 1,083 of the yielded leaves were checked
-against exhaustive ML. No test on this branch runs yields through the
-dispatcher.
+Against the engine with yield stops its 48 four-stream runs passed 41,520
+checks with no failure (``bash dv/tse/run.sh``, part of ``make test``). The
+offer was high in 926,977 cycles and matched the reference in every cycle.
+Of 1,197 yields, 870 ended by the budget pulse, 273 by a deadline pulse
+beside it, 7 at the cap and 47 naturally, and 1,083 of the yielded leaves
+were checked against exhaustive ML. The top-level test ``pool_yield`` runs
+yields through the dispatcher under the pooled and the cap policy and
+compares every beat, the BUDGET counter and POOL_EXHAUSTED with the model.
+No test aims at a case below whose coverage reads none.
 
 The cases of the following table were worked through the rules cycle by
 cycle. None of them gives a wrong leaf, a lost or doubled stop, a changed
@@ -325,7 +327,7 @@ Case  Worked case                         Outcome under the rules               
                                           search.
 15    pool registers                      A search in phase 2 has been released at its first leaf     engine bench (one first-leaf pulse per
                                           and charges nothing after its stop, so R, V and the bound   load)
-                                          of R − V (−623) are unchanged.
+                                          of R − V are unchanged.
 ====  ==================================  ==========================================================  ========================================
 
 The faults found are listed in the following table. All three need a change
@@ -335,10 +337,10 @@ exceptions table now carry.
 ====  ==================================================  ========  ==================================================  ==========================================
 No.   Failing case                                        Severity  Fix                                                 Covered by
 ====  ==================================================  ========  ==================================================  ==========================================
-22    Reset values of the registers (pooled, pool         minor     Fixed: the exceptions table, counter 8              none. A top-level test that reads BUDGET
-      102,400, cap 65,535), 4x4 64-QAM soft at 1,024                and interrupt bit 8 name a yield beside the cap     and POOL_EXHAUSTED under yields is
-      vectors per 6,400 cycles. No pool is exhausted                and the pool, and Yield stops says that             needed.
-      and no cap reached, yet every yield ends with                 POOL_EXHAUSTED tells an undersized pool. A
+22    Reset values of the registers (pooled, pool         minor     Fixed: the exceptions table, counter 8              ``pool_yield`` (BUDGET equal to the
+      102,400, cap 65,535), 4x4 64-QAM soft at 1,024                and interrupt bit 8 name a yield beside the cap     model's yield stops, POOL_EXHAUSTED 1,
+      vectors per 6,400 cycles. No pool is exhausted                and the pool, and Yield stops says that             on 4x4 16-QAM soft with pools of its
+      and no cap reached, yet every yield ends with                 POOL_EXHAUSTED tells an undersized pool. A          own)
       ``budget_stop``, so counter 8 and interrupt bit 8             separate flag and counter would need RTL.
       count it. The exceptions table counts only cap
       and pool stops there.
@@ -429,4 +431,13 @@ Test                        Stimulus and check
                             stops, reported without a limit
 ``regs_eight_map``          PARAMS2, MOD_HI and SIGMA2_4 to SIGMA2_7: reset values, access types and
                             byte strobes
+``eight_noise_refused``     commits of five to eight streams in soft or MMSE mode with the noise
+                            variance of a used stream at zero (code 5), and zero noise variances
+                            accepted in hard mode without MMSE and on streams above the count
+``gen_file@mixed_6x8``      generated case of six streams of BPSK and 64-QAM on eight antennas at
+                            32 dB, two symbols of 16 vectors, hard decisions also against
+                            floating-point exhaustive ML
+``gen_file@mmse_7x8``       generated case of seven QPSK streams on eight antennas with MMSE at
+                            25 dB, two symbols of 16 vectors, hard decisions also against
+                            floating-point exhaustive ML
 ==========================  ==========================================================================
