@@ -33,7 +33,11 @@ No.   Failing case                                        Severity  Fix         
       between stage 4 and the next stage 1.                         compares of stage 4 run in parallel. The soft       ML and max-log under the same metric,
                                                                     threshold unit follows stage 4 and prunes stored    both modes. The release-1.0 whole design
                                                                     nodes four cycles after a leaf, and passes before   met the clock by 34 ps (``make synth
-                                                                    that use the previous bound, which never rises.     SYNTH_UNITS=sit_top``)
+                                                                    that use the previous bound, which never rises.     SYNTH_UNITS=sit_top``). The release-2.0
+                                                                                                                        whole design misses it by 20 ps on the
+                                                                                                                        engine's first-leaf flags, not on the
+                                                                                                                        node loop (``make synth
+                                                                                                                        SYNTH_UNITS=sit_top SYNTH_KEEP=sit_tse``)
 2     A pool stop ends all 64 contexts at once with       serious   Results are granted oldest slot first across all    ``rev2_cap_stop`` (cap stops at C = 4
       C = 6, and round-robin arbitration delivers an                engines and the erasure port, one transfer per      with every context busy),
       engine's fourth result far past L_tail, so a                  four cycles, and an engine's port belongs to its    ``rev2_pool_stop_all`` (one pool stop of
