@@ -44,21 +44,26 @@ Configurations
 ==============
 
 The reduced configurations are listed in the following table. Fields that
-are not listed keep their values from ``SIT_CFG_SMALL``.
+are not listed keep their values from ``SIT_CFG_SMALL``, except
+MAX_STREAMS, which is 4 in every wrapper. Only the register unit reads
+that field, so it does not change the proved units.
 
-==============  ============================================================
-Proof           Configuration
-==============  ============================================================
-Dispatch        2 engines of 2 contexts, QUEUE_DEPTH 4, ROB_DEPTH 64,
-                ROB_SLACK 16, in every task including the pools
-Search engine   2 contexts (the four pass slots are kept)
-Reorder buffer  ROB_DEPTH 4, ROB_SLACK 2, symbols of 1 to 3 vectors,
-                cadence 4 to 7, first slot 12 to 15 cycles after the symbol
-                pulse
-Reorder drop    ROB_DEPTH 4, ROB_SLACK 1, symbols of 1 to 3 vectors,
-                cadence 4, first slot 12 cycles after the symbol pulse,
-                results for W only
-==============  ============================================================
+===============  ============================================================
+Proof            Configuration
+===============  ============================================================
+Dispatch         2 engines of 2 contexts, QUEUE_DEPTH 4, ROB_DEPTH 64,
+                 ROB_SLACK 16, in every task including the pools
+Search engine    one engine of 2 contexts (the four pass slots are kept)
+Reorder buffer   ROB_DEPTH 4, ROB_SLACK 2, symbols of 1 to 3 vectors,
+                 cadence 4 to 7, first slot 12 to 15 cycles after the symbol
+                 pulse
+Reorder drop     ROB_DEPTH 4, ROB_SLACK 1, symbols of 1 to 3 vectors,
+                 cadence 4, first slot 12 cycles after the symbol pulse,
+                 results for W only
+Input admission  DATA_FIFO_VECTORS 4, cycle counter of 8 bits (5 bits in
+                 the cover tasks)
+FIFO head        4-bit words, depth 4 and depth 3
+===============  ============================================================
 
 Dispatch
 ========
@@ -232,7 +237,8 @@ a_pool_floor           an active pool never falls below its reserve by   depth 2
 
 Symbols go to either pool, so both pools can be active at once, with
 contexts of both engines charging them in the same cycle. The bound grows
-with the engines (45 passes for two engines of two contexts). The cover
+with the engines (77 passes for two engines of two contexts and sixteen
+levels). The cover
 task reaches an exhausted pool, a budget pulse, a pass after the pulse of
 a context without a leaf, a first leaf after exhaustion, and both pools
 active with member contexts in each while one of them is exhausted. With
@@ -592,6 +598,32 @@ fifo_head_odd     full proof    ---    1           0          pass
 fifo_cover        covers (3)    12     1           0          pass
 ================  ============  =====  ==========  =========  ======
 
+The commit named above is not in the present history of the repository.
+A later run of ``make formal`` with ``FORMAL_JOBS=6`` on processors 2 to
+7, the run of section Search engine model build, passed all 24 proofs in
+3,097 seconds of wall time. Each proof read its RTL when it started. A
+comparison of the copies in that run's work folders with the present RTL
+and wrappers gives the state of each proof, listed in the following table.
+
+======================================  =====================================
+Proofs                                  RTL of that run
+======================================  =====================================
+the three search engine tasks, the      the present RTL
+input and FIFO tasks, ``reorder``,
+``reorder_cover`` and ``drop_cover``
+``reorder_drop``                        the RAM wrapper before its single-row
+                                        read select was dropped
+the ten dispatch tasks                  a dispatch unit before its erasure
+                                        condition of the head was written
+                                        once, and for ``sched_rate`` and
+                                        ``sched_rate_cov`` also before the
+                                        next-erasure assertion and with the
+                                        earlier RAM wrapper
+======================================  =====================================
+
+No proof of the dispatch unit has been run on its present RTL, and
+``reorder_drop`` has not been run on the present RAM wrapper.
+
 Search engine model build
 -------------------------
 
@@ -714,9 +746,10 @@ The limits of these results are listed below.
 * The dispatch order and progress proofs, the pool proof and the bounded
   reorder task are bounded. Full proofs with ``abc pdr`` of the order and
   progress properties (about 13 minutes) and of the reorder properties
-  (about 7 minutes) did not finish. These runs remain in the proof files
-  (tasks ``order_prove``, ``progress_prove`` and ``prove``) and are not
-  part of ``make formal``. A k-induction of these properties needs lemmas
+  (about 7 minutes) did not finish, and neither did the ``abc pdr`` run of
+  the drop task (about 8 minutes). These runs remain in the proof files
+  (tasks ``order_prove``, ``progress_prove``, ``prove`` and ``drop_prove``)
+  and are not part of ``make formal``. A k-induction of these properties needs lemmas
   for the position of A and B in every queue entry and pipeline stage, and
   for every record, buffer and valid bit of the reorder buffer, and was not
   written. Beyond the stated depths nothing is proved for them.
