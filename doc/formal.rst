@@ -43,10 +43,10 @@ its base case and its induction step run at once.
 Configurations
 ==============
 
-The reduced configurations are listed in the following table. Fields that
-are not listed keep their values from ``SIT_CFG_SMALL``, except
-MAX_STREAMS, which is 4 in every wrapper. Only the register unit reads
-that field, so it does not change the proved units.
+The reduced configurations are listed in the following table. Each unit
+reads only a few fields of the configuration struct, and the fields that
+the table leaves out are those of ``SIT_CFG_SMALL`` wherever the unit
+under proof reads them.
 
 ===============  ============================================================
 Proof            Configuration
