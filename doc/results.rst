@@ -617,30 +617,96 @@ sit_mon        +224        2,479     512          354.3       1 s       the marg
 
 The units changed for eight streams were synthesized again alone, one
 call of ``make synth SYNTH_UNITS=UNIT`` each, on a machine loaded by other
-jobs. The figures are listed in the following table. The table above is
-that of the release-1.0 tree.
+jobs. The figures are listed in the following table, whose dispatch,
+register and channel memory rows come from the later runs of commit
+d2b0291 (below). The table above is that of the release-1.0 tree.
 
 =============  ==========  ========  ===========  ===========  ==========================================
 Unit           Slack (ps)  Cells     Registers    Area (um²)   Latest path
 =============  ==========  ========  ===========  ===========  ==========================================
 sit_qrd        +38         825,933   138,207      121,139.7    a half product to the sum stage of a row
 sit_tse        +7          515,925   99,628       72,850.0     a stage-2 product to stage 3
-sit_sched      +10         318,536   43,944       65,931.8     a product of the prepare pipeline, from
-                                                               the scale to the center products
+sit_sched      +5          316,926   43,944       65,783.3     a product of the prepare pipeline, from
+                                                               a coefficient to its scaled product
 sit_llr        +19         54,106    5,472        7,429.8      the multiplier of an entry to its partial
                                                                products
 sit_rot        +19         50,551    8,616        7,750.4      an adder stage after the products
-sit_regs       +2          36,962    10,383       not taken    not taken
-sit_chmem      +3          34,348    5,680        313,300.8    a bank's vector count, from its input
+sit_regs       +6          36,933    10,383       6,271.0      the divider of the derivation
+sit_chmem      +7          39,655    5,680        313,704.8    the read bank register to the Q^H read
+                                                               data outputs
 sit_ingress    +17         31,279    8,882        4,706.8      not taken
 =============  ==========  ========  ===========  ===========  ==========================================
 
-The dispatch and LLR rows were measured again after the erasure port
+The dispatch and LLR units were measured again after the erasure port
 gained its waiting erasure (``make synth SYNTH_UNITS="sit_sched sit_llr"
-SYNTH_THREADS=2``). Before that change the dispatch unit gave +46 ps with
-321,816 cells and the LLR unit +10 ps with 54,124 cells. The dispatch
-unit's latest path did not move, and synthesis reports that it trades the
-spare time of a loose clock for area, so its slack varies between runs.
+SYNTH_THREADS=2``), the LLR row of the table from that run. Before that
+change the dispatch unit gave +46 ps with 321,816 cells and the LLR unit
++10 ps with 54,124 cells. The dispatch unit's latest path did not move,
+and synthesis reports that it trades the spare time of a loose clock for
+area, so its slack moves with small changes of its RTL.
+
+After those runs the channel memory's write sequencer was changed, both
+RAM wrappers lost their read row select where they hold one macro row,
+the dispatch unit named its erasure condition once, and the dispatch and
+register units took their first-leaf reserve widths from the package. The
+RAM wrappers are used by the channel memory, the dispatch unit and the
+reorder unit, and by no other unit. The engine and the QR unit use
+neither wrapper. The whole design holds all three users and was not
+synthesized again. The four units were synthesized again on commit
+d2b0291, one call of ``make synth SYNTH_UNITS=UNIT SYNTH_THREADS=2`` per
+unit, one after another, under ``taskset -c 4,5`` while other jobs kept
+the machine at a load average of 8 to 17 on 8 cores. The run time is the
+one that the call prints, and the peak memory that of the whole call by
+``/usr/bin/time -v``, within 3 MB of the peak in the synthesis report.
+The figures are listed in the following table, with the earlier row of
+each unit.
+
+=============  ==========  ========  =========  ==========  ========  ===========  ===================================
+Unit           Slack (ps)  Cells     Registers  Area (um²)  Run time  Peak memory  Earlier row
+=============  ==========  ========  =========  ==========  ========  ===========  ===================================
+sit_sched      +5          316,926   43,944     65,783.3    254 s     1,219 MB     +10 ps, 318,536 cells
+sit_regs       +6          36,933    10,383     6,271.0     9 s       189 MB       +2 ps, 36,962 cells
+sit_chmem      +7          39,655    5,680      313,704.8   12 s      272 MB       +3 ps, 34,348 cells
+sit_reorder    +5          22,036    6,288      7,386.3     6 s       145 MB       +5 ps, 22,036 cells (release 1.0)
+=============  ==========  ========  =========  ==========  ========  ===========  ===================================
+
+Every unit meets the clock, so no path list of a miss is given. To
+separate the effect of each change from other differences between trees,
+the channel memory, dispatch and register units were also synthesized
+with the same call in an exported copy of the tree before their changes.
+The runs of the channel memory and the dispatch unit gave their earlier
+rows exactly.
+
+The write sequencer change adds 5,307 cells (15 %) and 404 um² of logic to
+the channel memory, mostly small inverters, AND-OR and OR-AND gates and
+150 large buffers. The registers are the same, and the two of the pair
+count lose their reset. On commit f865925, before the change, the unit
+gave +3 ps and 34,348 cells, with the latest path from a bank's vector
+count input. Its latest path now runs from the read bank register
+``qh_read_bank_q`` through an inverter to 256 loads and the bank
+multiplexer to ``qh_rd_data_o`` (+7.3 ps). The same outputs led the fenced
+run of the second layout attempt (Layout, Attempts).
+
+The dispatch unit gave +10 ps and 318,536 cells on commit 56028ba, before
+the reserve widths were derived, and on commit 660c223, before the erasure
+condition was named. With the naming alone the unit holds 1,610 fewer
+cells and 148.5 um² less area, and its slack falls from +10 to +5 ps. By
+its text the change keeps the function of the three flags, and the latest
+path lies in the prepare pipeline, which the change does not touch
+(``u_prepare.s5_a`` to ``u_prepare.s6_an_prod``, +4.6 ps, and the next
+three paths between the same stages at +13.2 to +22.7 ps). The register
+unit gives the same figures on commit 56028ba as on d2b0291, so the
+derived widths leave its netlist as it was, and its earlier row came from
+an earlier tree.
+
+The reorder unit gives the figures of release 1.0 exactly. In this
+configuration every instance of the two wrappers holds more than one
+macro row (the reorder buffer two rows of register files, the dispatch
+queue eight, the channel memory's Q^H store sixteen rows of SRAM macros
+and its R store four), so the wrapper change does not reach these
+netlists. It removes the one-bit row select of each instance in the
+reduced configuration, where every instance holds one row, and ``make
+synth`` does not build that configuration.
 
 The sixteen-level engine holds 2.33 times the cells of the 1.0 engine
 synthesized alone, within the budget of 2.5 times. The QR unit holds 2.1
