@@ -182,7 +182,7 @@ the simulator there too.
 | Accuracy, LLRs | within 1 LSB of float max-log on 99 % of unclipped bits | 100.000 % (192,365 of 192,365), test `accuracy_qam16_4x4_soft` | `make test`, simulator, full configuration |
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test`, simulator, full configuration |
 | Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.041, 1.073 and 1.159 times the BER of the search that nothing stops, at 22, 24 and 26 dB (1.150 to 1.168 at 26 dB), default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, over 768 symbols per point of the model-only runner, whose exact stimulus the block takes and answers in every beat and cycle in test `graceful_replay_qam64_4x4` (seed 1, two symbols per point); the two-symbol test `graceful_target_qam64_4x4` gave 1.064, 1.087 and 1.119 on the simulator's stimulus and 1.038, 1.045 and 1.212 on the coverage build's, so 26 dB is missed on that sample | `make -C dv/model graceful` (model only); `make test` (simulator, full configuration) for both tests, and `make coverage` (coverage build) for the target test |
-| Clock | 533 MHz (1,876 ps) in ASAP7 | missed by 20 ps in the synthesis estimate of the whole design (9,536,344 cells, the engine kept as one block built once), on the first-leaf flags, a register that drives an engine output port (Known issues); the sixteen-level engine alone meets it by 7 ps with 515,925 cells (2.33 times the 1.0 engine, budget 2.5), and every other changed unit alone meets it, by 2 ps (register unit) to 38 ps (QR unit); release 1.0 met it by 34 ps flat | `make synth SYNTH_UNITS=sit_top SYNTH_KEEP=sit_tse`, `make synth` |
+| Clock | 533 MHz (1,876 ps) in ASAP7 | missed by 20 ps in the synthesis estimate of the whole design (9,536,344 cells, the engine kept as one block built once), on the first-leaf flags, a register that drives an engine output port (Known issues); the sixteen-level engine alone meets it by 7 ps with 515,925 cells (2.33 times the 1.0 engine, budget 2.5), and every other changed unit alone meets it, by 5 ps (dispatch unit) to 38 ps (QR unit); the whole design was synthesized before the latest changes to the channel memory, the RAM wrappers and the dispatch unit; release 1.0 met it by 34 ps flat | `make synth SYNTH_UNITS=sit_top SYNTH_KEEP=sit_tse`, `make synth` |
 | Clock after layout | 533 MHz (1,876 ps) in ASAP7 | each unit laid out alone at full size, every corner timed against its own port clock: the input, rotation, LLR, register, dispatch, engine and channel memory units pass at WC and BC with no DRC violation and an equivalence proof (worst setup +62.5 ps, engine, worst hold +8.8 ps, channel memory), the channel memory in its third layout after a change to its write sequencer; the QR unit is not laid out (two attempts, the second stopped in clock tree synthesis at −832.8 ps of WC setup slack before repair); the reorder and monitor units, unchanged, passed in release 1.0; the whole design is not laid out | `make pnr-UNIT` |
 
 The four-stream figures above were measured again on the release-2.0
@@ -226,7 +226,9 @@ The verification figures are listed below.
   clock by 7 ps. Release 1.0 met it flat by 34 ps. The whole design is not
   laid out, and the 20 worst paths of its report are channel memory
   address nets before repair (−1,670 ps on nets of 24 to 46 pins), which
-  the estimate counts as buffered.
+  the estimate counts as buffered. That run predates the changes to the
+  channel memory's write sequencer, the RAM wrappers and the dispatch
+  unit.
 - Layout (`make pnr-UNIT`, not in continuous integration) lays out each
   unit alone at full size, with its port delays standing for the
   neighbouring units, each corner timed in a mode of its own so that the
@@ -329,7 +331,10 @@ The verification figures are listed below.
   simulator and hits the bin in the coverage build. The coverage tool counts no hit on 53 branch points and 5
   lines of functions in its generated model, so they read as missed
   whatever the stimulus (`doc/coverage.rst`). The full configuration's
-  coverage build was not run on the eight-stream tree.
+  coverage build was not run on the eight-stream tree. The testbench sorts
+  an erased beat by the shape of the upload that last started on its
+  symbol's bank, and an upload refused with a bank error leaves that shape
+  unchanged (`cov_refused_shape`).
 - The counter wrap after 2^31 idle cycles is proved for the admission rule
   at an 8-bit counter (`make formal`, `ingress_admit`) and not simulated at
   32 bits.
@@ -384,9 +389,13 @@ The verification figures are listed below.
   contexts that fast. The equivalence proof of mutant row 41 leaves out the
   coefficient fields of a load, because with them it did not finish in
   2,400 s (`doc/formal.rst`, Mutant row 41).
-- The channel memory met the clock alone by 3 ps in the synthesis estimate
-  before its write sequencer was changed (not synthesized again since),
-  and the register unit meets it by 2 ps.
+- The dispatch, register and channel memory units meet the clock alone by
+  only 5, 6 and 7 ps in the synthesis estimate (`make synth`, commit
+  d2b0291), and the unchanged reorder unit by 5 ps. Naming the dispatch
+  unit's erasure condition once kept its function but moved its estimate
+  from +10 to +5 ps, on a latest path in the prepare pipeline that the
+  change does not touch. The channel memory's latest path now runs from
+  its read bank register to the Q^H read data outputs.
 - `make -C dv/model check` compares the eight-column record of the model's
   QR decomposition with the QR bench's model. The four-column entry of the
   model (`sit_model_qrd_one`) has no caller and is no longer checked.
@@ -394,8 +403,7 @@ The verification figures are listed below.
   before the eight-stream work (an unsigned draw). The draw is mended, and
   the earlier figures of that test rested on the saturated stimulus.
 - `rtl/sit_tse.sv` holds about 600 lines of logic, at the limit for one
-  file. The testbench takes an upload refused with a bank error as started
-  when it sorts erasures into the cover bins of the bank shape.
+  file.
 - Release 1.0 issued at most one erasure result every 6 cycles, so at a
   cadence of 4 or 5 a run of erased vectors left as missing beats. The LLR
   unit now grants the erasure waiting behind the current one with its last
