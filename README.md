@@ -207,7 +207,7 @@ The verification figures are listed below.
 |---|---|---|
 | Unit benches, top-level tests | engine bench 45,589 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, 41,520 of them in the four-stream runs and 4,069 in 13 runs of 10 to 16 levels in both bit mappings; QR bench 14 runs, bit-exact for 8x4 and 8x8 and within 3 and 4 LSB of NumPy's float QR; rotation bench 9 runs; input framing bench 5 runs; 113 top-level tests, 17 of them for five to eight streams and 4 for erasures at the shortest cadences | `make test` |
 | Formal | 24 proofs: the engine's stack and stop bounds at sixteen levels, its first leaf before any on-time deadline, the dispatch deadline margin, the dispatch rate of one load per 4 cycles for one to eight streams with no late vector, the input admission rule and the registered FIFO head fully proved; dispatch order (depth 25), the dispatch rate with the exact late test (40), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded | `make formal` |
-| Mutants | 64 rows (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`), 13 of them drawn from the eight-stream lines and 3 from the lines that let erasures leave one every four cycles: 58 killed, rows 41 and 59 proved equivalent with eqy, rows 60 and 64 shown equivalent by identical optimized netlists, rows 61 and 66 waived with their reasons | `make mutants` |
+| Mutants | 69 rows (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`), 13 of them drawn from the eight-stream lines, 3 from the lines that let erasures leave one every four cycles, 2 from the channel memory's idle write sequencer and 3 from the FIFO: 62 killed, rows 41, 59 and 75 proved equivalent with eqy, rows 60 and 64 shown equivalent by identical optimized netlists, rows 61 and 66 waived with their reasons | `make mutants` |
 | Coverage | reduced configuration (commit 7fc1f7e): 99.7 % of lines and 96.8 % of branches against 90 %, 171 of 173 cover bins, among them stream counts 1 to 8 by modulation, both byte layouts, four- and eight-column uploads, both shape-mismatch erasures and every commit code; the 2 missed bins are listed with their reasons (`doc/coverage.rst`) | `make coverage` (`COVERAGE_CONFIG=small`) |
 | Gate level | `eight_identity_hard` (8, 5, 6 and 7 streams) passes on the netlist of the reduced configuration (2,411,264 cells, engine and QR row kept as modules), started from X, with every control output low in reset and known in each of the 5,831 cycles after it; `identity_hard`, `eight_reset_mid` and `eight_commit_errors` pass on the same netlist | `make gls` |
 
@@ -265,7 +265,13 @@ The verification figures are listed below.
 - The LLR unit is pin-bound alone (15,921 port bits) and is laid out at 4 %
   utilization. The macro libraries have a single corner, which both layout
   corners use.
-- The mutant table has no rows on the lines of the FIFO.
+- Mutant row 75, which swaps the two head forms of the FIFO, is proved
+  equivalent with eqy for the FIFO alone at depths 3 and 4, with the head
+  word compared only after the first write since reset. Before that write
+  a swapped FIFO shows another stale word while its valid output is low,
+  and its consumers were read, not proved, for that window. The dropped
+  read row select of the RAM wrappers has no mutant row, because its
+  changed lines hold no candidate line.
 - `graceful_target_qam64_4x4` runs two symbols per point, and at 26 dB
   such a sample misses the limit of 1.2 about one time in four (91 of 384
   two-symbol batches of the model-only run). It gave 1.119 on the
