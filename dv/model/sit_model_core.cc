@@ -16,25 +16,6 @@ namespace sit {
 
 namespace {
 
-enum Counter {
-  kFraming = 0,
-  kBank = 1,
-  kChanNotReady = 2,
-  kHold = 3,
-  kSymbols = 4,
-  kVectorsIn = 5,
-  kLateDispatch = 6,
-  kDeadline = 7,
-  kBudget = 8,
-  kNoLeaf = 9,
-  kLateResult = 10,
-  kMissing = 11,
-  kDrop = 12,
-  kVectorsOut = 13,
-  kMinMargin = 14,
-  kPoolExhausted = 15
-};
-
 constexpr uint32_t kRegId = 0x000;
 constexpr uint32_t kRegVersion = 0x004;
 constexpr uint32_t kRegParams = 0x008;

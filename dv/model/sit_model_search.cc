@@ -548,22 +548,31 @@ struct Exhaustive {
   }
 };
 
+// Every leaf of the tree, each kept in leaves if given. False when the tree
+// has more than max_leaves leaves.
+bool walk_tree(const CtxLoad& load, long max_leaves, std::vector<Leaf>* leaves,
+               Exhaustive* run) {
+  long count = 1;
+  for (int l = 0; l < load.n_levels; ++l) {
+    count <<= load.pam_bits[l];
+    if (count > max_leaves) return false;
+  }
+  run->load = &load;
+  run->leaves = leaves;
+  std::memset(run->path, 0, sizeof(run->path));
+  std::memset(run->best, 0, sizeof(run->best));
+  run->best_ped = PED_MAX;
+  run->found = false;
+  run->descend(load.n_levels - 1, 0, load.resid);
+  return true;
+}
+
 }  // namespace
 
 bool exhaustive_ml(const CtxLoad& load, long max_leaves, int* ml_idx,
                    uint64_t* lambda) {
-  long leaves = 1;
-  for (int l = 0; l < load.n_levels; ++l) {
-    leaves <<= load.pam_bits[l];
-    if (leaves > max_leaves) return false;
-  }
   Exhaustive run;
-  run.load = &load;
-  std::memset(run.path, 0, sizeof(run.path));
-  std::memset(run.best, 0, sizeof(run.best));
-  run.best_ped = PED_MAX;
-  run.found = false;
-  run.descend(load.n_levels - 1, 0, load.resid);
+  if (!walk_tree(load, max_leaves, nullptr, &run)) return false;
   for (int l = 0; l < kLevels; ++l) ml_idx[l] = run.best[l];
   *lambda = run.best_ped;
   return true;
@@ -571,20 +580,9 @@ bool exhaustive_ml(const CtxLoad& load, long max_leaves, int* ml_idx,
 
 bool exhaustive_cbar(const CtxLoad& load, const Labels& labels,
                      long max_leaves, uint64_t cbar[kLevels][6]) {
-  long count = 1;
-  for (int l = 0; l < load.n_levels; ++l) {
-    count <<= load.pam_bits[l];
-    if (count > max_leaves) return false;
-  }
   std::vector<Leaf> leaves;
   Exhaustive run;
-  run.load = &load;
-  run.leaves = &leaves;
-  std::memset(run.path, 0, sizeof(run.path));
-  std::memset(run.best, 0, sizeof(run.best));
-  run.best_ped = PED_MAX;
-  run.found = false;
-  run.descend(load.n_levels - 1, 0, load.resid);
+  if (!walk_tree(load, max_leaves, &leaves, &run)) return false;
 
   auto label = [&](int m, int index) {
     const uint32_t* table = (m & 1) ? labels.label_i : labels.label_q;

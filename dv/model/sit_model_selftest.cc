@@ -10,6 +10,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <fstream>
+#include <functional>
 #include <sstream>
 #include <string>
 #include <random>
@@ -37,10 +38,13 @@ constexpr int kModHi = 0x0E0;
 constexpr int kSigma2Hi = 0x0E4;
 constexpr int kLabelI = 0x080;
 constexpr int kLabelQ = 0x100;
+constexpr int kBank = 0x020;
 constexpr int kCommit = 0x024;
 constexpr int kCommitStatus = 0x028;
 constexpr int kStatus = 0x010;
-constexpr int kCounter = 0x200;
+
+// First label bit of each PAM size in a label table
+const int kLabelOffsets[7] = {0, 0, 2, 10, 34, 98, 258};
 
 int failures = 0;
 int checks = 0;
@@ -50,6 +54,102 @@ void expect(bool condition, const char* what) {
   if (!condition) {
     ++failures;
     std::printf("FAIL: %s (%s)\n", what, sit_model_note());
+  }
+}
+
+// ============================================================================
+// Model clock and ports
+// ============================================================================
+
+// The output sink is always ready, and every beat shown goes to on_beat
+struct Bench {
+  int cycle = 0;
+  std::function<void(const svBitVecVal* data, int tuser, int show)> on_beat;
+
+  void tick(int cycles) {
+    for (int i = 0; i < cycles; ++i) {
+      sit_model_out_cycle(cycle, 0, 1);
+      svBitVecVal data[12];
+      int tuser = 0;
+      int tlast = 0;
+      int show = 0;
+      while (sit_model_out_pop(data, &tuser, &tlast, &show)) {
+        if (on_beat) on_beat(data, tuser, show);
+      }
+      ++cycle;
+    }
+  }
+
+  // A commit waits out the serial derivation
+  int write(int addr, uint32_t data) {
+    int err = sit_model_apb_write(cycle, addr, static_cast<int>(data), 0xF);
+    tick(addr == kCommit ? 86 : 2);
+    return err;
+  }
+
+  int read(int addr) {
+    int value = 0;
+    sit_model_apb_read(cycle, addr, &value);
+    tick(2);
+    return value;
+  }
+
+  void send(const svBitVecVal* beat, int tuser, int cycles) {
+    sit_model_in_beat(cycle, beat, tuser);
+    tick(cycles);
+  }
+
+  // False when the symbol start is still held after limit cycles
+  bool wait_admit(int tuser, int limit) {
+    for (int waited = 0; !sit_model_admit_cycle_ok(cycle, tuser); ++waited) {
+      if (waited == limit) return false;
+      tick(1);
+    }
+    return true;
+  }
+};
+
+// Descriptor fields up to the cadence. Wide also sets streams 4 to 7.
+void program(Bench& bench, uint32_t cfg, uint32_t mod, uint32_t sigma2, uint32_t clip,
+             uint32_t latency, uint32_t cadence, uint32_t vectors, bool wide = false) {
+  bench.write(kCfg, cfg);
+  bench.write(kMod, mod);
+  if (wide) bench.write(kModHi, mod);
+  for (int k = 0; k < 4; ++k) bench.write(kSigma2 + 4 * k, sigma2);
+  for (int k = 0; k < 4 && wide; ++k) bench.write(kSigma2Hi + 4 * k, sigma2);
+  bench.write(kLlr, 256u | (clip << 16));
+  bench.write(kLatency, latency);
+  bench.write(kCadence, cadence | (vectors << 16));
+}
+
+// Gray labels of every PAM size, with every bit inverted on request
+void gray_labels(uint32_t table[21], bool inverted) {
+  for (int p = 1; p <= 6; ++p) {
+    for (int i = 0; i < (1 << p); ++i) {
+      int gray = i ^ (i >> 1);
+      if (inverted) gray ^= (1 << p) - 1;
+      sit::set_bits(table, kLabelOffsets[p] + p * i, p, gray);
+    }
+  }
+}
+
+// Column beat j of the matrix of subcarrier sc
+int column_tuser(int j, int sc, bool first, bool last) {
+  int tuser = 1 | ((j & 3) << 4) | (sc << 6) | ((j >> 2) << 16);
+  if (j == 0 && first) tuser |= 1 << 2;
+  if (j == 0 && last) tuser |= 1 << 3;
+  return tuser;
+}
+
+// Data beat of vector n, which starts the symbol when n is 0
+int data_tuser(int n) { return (n == 0 ? 2 : 0) | (n << 6); }
+
+// Four-column matrix with value on its first rank diagonal entries
+void send_diagonal(Bench& bench, int sc, bool first, bool last, uint32_t value, int rank) {
+  for (int j = 0; j < 4; ++j) {
+    svBitVecVal beat[8] = {};
+    if (j < rank) beat[j] = value;
+    bench.send(beat, column_tuser(j, sc, first, last), 1);
   }
 }
 
@@ -104,97 +204,60 @@ Outcome run(const Scenario& sc) {
   std::mt19937 rng(sc.seed);
   std::normal_distribution<double> normal(0.0, 1.0);
 
-  int cycle = 0;
+  Bench bench;
   std::vector<int> sent_bits;
-  std::vector<int> beat_sym;
-  int beats_seen = 0;
   std::vector<int> t0(sc.symbols, 0);
-
-  auto tick = [&](int cycles) {
-    for (int i = 0; i < cycles; ++i) {
-      sit_model_out_cycle(cycle, 0, 1);
-      svBitVecVal data[12];
-      int tuser = 0;
-      int tlast = 0;
-      int show = 0;
-      while (sit_model_out_pop(data, &tuser, &tlast, &show)) {
-        int sym = tuser & 0xFFFF;
-        int vec = (tuser >> 16) & 0x3FF;
-        ++out.beats;
-        if (show != t0[sym] + sc.latency + vec * sc.cadence) ++out.timing_errors;
-        if ((tuser >> 26) & 1) {
-          ++out.erased;
-        } else {
-          // Early beats carry the best leaf found so far, so only their
-          // magnitudes are counted
-          bool early = (tuser >> 28) & 1;
-          if (early) ++out.early;
-          int index = sym * sc.n_vec + vec;
-          for (int b = 0; b < 48; ++b) {
-            int sent = sent_bits[48 * index + b];
-            int8_t value = static_cast<int8_t>((data[b / 4] >> (8 * (b % 4))) & 0xFF);
-            if (value != 0 && value != sc.llr_clip && value != -sc.llr_clip) ++out.soft_values;
-            if (early) continue;
-            if (sent < 0) {
-              if (value != 0) ++out.sign_errors;
-            } else if ((value < 0) != (sent == 1) || value == 0) {
-              ++out.sign_errors;
-            }
-          }
-        }
-        ++beats_seen;
-      }
-      ++cycle;
+  bench.on_beat = [&](const svBitVecVal* data, int tuser, int show) {
+    int sym = tuser & 0xFFFF;
+    int vec = (tuser >> 16) & 0x3FF;
+    ++out.beats;
+    if (show != t0[sym] + sc.latency + vec * sc.cadence) ++out.timing_errors;
+    if ((tuser >> 26) & 1) {
+      ++out.erased;
+      return;
     }
-  };
-  auto apb = [&](int addr, uint32_t data) {
-    int err = sit_model_apb_write(cycle, addr, static_cast<int>(data), 0xF);
-    tick(addr == kCommit ? 86 : 2);
-    return err;
+    // Early beats carry the best leaf found so far, so only their
+    // magnitudes are counted
+    bool early = (tuser >> 28) & 1;
+    if (early) ++out.early;
+    int index = sym * sc.n_vec + vec;
+    for (int b = 0; b < 48; ++b) {
+      int sent = sent_bits[48 * index + b];
+      int8_t value = static_cast<int8_t>((data[b / 4] >> (8 * (b % 4))) & 0xFF);
+      if (value != 0 && value != sc.llr_clip && value != -sc.llr_clip) ++out.soft_values;
+      if (early) continue;
+      if (sent < 0) {
+        if (value != 0) ++out.sign_errors;
+      } else if ((value < 0) != (sent == 1) || value == 0) {
+        ++out.sign_errors;
+      }
+    }
   };
 
   // Descriptor with Gray labels
   uint32_t cfg = sc.streams | (sc.antennas << 4) | (sc.mmse << 8) | (sc.soft << 9) |
                  (sc.early_keep << 10) | (sc.budget << 12);
-  apb(kCfg, cfg);
   uint32_t mod = 0;
   for (int k = 0; k < 4; ++k) mod |= static_cast<uint32_t>(sc.modulation) << (4 * k);
-  apb(kMod, mod);
   bool wide = sc.streams > 4;
   int columns = wide ? 8 : 4;
   int per_stream = wide ? 6 : 12;
-  if (wide) apb(kModHi, mod);
   int bits = pam_bits(sc.modulation);
   double energy = sc.modulation == 0 ? 1.0 : 2.0 * ((1 << (2 * bits)) - 1) / 3.0;
   double sigma2 = sc.streams / std::pow(10.0, sc.snr_db / 10.0);
   uint32_t sigma2_code = static_cast<uint32_t>(std::lround(sigma2 * 65536.0));
   if (sigma2_code == 0) sigma2_code = 1;
-  for (int k = 0; k < 4; ++k) apb(kSigma2 + 4 * k, sigma2_code);
-  for (int k = 0; k < 4 && wide; ++k) apb(kSigma2Hi + 4 * k, sigma2_code);
-  apb(kLlr, 256u | (static_cast<uint32_t>(sc.llr_clip) << 16));
-  apb(kLatency, static_cast<uint32_t>(sc.latency));
-  apb(kCadence, static_cast<uint32_t>(sc.cadence) | (static_cast<uint32_t>(sc.n_vec) << 16));
-  apb(kCap, static_cast<uint32_t>(sc.cap));
-  if (sc.pool >= 0) apb(kPool, static_cast<uint32_t>(sc.pool));
-  static const int offsets[7] = {0, 0, 2, 10, 34, 98, 258};
+  program(bench, cfg, mod, sigma2_code, sc.llr_clip, sc.latency, sc.cadence, sc.n_vec, wide);
+  bench.write(kCap, static_cast<uint32_t>(sc.cap));
+  if (sc.pool >= 0) bench.write(kPool, static_cast<uint32_t>(sc.pool));
   uint32_t table[21] = {};
-  for (int p = 1; p <= 6; ++p) {
-    for (int i = 0; i < (1 << p); ++i) {
-      int gray = i ^ (i >> 1);
-      for (int b = 0; b < p; ++b) {
-        int pos = offsets[p] + p * i + b;
-        if ((gray >> b) & 1) table[pos / 32] |= 1u << (pos % 32);
-      }
-    }
-  }
+  gray_labels(table, false);
   for (int w = 0; w < 21; ++w) {
-    apb(kLabelI + 4 * w, table[w]);
-    apb(kLabelQ + 4 * w, table[w]);
+    bench.write(kLabelI + 4 * w, table[w]);
+    bench.write(kLabelQ + 4 * w, table[w]);
   }
-  expect(apb(kCommit, 0x10000u) == 0, "commit accepted");
-  int status = 0;
-  sit_model_apb_read(cycle, kStatus, &status);
-  tick(2);
+  expect(bench.write(kCommit, 0x10000u) == 0, "commit accepted");
+  int status = bench.read(kStatus);
   expect((status & 1) == 1, "descriptor pending after commit");
 
   // Channel upload, one four-column matrix every 30 cycles and one
@@ -220,25 +283,16 @@ Outcome run(const Scenario& sc) {
               static_cast<int16_t>(re) / 4096.0, static_cast<int16_t>(im) / 4096.0);
         }
       }
-      int tuser = 1 | ((j & 3) << 4) | (s << 6) | ((j >> 2) << 16);
-      if (j == 0 && s == 0) tuser |= 1 << 2;
-      if (j == 0 && s == sc.n_vec - 1) tuser |= 1 << 3;
-      sit_model_in_beat(cycle, beat, tuser);
-      tick(1);
+      bench.send(beat, column_tuser(j, s, s == 0, s == sc.n_vec - 1), 1);
     }
-    tick(26);
+    bench.tick(26);
   }
 
   // Symbols
   sent_bits.assign(48 * sc.n_vec * sc.symbols, -1);
   for (int sym = 0; sym < sc.symbols; ++sym) {
-    int waited = 0;
-    while (!sit_model_admit_cycle_ok(cycle, 2)) {
-      tick(1);
-      if (++waited > 5000) break;
-    }
-    expect(waited <= 5000, "symbol admitted");
-    t0[sym] = cycle;
+    expect(bench.wait_admit(2, 5000), "symbol admitted");
+    t0[sym] = bench.cycle;
     for (int n = 0; n < sc.n_vec; ++n) {
       std::complex<double> x[8];
       int size = 1 << bits;
@@ -263,13 +317,11 @@ Outcome run(const Scenario& sc) {
         for (int k = 0; k < sc.streams; ++k) y += channel[n][8 * k + i] * x[k];
         beat[i] = q312(y.real()) | (q312(y.imag()) << 16);
       }
-      int tuser = (n == 0 ? 2 : 0) | (n << 6);
-      sit_model_in_beat(cycle, beat, tuser);
-      tick(sc.pace_data ? 4 : 1);
+      bench.send(beat, data_tuser(n), sc.pace_data ? 4 : 1);
     }
-    tick(std::max(0, sc.latency + sc.cadence * sc.n_vec - 3 * sc.n_vec));
+    bench.tick(std::max(0, sc.latency + sc.cadence * sc.n_vec - 3 * sc.n_vec));
   }
-  tick(sc.latency + 200);
+  bench.tick(sc.latency + 200);
   sit_model_stats(&out.vectors, &out.ml_checked, &out.passes);
   out.ml_mismatch = sit_model_ml_mismatches();
   out.deadline_stops = sit_model_counter(7);
@@ -295,39 +347,28 @@ void report(const char* name, const Outcome& got) {
 // generator (expected.txt). Returns the number of differing bits.
 int replay(const std::string& folder, int engines) {
   sit_model_init(engines, 1024, 1024, 256, 16);
-  int cycle = 0;
-  auto tick = [&](int cycles, std::vector<std::vector<int>>* seen) {
-    for (int i = 0; i < cycles; ++i) {
-      sit_model_out_cycle(cycle, 0, 1);
-      svBitVecVal data[12];
-      int tuser = 0;
-      int tlast = 0;
-      int show = 0;
-      while (sit_model_out_pop(data, &tuser, &tlast, &show)) {
-        std::vector<int> beat(50);
-        beat[0] = tuser;
-        beat[1] = show;
-        for (int b = 0; b < 48; ++b) {
-          beat[2 + b] = static_cast<int8_t>((data[b / 4] >> (8 * (b % 4))) & 0xFF);
-        }
-        seen->push_back(beat);
-      }
-      ++cycle;
-    }
-  };
+  Bench bench;
   std::vector<std::vector<int>> seen;
+  bench.on_beat = [&](const svBitVecVal* data, int tuser, int show) {
+    std::vector<int> beat(50);
+    beat[0] = tuser;
+    beat[1] = show;
+    for (int b = 0; b < 48; ++b) {
+      beat[2 + b] = static_cast<int8_t>((data[b / 4] >> (8 * (b % 4))) & 0xFF);
+    }
+    seen.push_back(beat);
+  };
 
-  std::ifstream program(folder + "/program.txt");
+  std::ifstream writes(folder + "/program.txt");
   std::string line;
-  while (std::getline(program, line)) {
+  while (std::getline(writes, line)) {
     if (line.empty() || line[0] == '#') continue;
     std::istringstream fields(line);
     std::string kind;
     unsigned addr = 0;
     unsigned data = 0;
     fields >> kind >> std::hex >> addr >> data;
-    sit_model_apb_write(cycle, static_cast<int>(addr), static_cast<int>(data), 0xF);
-    tick(addr == 0x024 ? 86 : 2, &seen);
+    bench.write(static_cast<int>(addr), data);
   }
 
   std::ifstream beats(folder + "/beats.hex");
@@ -344,17 +385,10 @@ int replay(const std::string& folder, int engines) {
       words[w] = static_cast<svBitVecVal>(std::stoul(part, nullptr, 16));
     }
     bool data_beat = (tuser & 1) == 0;
-    if (data_beat && (tuser & 2)) {
-      int waited = 0;
-      while (!sit_model_admit_cycle_ok(cycle, tuser) && waited < 100000) {
-        tick(1, &seen);
-        ++waited;
-      }
-    }
-    sit_model_in_beat(cycle, words, tuser);
-    tick(data_beat ? 4 : 8, &seen);
+    if (data_beat && (tuser & 2)) bench.wait_admit(tuser, 100000);
+    bench.send(words, tuser, data_beat ? 4 : 8);
   }
-  tick(70000, &seen);
+  bench.tick(70000);
 
   std::ifstream expected(folder + "/expected.txt");
   int compared = 0;
@@ -398,8 +432,6 @@ struct SearchCounts {
   long soft_passes = 0;
 };
 
-const int kLabelOffsets[7] = {0, 0, 2, 10, 34, 98, 258};
-
 sit::Labels random_labels(std::mt19937& rng) {
   sit::Labels labels;
   if (rng() % 2 == 0) {
@@ -411,13 +443,8 @@ sit::Labels random_labels(std::mt19937& rng) {
     labels.label_q[20] &= 3u;
     return labels;
   }
-  for (int p = 1; p <= 6; ++p) {
-    for (int i = 0; i < (1 << p); ++i) {
-      int gray = i ^ (i >> 1);
-      sit::set_bits(labels.label_i, kLabelOffsets[p] + p * i, p, gray);
-      sit::set_bits(labels.label_q, kLabelOffsets[p] + p * i, p, gray ^ ((1 << p) - 1));
-    }
-  }
+  gray_labels(labels.label_i, false);
+  gray_labels(labels.label_q, true);
   return labels;
 }
 
@@ -447,19 +474,19 @@ void compare_search(sit::CtxLoad load, const sit::Labels& labels,
     }
   }
 
-  load.soft_en = 0;
+  auto is_ml = [&](const sit::ResultHead& head) {
+    bool same = !head.no_leaf && head.lambda_ml == lambda;
+    for (int l = 0; l < sit::kLevels; ++l) same = same && head.ml_idx[l] == idx[l];
+    return same;
+  };
   sit::ResultHead hard;
-  counts->hard_passes += sit::search_unlimited(load, &hard, labels);
-  bool same = !hard.no_leaf && hard.lambda_ml == lambda;
-  for (int l = 0; l < sit::kLevels; ++l) same = same && hard.ml_idx[l] == idx[l];
-  if (!same) ++counts->hard_differ;
-
-  load.soft_en = 1;
   sit::ResultHead soft;
+  load.soft_en = 0;
+  counts->hard_passes += sit::search_unlimited(load, &hard, labels);
+  if (!is_ml(hard)) ++counts->hard_differ;
+  load.soft_en = 1;
   counts->soft_passes += sit::search_unlimited(load, &soft, labels);
-  same = !soft.no_leaf && soft.lambda_ml == lambda;
-  for (int l = 0; l < sit::kLevels; ++l) same = same && soft.ml_idx[l] == idx[l];
-  if (!same) ++counts->soft_ml_differ;
+  if (!is_ml(soft)) ++counts->soft_ml_differ;
 
   uint64_t cbar[sit::kLevels][6];
   sit::exhaustive_cbar(load, labels, 1L << 16, cbar);
@@ -870,41 +897,18 @@ int qrd_last_transfer(int n, int first) {
 // Returns the admitted cycle minus the predicted one.
 int chan_written_check(int matrices) {
   sit_model_init(2, 64, 64, 64, 16);
-  int cycle = 0;
-  auto tick = [&](int cycles) {
-    for (int i = 0; i < cycles; ++i) {
-      sit_model_out_cycle(cycle, 0, 1);
-      ++cycle;
-    }
-  };
-  auto apb = [&](int addr, uint32_t data) {
-    sit_model_apb_write(cycle, addr, static_cast<int>(data), 0xF);
-    tick(addr == kCommit ? 86 : 2);
-  };
-  apb(kCfg, 4u | (4u << 4) | (1u << 8));
-  apb(kMod, 0x2222u);
-  for (int k = 0; k < 4; ++k) apb(kSigma2 + 4 * k, 700u);
-  apb(kLlr, 256u | (100u << 16));
-  apb(kLatency, 400u);
-  apb(kCadence, 8u | (4u << 16));
-  apb(kCommit, 0x10000u);
-  tick(7);
+  Bench bench;
+  program(bench, 4u | (4u << 4) | (1u << 8), 0x2222u, 700u, 100u, 400u, 8u, 4u);
+  bench.write(kCommit, 0x10000u);
+  bench.tick(7);
 
-  int first = cycle;
+  int first = bench.cycle;
   for (int m = 0; m < matrices; ++m) {
-    for (int j = 0; j < 4; ++j) {
-      svBitVecVal beat[8] = {};
-      beat[j] = 0x2000u;
-      int tuser = 1 | (j << 4) | ((m % 64) << 6);
-      if (j == 0 && m == 0) tuser |= 1 << 2;
-      if (j == 0 && m == matrices - 1) tuser |= 1 << 3;
-      sit_model_in_beat(cycle, beat, tuser);
-      tick(1);
-    }
+    send_diagonal(bench, m % 64, m == 0, m == matrices - 1, 0x2000u, 4);
   }
   int predicted = qrd_last_transfer(matrices, first) + 6;
-  while (!sit_model_admit_cycle_ok(cycle, 2) && cycle < predicted + 1000) tick(1);
-  return cycle - predicted;
+  while (!sit_model_admit_cycle_ok(bench.cycle, 2) && bench.cycle < predicted + 1000) bench.tick(1);
+  return bench.cycle - predicted;
 }
 
 // ============================================================================
@@ -917,78 +921,36 @@ int chan_written_check(int matrices) {
 // Returns the BANK register at the end; bank 1 state is in bits 6:4.
 int drain_discard_check(int* bank_errors, int* framing_errors) {
   sit_model_init(2, 64, 64, 64, 16);
-  int cycle = 0;
-  auto tick = [&](int cycles) {
-    for (int i = 0; i < cycles; ++i) {
-      sit_model_out_cycle(cycle, 0, 1);
-      svBitVecVal data[12];
-      int tuser = 0;
-      int tlast = 0;
-      int show = 0;
-      while (sit_model_out_pop(data, &tuser, &tlast, &show)) {
-      }
-      ++cycle;
-    }
-  };
-  auto apb = [&](int addr, uint32_t data) {
-    int err = sit_model_apb_write(cycle, addr, static_cast<int>(data), 0xF);
-    tick(addr == kCommit ? 86 : 2);
-    return err;
-  };
-  auto read_bank = [&]() {
-    int value = 0;
-    sit_model_apb_read(cycle, 0x020, &value);
-    tick(2);
-    return value;
-  };
+  Bench bench;
   auto matrix = [&](int sc, bool first, bool last) {
-    for (int j = 0; j < 4; ++j) {
-      svBitVecVal beat[8] = {};
-      beat[0] = j == 0 ? 0x1000u : 0u;
-      int tuser = 1 | (j << 4) | (sc << 6);
-      if (j == 0 && first) tuser |= 1 << 2;
-      if (j == 0 && last) tuser |= 1 << 3;
-      sit_model_in_beat(cycle, beat, tuser);
-      tick(1);
-    }
+    send_diagonal(bench, sc, first, last, 0x1000u, 1);
   };
   int symbol_index = 0;
   auto symbol = [&]() {
-    int waited = 0;
-    while (!sit_model_admit_cycle_ok(cycle, 2) && waited < 5000) {
-      tick(1);
-      ++waited;
-    }
-    expect(waited < 5000, "drain check symbol admitted");
+    expect(bench.wait_admit(2, 5000), "drain check symbol admitted");
     for (int n = 0; n < 4; ++n) {
       svBitVecVal beat[8] = {};
-      sit_model_in_beat(cycle, beat, (n == 0 ? 2 : 0) | (n << 6));
-      tick(4);
+      bench.send(beat, data_tuser(n), 4);
     }
     ++symbol_index;
   };
   auto commit = [&]() {
-    expect(apb(kCommit, 0x10000u | static_cast<uint32_t>(symbol_index)) == 0,
+    expect(bench.write(kCommit, 0x10000u | static_cast<uint32_t>(symbol_index)) == 0,
            "drain check commit accepted");
   };
 
-  apb(kCfg, 1u | (1u << 4));
-  apb(kMod, 1u);
-  for (int k = 0; k < 4; ++k) apb(kSigma2 + 4 * k, 100u);
-  apb(kLlr, 256u | (100u << 16));
-  apb(kLatency, 400u);
-  apb(kCadence, 8u | (4u << 16));
+  program(bench, 1u | (1u << 4), 1u, 100u, 100u, 400u, 8u, 4u);
 
   // Bank 0 loaded and made active
   for (int sc = 0; sc < 4; ++sc) matrix(sc, sc == 0, sc == 3);
-  tick(30);
+  bench.tick(30);
   commit();
   symbol();
 
   // Bank 1 opened but not ended, then made active
   matrix(0, true, false);
   matrix(1, false, false);
-  tick(30);
+  bench.tick(30);
   commit();
   symbol();
 
@@ -996,17 +958,17 @@ int drain_discard_check(int* bank_errors, int* framing_errors) {
   commit();
   symbol();
   int waited = 0;
-  while (((read_bank() >> 4) & 7) != 0 && waited < 5000) waited += 3;
+  while (((bench.read(kBank) >> 4) & 7) != 0 && waited < 5000) waited += 3;
   expect(waited < 5000, "drain check bank 1 drained");
 
   // Rest of the old upload, then a new upload that stays open
   matrix(2, false, false);
   matrix(3, false, true);
   matrix(0, true, false);
-  tick(600);
+  bench.tick(600);
   *bank_errors = sit_model_counter(1);
   *framing_errors = sit_model_counter(0);
-  return read_bank();
+  return bench.read(kBank);
 }
 
 // ============================================================================
@@ -1017,36 +979,25 @@ int drain_discard_check(int* bank_errors, int* framing_errors) {
 // the first-leaf reserve 2 N_s N_vec of a full symbol
 void budget_register_check() {
   sit_model_init(2, 64, 64, 64, 16);
-  int cycle = 0;
-  auto read = [&](int addr) {
-    int value = 0;
-    sit_model_apb_read(cycle, addr, &value);
-    cycle += 2;
-    return value;
-  };
-  auto write = [&](int addr, uint32_t data) {
-    int err = sit_model_apb_write(cycle, addr, static_cast<int>(data), 0xF);
-    cycle += addr == kCommit ? 86 : 2;
-    return err;
-  };
-  expect(read(kCfg) == 0x2000, "CFG resets to the pooled policy");
-  expect(read(kCap) == 0xFFFF, "CAP resets to 65,535");
-  expect(read(kPool) == 0x19000, "POOL resets to 102,400");
+  Bench bench;
+  expect(bench.read(kCfg) == 0x2000, "CFG resets to the pooled policy");
+  expect(bench.read(kCap) == 0xFFFF, "CAP resets to 65,535");
+  expect(bench.read(kPool) == 0x19000, "POOL resets to 102,400");
 
-  write(kCfg, 4u | (4u << 4) | (2u << 12));
-  write(kMod, 0x3333u);
-  write(kLlr, 256u | (100u << 16));
-  write(kLatency, 400u);
-  write(kCadence, 8u | (64u << 16));
-  write(kPool, 2 * 4 * 64 - 1);
-  expect(write(kCommit, 0) == 1, "pool below the reserve refused");
-  expect(read(kCommitStatus) == 8, "pool below the reserve gives code 8");
-  write(kCfg, 4u | (4u << 4) | (1u << 12));
-  expect(write(kCommit, 0) == 0, "small pool accepted under the cap policy");
-  write(kCfg, 4u | (4u << 4) | (2u << 12));
-  write(kPool, 2 * 4 * 64);
-  write(kCommit, 0);
-  expect(read(kCommitStatus) == 2, "second commit finds one pending");
+  bench.write(kCfg, 4u | (4u << 4) | (2u << 12));
+  bench.write(kMod, 0x3333u);
+  bench.write(kLlr, 256u | (100u << 16));
+  bench.write(kLatency, 400u);
+  bench.write(kCadence, 8u | (64u << 16));
+  bench.write(kPool, 2 * 4 * 64 - 1);
+  expect(bench.write(kCommit, 0) == 1, "pool below the reserve refused");
+  expect(bench.read(kCommitStatus) == 8, "pool below the reserve gives code 8");
+  bench.write(kCfg, 4u | (4u << 4) | (1u << 12));
+  expect(bench.write(kCommit, 0) == 0, "small pool accepted under the cap policy");
+  bench.write(kCfg, 4u | (4u << 4) | (2u << 12));
+  bench.write(kPool, 2 * 4 * 64);
+  bench.write(kCommit, 0);
+  expect(bench.read(kCommitStatus) == 2, "second commit finds one pending");
 }
 
 // ============================================================================

@@ -16,21 +16,6 @@ namespace sit {
 
 namespace {
 
-enum Counter {
-  kFraming = 0,
-  kBank = 1,
-  kChanNotReady = 2,
-  kLateDispatch = 6,
-  kDeadline = 7,
-  kBudget = 8,
-  kNoLeaf = 9,
-  kLateResult = 10,
-  kMissing = 11,
-  kDrop = 12,
-  kVectorsOut = 13,
-  kPoolExhausted = 15
-};
-
 enum BankState { kFree = 0, kLoading = 1, kLoaded = 2, kActive = 3, kDraining = 4 };
 
 constexpr uint32_t kQrdResultDelay = 165;
