@@ -21,23 +21,24 @@ record "seed table up to date" $?
 # Vectors
 # ============================================================================
 
-# Sets: seed offset and generator options. Four-column sets as in the
-# previous release, then sets with eight-column matrices.
-declare -A set_seed=(
-  [random]=0 [stress]=1 [throughput]=2 [latency]=3 [tokens]=4
-  [mixed]=5 [mixed_stress]=6 [wide_throughput]=7 [mixed_latency]=8
-)
-declare -A set_options=(
-  [random]="--count 400"
-  [stress]="--count 150 --token-rate 0.15"
-  [throughput]="--count 1024 --token-rate 0"
-  [latency]="--count 60 --token-rate 0.1"
-  [tokens]="--count 200 --token-rate 0.6"
-  [mixed]="--count 400 --wide-rate 0.5"
-  [mixed_stress]="--count 150 --token-rate 0.15 --wide-rate 0.5"
-  [wide_throughput]="--count 1024 --token-rate 0 --wide-rate 1"
-  [mixed_latency]="--count 60 --token-rate 0.1 --wide-rate 0.5"
-)
+# Sets: seed offset, generator options and run options. Four-column sets as
+# in the previous release, then sets with eight-column matrices.
+declare -A set_seed set_options run_options
+while read -r name offset options; do
+  set_seed[$name]=$offset
+  set_options[$name]="${options%%|*}"
+  run_options[$name]="${options#*|}"
+done <<'EOF'
+random          0 --count 400                                   | +mode=random +valid_pct=70 +ready_pct=70
+stress          1 --count 150 --token-rate 0.15                 | +mode=stress +valid_pct=30 +ready_pct=10
+throughput      2 --count 1024 --token-rate 0                   | +mode=throughput +valid_pct=100 +ready_pct=100 +limit=25600
+latency         3 --count 60 --token-rate 0.1                   | +mode=latency +valid_pct=100 +ready_pct=100
+tokens          4 --count 200 --token-rate 0.6                  | +mode=tokens +valid_pct=95 +ready_pct=3
+mixed           5 --count 400 --wide-rate 0.5                   | +mode=random +valid_pct=70 +ready_pct=70
+mixed_stress    6 --count 150 --token-rate 0.15 --wide-rate 0.5 | +mode=stress +valid_pct=30 +ready_pct=10
+wide_throughput 7 --count 1024 --token-rate 0 --wide-rate 1     | +mode=throughput +valid_pct=100 +ready_pct=100 +limit=51200
+mixed_latency   8 --count 60 --token-rate 0.1 --wide-rate 0.5   | +mode=latency +valid_pct=100 +ready_pct=100
+EOF
 
 # SET
 gen() {
@@ -81,17 +82,6 @@ build_bench tb_qrd "$rtl/sit_pkg.sv" "$rtl/common/sit_fifo.sv" "$rtl/sit_qrd_rsq
 # Runs
 # ============================================================================
 
-declare -A run_options=(
-  [random]="+mode=random +valid_pct=70 +ready_pct=70"
-  [stress]="+mode=stress +valid_pct=30 +ready_pct=10"
-  [tokens]="+mode=tokens +valid_pct=95 +ready_pct=3"
-  [throughput]="+mode=throughput +valid_pct=100 +ready_pct=100 +limit=25600"
-  [latency]="+mode=latency +valid_pct=100 +ready_pct=100"
-  [mixed]="+mode=random +valid_pct=70 +ready_pct=70"
-  [mixed_stress]="+mode=stress +valid_pct=30 +ready_pct=10"
-  [wide_throughput]="+mode=throughput +valid_pct=100 +ready_pct=100 +limit=51200"
-  [mixed_latency]="+mode=latency +valid_pct=100 +ready_pct=100"
-)
 runs=(random stress tokens throughput latency mixed mixed_stress wide_throughput mixed_latency)
 
 # NAME, on the set of the same name. The random runs also write their

@@ -70,42 +70,37 @@ module tb_qrd;
   // Vectors
   // ==========================================================================
 
+  localparam int unsigned LINE_W = (REQ_W > RSP_W) ? REQ_W : RSP_W;
+
+  string                   vector_paths[2];
   logic        [REQ_W-1:0] beats       [  MAX_BEATS];
   logic        [RSP_W-1:0] expected    [MAX_RESULTS];
   int unsigned             num_beats;
   int unsigned             num_results;
 
+  // One hex word a line, the beats first, then the results
   task automatic load_vectors();
     int fd;
-    int code;
-    logic [REQ_W-1:0] beat;
-    logic [RSP_W-1:0] result;
+    logic [LINE_W-1:0] word;
     num_beats = 0;
     num_results = 0;
-    fd = $fopen(req_path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", req_path);
-    while (!$feof(
-        fd
-    )) begin
-      code = $fscanf(fd, "%h\n", beat);
-      if (code == 1) begin
-        beats[num_beats] = beat;
-        num_beats++;
+    foreach (vector_paths[file]) begin
+      fd = $fopen(vector_paths[file], "r");
+      if (fd == 0) $fatal(1, "cannot open %s", vector_paths[file]);
+      while (!$feof(
+          fd
+      )) begin
+        if ($fscanf(fd, "%h\n", word) != 1) continue;
+        if (file == 0) begin
+          beats[num_beats] = word[REQ_W-1:0];
+          num_beats++;
+        end else begin
+          expected[num_results] = word[RSP_W-1:0];
+          num_results++;
+        end
       end
+      $fclose(fd);
     end
-    $fclose(fd);
-    fd = $fopen(rsp_path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", rsp_path);
-    while (!$feof(
-        fd
-    )) begin
-      code = $fscanf(fd, "%h\n", result);
-      if (code == 1) begin
-        expected[num_results] = result;
-        num_results++;
-      end
-    end
-    $fclose(fd);
   endtask
 
   // ==========================================================================
@@ -156,6 +151,7 @@ module tb_qrd;
     if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 400000;
     if (!$value$plusargs("limit=%d", throughput_limit)) throughput_limit = 0;
+    vector_paths = '{req_path, rsp_path};
     load_vectors();
     got_fd = 0;
     if (got_path != "") got_fd = $fopen(got_path, "w");
@@ -298,6 +294,23 @@ module tb_qrd;
   int unsigned rule_errors;
   int unsigned rule_cycle;
 
+  function automatic void rule_error(input string signal, input logic got, input logic rule);
+    rule_errors++;
+    if (rule_errors <= 5) begin
+      $display("cycle %0d: %s %0d, rule gives %0d", rule_cycle, signal, got, rule);
+    end
+  endfunction
+
+  // Start of the head matrix, with its slot taken by the caller
+  function automatic void start_head(input logic wide);
+    offer_q.push_back(rule_cycle + (wide ? WIDE_START_TO_RESULT : START_TO_RESULT));
+    buffer_release_q.push_back(rule_cycle + (wide ? WIDE_SLOT_RELEASE : SLOT_RELEASE));
+    started_any   = 1'b1;
+    started_wide  = wide;
+    started_cycle = rule_cycle;
+    void'(order_q.pop_front());
+  endfunction
+
   initial begin
     buffers_taken = 0;
     rule_errors   = 0;
@@ -325,18 +338,8 @@ module tb_qrd;
       else if (req.col_idx == 3'd0) ready_rule = buffers_taken < BUFFERS;
       else ready_rule = 1'b1;
       valid_rule = (offer_q.size() != 0) && (offer_q[0] <= rule_cycle);
-      if (req_valid && (req_ready != ready_rule)) begin
-        rule_errors++;
-        if (rule_errors <= 5) begin
-          $display("cycle %0d: req_ready %0d, rule gives %0d", rule_cycle, req_ready, ready_rule);
-        end
-      end
-      if (rsp_valid != valid_rule) begin
-        rule_errors++;
-        if (rule_errors <= 5) begin
-          $display("cycle %0d: rsp_valid %0d, rule gives %0d", rule_cycle, rsp_valid, valid_rule);
-        end
-      end
+      if (req_valid && (req_ready != ready_rule)) rule_error("req_ready", req_ready, ready_rule);
+      if (rsp_valid != valid_rule) rule_error("rsp_valid", rsp_valid, valid_rule);
 
       // Start of the head matrix or entry of the head token
       slot = (rule_cycle % FRAME) / 3;
@@ -363,25 +366,15 @@ module tb_qrd;
         end else if (!order_q[0].wide && (rule_cycle % 3 == 0) && !slot_taken[slot]
                      && !any_wide_taken && width_ok
                      && (rule_cycle >= order_q[0].col3 + COL3_TO_START)) begin
-          offer_q.push_back(rule_cycle + START_TO_RESULT);
           slot_taken[slot]   = 1'b1;
           slot_release[slot] = rule_cycle + SLOT_RELEASE;
-          buffer_release_q.push_back(rule_cycle + SLOT_RELEASE);
-          started_any   = 1'b1;
-          started_wide  = 1'b0;
-          started_cycle = rule_cycle;
-          void'(order_q.pop_front());
+          start_head(1'b0);
         end else if (order_q[0].wide && (rule_cycle % 4 == 0) && !wide_taken[wide_slot]
                      && !narrow_taken && width_ok
                      && (rule_cycle >= order_q[0].col3 + COL3_TO_START)) begin
-          offer_q.push_back(rule_cycle + WIDE_START_TO_RESULT);
           wide_taken[wide_slot]   = 1'b1;
           wide_release[wide_slot] = rule_cycle + WIDE_SLOT_RELEASE;
-          buffer_release_q.push_back(rule_cycle + WIDE_SLOT_RELEASE);
-          started_any   = 1'b1;
-          started_wide  = 1'b1;
-          started_cycle = rule_cycle;
-          void'(order_q.pop_front());
+          start_head(1'b1);
         end
       end
 
