@@ -1016,12 +1016,13 @@ listed in the following table.
 =====================================  =============================================
 Quantity                               Value
 =====================================  =============================================
-Netlist                                2,411,264 cells, 422,719 registers, 32 RAM
+Netlist                                2,400,819 cells, 422,713 registers, 32 RAM
                                        macros
-Synthesis time                         1,004 s (3 threads, shared machine)
+Synthesis time                         607 s (2 threads, shared machine), peak
+                                       memory 2.3 GB
 Test (default ``GLS_TEST``)            ``eight_identity_hard`` passed, 192 beats of
                                        8, 5, 6 and 7 streams equal to the model,
-                                       D and C variation 0, 810 s
+                                       D and C variation 0, 138 s
 Control outputs after reset            5,831 cycles checked, none unknown
 Other tests on the same netlist        ``identity_hard`` (1,421 cycles),
                                        ``eight_reset_mid`` (7,984 cycles) and
@@ -1031,9 +1032,11 @@ Other tests on the same netlist        ``identity_hard`` (1,421 cycles),
 
 Synthesis turned 469 register bits without reset into constants and takes
 them to power up at that value (``d4_q[0]`` is one), so these bits do not
-start unknown in the netlist. This run was made before the RAM wrappers
-lost their read select for a single macro row, which could index past the
-row array before the first read. Release 1.0 ran
+start unknown in the netlist. The netlist was built from the RTL of commit
+6bdba77, in which the RAM wrappers have no read row select for a single
+macro row, and the tests ran with the bench and model of commit ec2648c.
+The other three tests were run on the same netlist with
+``make gls GLS_TEST=NAME``. Release 1.0 ran
 ``identity_hard`` on a flat netlist of 1,063,143 cells.
 
 Layout

@@ -209,7 +209,7 @@ The verification figures are listed below.
 | Formal | 24 proofs: the engine's stack and stop bounds at sixteen levels, its first leaf before any on-time deadline, the dispatch deadline margin, the dispatch rate of one load per 4 cycles for one to eight streams with no late vector, the input admission rule and the registered FIFO head fully proved; dispatch order (depth 25), the dispatch rate with the exact late test (40), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded | `make formal` |
 | Mutants | 69 rows (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`), 13 of them drawn from the eight-stream lines, 3 from the lines that let erasures leave one every four cycles, 2 from the channel memory's idle write sequencer and 3 from the FIFO: 62 killed, rows 41, 59 and 75 proved equivalent with eqy, rows 60 and 64 shown equivalent by identical optimized netlists, rows 61 and 66 waived with their reasons | `make mutants` |
 | Coverage | reduced configuration (commit 7fc1f7e): 99.7 % of lines and 96.8 % of branches against 90 %, 171 of 173 cover bins, among them stream counts 1 to 8 by modulation, both byte layouts, four- and eight-column uploads, both shape-mismatch erasures and every commit code; the 2 missed bins are listed with their reasons (`doc/coverage.rst`) | `make coverage` (`COVERAGE_CONFIG=small`) |
-| Gate level | `eight_identity_hard` (8, 5, 6 and 7 streams) passes on the netlist of the reduced configuration (2,411,264 cells, engine and QR row kept as modules), started from X, with every control output low in reset and known in each of the 5,831 cycles after it; `identity_hard`, `eight_reset_mid` and `eight_commit_errors` pass on the same netlist | `make gls` |
+| Gate level | `eight_identity_hard` (8, 5, 6 and 7 streams) passes on the netlist of the reduced configuration (2,400,819 cells, engine and QR row kept as modules), started from X, with every control output low in reset and known in each of the 5,831 cycles after it; `identity_hard`, `eight_reset_mid` and `eight_commit_errors` pass on the same netlist | `make gls` |
 
 ## Known issues
 
@@ -347,8 +347,7 @@ The verification figures are listed below.
 - `make gls` runs one test of the reduced configuration on a netlist in
   which the engine and the QR row are kept as modules, without cell timing
   and without the bench's bound property checkers. Synthesis takes 469
-  register bits without reset to power up at their constant values (counted
-  before the RAM wrappers lost their read select for a single macro row).
+  register bits without reset to power up at their constant values.
 - Continuous integration does not end within 90 minutes on two
   processors ([Continuous integration time](#continuous-integration-time)).
   Its pieces needed about 13,000 processor-seconds against 10,800 for 90
