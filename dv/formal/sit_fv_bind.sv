@@ -27,6 +27,9 @@ bind sit_sched sit_fv_sched_sva #(
     .stop_o         (stop_o),
     .head_valid     (head_valid),
     .gate_open      (gate_open),
+    .head_chan_bad  (head.chan_bad),
+    .late           (late),
+    .queue_waiting  (queue_count != '0),
     .pool_active    (pool_active),
     .remainder      (remainder),
     .reserve        (reserve)

@@ -1,5 +1,5 @@
 // ============================================================================
-// sit_fv_sched_sva.sv : Dispatch order, ownership, deadline and pool checks
+// sit_fv_sched_sva.sv : Dispatch order, rate, ownership, deadline and pool checks
 // ============================================================================
 
 module sit_fv_sched_sva
@@ -29,6 +29,9 @@ module sit_fv_sched_sva
     input sit_stop_t [          ENGINES-1:0][CONTEXTS-1:0] stop_o,
     input logic                                            head_valid,
     input logic                                            gate_open,
+    input logic                                            head_chan_bad,
+    input logic                                            late,
+    input logic                                            queue_waiting,
     input logic      [                  1:0]               pool_active,
     input logic      [                  1:0][  POOL_W+1:0] remainder,
     input logic      [                  1:0][        14:0] reserve
@@ -100,6 +103,109 @@ module sit_fv_sched_sva
                    load_valid_o |-> ctx_free_i[load_engine_o][load_ctx_o]);
   a_sched_progress :
   assert property (@(posedge clk) disable iff (!rst_n) idle_q <= 5'(PROGRESS_BOUND));
+
+  // ==========================================================================
+  // Dispatch rate
+  // ==========================================================================
+
+  localparam int unsigned READ_TO_LOAD = 9;
+  localparam int unsigned ACCEPT_TO_LOAD = READ_TO_LOAD + 1;
+
+  logic        dispatch_hold;
+  logic        rate_hold;
+  logic [ 3:0] rate_age_q;
+  logic        rate_armed_q;
+  logic [ 2:0] load_gap_q;
+  int unsigned rate_loads;
+
+  // The erasure port is left out, because no erasure leaves while the head
+  // is searchable and in time.
+  assign dispatch_hold = (ctx_free_i != '0)
+                         && (!head_valid || (gate_open && !head_chan_bad && !late));
+  assign rate_hold     = dispatch_hold && queue_waiting;
+
+  // The gap is checked only after a load that comes at least READ_TO_LOAD
+  // cycles into an unbroken hold. Vectors read from the queue before the
+  // backlog began can still be in the prepare pipeline until then, and the
+  // gaps they leave are longer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_age_q   <= '0;
+      rate_armed_q <= 1'b0;
+      load_gap_q   <= '0;
+      rate_loads   <= 0;
+    end else begin
+      if (!rate_hold) begin
+        rate_age_q   <= '0;
+        rate_armed_q <= 1'b0;
+      end else begin
+        if (rate_age_q != '1) rate_age_q <= rate_age_q + 1'b1;
+        if (load_valid_o && (rate_age_q >= 4'(READ_TO_LOAD))) rate_armed_q <= 1'b1;
+        if (load_valid_o && rate_armed_q) rate_loads <= rate_loads + 1;
+      end
+      if (load_valid_o) load_gap_q <= '0;
+      else if (load_gap_q != '1) load_gap_q <= load_gap_q + 1'b1;
+    end
+  end
+
+  a_sched_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rate_armed_q && rate_hold |-> load_valid_o || (load_gap_q < 3'(ROT_INTERVAL - 1)));
+
+  // A load comes at most ACCEPT_TO_LOAD cycles after its vector was accepted
+  // or ROT_INTERVAL cycles after the load before it, whichever is later, when
+  // the hold has lasted since the acceptance
+  logic [TIME_W-1:0] accept_time_q[SPAN];
+  logic [TIME_W-1:0] break_time_q;
+  logic [TIME_W-1:0] last_load_q;
+  logic              broken_q;
+  logic              loaded_once_q;
+  logic [TIME_W-1:0] load_accept_time;
+  logic              latency_checked;
+  int unsigned       latency_loads;
+  int unsigned       total_loads;
+
+  assign load_accept_time = accept_time_q[read_q];
+  assign latency_checked  = load_valid_o
+                            && (!broken_q || ($signed(load_accept_time - break_time_q) > 0));
+
+  always_ff @(posedge clk) begin
+    if (vec_valid_i && vec_ready_o) accept_time_q[write_q] <= cycle_i;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      broken_q      <= 1'b0;
+      loaded_once_q <= 1'b0;
+      latency_loads <= 0;
+      total_loads   <= 0;
+    end else begin
+      if (!dispatch_hold) begin
+        broken_q     <= 1'b1;
+        break_time_q <= cycle_i;
+      end
+      if (load_valid_o) begin
+        loaded_once_q <= 1'b1;
+        last_load_q   <= cycle_i;
+        total_loads   <= total_loads + 1;
+      end
+      if (latency_checked) latency_loads <= latency_loads + 1;
+    end
+  end
+
+  a_sched_rate_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   latency_checked |->
+                   (cycle_i - load_accept_time <= TIME_W'(ACCEPT_TO_LOAD))
+                   || (loaded_once_q && (cycle_i - last_load_q <= TIME_W'(ROT_INTERVAL))));
+
+  final
+    $display("sit_fv_sched_sva: %0d loads, rate checked on %0d with a backlog, latency on %0d",
+             total_loads, rate_loads, latency_loads);
+
+  // ==========================================================================
+  // Dispatch time and stops
+  // ==========================================================================
 
   // Latest dispatch time of the load, from its own slot time
   function automatic logic [TIME_W-1:0] disp_time(input logic [TIME_W-1:0] t_slot,
