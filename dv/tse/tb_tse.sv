@@ -223,46 +223,37 @@ module tb_tse;
     return diff[15];
   endfunction
 
-  // Oldest busy context, which owns the idle port: pairs first, lower
-  // context on a tie
-  function automatic int expected_choice();
-    bit waiting[4];
+  // Oldest of the flagged contexts as the result port orders them: pairs
+  // first, lower context on a tie. -1 when none is flagged.
+  function automatic int oldest_of(input bit flagged[4]);
     int low;
     int high;
-    for (int c = 0; c < 4; c++) begin
-      waiting[c] = (c < CONTEXTS) && busy[c] && !offered[c];
-    end
-    low = (waiting[0] &&
-           (!waiting[1] || !slot_before(expected_head[1].tag.slot, expected_head[0].tag.slot))) ?
+    low = (flagged[0] &&
+           (!flagged[1] || !slot_before(expected_head[1].tag.slot, expected_head[0].tag.slot))) ?
         0 : 1;
-    high = (waiting[2] &&
-            (!waiting[3] || !slot_before(expected_head[3].tag.slot, expected_head[2].tag.slot))) ?
+    high = (flagged[2] &&
+            (!flagged[3] || !slot_before(expected_head[3].tag.slot, expected_head[2].tag.slot))) ?
         2 : 3;
-    if (!waiting[low] && !waiting[high]) return -1;
-    if (waiting[low] && (!waiting[high] || !slot_before(
+    if (!flagged[low] && !flagged[high]) return -1;
+    if (flagged[low] && (!flagged[high] || !slot_before(
             expected_head[high].tag.slot, expected_head[low].tag.slot
         )))
       return low;
     return high;
   endfunction
 
-  // Oldest busy context, offered or not, compared as for the result port
+  // Oldest busy context, which owns the idle port
+  function automatic int expected_choice();
+    bit waiting[4];
+    for (int c = 0; c < 4; c++) waiting[c] = (c < CONTEXTS) && busy[c] && !offered[c];
+    return oldest_of(waiting);
+  endfunction
+
+  // Oldest busy context, offered or not
   function automatic int oldest_busy(input int now);
-    bit held [4];
-    int low;
-    int high;
+    bit held[4];
     for (int c = 0; c < 4; c++) held[c] = (c < CONTEXTS) && busy[c] && (now > t_load[c]);
-    low = (held[0] && (!held[1] ||
-                       !slot_before(expected_head[1].tag.slot, expected_head[0].tag.slot))) ? 0 : 1;
-    high = (held[2] &&
-            (!held[3] || !slot_before(expected_head[3].tag.slot, expected_head[2].tag.slot))) ? 2 :
-        3;
-    if (!held[low] && !held[high]) return -1;
-    if (held[low] && (!held[high] || !slot_before(
-            expected_head[high].tag.slot, expected_head[low].tag.slot
-        )))
-      return low;
-    return high;
+    return oldest_of(held);
   endfunction
 
   // The switch pass sets phase 2 at the end of its slot cycle, and the search
