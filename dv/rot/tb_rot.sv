@@ -229,6 +229,14 @@ module tb_rot;
     return 1'b0;
   endfunction
 
+  // First cycle the next result may be offered in
+  function automatic int unsigned earliest_offer();
+    int unsigned earliest;
+    earliest = accept_cycle[received] + ACCEPT_TO_OFFER;
+    if (any_transfer && (last_transfer + 1 > earliest)) earliest = last_transfer + 1;
+    return earliest;
+  endfunction
+
   always @(posedge clk) begin
     int unsigned index;
     int unsigned pair;
@@ -263,17 +271,14 @@ module tb_rot;
 
       // First offer of each result
       if (rsp_valid && !offered && (received < sent)) begin
-        earliest = accept_cycle[received] + ACCEPT_TO_OFFER;
-        if (any_transfer && (last_transfer + 1 > earliest)) earliest = last_transfer + 1;
+        earliest = earliest_offer();
         if (cycle != earliest) begin
           timing_error($sformatf("vector %0d offered, expected in cycle %0d", received, earliest));
         end
         offered = 1'b1;
       end
-      if (!rsp_valid && (received < sent)) begin
-        earliest = accept_cycle[received] + ACCEPT_TO_OFFER;
-        if (any_transfer && (last_transfer + 1 > earliest)) earliest = last_transfer + 1;
-        if (cycle == earliest) timing_error($sformatf("vector %0d not offered", received));
+      if (!rsp_valid && (received < sent) && (cycle == earliest_offer())) begin
+        timing_error($sformatf("vector %0d not offered", received));
       end
 
       // Output transfer
