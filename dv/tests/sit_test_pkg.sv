@@ -113,6 +113,14 @@ package sit_test_pkg;
     endtask
   endclass
 
+  // Test whose constructor takes the environment alone
+  class sit_test_maker #(type T = sit_test);
+    static function sit_test make(sit_env env);
+      T t = new(env);
+      return t;
+    endfunction
+  endclass
+
   `include "sit_tests_basic.svh"
   `include "sit_tests_errors.svh"
   `include "sit_tests_review.svh"
@@ -132,10 +140,7 @@ package sit_test_pkg;
 
   function automatic sit_test sit_make_test(string name, sit_env env);
     case (name)
-      "identity_hard": begin
-        test_identity_hard t = new(env);
-        return t;
-      end
+      "identity_hard": return sit_test_maker#(test_identity_hard)::make(env);
       "random_basic": begin
         test_random t = new(env, 6, 2, 0);
         return t;
@@ -156,170 +161,47 @@ package sit_test_pkg;
         test_random t = new(env, 12, 3, 0);
         return t;
       end
-      "backpressure": begin
-        test_backpressure t = new(env);
-        return t;
-      end
-      "stream_counts": begin
-        test_stream_counts t = new(env);
-        return t;
-      end
-      "mixed_bpsk_4096": begin
-        test_mixed t = new(env);
-        return t;
-      end
-      "channel_swap": begin
-        test_channel_swap t = new(env);
-        return t;
-      end
-      "reset_mid": begin
-        test_reset_mid t = new(env);
-        return t;
-      end
-      "first_cycle": begin
-        test_first_cycle t = new(env);
-        return t;
-      end
-      "long_idle": begin
-        test_long_idle t = new(env);
-        return t;
-      end
-      "err_data_order": begin
-        test_err_data_order t = new(env);
-        return t;
-      end
-      "err_index_skip": begin
-        test_err_index_skip t = new(env);
-        return t;
-      end
-      "err_index_range": begin
-        test_err_index_range t = new(env);
-        return t;
-      end
-      "err_chan_column": begin
-        test_err_chan_column t = new(env);
-        return t;
-      end
-      "err_chan_outside": begin
-        test_err_chan_outside t = new(env);
-        return t;
-      end
-      "err_bank_busy": begin
-        test_err_bank_busy t = new(env);
-        return t;
-      end
-      "err_chan_not_ready": begin
-        test_err_chan_not_ready t = new(env);
-        return t;
-      end
-      "err_admit_hold": begin
-        test_err_admit_hold t = new(env);
-        return t;
-      end
-      "err_late_vector": begin
-        test_err_late_vector t = new(env);
-        return t;
-      end
-      "err_late_dispatch": begin
-        test_err_late_dispatch t = new(env);
-        return t;
-      end
-      "err_sc_invalid": begin
-        test_err_sc_invalid t = new(env);
-        return t;
-      end
-      "err_budget": begin
-        test_err_budget t = new(env);
-        return t;
-      end
-      "err_deadline": begin
-        test_err_deadline t = new(env);
-        return t;
-      end
-      "err_no_leaf": begin
-        test_err_no_leaf t = new(env);
-        return t;
-      end
-      "err_no_leaf_bound": begin
-        test_err_no_leaf_bound t = new(env);
-        return t;
-      end
-      "err_drop": begin
-        test_err_drop t = new(env);
-        return t;
-      end
-      "err_commit": begin
-        test_err_commit t = new(env);
-        return t;
-      end
-      "err_apb": begin
-        test_err_apb t = new(env);
-        return t;
-      end
-      "rev2_cap_stop": begin
-        test_rev2_cap_stop t = new(env);
-        return t;
-      end
-      "rev3_late_input": begin
-        test_rev3_late_input t = new(env);
-        return t;
-      end
-      "rev3_reset_skip": begin
-        test_rev3_reset_skip t = new(env);
-        return t;
-      end
-      "rev4_commit_ahead": begin
-        test_rev4_commit_ahead t = new(env);
-        return t;
-      end
-      "rev4_index_wrap": begin
-        test_rev4_index_wrap t = new(env);
-        return t;
-      end
-      "rev5_upload_apply": begin
-        test_rev5_upload_apply t = new(env);
-        return t;
-      end
-      "rev6_lower_d": begin
-        test_rev6_lower_d t = new(env);
-        return t;
-      end
-      "rev7_deadline_all": begin
-        test_rev7_deadline_all t = new(env);
-        return t;
-      end
-      "rev8_wait_valid": begin
-        test_rev8_wait_valid t = new(env);
-        return t;
-      end
-      "rev8_drop_shown": begin
-        test_rev8_drop_shown t = new(env);
-        return t;
-      end
-      "drop_two_symbols": begin
-        test_drop_two_symbols t = new(env);
-        return t;
-      end
-      "flip_no_upload": begin
-        test_flip_no_upload t = new(env);
-        return t;
-      end
-      "upload_bad_last": begin
-        test_upload_bad_last t = new(env);
-        return t;
-      end
-      "gen_file": begin
-        test_gen_file t = new(env);
-        return t;
-      end
-      "chan_written": begin
-        test_chan_written t = new(env);
-        return t;
-      end
-      "chan_written_replay": begin
-        test_chan_written_replay t = new(env);
-        return t;
-      end
+      "backpressure": return sit_test_maker#(test_backpressure)::make(env);
+      "stream_counts": return sit_test_maker#(test_stream_counts)::make(env);
+      "mixed_bpsk_4096": return sit_test_maker#(test_mixed)::make(env);
+      "channel_swap": return sit_test_maker#(test_channel_swap)::make(env);
+      "reset_mid": return sit_test_maker#(test_reset_mid)::make(env);
+      "first_cycle": return sit_test_maker#(test_first_cycle)::make(env);
+      "long_idle": return sit_test_maker#(test_long_idle)::make(env);
+      "err_data_order": return sit_test_maker#(test_err_data_order)::make(env);
+      "err_index_skip": return sit_test_maker#(test_err_index_skip)::make(env);
+      "err_index_range": return sit_test_maker#(test_err_index_range)::make(env);
+      "err_chan_column": return sit_test_maker#(test_err_chan_column)::make(env);
+      "err_chan_outside": return sit_test_maker#(test_err_chan_outside)::make(env);
+      "err_bank_busy": return sit_test_maker#(test_err_bank_busy)::make(env);
+      "err_chan_not_ready": return sit_test_maker#(test_err_chan_not_ready)::make(env);
+      "err_admit_hold": return sit_test_maker#(test_err_admit_hold)::make(env);
+      "err_late_vector": return sit_test_maker#(test_err_late_vector)::make(env);
+      "err_late_dispatch": return sit_test_maker#(test_err_late_dispatch)::make(env);
+      "err_sc_invalid": return sit_test_maker#(test_err_sc_invalid)::make(env);
+      "err_budget": return sit_test_maker#(test_err_budget)::make(env);
+      "err_deadline": return sit_test_maker#(test_err_deadline)::make(env);
+      "err_no_leaf": return sit_test_maker#(test_err_no_leaf)::make(env);
+      "err_no_leaf_bound": return sit_test_maker#(test_err_no_leaf_bound)::make(env);
+      "err_drop": return sit_test_maker#(test_err_drop)::make(env);
+      "err_commit": return sit_test_maker#(test_err_commit)::make(env);
+      "err_apb": return sit_test_maker#(test_err_apb)::make(env);
+      "rev2_cap_stop": return sit_test_maker#(test_rev2_cap_stop)::make(env);
+      "rev3_late_input": return sit_test_maker#(test_rev3_late_input)::make(env);
+      "rev3_reset_skip": return sit_test_maker#(test_rev3_reset_skip)::make(env);
+      "rev4_commit_ahead": return sit_test_maker#(test_rev4_commit_ahead)::make(env);
+      "rev4_index_wrap": return sit_test_maker#(test_rev4_index_wrap)::make(env);
+      "rev5_upload_apply": return sit_test_maker#(test_rev5_upload_apply)::make(env);
+      "rev6_lower_d": return sit_test_maker#(test_rev6_lower_d)::make(env);
+      "rev7_deadline_all": return sit_test_maker#(test_rev7_deadline_all)::make(env);
+      "rev8_wait_valid": return sit_test_maker#(test_rev8_wait_valid)::make(env);
+      "rev8_drop_shown": return sit_test_maker#(test_rev8_drop_shown)::make(env);
+      "drop_two_symbols": return sit_test_maker#(test_drop_two_symbols)::make(env);
+      "flip_no_upload": return sit_test_maker#(test_flip_no_upload)::make(env);
+      "upload_bad_last": return sit_test_maker#(test_upload_bad_last)::make(env);
+      "gen_file": return sit_test_maker#(test_gen_file)::make(env);
+      "chan_written": return sit_test_maker#(test_chan_written)::make(env);
+      "chan_written_replay": return sit_test_maker#(test_chan_written_replay)::make(env);
       "random_full": begin
         test_random t = new(env, 4, 2, 1, 128);
         return t;
