@@ -102,45 +102,20 @@ module sit_top
     @(posedge clk) !released |-> (signal === 1'b0);
   endproperty
 
-  a_tready_known :
-  assert property (p_known(s_axis_tready))
-  else $error("gls: s_axis_tready unknown after reset");
+  // Names of the control bits, from bit 0 up
+  localparam string CONTROL_NAMES[CONTROL_OUTPUTS] = '{
+      "irq", "pslverr", "pready", "m_axis_tvalid", "s_axis_tready"
+  };
 
-  a_tvalid_known :
-  assert property (p_known(m_axis_tvalid))
-  else $error("gls: m_axis_tvalid unknown after reset");
+  for (genvar i = 0; i < CONTROL_OUTPUTS; i++) begin : g_control
+    a_known :
+    assert property (p_known(control[i]))
+    else $error("gls: %s unknown after reset", CONTROL_NAMES[i]);
 
-  a_pready_known :
-  assert property (p_known(pready))
-  else $error("gls: pready unknown after reset");
-
-  a_pslverr_known :
-  assert property (p_known(pslverr))
-  else $error("gls: pslverr unknown after reset");
-
-  a_irq_known :
-  assert property (p_known(irq))
-  else $error("gls: irq unknown after reset");
-
-  a_tready_low :
-  assert property (p_low_in_reset(s_axis_tready))
-  else $error("gls: s_axis_tready not low in reset");
-
-  a_tvalid_low :
-  assert property (p_low_in_reset(m_axis_tvalid))
-  else $error("gls: m_axis_tvalid not low in reset");
-
-  a_pready_low :
-  assert property (p_low_in_reset(pready))
-  else $error("gls: pready not low in reset");
-
-  a_pslverr_low :
-  assert property (p_low_in_reset(pslverr))
-  else $error("gls: pslverr not low in reset");
-
-  a_irq_low :
-  assert property (p_low_in_reset(irq))
-  else $error("gls: irq not low in reset");
+    a_low :
+    assert property (p_low_in_reset(control[i]))
+    else $error("gls: %s not low in reset", CONTROL_NAMES[i]);
+  end
 
   // Qualified by their valid or access phase
   a_framing_known :
