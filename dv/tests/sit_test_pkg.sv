@@ -138,29 +138,20 @@ package sit_test_pkg;
   // Test list
   // ==========================================================================
 
+  function automatic sit_test random_test(sit_env env, int segments, int symbols, int kind,
+                                          int vectors = 16, int percent = 100);
+    test_random t = new(env, segments, symbols, kind, vectors, percent);
+    return t;
+  endfunction
+
   function automatic sit_test sit_make_test(string name, sit_env env);
     case (name)
       "identity_hard": return sit_test_maker#(test_identity_hard)::make(env);
-      "random_basic": begin
-        test_random t = new(env, 6, 2, 0);
-        return t;
-      end
-      "random_modes": begin
-        test_random t = new(env, 10, 2, 1);
-        return t;
-      end
-      "random_gaps": begin
-        test_random t = new(env, 6, 2, 2);
-        return t;
-      end
-      "random_init": begin
-        test_random t = new(env, 4, 2, 0);
-        return t;
-      end
-      "timing": begin
-        test_random t = new(env, 12, 3, 0);
-        return t;
-      end
+      "random_basic": return random_test(env, 6, 2, 0);
+      "random_modes": return random_test(env, 10, 2, 1);
+      "random_gaps": return random_test(env, 6, 2, 2);
+      "random_init": return random_test(env, 4, 2, 0);
+      "timing": return random_test(env, 12, 3, 0);
       "backpressure": return sit_test_maker#(test_backpressure)::make(env);
       "stream_counts": return sit_test_maker#(test_stream_counts)::make(env);
       "mixed_bpsk_4096": return sit_test_maker#(test_mixed)::make(env);
@@ -202,14 +193,8 @@ package sit_test_pkg;
       "gen_file": return sit_test_maker#(test_gen_file)::make(env);
       "chan_written": return sit_test_maker#(test_chan_written)::make(env);
       "chan_written_replay": return sit_test_maker#(test_chan_written_replay)::make(env);
-      "random_full": begin
-        test_random t = new(env, 4, 2, 1, 128);
-        return t;
-      end
-      "random_backpressure": begin
-        test_random t = new(env, 6, 2, 1, 24, 70);
-        return t;
-      end
+      "random_full": return random_test(env, 4, 2, 1, 128);
+      "random_backpressure": return random_test(env, 6, 2, 1, 24, 70);
       "accuracy_qam16_4x4": begin
         test_accuracy t = new(env, name, 99.9);
         return t;
