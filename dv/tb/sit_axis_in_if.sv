@@ -25,44 +25,25 @@ interface sit_axis_in_if
   // Handshake assertions
   // ==========================================================================
 
-  property p_valid_held;
-    @(posedge clk) disable iff (!rst_n || !released) tvalid && !tready |=> tvalid;
-  endproperty
+  default clocking @(posedge clk);
+  endclocking
 
-  property p_payload_held;
-    @(posedge clk) disable iff (!rst_n || !released) tvalid && !tready |=> $stable(
-        tdata
-    ) && $stable(
-        tuser
-    );
-  endproperty
-
-  property p_no_x;
-    @(posedge clk) disable iff (!rst_n || !released) tvalid |-> !$isunknown(
-        {tdata, tuser}
-    );
-  endproperty
-
-  property p_ready_known;
-    @(posedge clk) disable iff (!rst_n || !released) !$isunknown(
-        tready
-    );
-  endproperty
+  default disable iff (!rst_n || !released);
 
   a_valid_held :
-  assert property (p_valid_held)
+  assert property (tvalid && !tready |=> tvalid)
   else $error("s_axis: tvalid dropped before the transfer");
 
   a_payload_held :
-  assert property (p_payload_held)
+  assert property (tvalid && !tready |=> $stable(tdata) && $stable(tuser))
   else $error("s_axis: payload changed before the transfer");
 
   a_no_x :
-  assert property (p_no_x)
+  assert property (tvalid |-> !$isunknown({tdata, tuser}))
   else $error("s_axis: unknown payload while tvalid");
 
   a_ready_known :
-  assert property (p_ready_known)
+  assert property (!$isunknown(tready))
   else $error("s_axis: tready unknown");
 
   /* verilator lint_on UNDRIVEN */

@@ -25,54 +25,29 @@ interface sit_axis_out_if
   // Handshake assertions
   // ==========================================================================
 
-  property p_valid_held;
-    @(posedge clk) disable iff (!rst_n || !released) tvalid && !tready |=> tvalid;
-  endproperty
+  default clocking @(posedge clk);
+  endclocking
 
-  property p_payload_held;
-    @(posedge clk) disable iff (!rst_n || !released) tvalid && !tready |=> $stable(
-        tdata
-    ) && $stable(
-        tuser
-    ) && $stable(
-        tlast
-    );
-  endproperty
-
-  property p_no_x;
-    @(posedge clk) disable iff (!rst_n || !released) tvalid |-> !$isunknown(
-        {tdata, tuser, tlast}
-    );
-  endproperty
-
-  property p_valid_known;
-    @(posedge clk) disable iff (!rst_n || !released) !$isunknown(
-        tvalid
-    );
-  endproperty
-
-  property p_reserved_zero;
-    @(posedge clk) disable iff (!rst_n || !released) tvalid |-> tuser[31:30] == 2'b00;
-  endproperty
+  default disable iff (!rst_n || !released);
 
   a_valid_held :
-  assert property (p_valid_held)
+  assert property (tvalid && !tready |=> tvalid)
   else $error("m_axis: tvalid dropped before the transfer");
 
   a_payload_held :
-  assert property (p_payload_held)
+  assert property (tvalid && !tready |=> $stable(tdata) && $stable(tuser) && $stable(tlast))
   else $error("m_axis: payload changed before the transfer");
 
   a_no_x :
-  assert property (p_no_x)
+  assert property (tvalid |-> !$isunknown({tdata, tuser, tlast}))
   else $error("m_axis: unknown payload while tvalid");
 
   a_valid_known :
-  assert property (p_valid_known)
+  assert property (!$isunknown(tvalid))
   else $error("m_axis: tvalid unknown");
 
   a_reserved_zero :
-  assert property (p_reserved_zero)
+  assert property (tvalid |-> tuser[31:30] == 2'b00)
   else $error("m_axis: reserved TUSER bits set");
 
   /* verilator lint_on UNDRIVEN */
