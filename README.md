@@ -401,9 +401,6 @@ The verification figures are listed below.
   from +10 to +5 ps, on a latest path in the prepare pipeline that the
   change does not touch. The channel memory's latest path now runs from
   its read bank register to the Q^H read data outputs.
-- `make -C dv/model check` compares the eight-column record of the model's
-  QR decomposition with the QR bench's model. The four-column entry of the
-  model (`sit_model_qrd_one`) has no caller and is no longer checked.
 - `soft_ties` drew every negative constellation point as the largest sample
   before the eight-stream work (an unsigned draw). The draw is mended, and
   the earlier figures of that test rested on the saturated stimulus.
