@@ -561,68 +561,48 @@ Results
 =======
 
 The proofs of ``make formal`` are listed in the following table. They
-were measured in one run of ``FORMAL_JOBS=2 bash dv/formal/run.sh`` on the
-RTL of commit 1c3b144, while other synthesis, layout and simulation jobs
-kept the load average of the eight processors between about 12 and 36, so
-the wall-clock times are upper figures. All 24 proofs passed, and the run
-took 2,729 seconds (46 minutes) on at most two processors. The column CPU
-gives the processor time that the solvers and Yosys used. It adds up to
-3,591 seconds. The default limit of a proof is 3,000 seconds (``LIMIT``).
+were measured in the two-processor run of continuous integration on commit
+d2b0291 (``make ci`` under ``taskset -c 0,1``, README, Continuous
+integration time), whose RTL and proof scripts are those of this release.
+Each proof held one of the two processors, which the unit benches, the
+top-level tests and the mutant rows shared, while other jobs ran on the
+other six processors, so the times are upper figures. All 24 proofs
+passed, and the suite took 5,344 seconds of wall time. The default limit of
+a proof is 3,000 seconds (``LIMIT``).
 
-================  ============  =====  ==========  =========  ======
-Proof             Kind          Depth  Wall (s)    CPU (s)    Result
-================  ============  =====  ==========  =========  ======
-tse_cover         covers (7)    24     1147        635        pass
-tse_leaf          full proof    ---    1121        494        pass
-tse               full proof    ---    651         475        pass
-sched_rate        full proof    ---    407         270        pass
-reorder_drop      bounded       27     218         169        pass
-sched_rate_cov    covers (10)   24     145         135        pass
-sched_rate_bmc    bounded       40     187         168        pass
-sched_pool_cov    covers (9)    24     220         204        pass
-sched_pool        bounded       24     255         228        pass
-drop_cover        covers (6)    27     76          69         pass
-sched_deadline    full proof    ---    123         131        pass
-reorder           bounded       22     53          47         pass
-sched_progress    bounded       25     95          89         pass
-ingress_admit     full proof    ---    37          41         pass
-ingress_flip      full proof    ---    42          45         pass
-sched_dl_cover    covers (1)    16     115         112        pass
-sched_order       bounded       25     116         111        pass
-ingress_cover     covers (2)    48     33          31         pass
-sched_cover       covers (4)    24     102         102        pass
-reorder_cover     covers (3)    20     22          21         pass
-flip_cover        covers (3)    48     14          12         pass
-fifo_head         full proof    ---    2           2          pass
-fifo_head_odd     full proof    ---    1           0          pass
-fifo_cover        covers (3)    12     1           0          pass
-================  ============  =====  ==========  =========  ======
+================  ============  =====  ==========  ======
+Proof             Kind          Depth  Wall (s)    Result
+================  ============  =====  ==========  ======
+tse_cover         covers (7)    24     602         pass
+tse_leaf          full proof    ---    562         pass
+tse               full proof    ---    437         pass
+sched_rate        full proof    ---    284         pass
+reorder_drop      bounded       27     215         pass
+sched_rate_cov    covers (10)   24     142         pass
+sched_rate_bmc    bounded       40     221         pass
+sched_pool_cov    covers (9)    24     220         pass
+sched_pool        bounded       24     305         pass
+drop_cover        covers (6)    27     82          pass
+sched_deadline    full proof    ---    110         pass
+reorder           bounded       22     72          pass
+sched_progress    bounded       25     163         pass
+ingress_admit     full proof    ---    30          pass
+ingress_flip      full proof    ---    35          pass
+sched_dl_cover    covers (1)    16     140         pass
+sched_order       bounded       25     112         pass
+ingress_cover     covers (2)    48     31          pass
+sched_cover       covers (4)    24     109         pass
+reorder_cover     covers (3)    20     19          pass
+flip_cover        covers (3)    48     16          pass
+fifo_head         full proof    ---    3           pass
+fifo_head_odd     full proof    ---    2           pass
+fifo_cover        covers (3)    12     1           pass
+================  ============  =====  ==========  ======
 
-The commit named above is not in the present history of the repository.
-A later run of ``make formal`` with ``FORMAL_JOBS=6`` on processors 2 to
-7, the run of section Search engine model build, passed all 24 proofs in
-3,097 seconds of wall time. Each proof read its RTL when it started. A
-comparison of the copies in that run's work folders with the present RTL
-and wrappers gives the state of each proof, listed in the following table.
-
-======================================  =====================================
-Proofs                                  RTL of that run
-======================================  =====================================
-the three search engine tasks, the      the present RTL
-input and FIFO tasks, ``reorder``,
-``reorder_cover`` and ``drop_cover``
-``reorder_drop``                        the RAM wrapper before its single-row
-                                        read select was dropped
-the ten dispatch tasks                  a dispatch unit before its erasure
-                                        condition of the head was written
-                                        once, and for ``sched_rate`` and
-                                        ``sched_rate_cov`` also before the
-                                        next-erasure assertion and with the
-                                        earlier RAM wrapper
-======================================  =====================================
-
-No proof of the dispatch unit has been run on its present RTL, and
-``reorder_drop`` has not been run on the present RAM wrapper.
+An earlier run of ``FORMAL_JOBS=2 bash dv/formal/run.sh``, before the
+dispatch unit's erasure condition was written once and before the RAM
+wrappers lost their single-row read select, also passed all 24 proofs,
+with 3,591 seconds of processor time in the solvers and Yosys.
 
 Search engine model build
 -------------------------
