@@ -28,9 +28,9 @@ free values (a cut point). The proof then holds for every value the datapath
 could produce, which includes the values it does produce. The cut points
 are listed with each unit.
 
-Every property but those of the dispatch rate is also written as a
-concurrent assertion in a checker that is bound into the unit of the top
-level, so that the bench can check it on
+Every property is also written as a concurrent assertion in a checker
+that is bound into the unit of the top level, the dispatch rate in the
+form of section Dispatch rate, so that the bench can check it on
 the full configuration. The checkers are listed in the
 section Bench assertions.
 
@@ -211,7 +211,14 @@ backlog (step 14), and two loads three cycles apart under a backlog (step
 The rate holds while a context is free at every decision. Whether the
 engines free their contexts that fast depends on the searches and is not
 part of the proof. The rate properties rest on the input modes of the
-wrapper and have no bench checker.
+wrapper. The bench checker holds the rate in two forms that need no input
+mode. Both apply while a context is free and the head is searchable, in
+time and inside the slot gate. With vectors waiting in the queue for nine
+cycles, loads follow each other at most four cycles apart
+(``a_sched_rate``), and every load comes at most ten cycles after its
+acceptance or four cycles after the load before it, whichever is later
+(``a_sched_rate_latency``). No top-level test holds a backlog with a free
+context for nine cycles, so the first form has not fired in simulation.
 
 Node pools
 ----------
@@ -691,7 +698,9 @@ sit_fv_sched_sva.sv        ``sit_sched``      order against a list of accepted t
                                               context free, load by :math:`t_{disp}`,
                                               deadline pulse at :math:`t_{stop}` and at
                                               least 16 + 4L cycles after the load, pool
-                                              floor
+                                              floor, dispatch rate with a backlog and load
+                                              latency while a context is free and the
+                                              head can be dispatched
 sit_fv_tse_sva.sv          ``sit_tse``        stack bounds, no pass after a stop, result
                                               within five cycles, one pass per slot cycle
                                               down the forwarded path before the first

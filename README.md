@@ -389,9 +389,21 @@ The verification figures are listed below.
   stage but wider than 16x16. The unit meets the clock alone (+38 ps).
 - The dispatch rate of one load per 4 cycles is proved for one to eight
   streams with no late vector (`sched_rate`), and with the exact late test
-  only to a depth of 40 cycles (`sched_rate_bmc`). No bench checker watches
-  it, and the proofs say nothing of whether the engines free their
-  contexts that fast. The equivalence proof of mutant row 41 leaves out the
+  only to a depth of 40 cycles (`sched_rate_bmc`), and the proofs say
+  nothing of whether the engines free their contexts that fast. The bound
+  checker of the dispatch unit watches the rate in every top-level test
+  while a context is free and the head is searchable, in time and inside
+  the slot gate. After nine such cycles with vectors waiting in the queue
+  a load must leave at least once every 4 cycles (`a_sched_rate`), and
+  every load must leave 10 cycles after its vector was accepted or 4
+  cycles after the load before it, whichever is later, when these
+  conditions held since the acceptance (`a_sched_rate_latency`). Both held
+  in 113 top-level tests on the simulator. No test keeps vectors waiting
+  with a context free for nine cycles, because the contexts are the limit
+  and a freed context is loaded at once, so `a_sched_rate` checked none of
+  the 150,642 loads and is checked by its proofs alone;
+  `a_sched_rate_latency` checked 72,647 of them (65,538 in
+  `rev4_index_wrap`). The equivalence proof of mutant row 41 leaves out the
   coefficient fields of a load, because with them it did not finish in
   2,400 s (`doc/formal.rst`, Mutant row 41).
 - The dispatch, register and channel memory units meet the clock alone by
