@@ -141,12 +141,12 @@ erased_other_antennas      erased, and that upload has the symbol's stream
 =========================  ===================================================
 
 The testbench follows the bank shapes from the ports. It takes the stream
-and antenna counts of CFG at each accepted commit, gives them to the bank
-that is not active when a column 0 beat with the first marker transfers,
-and flips the active bank when a descriptor with a new channel applies to
-an admitted symbol. An upload refused with a bank error is taken as
-started, so a test of bank errors can place a beat in the wrong erased
-bin. The two shape-mismatch bins were checked against the tests that hit
+and antenna counts of CFG at each accepted commit and flips the active bank
+when a descriptor with a new channel applies to an admitted symbol. A
+column 0 beat with the first marker gives that shape to the bank that is
+not active only when no upload has started there since the last flip,
+because every later upload is discarded with a bank error until the next
+flip. The two shape-mismatch bins were checked against the tests that hit
 them (Results).
 
 An upload takes the stream count of the last accepted commit, and its
@@ -318,6 +318,27 @@ which are the 48 vectors that the test expects to be erased as
 channel-not-ready. Eight-column matrices were counted in 16 tests, and the
 wide byte layout was shown in the same 16. Code 10 (WIDE_MOD) was read 12
 times, every one in ``eight_commit_errors``.
+
+After the testbench stopped taking a refused upload as started, 18 tests of
+the reduced configuration were run in the coverage build
+(``dv/coverage/run.sh`` with the test names, not a whole coverage run).
+Every bank-state bin was hit, as listed in the following table.
+``cov_refused_shape`` refuses an upload with a bank error and then erases a
+symbol of another stream count and one of another antenna count on the
+bank it could not replace.
+
+=========================  =====  ============================================
+Bin                        Hits   Tests
+=========================  =====  ============================================
+detected                   865    all 18
+erased                     279    10 tests with incomplete banks or invalid
+                                  subcarriers
+erased_other_streams       808    ``eight_shape_mismatch``,
+                                  ``erasure_rate_c4`` to ``erasure_rate_c6``,
+                                  ``cov_refused_shape``
+erased_other_antennas      24     ``eight_shape_mismatch``,
+                                  ``cov_refused_shape``
+=========================  =====  ============================================
 
 In a first run of the same tests, the bins of six streams with BPSK and
 with 64-QAM and of seven streams with MMSE were not drawn by the random
