@@ -126,9 +126,11 @@ build_verilator() {
   # The C++ files are joined into a fixed number of groups, because by
   # default Verilator makes one group per build job, so that on two
   # processors the reduced configuration compiled as two pieces of 37 MB.
+  # The rest takes -O1, which built the reduced configuration in a fifth
+  # less processor time than -O2 and ran its short tests as fast.
   if [ "$coverage" -eq 1 ]; then
     instrument=(--coverage-line --coverage-user --output-split-cfuncs 300 --output-groups 8)
-    optimize=(-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
+    optimize=(-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
   fi
   mkdir -p "$dir"
   rm -f "$dir/built"
