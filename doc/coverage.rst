@@ -184,18 +184,14 @@ later change removed it is not known.
 Results
 =======
 
-The figures below were measured on the eight-stream tree at commit 7fc1f7e,
-in the reduced configuration only. The run was
-``REUSE_BUILD=1 JOBS=2 BUILD_JOBS=2 bash dv/coverage/run.sh`` (the script
-of ``make coverage``) with the 88 tests of the reduced configuration named,
-which is the selection that ``COVERAGE_CONFIG=small make coverage`` makes
-and continuous integration runs. It reused the build of a run of the same
-tests at commit f4bbc9a, whose RTL, testbench and tests are those of
-7fc1f7e, and took 810 s of wall time. All 88 tests passed and were counted,
-and the report passed its seven checks. The earlier run with its build took
-2,075 s on a machine shared with other jobs and gave the same figures but
-for the three exclusions of sit_tse, which were added after it. The 18
-tests of the full configuration were not run for these figures.
+The figures below were measured in the all-processor run of continuous
+integration on commit dfe96ad (README, Continuous integration time), which
+runs the 94 tests of the reduced configuration in the instrumented build,
+the selection that ``COVERAGE_CONFIG=small make coverage`` makes. All 94
+tests passed and were counted, and the report passed its seven checks. The
+tests of the full configuration were not run in this build. The RAM
+wrappers have no line or branch of their own since their single-row read
+select was dropped, so they have no row.
 
 The line and branch figures per unit are given in the following table.
 
@@ -203,37 +199,37 @@ The line and branch figures per unit are given in the following table.
 Unit                    Lines  Hit    Line %  Branches  Hit    Branch %
 ======================  =====  =====  ======  ========  =====  ========
 sit_fifo                9      9      100.0   72        72     100.0
-sit_ram_1r1w            1      1      100.0   4         4      100.0
-sit_ram_sp              1      1      100.0   4         4      100.0
 sit_rst_sync            1      1      100.0   2         2      100.0
 sit_chmem               26     26     100.0   36        36     100.0
 sit_ingress             80     80     100.0   64        64     100.0
 sit_ingress_chan        36     36     100.0   50        50     100.0
-sit_llr                 177    177    100.0   66        66     100.0
+sit_llr                 180    180    100.0   68        68     100.0
 sit_mon                 29     29     100.0   6         6      100.0
 sit_qrd                 81     81     100.0   114       108    94.7
 sit_qrd_row             95     93     97.9    592       547    92.4
 sit_qrd_rsqrt_rom       387    387    100.0   0         0      100.0
-sit_qrd_sort            23     23     100.0   24        24     100.0
+sit_qrd_sort            32     32     100.0   24        24     100.0
 sit_regs                172    172    100.0   42        42     100.0
 sit_regs_derive         24     24     100.0   22        22     100.0
 sit_regs_div            7      7      100.0   4         4      100.0
 sit_regs_sqrt           9      9      100.0   4         4      100.0
 sit_reorder             81     81     100.0   58        58     100.0
 sit_rot                 66     66     100.0   24        20     83.3
-sit_sched               107    107    100.0   74        74     100.0
+sit_sched               109    109    100.0   76        76     100.0
 sit_sched_prepare       84     84     100.0   46        44     95.7
 sit_tse                 149    149    100.0   55        55     100.0
 sit_tse_ctrl            46     46     100.0   38        37     97.4
 sit_tse_expand          246    241    98.0    76        72     94.7
 sit_tse_store           37     37     100.0   410       409    99.8
 sit_tse_thresh          83     83     100.0   52        52     100.0
-total                   2057   2050   99.7    1939      1876   96.8
+total                   2069   2062   99.7    1935      1872   96.7
 ======================  =====  =====  ======  ========  =====  ========
 
-Both totals are above the 90 % target. The 63 missed branch points and the
-7 missed lines were read from the miss list of the run (``misses.txt`` in
-the build folder). None of them is excluded. The generated model of the
+Both totals are above the 90 % target. The run missed 63 branch points
+and 7 lines, as many as an earlier run at commit 7fc1f7e, whose miss list
+(``misses.txt`` in the build folder) was read for the two tables below. The
+miss list of the later run was not read again, and the line numbers are
+those of commit 7fc1f7e. None of them is excluded. The generated model of the
 build was then searched for the increment of each missed point, and 53
 branch points and 5 lines have none. These are the arms of an if that
 returns from a function and the items of a small case statement in a
@@ -283,7 +279,7 @@ sit_tse_ctrl, line 161               1       saturation of the pass
 sit_tse_store, line 176              1       if arm of the root read
 ===================================  ======  =============================
 
-Of the 173 cover point bins, 171 were hit. The bins per covergroup are
+Of the 173 cover point bins, 172 were hit. The bins per covergroup are
 given in the following table.
 
 =============  =====  ====
@@ -293,13 +289,14 @@ Covergroup     Bins   Hit
 ``cg_symbol``  118    118
 ``cg_output``  12     12
 ``cg_upload``  10     10
-``cg_commit``  17     16
-total          173    171
+``cg_commit``  17     17
+total          173    172
 =============  =====  ====
 
-The two missed bins of that run are listed in the following table. The
-first keeps its entry in the exclusion file, and the second is now hit by
-``eight_noise_refused`` (Known issues).
+The bins missed by the run at commit 7fc1f7e are listed in the following
+table. The first is missed again and keeps its entry in the exclusion file,
+and the second is hit by ``eight_noise_refused``, which was added after
+that run.
 
 ===============================  ==============================================
 Bin                              Reason
