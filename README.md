@@ -118,53 +118,45 @@ A run of `.ci/run` must end within 90 minutes on a machine of two
 processors and 24 GiB, and should take about half an hour on eight. `make
 ci` starts lint with the elaboration check, the unit benches, the
 top-level tests, the proofs and the mutant rows at once. They share one
-lock file per processor (`dv/ci_slots.sh`), each suite starts its longest
-runs first, and the instrumented build of the reduced configuration starts
-at once with its C++ joined into eight groups, so the processor count
-changes only the order and overlap of runs. Each top-level test runs once,
-in that build or on the simulator, and the mutant rows of the engine and
-QR benches take the unchanged bench's outcome from the same run.
+lock file per processor (`dv/ci_slots.sh`), served in the order they are
+asked for, and each suite starts its longest runs first, so the processor
+count changes only the order and overlap of runs. Each top-level test runs
+once, in the instrumented build of the reduced configuration or on the
+simulator, and the mutant rows of the engine and QR benches take the
+unchanged bench's outcome from the same run.
 
-Jobs are served in the order they ask for a slot, so a suite whose job
-ends cannot take the slot again ahead of the suites that wait. The
-measured runs are listed in the following table. Each was made in a clean
-clone with an empty HOME, the two-processor runs under `taskset -c 0,1`
-while other jobs kept the other six processors busy.
+The runs that ended are listed in the following table. Each was made in a
+clean clone with an empty HOME, the two-processor runs under `taskset -c
+0,1`. Runs before these, on release 1.0 and the early eight-stream trees,
+were stopped unfinished on a machine shared with layouts and proofs.
 
-| Run | Tree | Processors | Wall time | Result |
-|---|---|---|---|---|
-| 1 to 6 | release 1.0 and early eight-stream trees | 2, 6 and 8 | none finished | stopped after 39 to 50 minutes on a machine shared at a load of 10 to 60 |
-| 7 | a2b8241, 21 December 2026 | 2 | stopped after 74 minutes | lint, elaboration, the four unit benches and the 20 simulator tests passed (3,782 s of wall time), 4 of 24 proofs, 4 of 61 mutant rows and 5 of 88 coverage tests had passed; the machine's shared disk filled and the run was lost |
-| 8 | ae377eb, 21 December 2026 | 2 | stopped after 91 minutes, unfinished | lint, elaboration and the unit benches passed; 5 of 24 proofs, 11 of 61 mutant rows (with the unchanged copies they need), 6 of 88 coverage tests and 11 of 20 simulator tests had passed, none had failed; the other six processors ran layouts and proofs |
-| landed | 550ed27, 21 December 2026 | those of the CI machine, not known | 2,291 s | passed |
-| 9 | 1ef89a7, 21 December 2026 | 8 | stopped after 61 minutes, unfinished | the input framing, QR and rotation benches passed, 4 of 24 proofs passed and `tse_cover` reached its 3,000 s limit, 2 of 64 mutant rows and 2 of 20 simulator tests had ended; other jobs held the machine at a load average of 20 to 50 and ran it out of memory once, so the run measured nothing and was stopped |
-| 10 | 49ab0e4, 21 December 2026 | 2 | stopped after 77 minutes, unfinished | lint, elaboration and the four unit benches passed; 11 of 24 proofs, 9 of 20 simulator tests (among them both accuracy targets, `graceful_qam64_4x4`, `rev4_index_wrap` and the 4096-QAM soft throughput test) and 9 of 88 coverage tests had passed, 9 of 64 mutant rows had ended as killed or equivalent, none had failed; the runners of an earlier stopped run were left alive and competed for the slots in its first 30 minutes, and a layout ran on four other processors; stopped so that the tree could land |
+| Tree (21 December 2026) | Processors | Wall time | Result |
+|---|---|---|---|
+| 550ed27 | those of the CI machine, not known | 2,291 s | passed |
+| 1b5f848 | those of the CI machine, not known | 1,522 s | failed on mutant row 50, whose old text stood on two lines after a change of the dispatch unit; since d2b0291 every row names the line its text stands on |
+| d2b0291 | 2 | 5,896 s (98 min) | passed; other jobs ran on the other six processors for its first 75 minutes |
+| dfe96ad | 8 | 1,314 s (22 min) | passed |
+| dfe96ad | 2 | 5,667 s (94 min) | passed, 267 s over the limit of 5,400 s; the machine was otherwise quiet |
 
+The time each piece held its processor slot in the two-processor run of
+d2b0291 is listed in the following table. The slots were shared by more
+processes than processors at times (the instrumented build and the
+identical-netlist mutant rows run two processes in one slot), so these are
+upper figures for the processor time.
 
-The processor time of the pieces over five minutes, measured alone on the
-tree of 21 December 2026 on a loaded machine, is listed below. Together
-they needed about 13,000 processor-seconds, against 10,800 for 90 minutes on
-two processors, so the limit cannot be met by the order of runs alone
-(Known issues). Since then the engine proofs build their model with a
-faster optimization pass and write no waveform for their cover traces, the
-QR, rotation and input framing benches are compiled as the engine bench is
-(the QR bench from 136 to 94 processor-seconds), and the bench of a mutant
-copy stops at its first failing run (row 35 from about 743 to 410
-processor-seconds on a loaded machine), which together save roughly 1,000
-processor-seconds. The second column gives the figures before these
-changes and the third the figures after them, where they were measured.
+| Piece | Time in its slot |
+|---|---|
+| 24 proofs | 3,930 s, of which the three engine proofs 1,601 s and the ten dispatch proofs 1,806 s |
+| 20 simulator tests | 2,816 s, of which `accuracy_qam16_4x4_soft` 1,017 s |
+| Instrumented build of the reduced configuration | 1,088 s of wall time, 78 s of it in Verilator |
+| 93 coverage tests | 568 s |
+| Unit benches | 1,062 s, of which the engine bench 881 s |
+| 64 mutant rows and the unchanged copies they need | 1,893 s, of which row 41 (equivalence proof) 380 s and row 35 (engine bench) 237 s |
+| Lint and elaboration check | about 460 s of wall time, 208 s of it in Verilator |
 
-| Piece | Processor time before | Processor time after |
-|---|---|---|
-| Instrumented build of the reduced configuration | about 1,200 s | not measured again |
-| `accuracy_qam16_4x4_soft` on the simulator | about 1,300 s | not measured again |
-| The 19 other simulator tests | about 2,700 s | not measured again |
-| Engine bench | 561 s | 743 s on a loaded machine, unchanged bench |
-| Engine proofs `tse_cover`, `tse`, `tse_leaf` | 632 s, 426 s and 354 s | 420 s, 372 s and 389 s on a loaded machine |
-| The 21 other proofs | about 1,800 s | 2,124 s on a loaded machine, unchanged proofs |
-| Six QR-bench mutant rows | about 1,140 s | about 215 s each for rows 10 and 11 on a loaded machine, before the faster QR bench build |
-| Mutant row 35 (engine bench) and row 41 (equivalence proof) | about 560 s and 434 s | 410 s on a loaded machine, and unchanged |
-| The other mutant rows on the simulator | about 1,100 s | not measured again |
+Since that run the instrumented bench is compiled at -O1 instead of -O2,
+which took a fifth off its processor time (887 s against 710 s for a build
+of the reduced configuration and four tests).
 
 ## Measured results
 
@@ -205,7 +197,7 @@ The verification figures are listed below.
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit benches, top-level tests | engine bench 45,589 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, 41,520 of them in the four-stream runs and 4,069 in 13 runs of 10 to 16 levels in both bit mappings; QR bench 14 runs, bit-exact for 8x4 and 8x8 and within 3 and 4 LSB of NumPy's float QR; rotation bench 9 runs; input framing bench 5 runs; 113 top-level tests, 17 of them for five to eight streams and 4 for erasures at the shortest cadences | `make test` |
+| Unit benches, top-level tests | engine bench 45,589 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, 41,520 of them in the four-stream runs and 4,069 in 13 runs of 10 to 16 levels in both bit mappings; QR bench 14 runs, bit-exact for 8x4 and 8x8 and within 3 and 4 LSB of NumPy's float QR; rotation bench 9 runs; input framing bench 5 runs; 114 top-level tests, 17 of them for five to eight streams and 4 for erasures at the shortest cadences | `make test` |
 | Formal | 24 proofs: the engine's stack and stop bounds at sixteen levels, its first leaf before any on-time deadline, the dispatch deadline margin, the dispatch rate of one load per 4 cycles for one to eight streams with no late vector, the input admission rule and the registered FIFO head fully proved; dispatch order (depth 25), the dispatch rate with the exact late test (40), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded | `make formal` |
 | Mutants | 69 rows (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`), 13 of them drawn from the eight-stream lines, 3 from the lines that let erasures leave one every four cycles, 2 from the channel memory's idle write sequencer and 3 from the FIFO: 62 killed, rows 41, 59 and 75 proved equivalent with eqy, rows 60 and 64 shown equivalent by identical optimized netlists, rows 61 and 66 waived with their reasons | `make mutants` |
 | Coverage | reduced configuration, 94 tests (commit dfe96ad): 99.7 % of lines and 96.7 % of branches against 90 %, 172 of 173 cover bins, among them stream counts 1 to 8 by modulation, both byte layouts, four- and eight-column uploads, both shape-mismatch erasures and every commit code; the missed bin, an erasure with early stop, cannot occur under the interface rules and is listed with its reason (`doc/coverage.rst`) | `make ci` (its coverage build is that of `make coverage COVERAGE_CONFIG=small`) |
@@ -347,24 +339,17 @@ The verification figures are listed below.
   register bits without reset to power up at their constant values.
 - Continuous integration does not end within 90 minutes on two
   processors ([Continuous integration time](#continuous-integration-time)).
-  Its pieces needed about 13,000 processor-seconds against 10,800 for 90
-  minutes on two processors, of which the changes since then save about
-  1,000. Run 7 was projected at 105 to 125 minutes, run 8 had not ended
-  after 91 minutes, and run 10 had finished less than half of its proofs
-  and mutant rows after 77 minutes. No run on all eight processors has
-  finished on a quiet machine. On the simulator of run 10 the accuracy
-  targets took 231 s and 1,000 s of wall time and `graceful_qam64_4x4`
-  419 s, against 1,872 s, 1,950 s and 1,657 s in `dv/tests/tests.seconds`,
-  which were measured on a loaded machine. The checks that do not fit stay in CI, each with its
-  processor time on a loaded machine and its reason: the 24 proofs,
-  over 3,200 s, the three engine proofs 350 to 630 s each, because the
-  sixteen-level engine is large for the solvers; the 20 simulator tests,
-  about 4,000 s, `accuracy_qam16_4x4_soft` about 1,300 s of it, because
-  the accuracy and graceful targets need thousands of vectors in the full
-  configuration; the 64 mutant rows, about 3,500 s, because each of the
-  six QR rows and of the engine row builds and runs its whole bench on
-  its copy; and the instrumented build, about 1,200 s, for its 140 MB of
-  C++.
+  The two-processor run of dfe96ad on an otherwise quiet machine took
+  94 minutes, that of d2b0291 98 minutes, and the all-processor run of dfe96ad
+  22 minutes. The pieces that hold the most processor time stay in CI,
+  each with its time in the two-processor run of d2b0291 and its reason:
+  the 24 proofs, 3,930 s, because the sixteen-level engine is large for
+  the solvers (its three proofs 1,601 s) and each of the ten dispatch
+  proofs builds its own model of the unit in 80 to 110 s; the 20
+  simulator tests, 2,816 s, because the accuracy and graceful targets
+  need thousands of vectors in the full configuration
+  (`accuracy_qam16_4x4_soft` 1,017 s); the instrumented build, about
+  1,100 s, for its 140 MB of C++; and the engine bench, 881 s.
 - At 8x8 64-QAM under the default budget every search of
   `eight_qam64_throughput` is stopped early, and `eight_ber_qam64` gives a
   BER of 1.758e-2 against 0 for the search that nothing stops, on one
