@@ -51,8 +51,17 @@ build_bench() {
   echo "${stamp}" >"${build}/${name}.stamp"
 }
 
-build_bench obj
-build_bench obj2 +define+TSE_CONTEXTS=2
+# Each bench is built when its first run comes, so that a faulted copy
+# stopped by an early run of one bench does not build the other
+declare -A bench_options=([obj]="" [obj2]="+define+TSE_CONTEXTS=2")
+declare -A bench_built
+bench_ready() {
+  local name="$1" options
+  [ -z "${bench_built[${name}]:-}" ] || return 0
+  read -r -a options <<<"${bench_options[${name}]}"
+  build_bench "${name}" "${options[@]}"
+  bench_built[${name}]=1
+}
 
 # Runs: bench, mode (-1 mixes modes 0 to 7), seed, loads, ready percent,
 # load rate, cycle of a reset with searches in flight (-1 for none), percent
@@ -137,8 +146,7 @@ runs=(
 # starts after the first that fails. The short runs of modes 6 and 4, whose
 # centers reach the clamps of the start point, and the shortest mixed-mode
 # run of five to eight streams go first, and the others follow in their
-# usual order. Both builds still run, so that a copy that does not build is
-# reported as such.
+# usual order.
 stop_on_fail="${BENCH_STOP_ON_FAIL:-0}"
 if [ "${stop_on_fail}" = 1 ]; then
   echo "tse: stopping at the first failing run"
@@ -168,6 +176,7 @@ for run in "${runs[@]}"; do
     not_run=$((not_run + 1))
     continue
   fi
+  bench_ready "${bench}"
   log="${build}/run_${bench}_m${mode}_s${seed}.log"
   "${build}/${bench}/tb_tse" +mode="${mode}" +seed="${seed}" +loads="${loads}" \
     +ready="${ready}" +rate="${rate}" +reset_at="${reset}" +soft="${soft}" +stray="${stray}" \
