@@ -7,9 +7,10 @@
 #   Without names every proof of the list runs. The proofs start longest
 #   first and run in parallel on at most FORMAL_JOBS processors (default 4),
 #   where a k-induction counts as two because its base case and induction
-#   step run at once. Each proof runs under a wall-clock limit of LIMIT
-#   seconds (default 3000). A proof that fails, errors, times out or ends
-#   undecided is counted as failed.
+#   step run at once. Each proof and each model build runs under a
+#   wall-clock limit of LIMIT seconds (default 3000). A proof that fails,
+#   errors, times out or ends undecided is counted as failed, and so is a
+#   proof whose model did not build.
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -65,9 +66,16 @@ for entry in "${proofs[@]}"; do
   selected+=("$entry")
 done
 
+# A name that is not in the list counts as a failed proof
+unknown=()
+for o in "${only[@]}"; do
+  printf '%s\n' "${proofs[@]}" | awk -v name="$o" '$1 == name { found = 1 } END { exit !found }' ||
+    unknown+=("$o")
+done
+
 if ! command -v sby >/dev/null 2>&1; then
   echo "sby is not installed, every proof counted as failed"
-  echo "0 passed, ${#selected[@]} failed"
+  echo "0 passed, $((${#selected[@]} + ${#unknown[@]})) failed"
   exit 1
 fi
 
@@ -80,23 +88,104 @@ fi
 source dv/ci_slots.sh
 
 # ============================================================================
+# Shared models
+# ============================================================================
+
+# Tasks of one sby file whose script and files are the same elaborate the
+# same design. Each such model is built once per run from the lines of the
+# sby file, and its proofs read it back as RTLIL, so only the steps that
+# depend on the mode are repeated per proof.
+models="$build/models"
+rm -rf "$models"
+mkdir -p "$models"
+
+# Lines of one section of a preprocessed sby configuration, less comments
+section_lines() {
+  awk -v want="[$1]" '
+    /^\[/ { inside = ($0 == want); next }
+    inside && !/^[ \t]*(#|$)/ { print }'
+}
+
+# Configuration of one proof, reading the model in place of the script
+proof_config() {
+  awk -v model="$1" '
+    /^\[/ {
+      section = $0
+      print
+      if (section == "[script]") print "read_rtlil design.il\n"
+      if (section == "[files]") print model "\n"
+      next
+    }
+    section == "[script]" || section == "[files]" { next }
+    { print }'
+}
+
+declare -A model_of model_key reason_of
+model_names=()
+
+for entry in "${selected[@]}"; do
+  read -r name file task _ <<<"$entry"
+  rm -f "$build/$name.rc" "$build/$name.time" "$build/$name.sby"
+  if ! (cd dv/formal && sby --dumpcfg "$file" "$task") >"$build/$name.cfg" 2>&1; then
+    reason_of[$name]="task $task of $file not read, see $name.cfg"
+    continue
+  fi
+
+  key=$({ echo "$file"
+          section_lines script <"$build/$name.cfg"
+          section_lines files <"$build/$name.cfg"; } | sha1sum)
+  key="${key%% *}"
+  if [ -z "${model_key[$key]:-}" ]; then
+    model_key[$key]="$name"
+    model_names+=("$name")
+    section_lines script <"$build/$name.cfg" >"$models/$name.ys"
+    echo "write_rtlil ../design.il" >>"$models/$name.ys"
+    echo "$file $task" >"$models/$name.task"
+  fi
+  model_of[$name]="${model_key[$key]}"
+  proof_config "$models/${model_of[$name]}/design.il" <"$build/$name.cfg" >"$build/$name.sby"
+done
+
+# Sets up the sources as sby does for the first task of the model, then
+# runs the model's own script on them
+build_model() {
+  local model="$1" file task
+  local dir="$models/$model"
+  local start
+  read -r file task <"$models/$model.task"
+  start=$(date +%s)
+  {
+    (cd dv/formal && sby --setup -f -d "$dir" "$file" "$task") &&
+      mv "$models/$model.ys" "$dir/design.ys" &&
+      (cd "$dir/src" && timeout "$limit" yosys -ql ../design.log ../design.ys)
+  } >"$models/$model.log" 2>&1
+  local rc=$?
+  echo $(($(date +%s) - start)) >"$models/$model.time"
+
+  # The queue reads the exit code as soon as the file appears, so it is
+  # moved into place whole
+  echo "$rc" >"$models/$model.rc.part"
+  mv "$models/$model.rc.part" "$models/$model.rc"
+}
+
+# ============================================================================
 # Run
 # ============================================================================
 
 run_proof() {
-  local name="$1" file="$2" task="$3"
+  local name="$1"
   local dir="$build/$name"
   local start end
   start=$(date +%s)
-  (cd dv/formal && timeout "$limit" sby -f -d "$dir" "$file" "$task") >"$build/$name.log" 2>&1
+  timeout "$limit" sby -f -d "$dir" "$build/$name.sby" >"$build/$name.log" 2>&1
   echo $? >"$build/$name.rc"
   end=$(date +%s)
   echo $((end - start)) >"$build/$name.time"
 }
 
-declare -A cores_of
+declare -A cores_of cores_wanted
 
-# Processors taken by the proofs still running
+# Processors taken by the jobs still running
 cores_used() {
   local total=0 pid
   for pid in "${!cores_of[@]}"; do
@@ -109,16 +198,73 @@ cores_used() {
   echo "$total"
 }
 
-run_start=$(date +%s)
+# Every model build is queued just ahead of the first proof that reads it.
+# A proof waits in the queue until its model is built, and the first job of
+# the queue that can start does, so the long proofs keep their lead.
+queue=()
+declare -A queued
 for entry in "${selected[@]}"; do
-  read -r name file task _ cores <<<"$entry"
+  read -r name _ _ _ cores <<<"$entry"
   [ "$cores" -le "$jobs_max" ] || cores="$jobs_max"
-  while [ $(($(cores_used) + cores)) -gt "$jobs_max" ]; do
-    wait -n
+  cores_wanted[$name]="$cores"
+  [ -z "${reason_of[$name]:-}" ] || continue
+  model="${model_of[$name]}"
+  if [ -z "${queued[$model]:-}" ]; then
+    queued[$model]=1
+    queue+=("model $model")
+  fi
+  queue+=("proof $name")
+done
+
+run_start=$(date +%s)
+while [ "${#queue[@]}" -gt 0 ]; do
+  pick=-1
+  dropped=()
+  for index in "${!queue[@]}"; do
+    read -r what item <<<"${queue[$index]}"
+    if [ "$what" = "model" ]; then
+      pick="$index"
+      break
+    fi
+    model="${model_of[$item]}"
+    [ -f "$models/$model.rc" ] || continue
+    if [ "$(cat "$models/$model.rc")" = "0" ]; then
+      pick="$index"
+      break
+    fi
+    reason_of[$item]="model $model did not build, see models/$model.log"
+    dropped+=("$index")
   done
-  rm -f "$build/$name.rc" "$build/$name.time"
+  for index in "${dropped[@]}"; do
+    unset "queue[$index]"
+  done
+
+  if [ "$pick" -lt 0 ]; then
+    queue=("${queue[@]}")
+    [ "${#queue[@]}" -gt 0 ] || break
+    wait -n
+    [ $? -ne 127 ] || sleep 1
+    continue
+  fi
+
+  read -r what item <<<"${queue[$pick]}"
+  cores=1
+  [ "$what" = "model" ] || cores="${cores_wanted[$item]}"
+  if [ $(($(cores_used) + cores)) -gt "$jobs_max" ]; then
+    queue=("${queue[@]}")
+    wait -n
+    [ $? -ne 127 ] || sleep 1
+    continue
+  fi
+
+  unset "queue[$pick]"
+  queue=("${queue[@]}")
   take_slots "$cores"
-  run_proof "$name" "$file" "$task" &
+  if [ "$what" = "model" ]; then
+    build_model "$item" &
+  else
+    run_proof "$item" &
+  fi
   cores_of[$!]="$cores"
   drop_slots
 done
@@ -128,6 +274,23 @@ run_seconds=$(($(date +%s) - run_start))
 # ============================================================================
 # Report
 # ============================================================================
+
+for model in "${model_names[@]}"; do
+  users=()
+  for name in "${!model_of[@]}"; do
+    [ "${model_of[$name]}" != "$model" ] || users+=("$name")
+  done
+  rc=$(cat "$models/$model.rc" 2>/dev/null || echo missing)
+  seconds=$(cat "$models/$model.time" 2>/dev/null || echo "?")
+  user=$(grep -oE "user: [0-9.]+s" "$models/$model/design.log" 2>/dev/null | tail -n 1 | grep -oE "[0-9.]+")
+  case "$rc" in
+    0) state="built" ;;
+    124) state="NOT BUILT (time-out after ${limit} s)" ;;
+    *) state="NOT BUILT (exit $rc)" ;;
+  esac
+  printf 'model %-16s %-30s %s s, user %s s  %s\n' "$model" \
+    "$(printf '%s\n' "${users[@]}" | sort | tr '\n' ' ')" "$seconds" "${user:-?}" "$state"
+done
 
 passed=0
 failed=0
@@ -142,7 +305,9 @@ for entry in "${selected[@]}"; do
     bounded) what="bounded, depth ${depth:-?}" ;;
     cover) what="covers, depth ${depth:-?}" ;;
   esac
-  if [ "$rc" = "124" ]; then
+  if [ -n "${reason_of[$name]:-}" ]; then
+    verdict="FAIL (${reason_of[$name]})"
+  elif [ "$rc" = "124" ]; then
     verdict="FAIL (time-out after ${limit} s, undecided)"
   elif [ "$rc" = "0" ] && [ "${status%% *}" = "PASS" ]; then
     verdict="PASS"
@@ -155,6 +320,11 @@ for entry in "${selected[@]}"; do
   else
     failed=$((failed + 1))
   fi
+done
+
+for name in "${unknown[@]}"; do
+  printf '%-16s %-36s %s s  %s\n' "$name" "-" "?" "FAIL (no such proof)"
+  failed=$((failed + 1))
 done
 
 echo "${passed} passed, ${failed} failed, ${run_seconds} s on at most ${jobs_max} processors"
