@@ -68,7 +68,10 @@ prep -top sit_fv_sched
 # staying in it.
 flatten
 memory_map
-opt -full
+# The fast pass, as in the search engine proofs. On the rate model it took
+# 74 s instead of 81 s and kept the same 1,574 flip-flops and the same
+# assertions, assumptions and covers.
+opt -fast -full
 techmap
 opt -fast
 opt_clean -purge
