@@ -40,6 +40,15 @@ failure. The runner starts the longest proofs first and keeps at most four
 processors busy (``FORMAL_JOBS``), counting a k-induction as two because
 its base case and its induction step run at once.
 
+Tasks of one sby file whose script lines and source files are the same
+elaborate the same model, for example ``tse`` and ``tse_cover``. The
+runner builds each such model once per run with the script of the sby
+file, just ahead of the first proof that needs it, and every proof of the
+model reads it back as RTLIL. The mode, depth, engine and properties of
+each proof are those of its own task. A proof whose model does not build
+counts as a failure, and the runner prints one line per model with its
+build time.
+
 Configurations
 ==============
 
@@ -652,7 +661,8 @@ traces, engine wall-clock time  1,675                    ``tse_cover``
 
 Each of the three tasks runs the build once. Under the load of the second
 row its system time rose from about 6 s to 37 s, which leaves a saving of
-about 100 s of processor time per task.
+about 100 s of processor time per task. With the models shared (section
+Method), ``tse`` and ``tse_cover`` run the build once between them.
 
 The processor time of the whole tasks is listed in the following table,
 as SymbiYosys reports it for all its processes. The CI column comes from
