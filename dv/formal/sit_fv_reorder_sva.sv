@@ -47,7 +47,7 @@ module sit_fv_reorder_sva
   symbol_t                        symbols_q      [SYMBOLS];
   // Accepted writes by slot, kept with the whole slot number so that the
   // entries of dropped symbols never match a later slot
-  logic                           written_q      [ENTRIES];
+  logic             [ENTRIES-1:0] written_q;
   logic             [ SLOT_W-1:0] slot_q         [ENTRIES];
   logic             [       31:0] digest_q       [ENTRIES];
   logic                           erasure_q      [ENTRIES];
@@ -88,11 +88,12 @@ module sit_fv_reorder_sva
   assign shown_written = written_q[shown_entry] && (slot_q[shown_entry] == shown_slot);
   assign skipped = any_shown_q ? (user.sym_idx - prev_sym_q - SYM_W'(prev_last_q)) : user.sym_idx;
 
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) written_q[entry] <= 1'b0;
-      else if (accept && (in_entry == ENTRY_W'(entry))) written_q[entry] <= 1'b1;
-      else if (shown && (shown_entry == ENTRY_W'(entry))) written_q[entry] <= 1'b0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else begin
+      if (shown) written_q[shown_entry] <= 1'b0;
+      if (accept) written_q[in_entry] <= 1'b1;
     end
   end
 
