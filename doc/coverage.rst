@@ -185,7 +185,7 @@ Results
 =======
 
 The figures below were measured in the all-processor run of continuous
-integration on commit dfe96ad (README, Continuous integration time), which
+integration on commit 20b6b62 (README, Continuous integration time), which
 runs the 94 tests of the reduced configuration in the instrumented build,
 the selection that ``COVERAGE_CONFIG=small make coverage`` makes. All 94
 tests passed and were counted, and the report passed its seven checks. The
@@ -220,9 +220,9 @@ sit_sched_prepare       84     84     100.0   46        44     95.7
 sit_tse                 149    149    100.0   55        55     100.0
 sit_tse_ctrl            46     46     100.0   38        37     97.4
 sit_tse_expand          246    241    98.0    76        72     94.7
-sit_tse_store           37     37     100.0   410       409    99.8
+sit_tse_store           37     37     100.0   410       408    99.5
 sit_tse_thresh          83     83     100.0   52        52     100.0
-total                   2069   2062   99.7    1935      1872   96.7
+total                   2069   2062   99.7    1935      1871   96.7
 ======================  =====  =====  ======  ========  =====  ========
 
 Both totals are above the 90 % target. The run missed 63 branch points
@@ -262,7 +262,7 @@ eight-stream or four-stream detection, which the reference model checks,
 so their zero is the missing counter alone. Whether the saturation arms of
 this table are reached is not measured.
 
-The other 10 branch points and 2 lines have counters that no test reached.
+The other 11 branch points and 2 lines have counters that no test reached.
 They are listed in the following table.
 
 ===================================  ======  =============================
@@ -277,7 +277,15 @@ sit_rot, lines 77 and 78             3       saturation of a rotated
 sit_tse_ctrl, line 161               1       saturation of the pass
                                              counter
 sit_tse_store, line 176              1       if arm of the root read
+sit_tse_store, line 189              1       then arm of the own-row read
+                                             of the leaf store
 ===================================  ======  =============================
+
+The own-row read of the leaf store (line 189) was reached in the run on
+dfe96ad only by ``random_init``, from its random start state before the
+first reset. That state is drawn for every register of the bench in turn,
+so the change of the reorder checker's registers in 20b6b62 gave another
+draw, which no longer reaches it.
 
 Of the 173 cover point bins, 172 were hit. The bins per covergroup are
 given in the following table.

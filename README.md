@@ -200,7 +200,7 @@ The verification figures are listed below.
 | Unit benches, top-level tests | engine bench 45,589 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, 41,520 of them in the four-stream runs and 4,069 in 13 runs of 10 to 16 levels in both bit mappings; QR bench 14 runs, bit-exact for 8x4 and 8x8 and within 3 and 4 LSB of NumPy's float QR; rotation bench 9 runs; input framing bench 5 runs; 114 top-level tests, 17 of them for five to eight streams and 4 for erasures at the shortest cadences | `make test` |
 | Formal | 24 proofs: the engine's stack and stop bounds at sixteen levels, its first leaf before any on-time deadline, the dispatch deadline margin, the dispatch rate of one load per 4 cycles for one to eight streams with no late vector, the input admission rule and the registered FIFO head fully proved; dispatch order (depth 25), the dispatch rate with the exact late test (40), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded | `make formal` |
 | Mutants | 69 rows (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`), 13 of them drawn from the eight-stream lines, 3 from the lines that let erasures leave one every four cycles, 2 from the channel memory's idle write sequencer and 3 from the FIFO: 62 killed, rows 41, 59 and 75 proved equivalent with eqy, rows 60 and 64 shown equivalent by identical optimized netlists, rows 61 and 66 waived with their reasons | `make mutants` |
-| Coverage | reduced configuration, 94 tests (commit dfe96ad): 99.7 % of lines and 96.7 % of branches against 90 %, 172 of 173 cover bins, among them stream counts 1 to 8 by modulation, both byte layouts, four- and eight-column uploads, both shape-mismatch erasures and every commit code; the missed bin, an erasure with early stop, cannot occur under the interface rules and is listed with its reason (`doc/coverage.rst`) | `make ci` (its coverage build is that of `make coverage COVERAGE_CONFIG=small`) |
+| Coverage | reduced configuration, 94 tests (commit 20b6b62): 99.7 % of lines and 96.7 % of branches against 90 %, 172 of 173 cover bins, among them stream counts 1 to 8 by modulation, both byte layouts, four- and eight-column uploads, both shape-mismatch erasures and every commit code; the missed bin, an erasure with early stop, cannot occur under the interface rules and is listed with its reason (`doc/coverage.rst`) | `make ci` (its coverage build is that of `make coverage COVERAGE_CONFIG=small`) |
 | Gate level | `eight_identity_hard` (8, 5, 6 and 7 streams) passes on the netlist of the reduced configuration (2,400,819 cells, engine and QR row kept as modules), started from X, with every control output low in reset and known in each of the 5,831 cycles after it; `identity_hard`, `eight_reset_mid` and `eight_commit_errors` pass on the same netlist | `make gls` |
 
 ## Known issues
