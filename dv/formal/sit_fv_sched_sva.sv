@@ -48,7 +48,13 @@ module sit_fv_sched_sva
   // still on its way to a first leaf
   localparam int FLOOR = 7 * ENGINES - 1 + TOTAL * LEVELS;
 
-  sit_tag_t              expected_q [SPAN];
+  // Accepted vectors in order, with their acceptance cycle
+  typedef struct packed {
+    sit_tag_t          tag;
+    logic [TIME_W-1:0] cycle;
+  } accepted_t;
+
+  accepted_t             accepted_q [SPAN];
   logic     [SPAN_W-1:0] write_q;
   logic     [SPAN_W-1:0] read_q;
   logic     [SPAN_W-1:0] inside_q;
@@ -64,7 +70,7 @@ module sit_fv_sched_sva
   assign leave_tag = load_valid_o ? load_tag : ers_tag;
   assign friendly  = ers_ready_i && (ctx_free_i != '0) && (!head_valid || gate_open);
 
-  // Accepted tags in order
+  // Order tracking
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_q    <= '0;
@@ -74,7 +80,7 @@ module sit_fv_sched_sva
       idle_q     <= '0;
     end else begin
       if (vec_valid_i && vec_ready_o) begin
-        expected_q[write_q] <= vec_tag;
+        accepted_q[write_q] <= '{tag: vec_tag, cycle: cycle_i};
         write_q <= (write_q == SPAN_W'(SPAN - 1)) ? '0 : write_q + 1'b1;
       end
       if (leave && (inside_q != '0)) begin
@@ -90,7 +96,7 @@ module sit_fv_sched_sva
   a_sched_no_phantom :
   assert property (@(posedge clk) disable iff (!rst_n) leave |-> inside_q != '0);
   a_sched_order :
-  assert property (@(posedge clk) disable iff (!rst_n) leave |-> leave_tag == expected_q[read_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) leave |-> leave_tag == accepted_q[read_q].tag);
   a_sched_single_leave :
   assert property (@(posedge clk) disable iff (!rst_n) !(load_valid_o && ers_new));
   a_sched_dec_pulse :
@@ -155,7 +161,6 @@ module sit_fv_sched_sva
   // A load comes at most ACCEPT_TO_LOAD cycles after its vector was accepted
   // or ROT_INTERVAL cycles after the load before it, whichever is later, when
   // the hold has lasted since the acceptance
-  logic [TIME_W-1:0] accept_time_q[SPAN];
   logic [TIME_W-1:0] break_time_q;
   logic [TIME_W-1:0] last_load_q;
   logic              broken_q;
@@ -165,13 +170,9 @@ module sit_fv_sched_sva
   int unsigned       latency_loads;
   int unsigned       total_loads;
 
-  assign load_accept_time = accept_time_q[read_q];
+  assign load_accept_time = accepted_q[read_q].cycle;
   assign latency_checked  = load_valid_o
                             && (!broken_q || ($signed(load_accept_time - break_time_q) > 0));
-
-  always_ff @(posedge clk) begin
-    if (vec_valid_i && vec_ready_o) accept_time_q[write_q] <= cycle_i;
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
