@@ -36,11 +36,13 @@ queue_head() {
   done
 }
 
-# Takes N slots (default 1, at most the slot count), waiting until they are
-# free. Jobs are served in the order they asked, so a suite whose job has
-# just ended cannot take the slot again ahead of a suite that has waited.
-# A job of several slots keeps each slot it gets while it waits for the
-# rest, and the jobs behind it wait too.
+# Takes up to N slots (default 1), waiting until one is free. Jobs are
+# served in the order they asked, so a suite whose job has just ended cannot
+# take the slot again ahead of a suite that has waited. A job that asks for
+# several slots waits for its first only and takes of the rest those free at
+# that moment. Waiting for the rest would leave a processor idle behind it,
+# with every later job, for as long as the longest job ahead runs, while a
+# job that runs short of its slots only shares a processor.
 take_slots() {
   local wanted="${1:-1}" count index fd ticket
   slot_fds=()
@@ -49,7 +51,7 @@ take_slots() {
   [ "$wanted" -le "$count" ] || wanted="$count"
   ticket="$(queue_ticket)_$BASHPID"
   : >"$CI_SLOTS/queue/$ticket"
-  while [ "${#slot_fds[@]}" -lt "$wanted" ]; do
+  while [ "${#slot_fds[@]}" -eq 0 ]; do
     if [ "$(queue_head)" = "$ticket" ]; then
       for ((index = 1; index <= count && ${#slot_fds[@]} < wanted; index++)); do
         exec {fd}>>"$CI_SLOTS/slot_$index"
@@ -60,7 +62,7 @@ take_slots() {
         fi
       done
     fi
-    [ "${#slot_fds[@]}" -ge "$wanted" ] || sleep 1
+    [ "${#slot_fds[@]}" -gt 0 ] || sleep 1
   done
   rm -f "$CI_SLOTS/queue/$ticket"
 }

@@ -83,7 +83,7 @@ fi
 # Processor slots shared with the other suites of a CI run
 # ============================================================================
 
-# Under CI_SLOTS a proof holds one slot per processor it uses, see
+# Under CI_SLOTS a proof asks for one slot per processor it uses, see
 # dv/ci_slots.sh
 source dv/ci_slots.sh
 

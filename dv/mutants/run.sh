@@ -329,7 +329,7 @@ else
   echo failed >"$model_build/built"
 fi
 
-# A same:NAME row runs its two syntheses at once, so it holds two slots
+# A same:NAME row runs its two syntheses at once, so it asks for two slots
 for item in "${order[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do wait -n; done
   slots=1
