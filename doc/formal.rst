@@ -578,42 +578,66 @@ Results
 
 The proofs of ``make formal`` are listed in the following table. They
 were measured in the two-processor run of continuous integration on commit
-d2b0291 (``make ci`` under ``taskset -c 0,1``, README, Continuous
-integration time), whose RTL and proof scripts are those of this release.
-Each proof held one of the two processors, which the unit benches, the
-top-level tests and the mutant rows shared, while other jobs ran on the
-other six processors, so the times are upper figures. All 24 proofs
-passed, and the suite took 5,344 seconds of wall time. The default limit of
-a proof is 3,000 seconds (``LIMIT``).
+a29f001 (``make ci`` under ``taskset -c 0,1``, README, Continuous
+integration time), with the other six processors idle. Each proof held one
+of the two processors, which the unit benches, the top-level tests and the
+mutant rows shared, so the times are upper figures. The wall time of a
+proof does not hold the build of its model, which is listed in the second
+table. All 24 proofs passed, and the suite took 3,876 seconds of wall
+time. The default limit of a proof is 3,000 seconds (``LIMIT``).
 
 ================  ============  =====  ==========  ======
 Proof             Kind          Depth  Wall (s)    Result
 ================  ============  =====  ==========  ======
-tse_cover         covers (7)    24     602         pass
-tse_leaf          full proof    ---    562         pass
-tse               full proof    ---    437         pass
-sched_rate        full proof    ---    284         pass
-reorder_drop      bounded       27     215         pass
-sched_rate_cov    covers (10)   24     142         pass
-sched_rate_bmc    bounded       40     221         pass
-sched_pool_cov    covers (9)    24     220         pass
-sched_pool        bounded       24     305         pass
-drop_cover        covers (6)    27     82          pass
-sched_deadline    full proof    ---    110         pass
-reorder           bounded       22     72          pass
-sched_progress    bounded       25     163         pass
-ingress_admit     full proof    ---    30          pass
-ingress_flip      full proof    ---    35          pass
-sched_dl_cover    covers (1)    16     140         pass
-sched_order       bounded       25     112         pass
-ingress_cover     covers (2)    48     31          pass
-sched_cover       covers (4)    24     109         pass
-reorder_cover     covers (3)    20     19          pass
-flip_cover        covers (3)    48     16          pass
-fifo_head         full proof    ---    3           pass
-fifo_head_odd     full proof    ---    2           pass
+tse_cover         covers (7)    24     222         pass
+tse_leaf          full proof    ---    123         pass
+tse               full proof    ---    133         pass
+sched_rate        full proof    ---    182         pass
+reorder_drop      bounded       27     150         pass
+sched_rate_cov    covers (10)   24     56          pass
+sched_rate_bmc    bounded       40     102         pass
+sched_pool_cov    covers (9)    24     87          pass
+sched_pool        bounded       24     141         pass
+drop_cover        covers (6)    27     65          pass
+sched_deadline    full proof    ---    40          pass
+reorder           bounded       22     48          pass
+sched_progress    bounded       25     25          pass
+ingress_admit     full proof    ---    41          pass
+ingress_flip      full proof    ---    38          pass
+sched_dl_cover    covers (1)    16     16          pass
+sched_order       bounded       25     23          pass
+ingress_cover     covers (2)    48     28          pass
+sched_cover       covers (4)    24     17          pass
+reorder_cover     covers (3)    20     15          pass
+flip_cover        covers (3)    48     7           pass
+fifo_head         full proof    ---    2           pass
+fifo_head_odd     full proof    ---    1           pass
 fifo_cover        covers (3)    12     1           pass
 ================  ============  =====  ==========  ======
+
+The 16 models of the same run are listed in the following table, each with
+the proofs that read it. Their builds took 924 seconds of wall time in all.
+
+================================  ========  ========
+Proofs                            Wall (s)  User (s)
+================================  ========  ========
+tse tse_cover                     213       124
+tse_leaf                          146       137
+sched_rate                        92        86
+drop_cover reorder_drop           5         4
+sched_rate_bmc sched_rate_cov     66        63
+sched_pool sched_pool_cov         103       93
+sched_deadline sched_dl_cover     97        88
+reorder reorder_cover             5         5
+sched_progress                    88        84
+ingress_admit                     4         3
+ingress_flip                      8         6
+sched_cover sched_order           86        81
+ingress_cover                     3         2
+flip_cover                        6         5
+fifo_cover fifo_head              1         0
+fifo_head_odd                     1         0
+================================  ========  ========
 
 An earlier run of ``FORMAL_JOBS=2 bash dv/formal/run.sh``, before the
 dispatch unit's erasure condition was written once and before the RAM
