@@ -120,10 +120,12 @@ ci` starts lint with the elaboration check, the unit benches, the
 top-level tests, the proofs and the mutant rows at once. They share one
 lock file per processor (`dv/ci_slots.sh`), served in the order they are
 asked for, and each suite starts its longest runs first, so the processor
-count changes only the order and overlap of runs. Each top-level test runs
-once, in the instrumented build of the reduced configuration or on the
-simulator, and the mutant rows of the engine and QR benches take the
-unchanged bench's outcome from the same run.
+count changes only the order and overlap of runs. A job that asks for two
+slots (a k-induction, or an identical-netlist mutant row) starts on the
+first free one. Each top-level test runs once, in the instrumented build
+of the reduced configuration or on the simulator, the mutant rows of the
+engine and QR benches take the unchanged bench's outcome from the same
+run, and proofs of one design share one model build.
 
 The runs that ended are listed in the following table. Each was made in a
 clean clone with an empty HOME, the two-processor runs under `taskset -c
@@ -137,26 +139,38 @@ were stopped unfinished on a machine shared with layouts and proofs.
 | d2b0291 | 2 | 5,896 s (98 min) | passed; other jobs ran on the other six processors for its first 75 minutes |
 | dfe96ad | 8 | 1,314 s (22 min) | passed |
 | dfe96ad | 2 | 5,667 s (94 min) | passed, 267 s over the limit of 5,400 s; the machine was otherwise quiet |
+| 20b6b62 | 8 | 1,163 s (19 min) | passed, 8,572 s of processor time |
+| a29f001 | 2 | 4,233 s (71 min) | passed, 8,292 s of processor time; the machine was otherwise quiet |
+| a29f001 | 8 | 1,361 s (23 min) | passed, 9,413 s of processor time |
+
+Three changes took the two-processor run under the limit. The reorder
+checker of the bench kept its written flags in 4,096 processes, which took
+most of the simulator's time in the tests of many cycles
+(`throughput_qam4096_4x4` took 66 s before the change and 18 s after it,
+each on two processors of its own). The proofs now build each distinct
+model once, which saves 8 of 24 builds, one of them of the engine model
+(about 125 s of processor time) and four of dispatch models (63 to 93 s).
+A job of two slots no longer holds one slot while it waits for the
+second. In a two-processor run on 20b6b62, stopped after 30 minutes for
+this reason, a mutant row of two slots held one processor idle, with
+every job queued behind it, while it waited for the slot of a running
+top-level test.
 
 The time each piece held its processor slot in the two-processor run of
-d2b0291 is listed in the following table. The slots were shared by more
-processes than processors at times (the instrumented build and the
-identical-netlist mutant rows run two processes in one slot), so these are
+a29f001 is listed in the following table. The slots were shared by more
+processes than processors at times (the instrumented build runs beside the
+slots, and the simulator and some proofs run two threads), so these are
 upper figures for the processor time.
 
 | Piece | Time in its slot |
 |---|---|
-| 24 proofs | 3,930 s, of which the three engine proofs 1,601 s and the ten dispatch proofs 1,806 s |
-| 20 simulator tests | 2,816 s, of which `accuracy_qam16_4x4_soft` 1,017 s |
-| Instrumented build of the reduced configuration | 1,088 s of wall time, 78 s of it in Verilator |
-| 93 coverage tests | 568 s |
-| Unit benches | 1,062 s, of which the engine bench 881 s |
-| 64 mutant rows and the unchanged copies they need | 1,893 s, of which row 41 (equivalence proof) 380 s and row 35 (engine bench) 237 s |
-| Lint and elaboration check | about 460 s of wall time, 208 s of it in Verilator |
-
-Since that run the instrumented bench is compiled at -O1 instead of -O2,
-which took a fifth off its processor time (887 s against 710 s for a build
-of the reduced configuration and four tests).
+| 24 proofs and their 16 models | 2,487 s, of which the proofs 1,563 s and the model builds 924 s; the three engine proofs 478 s and the ten dispatch proofs 689 s |
+| 20 simulator tests | 2,214 s, of which `accuracy_qam16_4x4_soft` 814 s and `graceful_qam64_4x4` 439 s |
+| Instrumented build of the reduced configuration | 645 s of wall time, 79 s of it in Verilator's conversion |
+| 94 coverage tests | 315 s |
+| Unit benches | 1,164 s, of which the engine bench 914 s |
+| 69 mutant rows and the 21 unchanged copies they need | 1,787 s, of which row 41 (equivalence proof) 344 s, row 64 (identical netlist) 185 s and row 35 (engine bench) 126 s |
+| Lint and elaboration check | 325 s of wall time for Verilator's lint (203 s of processor time); slang and the elaboration check were not timed |
 
 ## Measured results
 
@@ -337,19 +351,6 @@ The verification figures are listed below.
   which the engine and the QR row are kept as modules, without cell timing
   and without the bench's bound property checkers. Synthesis takes 469
   register bits without reset to power up at their constant values.
-- Continuous integration does not end within 90 minutes on two
-  processors ([Continuous integration time](#continuous-integration-time)).
-  The two-processor run of dfe96ad on an otherwise quiet machine took
-  94 minutes, that of d2b0291 98 minutes, and the all-processor run of dfe96ad
-  22 minutes. The pieces that hold the most processor time stay in CI,
-  each with its time in the two-processor run of d2b0291 and its reason:
-  the 24 proofs, 3,930 s, because the sixteen-level engine is large for
-  the solvers (its three proofs 1,601 s) and each of the ten dispatch
-  proofs builds its own model of the unit in 80 to 110 s; the 20
-  simulator tests, 2,816 s, because the accuracy and graceful targets
-  need thousands of vectors in the full configuration
-  (`accuracy_qam16_4x4_soft` 1,017 s); the instrumented build, about
-  1,100 s, for its 140 MB of C++; and the engine bench, 881 s.
 - At 8x8 64-QAM under the default budget every search of
   `eight_qam64_throughput` is stopped early, and `eight_ber_qam64` gives a
   BER of 1.758e-2 against 0 for the search that nothing stops, on one
