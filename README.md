@@ -143,6 +143,12 @@ were stopped unfinished on a machine shared with layouts and proofs.
 | a29f001 | 2 | 4,233 s (71 min) | passed, 8,292 s of processor time; the machine was otherwise quiet |
 | a29f001 | 8 | 1,361 s (23 min) | passed, 9,413 s of processor time |
 
+The all-processor run of a29f001 took 198 s longer than that of 20b6b62,
+with 841 s more processor time. Between them only the dispatch checker's
+record and the start of two-slot jobs on one slot changed, and which of
+them caused the difference was not examined. Nothing else ran on the
+machine during either run.
+
 Three changes took the two-processor run under the limit. The reorder
 checker of the bench kept its written flags in 4,096 processes, which took
 most of the simulator's time in the tests of many cycles
