@@ -56,6 +56,7 @@ proofs=(
 
 only=("$@")
 selected=()
+declare -A named
 for entry in "${proofs[@]}"; do
   read -r name _ <<<"$entry"
   if [ "${#only[@]}" -gt 0 ]; then
@@ -63,14 +64,14 @@ for entry in "${proofs[@]}"; do
     for o in "${only[@]}"; do [ "$o" = "$name" ] && match=1; done
     [ "$match" -eq 1 ] || continue
   fi
+  named[$name]=1
   selected+=("$entry")
 done
 
 # A name that is not in the list counts as a failed proof
 unknown=()
 for o in "${only[@]}"; do
-  printf '%s\n' "${proofs[@]}" | awk -v name="$o" '$1 == name { found = 1 } END { exit !found }' ||
-    unknown+=("$o")
+  [ -n "${named[$o]:-}" ] || unknown+=("$o")
 done
 
 if ! command -v sby >/dev/null 2>&1; then
@@ -219,46 +220,34 @@ done
 run_start=$(date +%s)
 while [ "${#queue[@]}" -gt 0 ]; do
   pick=-1
-  dropped=()
   for index in "${!queue[@]}"; do
     read -r what item <<<"${queue[$index]}"
-    if [ "$what" = "model" ]; then
-      pick="$index"
-      break
+    if [ "$what" = "proof" ]; then
+      model="${model_of[$item]}"
+      [ -f "$models/$model.rc" ] || continue
+      if [ "$(cat "$models/$model.rc")" != "0" ]; then
+        reason_of[$item]="model $model did not build, see models/$model.log"
+        unset "queue[$index]"
+        continue
+      fi
     fi
-    model="${model_of[$item]}"
-    [ -f "$models/$model.rc" ] || continue
-    if [ "$(cat "$models/$model.rc")" = "0" ]; then
-      pick="$index"
-      break
-    fi
-    reason_of[$item]="model $model did not build, see models/$model.log"
-    dropped+=("$index")
-  done
-  for index in "${dropped[@]}"; do
-    unset "queue[$index]"
+    pick="$index"
+    break
   done
 
-  if [ "$pick" -lt 0 ]; then
-    queue=("${queue[@]}")
+  cores=1
+  if [ "$pick" -ge 0 ]; then
+    read -r what item <<<"${queue[$pick]}"
+    [ "$what" = "model" ] || cores="${cores_wanted[$item]}"
+  fi
+  if [ "$pick" -lt 0 ] || [ $(($(cores_used) + cores)) -gt "$jobs_max" ]; then
     [ "${#queue[@]}" -gt 0 ] || break
     wait -n
     [ $? -ne 127 ] || sleep 1
     continue
   fi
 
-  read -r what item <<<"${queue[$pick]}"
-  cores=1
-  [ "$what" = "model" ] || cores="${cores_wanted[$item]}"
-  if [ $(($(cores_used) + cores)) -gt "$jobs_max" ]; then
-    queue=("${queue[@]}")
-    wait -n
-    [ $? -ne 127 ] || sleep 1
-    continue
-  fi
-
   unset "queue[$pick]"
-  queue=("${queue[@]}")
   take_slots "$cores"
   if [ "$what" = "model" ]; then
     build_model "$item" &
