@@ -23,6 +23,8 @@ rtl/sit_tse_thresh.sv
 rtl/sit_tse_store.sv
 rtl/sit_tse_ctrl.sv
 rtl/sit_tse.sv
+rtl/sit_kbest_leaf.sv
+rtl/sit_kbest.sv
 rtl/sit_llr.sv
 rtl/sit_reorder.sv
 rtl/sit_top.sv

@@ -12,9 +12,9 @@ module sit_llr
     input  logic                               clk,
     input  logic                               rst_n,
     input  sit_desc_full_t [              1:0] applied_desc_i,
-    input  logic           [CFG.NUM_ENGINES:0] res_valid_i,
-    output logic           [CFG.NUM_ENGINES:0] res_ready_o,
-    input  res_t           [CFG.NUM_ENGINES:0] res_i,
+    input  logic           [CFG.NUM_ENGINES+CFG.NUM_LANES:0] res_valid_i,
+    output logic           [CFG.NUM_ENGINES+CFG.NUM_LANES:0] res_ready_o,
+    input  res_t           [CFG.NUM_ENGINES+CFG.NUM_LANES:0] res_i,
     input  logic                               next_valid_i,
     input  logic           [       SLOT_W-1:0] next_slot_i,
     output logic                               out_valid_o,
@@ -23,7 +23,7 @@ module sit_llr
     output sit_events_t                        events_o
 );
 
-  localparam int unsigned PORTS = CFG.NUM_ENGINES + 1;
+  localparam int unsigned PORTS = CFG.NUM_ENGINES + CFG.NUM_LANES + 1;
   localparam int unsigned ERASURE_PORT = PORTS - 1;
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned CREDIT_W = $clog2(QUEUE_DEPTH + 1);

@@ -19,6 +19,7 @@ package sit_pkg;
     int unsigned ROB_SLACK;
     int unsigned CHAN_FIFO_MATRICES;
     int unsigned DATA_FIFO_VECTORS;
+    int unsigned NUM_LANES;
   } sit_cfg_t;
 
   localparam sit_cfg_t SIT_CFG_DEFAULT = '{
@@ -31,7 +32,8 @@ package sit_pkg;
       ROB_DEPTH: 256,
       ROB_SLACK: 16,
       CHAN_FIFO_MATRICES: 2,
-      DATA_FIFO_VECTORS: 8
+      DATA_FIFO_VECTORS: 8,
+      NUM_LANES: 3
   };
 
   // Reduced build for most random tests
@@ -45,7 +47,8 @@ package sit_pkg;
       ROB_DEPTH: 64,
       ROB_SLACK: 16,
       CHAN_FIFO_MATRICES: 2,
-      DATA_FIFO_VECTORS: 8
+      DATA_FIFO_VECTORS: 8,
+      NUM_LANES: 1
   };
 
   // ==========================================================================
@@ -162,6 +165,26 @@ package sit_pkg;
   localparam int unsigned ROT_INTERVAL = 4;
 
   // ==========================================================================
+  // K-best mode
+  // ==========================================================================
+
+  localparam int unsigned KB_K_W = 5;
+  localparam int unsigned KB_K_MAX = 16;
+  localparam int unsigned KB_LANE_W = 2;
+  localparam int unsigned KB_STAGES = 16;
+  localparam int unsigned KB_TURNS = 16;
+  localparam int unsigned KB_SLOTS = 4;
+  localparam int unsigned KB_FRAME = 16;
+  localparam int unsigned KB_PERIOD = 80;
+  localparam int unsigned L_KB = 1344;
+  localparam int unsigned D_KB_MIN = L_KB + D_MIN;
+
+  // Shortest cadence of a K-best descriptor: a lane takes one vector per frame
+  function automatic int unsigned kb_cadence_min(input int unsigned lanes);
+    return (KB_FRAME + lanes - 1) / lanes;
+  endfunction
+
+  // ==========================================================================
   // Modulation
   // ==========================================================================
 
@@ -178,7 +201,8 @@ package sit_pkg;
   typedef enum logic [1:0] {
     BUDGET_UNLIMITED = 2'd0,
     BUDGET_CAP       = 2'd1,
-    BUDGET_POOLED    = 2'd2
+    BUDGET_POOLED    = 2'd2,
+    BUDGET_KBEST     = 2'd3
   } sit_budget_e;
 
   // Bits per axis: I then Q; BPSK Q axis is the single point 0
@@ -259,6 +283,7 @@ package sit_pkg;
     logic [LABEL_BITS-1:0]            label_i;
     logic [LABEL_BITS-1:0]            label_q;
     sit_budget_e                      budget_policy;
+    logic [KB_K_W-1:0]                kbest_k;
     logic [CAP_W-1:0]                 budget_cap;
     logic [POOL_W-1:0]                pool_size;
     logic [D_W-1:0]                   latency_d;
@@ -305,6 +330,7 @@ package sit_pkg;
   typedef struct packed {
     logic              pending;
     sit_shape_t        shape;
+    logic              kbest;
     logic [SYM_W-1:0]  apply_idx;
     logic              new_channel;
     logic [D_W-1:0]    latency_d;
@@ -430,6 +456,7 @@ package sit_pkg;
     logic [STREAMS-1:0][PED_W-1:0]      clip_metric;
     logic [CAP_W-1:0]                   cap;
     logic                               cap_en;
+    logic [KB_K_W-1:0]                  kb_k;
     logic [STREAMS-1:0][PERM_W-1:0]     perm;
     sit_tag_t                           tag;
   } sit_ctx_load_t;
@@ -517,6 +544,27 @@ package sit_pkg;
     logic [STREAMS-1:0][PED_W-1:0] clamp;
     sit_path_labels_t              parent_labels;
   } sit_tse_event_t;
+
+  // ==========================================================================
+  // K-best lane internals
+  // ==========================================================================
+
+  // Per-vector constants of the leaf unit, given once before its leaves
+  typedef struct packed {
+    sit_tag_t                       tag;
+    logic [STREAMS-1:0][PERM_W-1:0] perm;
+    logic                           soft_en;
+    logic [LEVEL_W-1:0]             n_levels;
+    logic [LEVELS-1:0][2:0]         pam_bits;
+    logic [STREAMS-1:0][PED_W-1:0]  clip_metric;
+    logic [TIME_W-1:0]              release_time;
+  } sit_kb_vec_t;
+
+  // Leaf of the list: point index per level, zero at levels not on the path
+  typedef struct packed {
+    sit_path_t        path;
+    logic [PED_W-1:0] ped;
+  } sit_kb_leaf_t;
 
   // ==========================================================================
   // Events and counters

@@ -39,7 +39,9 @@ module sit_top
 
   localparam int unsigned ENGINES = CFG.NUM_ENGINES;
   localparam int unsigned CONTEXTS = CFG.NUM_CONTEXTS;
-  localparam int unsigned PORTS = ENGINES + 1;
+  localparam int unsigned LANES = CFG.NUM_LANES;
+  localparam int unsigned PORTS = ENGINES + LANES + 1;
+  localparam int unsigned ERASURE_PORT = ENGINES + LANES;
 
   // ==========================================================================
   // Reset
@@ -141,6 +143,11 @@ module sit_top
   logic            [          ENGINES-1:0][CONTEXTS-1:0] first_leaf;
   logic            [          ENGINES-1:0]               yield_valid;
   logic            [          ENGINES-1:0][         1:0] yield_ctx;
+
+  // K-best lanes
+  logic                                                  kb_load_valid;
+  logic            [        KB_LANE_W-1:0]               kb_load_lane;
+  logic            [            LANES-1:0]               kb_lane_free;
 
   logic            [            PORTS-1:0]               res_valid;
   logic            [            PORTS-1:0]               res_ready;
@@ -336,6 +343,9 @@ module sit_top
       .load_engine_o     (load_engine),
       .load_ctx_o        (load_ctx),
       .load_o            (load),
+      .kb_load_valid_o   (kb_load_valid),
+      .kb_load_lane_o    (kb_load_lane),
+      .kb_lane_free_i    (kb_lane_free),
       .stop_o            (stop),
       .ctx_free_i        (ctx_free),
       .pass_valid_i      (pass_valid),
@@ -343,9 +353,9 @@ module sit_top
       .first_leaf_i      (first_leaf),
       .yield_valid_i     (yield_valid),
       .yield_ctx_i       (yield_ctx),
-      .ers_valid_o       (res_valid[ENGINES]),
-      .ers_ready_i       (res_ready[ENGINES]),
-      .ers_o             (res[ENGINES]),
+      .ers_valid_o       (res_valid[ERASURE_PORT]),
+      .ers_ready_i       (res_ready[ERASURE_PORT]),
+      .ers_o             (res[ERASURE_PORT]),
       .ers_next_valid_o  (ers_next_valid),
       .ers_next_slot_o   (ers_next_slot),
       .events_o          (events_sched)
@@ -386,6 +396,24 @@ module sit_top
         .res_o        (res[engine])
     );
   end
+
+  sit_kbest #(
+      .CFG   (CFG),
+      .load_t(sit_ctx_load_t),
+      .res_t (sit_result_t)
+  ) u_kbest (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .cycle_i     (cycle),
+      .load_valid_i(kb_load_valid),
+      .load_lane_i (kb_load_lane),
+      .load_i      (load),
+      .labels_i    (labels),
+      .lane_free_o (kb_lane_free),
+      .res_valid_o (res_valid[ENGINES+:LANES]),
+      .res_ready_i (res_ready[ENGINES+:LANES]),
+      .res_o       (res[ENGINES+:LANES])
+  );
 
   // ==========================================================================
   // Output path

@@ -37,7 +37,8 @@ module sit_fv_ingress
       ROB_DEPTH: 64,
       ROB_SLACK: 16,
       CHAN_FIFO_MATRICES: 2,
-      DATA_FIFO_VECTORS: 4
+      DATA_FIFO_VECTORS: 4,
+      NUM_LANES: 1
   };
 
   localparam int unsigned HOLD_DEPTH = CFG.DATA_FIFO_VECTORS;

@@ -36,7 +36,8 @@ module sit_fv_reorder
       ROB_DEPTH: ROB_DEPTH,
       ROB_SLACK: ROB_SLACK,
       CHAN_FIFO_MATRICES: 2,
-      DATA_FIFO_VECTORS: 8
+      DATA_FIFO_VECTORS: 8,
+      NUM_LANES: 1
   };
 
   localparam int unsigned MAX_VECTORS = 3;

@@ -45,7 +45,8 @@ module sit_fv_sched
       ROB_DEPTH: 64,
       ROB_SLACK: 16,
       CHAN_FIFO_MATRICES: 2,
-      DATA_FIFO_VECTORS: 8
+      DATA_FIFO_VECTORS: 8,
+      NUM_LANES: 1
   };
 
   localparam int unsigned TOTAL = ENGINES * CONTEXTS;

@@ -19,7 +19,8 @@ module sit_eq_sched
         ROB_DEPTH: 64,
         ROB_SLACK: 16,
         CHAN_FIFO_MATRICES: 2,
-        DATA_FIFO_VECTORS: 8
+        DATA_FIFO_VECTORS: 8,
+      NUM_LANES: 1
     }
 ) (
     input  logic                                                                 clk,
