@@ -19,9 +19,12 @@ subcarrier order. Every output beat leaves at a time fixed by the input and
 by two programmed values, the latency D and the cadence C. Configuration,
 status and counters are on an APB4 port.
 
-This document specifies release 2.0 as it is seen at the ports and
-registers. Traffic and descriptors of at most four streams keep the formats
-and timing of release 1.0. The document is the reference for the
+This document specifies release 2.0 with the K-best mode as it is seen at
+the ports and registers. Traffic and descriptors of at most four streams
+keep the formats and timing of release 1.0, and depth-first traffic keeps
+those of release 2.0. A descriptor selects either the depth-first search of
+the engines or the K-best search, which keeps the K best partial paths per
+tree level and has a latency fixed by the build. The document is the reference for the
 transaction-level model and the testbench, and the sections on individual
 units give the exact arithmetic and cycle rules that the model reproduces.
 
@@ -226,19 +229,25 @@ takes the latency :math:`D(k)`, cadence :math:`C(k)` and vector count
 :math:`b(k+1) = b(k) + N(k)` modulo :math:`2^{16}`. Vector n of symbol k
 owns slot :math:`b(k) + n` and the times in the following table.
 
-====================  ==========================================
-Time                  Value
-====================  ==========================================
-slot                  :math:`t_{slot} = T_0 + D + n\,C`
-stop deadline         :math:`t_{stop} = t_{slot} - L_{tail}`
-latest dispatch       :math:`t_{disp} = t_{stop} - L_{leaf}(L)`
-====================  ==========================================
+========================  ==========================================
+Time                      Value
+========================  ==========================================
+slot                      :math:`t_{slot} = T_0 + D + n\,C`
+stop deadline             :math:`t_{stop} = t_{slot} - L_{tail}`
+latest dispatch           :math:`t_{disp} = t_{stop} - L_{leaf}(L)`
+K-best dispatch           :math:`t_{kb} = t_{stop} - L_{KB}`
+========================  ==========================================
 
 :math:`L = 2 N_s` is the number of tree levels for a descriptor with
 :math:`N_s` streams, 2 to 16. The constants are :math:`L_{tail} = 40` and
 :math:`L_{leaf}(L) = 16 + 4L`, so :math:`L_{leaf}(16) = 80`. L_tail does not
 depend on the stream count, because every result has four beats and takes
-the same path to the reorder buffer.
+the same path to the reorder buffer. A vector of a K-best descriptor is
+loaded into a lane exactly at :math:`t_{kb}`, with :math:`L_{KB} = 1{,}344`
+the fixed latency of a lane, so its result is offered exactly at
+:math:`t_{stop}`. Its latest dispatch time is :math:`t_{kb}` as well. The
+latest dispatch time of a symbol's vector is :math:`t_{disp}` for a
+depth-first descriptor and :math:`t_{kb}` for a K-best one.
 
 The beat of slot :math:`t_{slot}` is shown on ``m_axis`` (tvalid high) in the
 cycle in which ``cycle`` equals :math:`t_{slot}`, unless earlier beats are
@@ -263,11 +272,24 @@ windows in order           :math:`T_0(k) + D(k) \ge t_{last}(k-1) + C(k-1)`,
                            of a symbol, applied only while that slot has not
                            passed
 two symbols in flight      the last slot of symbol :math:`k-2` has passed
+K-best order               when symbol k or symbol :math:`k-1` uses the K-best
+                           policy, the first latest dispatch time of symbol k
+                           is at least the last latest dispatch time of symbol
+                           :math:`k-1` plus :math:`C(k-1)`, applied only while
+                           the last slot of :math:`k-1` has not passed
 descriptor ready           a descriptor due at symbol k is pending and derived
 channel written            when a new channel applies at k, every matrix and
                            end token accepted before the beat has been written,
                            whatever its bank
 =========================  =====================================================
+
+With :math:`X = L_{KB}` for a K-best descriptor and :math:`X = L_{leaf}(2
+N_s)` otherwise, the K-best order rule reads :math:`T_0(k) + D(k) - X(k) \ge
+t_{last}(k-1) - X(k-1) + C(k-1)`. Between two K-best symbols it is the
+windows rule. A change from depth-first to K-best therefore costs an input
+gap of about :math:`L_{KB} - L_{leaf}` once. Between two depth-first symbols
+the rule does not apply, so depth-first traffic keeps the admission of
+release 2.0.
 
 Whether a slot "has passed" is kept as a flag per symbol that is cleared in
 the cycle after ``cycle`` equals its last slot, so an idle input of any
@@ -282,7 +304,11 @@ which ``cycle`` equals :math:`t_{disp}`. A vector that cannot be dispatched
 by then is not searched and gets an erasure result. A context still
 searching in the cycle in which ``cycle`` equals :math:`t_{stop}` issues no
 further pass, and its result reaches the reorder buffer before
-:math:`t_{slot}`. The unit sections give the exact cycle of every step.
+:math:`t_{slot}`. A vector of a K-best descriptor is loaded into a lane in
+the cycle in which ``cycle`` equals :math:`t_{kb}`, or erased as late when
+it cannot be, and its result is offered in the cycle in which ``cycle``
+equals :math:`t_{stop}`. The unit sections give the exact cycle of every
+step.
 
 Descriptor lifecycle
 ====================
@@ -396,4 +422,5 @@ that the reference model reproduces.
 .. include:: interface/qrd.rst
 .. include:: interface/dispatch.rst
 .. include:: interface/search.rst
+.. include:: interface/kbest.rst
 .. include:: interface/output.rst

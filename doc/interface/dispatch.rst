@@ -4,8 +4,10 @@ Dispatch
 The dispatch unit (``sit_sched``) receives rotated vectors from the rotation
 unit, keeps them in a queue in arrival order, prepares the search context of
 each one from its R record and its descriptor, and hands the queue head to a
-free engine context. A head that cannot be searched gets an erasure result on
-the unit's own result port instead. The unit also issues the deadline stop of
+free engine context, or, for a descriptor with the K-best policy, to a free
+lane of ``sit_kbest`` at the vector's K-best dispatch time. A head that
+cannot be searched gets an erasure result on the unit's own result port
+instead. The unit also issues the deadline stop of
 every context that is still busy when its vector's stop time comes, and it
 keeps the pass budget of every symbol that uses the pooled policy.
 
@@ -51,6 +53,9 @@ load_valid_o              out        context load, high in the dispatch cycle
 load_engine_o             out        engine of the load
 load_ctx_o                out        context of the load within its engine
 load_o                    out        prepared context
+kb_load_valid_o           out        lane load, high in the dispatch cycle
+kb_load_lane_o            out        lane of the load
+kb_lane_free_i            in         lane can take a load in the next cycle
 stop_o                    out        stop pulse per context (deadline, budget)
 ctx_free_i                in         context idle
 pass_valid_i, pass_ctx_i  in         pass issue per engine, charged to a pool
@@ -119,6 +124,7 @@ clip_metric[k]       derived ``clip_metric`` of input stream :math:`\pi_k` for a
                      stream k, zero otherwise
 cap_en               1 when the budget policy is cap or pooled, otherwise 0
 cap                  ``budget_cap`` of the descriptor
+kb_k                 ``kbest_k`` of the descriptor
 perm                 ``perm`` of the R record
 tag                  the vector's tag, unchanged
 ===================  ======================================================================
@@ -134,7 +140,11 @@ Time                 Value (modulo :math:`2^{32}`)
 ===================  ======================================================
 t_stop               :math:`t_{slot} - 40`
 t_disp               :math:`t_{stop} - 16 - 8 N_s`
+t_kb                 :math:`t_{stop} - 1{,}344`
 ===================  ======================================================
+
+A vector is a K-best vector when the budget policy of its descriptor is
+K-best. Its latest dispatch time is t_kb, and t_disp plays no part for it.
 
 A vector is marked for a channel erasure when ``tag.chan_bad`` is set, or
 when the subcarrier valid bit returned with its R record is clear. No R
@@ -167,6 +177,7 @@ Cycle      Step
 r          queue read
 r + 2      R-record request (``rrec_rd_en_o``), descriptor sampled, t_stop
 r + 3      R record and valid bit received, modulation selected, t_disp
+           and t_kb
 r + 4      g, a and s_k products
 r + 5      g and a rounded
 r + 6      a_norm and center products
@@ -202,10 +213,18 @@ Case at cycle d         Condition for leaving in cycle d                    Resu
 channel erasure         gate open, erasure port free                        erasure, chan_bad = 1
 late                    gate open, erasure port free                        erasure, late = 1
 dispatch                gate open, a context free, no load in cycle d       load
+K-best dispatch         cycle(d) = t_kb − 1, a lane free                    lane load
 ======================  ==================================================  =======================
 
-A head is late when cycle(d) ≥ t_disp, compared as signed numbers modulo
-:math:`2^{32}`, and the dispatch case applies to every other head.
+A head is late when cycle(d) ≥ t_disp, or cycle(d) ≥ t_kb for a K-best
+vector, compared as signed numbers modulo :math:`2^{32}`. The dispatch case
+applies to every other engine-bound head, and the K-best dispatch case to
+every other K-best head. A K-best head therefore waits at the head, holding
+the heads behind it, until the cycle before its t_kb, and leaves then if a
+lane is free. If no lane is free in that cycle, the head is late in the next
+one. The slot gate plays no part in a lane load, because the result reaches
+the reorder buffer just before its slot whatever the cadence, and a lane
+load does not wait for a cycle without a load.
 
 The terms are defined as follows.
 
@@ -221,10 +240,14 @@ The terms are defined as follows.
 * "No load in cycle d" means ``load_valid_o`` is low in cycle d, so loads are
   at least two cycles apart and the context loaded in cycle d + 1 is seen
   busy at the next decision.
+* A lane is free when its bit of ``kb_lane_free_i`` is high in cycle d. The
+  lowest free lane is taken.
 
 A load decided in cycle d is presented in cycle d + 1, the dispatch cycle
 (``load_valid_o`` high, the engine latching ``load_o`` at the end of the
-cycle). Because cycle(d) < t_disp, every load happens no later than
+cycle). A lane load decided in cycle d is presented in cycle d + 1 =
+t_kb with ``kb_load_valid_o`` high, ``kb_load_lane_o`` naming the lane and
+the same ``load_o``, and ``load_valid_o`` stays low. Because cycle(d) < t_disp, every load happens no later than
 t_disp. An erasure decided in cycle d presents beat 0 in cycle d + 1 and
 each further beat in the cycle after the previous one transferred.
 ``ers_next_valid_o`` is high in cycle d + 1 when in cycle d the head is a
@@ -235,7 +258,7 @@ is the cycle in which the head leaves (Output, section Result arbitration).
 Erasures that wait behind each other therefore leave at one per four
 cycles, the rate at which vectors arrive at the shortest cadence.
 ``vec_dec_valid_o`` pulses with the vector's bank in cycle d + 1 for every
-load and every erasure, and the event of an erasure (``late_dispatch`` or
+load, lane load and erasure, and the event of an erasure (``late_dispatch`` or
 ``chan_not_ready``) is high in the same cycle.
 
 A channel erasure takes precedence over a late erasure, so a vector never
@@ -281,6 +304,8 @@ dispatch cycle and cleared by the stop or by a high ``ctx_free_i``. Each
 context has its own equality comparator against ``cycle``. Contexts finish
 in any order, and a single comparator walking the vectors in dispatch order
 would have to hold an entry for every finished vector until its turn came.
+A lane load gets no stop, because a lane ends every search at a fixed
+time.
 The ``deadline_stop`` event is high in the cycle of every stop.
 
 Every load precedes its t_stop by at least :math:`16 + 8 N_s` cycles, so the
@@ -419,8 +444,10 @@ cycles of passes from the
 compare to the first slot cycle that obeys the pulse, and up to L ≤ 16
 passes of every context still on its way to its first leaf.
 
-Under the cap and unlimited policies the pool of the symbol is inactive, it
-is never exhausted and no budget pulse is issued for its vectors.
+Under the cap, unlimited and K-best policies the pool of the symbol is
+inactive, it is never exhausted and no budget pulse is issued for its
+vectors. A K-best vector is never a member of a pool, so it charges no pass
+and holds no reserve.
 
 Yield stops
 ~~~~~~~~~~~
@@ -436,8 +463,9 @@ D and the reorder buffer allow, instead of an equal share of the contexts.
 The unit keeps one flag Y, zero after reset. In cycle u the unit yields
 when all of the following hold:
 
-* the head is in the dispatch case, its gate is open and cycle(u) <
-  t_disp, so it would leave in u if a context were free,
+* the head is an engine-bound head in the dispatch case, its gate is open
+  and cycle(u) < t_disp, so it would leave in u if a context were free (a
+  K-best head never causes a yield),
 * every bit of ``ctx_free_i`` is low in u,
 * Y is clear in u,
 * some engine e has ``yield_valid_i[e]`` high in u, and context x = e ×

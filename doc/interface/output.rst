@@ -2,7 +2,7 @@ Output (sit_llr, sit_reorder)
 -----------------------------
 
 The output path has two units. ``sit_llr`` takes the four-beat results of the
-search engines and of the scheduler's erasure port, one result at a time and
+search engines, of the K-best lanes and of the scheduler's erasure port, one result at a time and
 oldest slot first, and turns each into one beat of 48 LLRs. ``sit_reorder``
 writes these beats into the reorder buffer (ROB) by slot, and shows them on
 ``m_axis`` at their slot times in slot order. It inserts a missing beat for
@@ -17,8 +17,10 @@ Ports of sit_llr
 ~~~~~~~~~~~~~~~~
 
 The ports of ``sit_llr`` are listed in the following table. P is
-``CFG.NUM_ENGINES + 1``, and port P − 1 is the erasure port of
-``sit_sched``.
+``CFG.NUM_ENGINES + CFG.NUM_LANES + 1``. Ports 0 to ``NUM_ENGINES`` − 1 are
+the engines, the next ``NUM_LANES`` ports are the lanes of ``sit_kbest`` in
+lane order, and port P − 1 is the erasure port of ``sit_sched``. A lane port
+follows the same rules as an engine port.
 
 ================  ================  =========  ====================================
 Port              Type              Direction  Description

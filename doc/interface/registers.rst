@@ -75,6 +75,7 @@ Offset   Name              Access  Reset        Description
 0x024    COMMIT            WO      0x00000000   commit the shadow descriptor
 0x028    COMMIT_STATUS     RO      0x00000000   status code of the last commit
 0x02C    COUNTER_CLEAR     WO      0x00000000   clear every counter
+0x030    KB_PARAMS         RO      see below    K-best lanes and timing
 0x034    PARAMS2           RO      0x00000088   largest stream and antenna counts
 0x040    CFG               RW      0x00002000   descriptor shape and modes
 0x044    MOD               RW      0x00000000   modulation of streams 0 to 3
@@ -87,6 +88,7 @@ Offset   Name              Access  Reset        Description
 0x060    CADENCE           RW      0x00000000   cadence C and vector count
 0x064    CAP               RW      0x0000FFFF   passes per vector
 0x068    POOL              RW      0x00019000   passes per symbol
+0x06C    KBEST             RW      0x00000010   K of the K-best policy
 0x080    LABEL_I_0 to 20   RW      0x00000000   I-axis label table, 21 words
 0x0E0    MOD_HI            RW      0x00000000   modulation of streams 4 to 7
 0x0E4    SIGMA2_4          RW      0x00000000   noise variance of stream 4
@@ -101,11 +103,11 @@ Word w of a label table (offset 0x080 + 4w or 0x100 + 4w) holds bits
 32w + 31 to 32w of the 642-bit table, so word 20 holds only bits 641 and 640
 in its bits 1:0. Counter i is at offset 0x200 + 4i.
 
-PARAMS2 and the registers of streams 4 to 7 came with release 2.0. They
-take offsets that release 1.0 left unmapped, so every register of release
-1.0 keeps its offset and format. The unmapped offsets below 0x240 are
-0x00C, 0x030, 0x038 to 0x03C, 0x06C to 0x07C, 0x0D4 to 0x0DC, 0x0F4 to
-0x0FC and 0x154 to 0x1FC.
+PARAMS2 and the registers of streams 4 to 7 came with release 2.0, and
+KB_PARAMS and KBEST with the K-best mode. They take offsets that the
+earlier releases left unmapped, so every earlier register keeps its offset
+and format. The unmapped offsets below 0x240 are 0x00C, 0x038 to 0x03C,
+0x070 to 0x07C, 0x0D4 to 0x0DC, 0x0F4 to 0x0FC and 0x154 to 0x1FC.
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -121,6 +123,9 @@ PARAMS          15:8    CONTEXTS     contexts per engine
 PARAMS          31:16   SUBCARRIERS  largest vector count N_vec
 PARAMS2         3:0     STREAMS      largest stream count N_s
 PARAMS2         7:4     ANTENNAS     largest antenna count
+KB_PARAMS       3:0     LANES        number of K-best lanes
+KB_PARAMS       15:8    CADENCE_MIN  shortest cadence of a K-best descriptor
+KB_PARAMS       31:16   LATENCY      lane latency :math:`L_{KB}` in cycles
 STATUS          0       PENDING      a derived descriptor is pending
 STATUS          1       APPLIED      a descriptor was applied since reset
 STATUS          2       SLOT         applied slot written by the last apply
@@ -137,7 +142,11 @@ COUNTER_CLEAR   0       CLEAR        1 clears every counter
 
 PARAMS reads 0x04000410 in the default build (16 engines, 4 contexts, 1,024
 subcarriers) and 0x00400402 in the reduced build. PARAMS2 reads 0x00000088
-(8 streams, 8 antennas) in both builds. The bank states are coded
+(8 streams, 8 antennas) in both builds. KB_PARAMS reads 0x05400603 in the
+default build (3 lanes, a shortest cadence of 6, :math:`L_{KB}` = 1,344) and
+0x05401001 in the reduced build (1 lane, a shortest cadence of 16). The
+shortest cadence is :math:`\lceil 16 / \mathit{LANES} \rceil`, the rate at
+which the lanes together take vectors. The bank states are coded
 as free 0, loading 1, loaded 2, active 3 and draining 4. BANK shows the live
 state of the channel memory, which after reset is both banks free with
 bank 1 active.
@@ -154,7 +163,8 @@ CFG         8       MMSE         MMSE-augmented QR decomposition
 CFG         9       SOFT         soft output (0 is hard output)
 CFG         10      EARLY_KEEP   early-stop mode (0 gives ±clip with the
                                  best leaf's signs, 1 keeps the metrics found)
-CFG         13:12   BUDGET       budget policy: 0 unlimited, 1 cap, 2 pooled
+CFG         13:12   BUDGET       budget policy: 0 unlimited, 1 cap, 2 pooled,
+                                 3 K-best
 MOD         2:0     MOD0         modulation code of stream 0
 MOD         6:4     MOD1         modulation code of stream 1
 MOD         10:8    MOD2         modulation code of stream 2
@@ -171,6 +181,8 @@ CADENCE     7:0     C            cadence C in cycles, at least 4
 CADENCE     26:16   NVEC         vector count N_vec, 1 to SUBCARRIERS
 CAP         15:0    CAP          passes per vector
 POOL        23:0    POOL         passes per symbol
+KBEST       4:0     K            survivors per level of the K-best policy,
+                                 1 to 16
 ==========  ======  ===========  ============================================
 
 The modulation codes are those of the constellation table, 0 (BPSK) to 6
@@ -193,7 +205,8 @@ new-channel flag taken from the written data. The commit is checked in the
 cycle after the setup cycle. The checks are made in the order of the
 following table, and the first that fails sets its status code. A used
 stream is a stream k below the stream count. Code 10 came with release 2.0
-and is checked right after code 4.
+and is checked right after code 4. Codes 11 and 12 came with the K-best mode
+and are checked right after code 8.
 
 ====  ==========  ===========================================================
 Code  Name        Commit fails if
@@ -209,9 +222,11 @@ Code  Name        Commit fails if
 5     NOISE       SOFT or MMSE is set and a used stream has σ² = 0
 6     TIMING      D < 160, C < 4, N_vec = 0 or N_vec above SUBCARRIERS
 7     CLIP        the clip is 0
-8     BUDGET      the policy is 3, or the policy is cap or pooled and CAP is
-                  below 2 N_s, or the policy is pooled and POOL is below
-                  2 N_s N_vec
+8     BUDGET      the policy is cap or pooled and CAP is below 2 N_s, or
+                  the policy is pooled and POOL is below 2 N_s N_vec
+11    KBEST_K     the policy is K-best and K is 0 or above 16
+12    KBEST_RATE  the policy is K-best and C is below the shortest cadence
+                  of KB_PARAMS, or D is below 1,504 (:math:`L_{KB}` + 160)
 9     APPLY       (apply index − SYMBOL) modulo :math:`2^{16}` is at least
                   :math:`2^{15}`
 ====  ==========  ===========================================================
