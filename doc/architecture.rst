@@ -307,3 +307,93 @@ select, the store reads, the coefficient choice, the lowest-valid-level
 encoder and the threshold maxima). A fifth stage would break one pass per
 cycle with four contexts, so the node choice leaves stage 1 and each
 level's coefficients are arranged at load.
+
+K-best mode
+===========
+
+A descriptor whose depth-first search runs out of budget, such as 8x8
+64-QAM, can select the K-best search instead (budget policy 3). A K-best
+search keeps the K best partial paths at each tree level, so its work and
+its latency are fixed by K and the build, never by the channel or the SNR.
+It runs in ``sit_kbest`` beside the engines. Every invariant of the block
+holds in this mode too, and depth-first traffic keeps the formats, timing
+and figures of release 2.0.
+
+Search
+------
+
+The tree, its levels, the PED arithmetic and the bit mappings are those of
+the engine, so a path has the same metric in both searches. At each level
+the children of the survivors are merged in 16 turns from a frontier that
+holds the next child of every parent in Schnorr-Euchner order, and the
+first K chosen survive. The hard decision is the best leaf of the list, and
+the counter-hypothesis metrics are those of the engine's leaf rule over the
+list, with the same clamp. With K at least the number of leaves the list
+holds every leaf, and every beat equals that of the depth-first search with
+an unlimited budget.
+
+Lanes
+-----
+
+The unit holds three lanes in the default build and one in the reduced
+build. A lane is a chain of 16 level stages, and a tree of fewer levels
+passes the top stages with the root as its single survivor, so the latency
+does not depend on the level count. The work of each stage is listed in the
+following table.
+
+==============  =============================================================
+Part            Work
+==============  =============================================================
+select loop     minimum of 16 frontier PEDs, next child's residual, square
+                and PED add, spread over the four cycles of a turn
+interleave      four vectors per stage, one turn every fourth cycle each, 16
+                turns per vector whatever K is
+fill path       children residual and center of each emitted survivor from
+                its path and one row of coefficients, first child and its
+                PED, written into the second frontier bank of its slot
+frontier        two banks per slot of 16 PEDs with their enumerator state,
+                in flops, because every turn reads all of them
+boundary RAM    1R1W register file of 8 vectors by 16 survivors between two
+                stages, one write and one read per cycle
+lane constants  one single-port RAM per stream row, one write per load and
+                two reads per 16-cycle frame on fixed phases
+leaf unit       leaf rule over the list, 48 metrics in both bit mappings,
+                the clamp, the engine's four-beat result
+==============  =============================================================
+
+A stage takes a new vector every 16 cycles and holds it for 64 cycles of
+turns plus the fill path. Vectors enter stage 0 on a 16-cycle frame, whose
+slot number gives each of the four interleaved vectors its own phase, and
+the stages follow each other at a period of 80 cycles. The lane rate is one
+vector per 16 cycles, so three lanes take a vector every 5.3 cycles, enough
+for 1,024 vectors at C = 6. A commit of a K-best descriptor with a cadence
+below the rate of the build's lanes is rejected.
+
+Dispatch and timing
+-------------------
+
+Every K-best vector is loaded into a lane exactly at :math:`t_{kb} =
+t_{stop} - L_{KB}`, with :math:`L_{KB} = 1{,}344` the fixed latency of a
+lane, and its result is offered exactly at its stop deadline. Loading as
+early as the ROB window allows would let a result wait for the LLR unit
+behind the results of older depth-first vectors for an unbounded time, and
+a lane that cannot stall would then need a result queue. Loaded at
+:math:`t_{kb}`, a K-best result meets the LLR unit like an engine result
+stopped at its deadline, the existing bound of L_tail covers it, and a
+lane holds one result at a time. The ROB window no longer gates a K-best
+load, because its result is written just before its slot.
+
+Consecutive K-best loads are at least C ≥ 6 cycles apart, so with three
+lanes the lane loaded three loads earlier is free again (18 ≥ 16 cycles),
+and the lowest free lane always exists. A K-best head waits at the head of
+the queue until its load cycle. In-order dispatch could otherwise erase a
+K-best symbol behind a depth-first head that is still waiting, so the
+admission rules gain a K-best order row: the first latest dispatch time of
+a symbol is at least the last one of the previous symbol plus its cadence,
+whenever either of the two symbols is K-best. A change from depth-first to
+K-best therefore costs an input gap of about :math:`L_{KB} - L_{leaf}`
+once.
+
+K-best vectors charge no pool and get no stop pulse. A K-best descriptor
+needs D of at least :math:`L_{KB} + 160` cycles, which the commit check
+enforces.

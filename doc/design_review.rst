@@ -14,7 +14,9 @@ requirements added the cases of the second table, and a reading of the
 channel path added row 19. The two-phase soft search was reviewed in the
 same way after it was specified, which added rows 20 and 21, and so were
 yield stops, which added rows 22 to 24. The eight-stream design of release
-2.0 (Architecture, section Eight streams) added rows 25 and 26. Every fix is in the
+2.0 (Architecture, section Eight streams) added rows 25 and 26, and the
+K-best mode (Architecture, section K-best mode) added rows 27 to 30. Every
+fix is in the
 specification, and every row names the test or run that covers it, or says
 that none does. Test names are those of ``dv/tests/tests.list`` (``make
 test``) unless another target is named.
@@ -445,3 +447,51 @@ Test                        Stimulus and check
                             25 dB, two symbols of 16 vectors, hard decisions also against
                             floating-point exhaustive ML
 ==========================  ==========================================================================
+
+K-best mode
+===========
+
+The K-best mode (Architecture, section K-best mode) was reviewed by one
+reviewer who had only the requirements and the plan. The reviewer worked a
+K-best symbol at the product rate, mode changes between depth-first and
+K-best, the lane rate, the latency, the ROB window and the memory ports.
+The equivalence with the depth-first search for 2x2 QPSK, the lane-rate
+commit check and the arbiter bound at C = 6 held. The faults found are
+listed in the following table. The plan had at first replaced the windows
+rule by a rule on dispatch deadlines, and rows 28 to 30 concern a lane whose
+constants, boundary and first children were not yet placed.
+
+====  ==================================================  ========  ==================================================  ==========================================
+No.   Failing case                                        Severity  Fix                                                 Covered by
+====  ==================================================  ========  ==================================================  ==========================================
+27    K-best symbol 9 (D = 1,500, T0 = 0, C = 6) has its  serious   The windows rule stays, and the K-best order row    ``kbest_mode_change``,
+      last latest dispatch at 6,498. Depth-first symbol             is added: when either symbol is K-best, the first   ``kbest_two_modes``
+      10 (D = 600) arrives at 6,400 with its first                  latest dispatch time of symbol k is at least the
+      latest dispatch at 6,920, so a rule on dispatch               last one of symbol k − 1 plus C(k − 1).
+      deadlines alone admits it, and its first slot at
+      7,000 falls before beats 917 to 1,023 of symbol
+      9. Between two symbols of one mode such a rule
+      also loses one cadence.
+28    Lane constants in one single-port RAM: at K = 16    serious   One single-port RAM per stream row, each with one   ``dv/kbest/run.sh`` (one load per lane
+      a lane takes a vector every 16 cycles, writes                 write per load and two reads per 16-cycle frame     every 16 cycles), ``kbest_qam64_8x8``
+      eight rows and serves 16 stage reads in that time,            on fixed phases. The clip radii travel with the
+      24 accesses on one port, so three lanes miss                  vector. The depth is the vectors in flight,
+      C = 6. The last stage's clamp also needs every                :math:`L_{KB}/16`.
+      stream's clip radius.
+29    Each stage boundary on one port with only the       serious   The next-child state sits in flops beside each      ``dv/kbest/run.sh``, ``make synth`` of
+      frontier PEDs in flops: a stage writes a survivor             PED, the children center is formed before the       sit_kbest alone
+      every cycle, and the stage below reads the                    survivor is written, so each survivor is written
+      winner's entry and writes back its next child's               once, and the boundary is a 1R1W register file.
+      state, one read and two writes per cycle.
+30    At K = 16 a slot must start vector v + 4 with the   serious   A fill path between the stages forms each           ``dv/kbest/run.sh`` (offer exactly
+      first children of its 16 parents as v ends, but               survivor's first child as it is emitted, into a     L_KB after the load),
+      nothing forms them and the slot's PED flops are               second frontier bank per slot. Its depth is part    ``kbest_qam64_8x8`` (no erased beat)
+      held by v. Filling them in the slot's own cycles              of the stage period of 80 cycles and of
+      halves the lane rate (three lanes miss C = 6),                :math:`L_{KB}` = 1,344.
+      and L_KB near 2,050 exceeds the ROB window.
+====  ==================================================  ========  ==================================================  ==========================================
+
+One choice was made after the review. A K-best vector is loaded exactly at :math:`t_{kb}` rather than as early as the
+ROB window allows, so that its result is offered at its stop deadline and a
+lane never holds more than one result (Architecture, section Dispatch and
+timing).
