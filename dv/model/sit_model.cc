@@ -47,8 +47,10 @@ void shadow_collect() { collect(g_shadow, g_shadow_beats); }
 // CFG bits set
 struct Variant {
   sit::Model model;
-  uint32_t   llr_word = 0;
-  uint32_t   cfg_set  = 0;
+  bool       llr_kept  = false;
+  uint32_t   llr_word  = 0;
+  uint32_t   cfg_clear = 0;
+  uint32_t   cfg_set   = 0;
   std::map<uint32_t, ShadowBeat> beats;
 };
 std::vector<std::unique_ptr<Variant>> g_variants;
@@ -86,6 +88,17 @@ void sit_model_init(int num_engines, int num_subcarriers, int queue_depth,
   g_variants.clear();
 }
 
+void sit_model_set_lanes(int num_lanes) {
+  g_config.num_lanes = num_lanes;
+  g_model.set_lanes(num_lanes);
+  g_shadow.set_lanes(num_lanes);
+  g_shadow_beats.clear();
+  for (auto& variant : g_variants) {
+    variant->model.set_lanes(num_lanes);
+    variant->beats.clear();
+  }
+}
+
 void sit_model_reset(void) {
   g_model.reset();
   g_shadow.reset();
@@ -105,8 +118,12 @@ int sit_model_apb_write(int cycle, int addr, int data, int strb) {
   }
   for (auto& variant : g_variants) {
     uint32_t value = static_cast<uint32_t>(data);
-    if ((static_cast<uint32_t>(addr) & 0xffcu) == 0x058u) value = variant->llr_word;
-    if ((static_cast<uint32_t>(addr) & 0xffcu) == 0x040u) value |= variant->cfg_set;
+    if ((static_cast<uint32_t>(addr) & 0xffcu) == 0x058u && !variant->llr_kept) {
+      value = variant->llr_word;
+    }
+    if ((static_cast<uint32_t>(addr) & 0xffcu) == 0x040u) {
+      value = (value & ~variant->cfg_clear) | variant->cfg_set;
+    }
     variant->model.apb_write(static_cast<uint32_t>(cycle), static_cast<uint32_t>(addr),
                              value, static_cast<uint32_t>(strb));
   }
@@ -215,6 +232,28 @@ void sit_model_yields(int* yields, int* yield_stops) {
 
 int sit_model_stale_writes(void) { return g_model.stale_writes_; }
 
+void sit_model_kbest_stats(int* results, int* checked, int* differ, int* overruns) {
+  *results  = g_model.kbest_results_;
+  *checked  = g_model.kbest_checked_;
+  *differ   = g_model.kbest_differ_;
+  *overruns = g_model.lane_overruns_;
+}
+
+void sit_model_keep_kbest_reference(int k) {
+  g_model.kbest_reference_k_ = k < 0 ? 0 : (k > 16 ? 16 : k);
+}
+
+int sit_model_kbest_reference_bits(int sym_idx, int vec_idx, svBitVecVal* bits) {
+  uint32_t words[2] = {0, 0};
+  if (!g_model.kbest_reference_bits(static_cast<uint16_t>(sym_idx),
+                                    static_cast<uint16_t>(vec_idx), words)) {
+    return 0;
+  }
+  bits[0] = words[0];
+  bits[1] = words[1] & 0xffffu;
+  return 1;
+}
+
 void sit_model_keep_reference(int enable) { g_model.keep_reference_ = enable != 0; }
 
 void sit_model_shadow_unlimited(int enable) {
@@ -234,6 +273,16 @@ int sit_model_variant_add(int llr_word, int cfg_set) {
   variant->model.init(g_config);
   variant->model.keep_reference_ = cfg_set != 0;
   variant->model.reset();
+  g_variants.push_back(std::move(variant));
+  return static_cast<int>(g_variants.size()) - 1;
+}
+
+int sit_model_variant_add_policy(int policy) {
+  auto variant = std::make_unique<Variant>();
+  variant->llr_kept  = true;
+  variant->cfg_clear = 0x3000u;
+  variant->cfg_set   = (static_cast<uint32_t>(policy) & 3u) << 12;
+  variant->model.init(g_config);
   g_variants.push_back(std::move(variant));
   return static_cast<int>(g_variants.size()) - 1;
 }

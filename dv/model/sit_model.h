@@ -58,6 +58,10 @@ extern "C" {
 void sit_model_init(int num_engines, int num_subcarriers, int queue_depth,
                     int rob_depth, int rob_slack);
 
+// Number of K-best lanes (CFG.NUM_LANES), 1 until set. Call it right after
+// sit_model_init, before any other call, because it resets every model.
+void sit_model_set_lanes(int num_lanes);
+
 // Same as a reset of the block: descriptors, banks, vectors and counters
 void sit_model_reset(void);
 
@@ -186,6 +190,29 @@ void sit_model_variant_ends(int index, int* finished, int* deadline,
 
 // Yield stops of a further model, as for sit_model_yields
 void sit_model_variant_yields(int index, int* yields, int* yield_stops);
+
+// Adds a further model that takes every later call with the BUDGET field of
+// every CFG write replaced by policy (0 to 3) and every other register as
+// written; returns its index for the sit_model_variant_ functions. It must
+// be added right after a reset, before any APB access or beat. With policy
+// 2 it gives the default-budget depth-first search of a K-best stimulus,
+// under the CAP and POOL values that the stimulus wrote.
+int sit_model_variant_add_policy(int policy);
+
+// K-best results produced by the lanes since the reset; of these, the ones
+// whose vector had an unstopped-search reference (sit_model_keep_reference)
+// and the ones whose hard bits differ from it; and lane results that came
+// due while the previous result of their lane still waited on its port
+void sit_model_kbest_stats(int* results, int* checked, int* differ,
+                           int* overruns);
+
+// With k from 1 to 16, every prepared vector is also searched by the K-best
+// search with that K, whatever its policy, and the hard bits are kept for
+// sit_model_kbest_reference_bits; 0 turns it off
+void sit_model_keep_kbest_reference(int k);
+
+// K-best hard bits of a vector, as for sit_model_reference_bits
+int sit_model_kbest_reference_bits(int sym_idx, int vec_idx, svBitVecVal* bits);
 
 // Trace level: 0 silent, 1 symbols and errors, 2 every vector
 void sit_model_trace(int level);

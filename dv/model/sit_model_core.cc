@@ -4,6 +4,7 @@
 
 #include "sit_model_core.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -27,6 +28,7 @@ constexpr uint32_t kRegBank = 0x020;
 constexpr uint32_t kRegCommit = 0x024;
 constexpr uint32_t kRegCommitStatus = 0x028;
 constexpr uint32_t kRegCounterClear = 0x02C;
+constexpr uint32_t kRegKbParams = 0x030;
 constexpr uint32_t kRegParams2 = 0x034;
 constexpr uint32_t kRegCfg = 0x040;
 constexpr uint32_t kRegMod = 0x044;
@@ -36,6 +38,7 @@ constexpr uint32_t kRegLatency = 0x05C;
 constexpr uint32_t kRegCadence = 0x060;
 constexpr uint32_t kRegCap = 0x064;
 constexpr uint32_t kRegPool = 0x068;
+constexpr uint32_t kRegKbest = 0x06C;
 constexpr uint32_t kRegModHi = 0x0E0;
 constexpr uint32_t kRegSigma2Hi = 0x0E4;
 constexpr uint32_t kRegLabelI = 0x080;
@@ -45,11 +48,17 @@ constexpr uint32_t kRegCounter = 0x200;
 constexpr int kActiveState = 3;
 
 constexpr int kCommitWideModulation = 10;
+constexpr int kCommitKbestK        = 11;
+constexpr int kCommitKbestRate     = 12;
+
+constexpr int      kPolicyKbest = 3;
+constexpr uint32_t kDMin        = 160;
 
 // Register reset values of the budget fields
 constexpr uint32_t kCfgReset  = 0x00002000u;
 constexpr uint32_t kCapReset  = 0x0000FFFFu;
 constexpr uint32_t kPoolReset = 0x00019000u;
+constexpr uint32_t kKbestReset = 0x00000010u;
 
 constexpr uint32_t kIrqMask = 0x00031FC7u;
 constexpr uint32_t kIrqApplied = 16;
@@ -69,6 +78,7 @@ uint32_t rw_mask(uint32_t addr) {
   if (addr == kRegCadence) return 0x07FF00FFu;
   if (addr == kRegCap) return 0x0000FFFFu;
   if (addr == kRegPool) return 0x00FFFFFFu;
+  if (addr == kRegKbest) return 0x0000001Fu;
   if (addr >= kRegLabelI && addr < kRegLabelI + 84) {
     return addr == kRegLabelI + 80 ? 0x3u : 0xFFFFFFFFu;
   }
@@ -84,6 +94,12 @@ uint32_t strobe_mask(uint32_t strb) {
     if ((strb >> byte) & 1u) mask |= 0xFFu << (8 * byte);
   }
   return mask;
+}
+
+// Lead of the latest dispatch time over the slot, less L_tail
+uint32_t dispatch_lead(const Desc& desc) {
+  if (desc.budget_policy == kPolicyKbest) return kKbestLatency;
+  return 16 + 8 * static_cast<uint32_t>(desc.n_streams);
 }
 
 }  // namespace
@@ -103,14 +119,17 @@ void Model::reset() {
   Config config = config_;
   int trace = trace_;
   bool keep_reference = keep_reference_;
+  int kbest_reference_k = kbest_reference_k_;
   *this = Model();
   config_ = config;
   trace_ = trace;
   keep_reference_ = keep_reference;
+  kbest_reference_k_ = kbest_reference_k;
   valid_.assign(2, std::vector<bool>(1024, false));
   data_.assign(2, std::vector<QrdResult>(1024));
   contexts_.assign(config_.num_engines * config_.num_contexts, Context());
-  ports_.assign(config_.num_engines + 1, Port());
+  ports_.assign(config_.num_engines + config_.num_lanes + 1, Port());
+  lanes_.assign(config_.num_lanes, Lane());
   rob_.assign(config_.rob_depth, RobEntry());
   pool_contexts_.assign(contexts_.size(), PoolContext());
   budget_pulse_at_.assign(contexts_.size(), 0);
@@ -120,10 +139,17 @@ void Model::reset() {
   shadow_[kRegCfg] = kCfgReset;
   shadow_[kRegCap] = kCapReset;
   shadow_[kRegPool] = kPoolReset;
+  shadow_[kRegKbest] = kKbestReset;
   counters_[kMinMargin] = 0xFFFFFFFFu;
   now_ = 0;
   pending_hist_[0] = pending_hist_[1] = pending_hist_[2] = false;
   begin_cycle();
+}
+
+// Called right after init, so the reset loses no history
+void Model::set_lanes(int lanes) {
+  config_.num_lanes = std::max(1, lanes);
+  reset();
 }
 
 void Model::assume(const std::string& what) {
@@ -323,6 +349,7 @@ Desc Model::desc_from_shadow(uint16_t apply_idx, int new_channel) const {
   desc.cadence_c = cadence & 0xFFu;
   desc.n_vec = (cadence >> 16) & 0x7FFu;
   desc.budget_cap = reg(kRegCap) & 0xFFFFu;
+  desc.kbest_k = static_cast<int>(reg(kRegKbest) & 0x1Fu);
   desc.pool_size = reg(kRegPool) & 0xFFFFFFu;
   for (int w = 0; w < 21; ++w) {
     desc.label_i[w] = reg(kRegLabelI + 4 * w);
@@ -368,7 +395,6 @@ int Model::commit_check(uint32_t strb, uint16_t apply_idx, bool pending,
     return 6;
   }
   if (desc.llr_clip == 0) return 7;
-  if (desc.budget_policy == 3) return 8;
   if ((desc.budget_policy == 1 || desc.budget_policy == 2) &&
       desc.budget_cap < static_cast<uint32_t>(2 * n_s)) {
     return 8;
@@ -376,6 +402,12 @@ int Model::commit_check(uint32_t strb, uint16_t apply_idx, bool pending,
   if (desc.budget_policy == 2 &&
       desc.pool_size < static_cast<uint32_t>(2 * n_s) * desc.n_vec) {
     return 8;
+  }
+  if (desc.budget_policy == kPolicyKbest) {
+    if (desc.kbest_k == 0 || desc.kbest_k > kKbestTurns) return kCommitKbestK;
+    if (desc.cadence_c < kbest_cadence_min() || desc.latency_d < kKbestLatency + kDMin) {
+      return kCommitKbestRate;
+    }
   }
   if (static_cast<uint16_t>(apply_idx - symbol) >= 0x8000u) return 9;
   return 0;
@@ -438,6 +470,10 @@ int Model::apb_read(uint32_t cycle, uint32_t addr, uint32_t* data) {
   switch (addr) {
     case kRegId: *data = 0x53495453u; return 0;
     case kRegParams2: *data = kStreams | (8u << 4); return 0;
+    case kRegKbParams:
+      *data = (static_cast<uint32_t>(config_.num_lanes) & 0xFu) |
+              ((kbest_cadence_min() & 0xFFu) << 8) | (kKbestLatency << 16);
+      return 0;
     case kRegVersion: *data = 0x00020000u; return 0;
     case kRegParams:
       *data = (config_.num_engines & 0xFF) | ((config_.num_contexts & 0xFF) << 8) |
@@ -516,6 +552,15 @@ bool Model::admission_rules(uint32_t t, bool* discard_only,
   if (win_[1].in_flight) {
     *failed = "two symbols";
     return false;
+  }
+  bool kbest = desc.budget_policy == kPolicyKbest;
+  if (win_[0].in_flight && (kbest || win_[0].kbest)) {
+    uint32_t lhs = t + desc.latency_d - dispatch_lead(desc);
+    uint32_t rhs = win_[0].t_last - win_[0].lead + win_[0].cadence;
+    if (before(lhs, rhs)) {
+      *failed = "K-best order";
+      return false;
+    }
   }
   if (pending_applies() && desc.new_channel && !chan_quiet_prev_) {
     *failed = "channel written";
@@ -615,6 +660,8 @@ void Model::data_beat(uint32_t t, const uint32_t* tdata, uint32_t tuser) {
     win_[0].t_last = info.t_first + (desc.n_vec - 1) * desc.cadence_c;
     win_[0].cadence = desc.cadence_c;
     win_[0].in_flight = true;
+    win_[0].kbest = desc.budget_policy == kPolicyKbest;
+    win_[0].lead = dispatch_lead(desc);
     cur_info_ = info;
     sym_open_ = true;
     sym_n_ = desc.n_vec;

@@ -29,6 +29,7 @@ struct Config {
   int rob_slack       = 16;
   int chan_fifo       = 2;
   int data_fifo       = 8;   // DATA_FIFO_VECTORS, 8 in both configurations
+  int num_lanes       = 1;
 };
 
 // ============================================================================
@@ -78,6 +79,7 @@ struct Desc {
   uint32_t label_i[21]    = {};
   uint32_t label_q[21]    = {};
   int      budget_policy  = 0;
+  int      kbest_k        = 0;
   uint32_t budget_cap     = 0;
   uint32_t pool_size      = 0;
   uint32_t latency_d      = 0;
@@ -108,6 +110,8 @@ struct Window {
   uint32_t t_last    = 0;
   uint32_t cadence   = 0;
   bool     in_flight = false;
+  bool     kbest     = false;
+  uint32_t lead      = 0;   // X of the K-best order rule
 };
 
 // Channel item in the ingress FIFO and the QRD order queue
@@ -154,6 +158,8 @@ struct SchedItem {
   bool     chan_erase = false;
   uint32_t t_stop = 0;
   uint32_t t_disp = 0;
+  uint32_t t_kb   = 0;
+  bool     kbest  = false;
   CtxLoad  load;
   int      n_streams = 1;
 };
@@ -178,7 +184,7 @@ struct Context {
 
 struct Port {
   bool       active  = false;   // a result is offered
-  int        context = -1;
+  int        context = -1;      // -1 for a lane or the erasure port
   int        beat    = 0;
   ResultHead head;
   uint32_t   offered = 0;       // cycle beat 0 was first offered
@@ -186,6 +192,17 @@ struct Port {
   bool       beat0_prev = false;
   ResultHead offer_now;         // head of the result offered as beat 0
   ResultHead offer_prev;
+};
+
+struct LaneResult {
+  ResultHead head;
+  uint32_t   offer = 0;         // t_L + L_KB
+};
+
+struct Lane {
+  bool     loaded    = false;
+  uint32_t last_load = 0;
+  std::deque<LaneResult> results;
 };
 
 struct LlrResult {
@@ -269,6 +286,7 @@ class Model {
  public:
   void init(const Config& config);
   void reset();
+  void set_lanes(int lanes);
 
   int  apb_write(uint32_t cycle, uint32_t addr, uint32_t data, uint32_t strb);
   int  apb_read(uint32_t cycle, uint32_t addr, uint32_t* data);
@@ -279,6 +297,7 @@ class Model {
   bool out_pop(OutBeat* beat);
   int  pending() const;
   bool reference_bits(uint16_t sym_idx, uint16_t vec_idx, uint32_t bits[2]);
+  bool kbest_reference_bits(uint16_t sym_idx, uint16_t vec_idx, uint32_t bits[2]);
 
   uint32_t counter(int index) const;
   std::string limits() const;
@@ -299,6 +318,11 @@ class Model {
   int  stops_phase_[2]    = {0, 0};
   long yields_            = 0;
   int  stops_yield_       = 0;
+  int  kbest_results_     = 0;
+  int  kbest_checked_     = 0;
+  int  kbest_differ_      = 0;
+  int  lane_overruns_     = 0;
+  int  kbest_reference_k_ = 0;
   std::string note_;
 
  private:
@@ -334,6 +358,13 @@ class Model {
   bool try_yield(uint32_t t);
   void finish_context(int index, uint32_t t, bool stopped);
   void check_ml(const Context& ctx);
+  bool lane_free(int lane, uint32_t t) const;
+  void load_lane(int lane, const SchedItem& item, uint32_t t_load);
+  std::vector<uint32_t> hard_bits(const Desc& desc, const ResultHead& head) const;
+  int  erasure_port() const { return config_.num_engines + config_.num_lanes; }
+  uint32_t kbest_cadence_min() const {
+    return (16u + config_.num_lanes - 1) / static_cast<uint32_t>(config_.num_lanes);
+  }
 
   Config   config_;
   uint32_t now_ = 0;
@@ -457,9 +488,11 @@ class Model {
   bool     ers_next_ = false;     // erasure waiting behind the port's result
   ResultHead ers_next_head_;
 
-  // Engines
+  // Engines, then the K-best lanes
   std::vector<Context> contexts_;
   std::vector<Port>    ports_;
+  std::vector<Lane>    lanes_;
+  std::map<uint32_t, std::vector<uint32_t>> kbest_reference_;
 
   // Budget pools
   Pool     pools_[2];

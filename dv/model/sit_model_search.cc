@@ -96,6 +96,7 @@ CtxLoad prepare(const PrepareDesc& desc, const RRecord& rrec,
   }
   load.cap_en = (desc.budget_policy == 1 || desc.budget_policy == 2) ? 1 : 0;
   load.cap    = desc.budget_cap;
+  load.kb_k   = desc.kbest_k;
   load.tag    = tag;
   return load;
 }

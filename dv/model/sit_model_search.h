@@ -6,6 +6,7 @@
 #define SIT_MODEL_SEARCH_H
 
 #include <cstdint>
+#include <vector>
 
 #include "sit_model_fixed.h"
 
@@ -54,6 +55,7 @@ struct CtxLoad {
   uint64_t clip_metric[kStreams] = {};
   uint32_t cap                   = 0;
   int      cap_en                = 0;
+  int      kb_k                  = 0;
   int      perm[kStreams]        = {0, 1, 2, 3, 4, 5, 6, 7};
   Tag      tag;
 };
@@ -89,6 +91,7 @@ struct PrepareDesc {
   int      soft_en               = 0;
   int      budget_policy         = 0;
   uint32_t budget_cap            = 0;
+  int      kbest_k               = 0;
   uint64_t clip_metric[kStreams] = {};
 };
 
@@ -196,6 +199,35 @@ bool exhaustive_ml(const CtxLoad& load, long max_leaves, int* ml_idx,
 // Returns false when the tree has more than max_leaves leaves.
 bool exhaustive_cbar(const CtxLoad& load, const Labels& labels,
                      long max_leaves, uint64_t cbar[kLevels][6]);
+
+// ============================================================================
+// K-best search
+// ============================================================================
+
+constexpr int      kKbestTurns   = 16;
+constexpr uint32_t kKbestLatency = 1344;
+
+// Survivor of one frontier turn: rank of its parent and its place in the
+// parent's Schnorr-Euchner order
+struct KbestPick {
+  int parent = 0;
+  int child  = 0;
+};
+
+// Survivors of one level in rank order, chosen in 16 turns from the child
+// PEDs of every parent (parents in rank order, children in enumeration order)
+std::vector<KbestPick> kbest_merge(const std::vector<std::vector<uint64_t>>& peds,
+                                   int k);
+
+struct KbestLeaf {
+  int      path[kLevels] = {};
+  uint64_t ped           = 0;
+};
+
+// K-best search with K = load.kb_k; the head is the lane's result, and
+// leaves gets the list of level 0 in rank order if given
+void kbest_search(const CtxLoad& load, const Labels& labels, ResultHead* head,
+                  std::vector<KbestLeaf>* leaves = nullptr);
 
 }  // namespace sit
 

@@ -34,6 +34,8 @@ constexpr int kLatency = 0x05C;
 constexpr int kCadence = 0x060;
 constexpr int kCap = 0x064;
 constexpr int kPool = 0x068;
+constexpr int kKbest = 0x06C;
+constexpr int kKbParams = 0x030;
 constexpr int kModHi = 0x0E0;
 constexpr int kSigma2Hi = 0x0E4;
 constexpr int kLabelI = 0x080;
@@ -174,6 +176,8 @@ struct Scenario {
   int pool = -1;   // negative keeps the reset value
   double snr_db = 40.0;
   int engines = 2;
+  int lanes = 1;
+  int kbest = 16;
   unsigned seed = 1;
   bool pace_data = true;
   int trace = 0;
@@ -193,6 +197,9 @@ struct Outcome {
   int budget_stops = 0;
   int exhausted = 0;
   int deadline_stops = 0;
+  int kbest_results = 0;
+  int kbest_checked = 0;
+  int kbest_differ = 0;
 };
 
 int pam_bits(int code) { return code <= 1 ? 1 : code; }
@@ -200,7 +207,9 @@ int pam_bits(int code) { return code <= 1 ? 1 : code; }
 Outcome run(const Scenario& sc) {
   Outcome out;
   sit_model_init(sc.engines, 64, 64, 64, 16);
+  sit_model_set_lanes(sc.lanes);
   sit_model_trace(sc.trace);
+  sit_model_keep_reference(sc.budget == 3 ? 1 : 0);
   std::mt19937 rng(sc.seed);
   std::normal_distribution<double> normal(0.0, 1.0);
 
@@ -250,6 +259,7 @@ Outcome run(const Scenario& sc) {
   program(bench, cfg, mod, sigma2_code, sc.llr_clip, sc.latency, sc.cadence, sc.n_vec, wide);
   bench.write(kCap, static_cast<uint32_t>(sc.cap));
   if (sc.pool >= 0) bench.write(kPool, static_cast<uint32_t>(sc.pool));
+  if (sc.budget == 3) bench.write(kKbest, static_cast<uint32_t>(sc.kbest));
   uint32_t table[21] = {};
   gray_labels(table, false);
   for (int w = 0; w < 21; ++w) {
@@ -327,6 +337,9 @@ Outcome run(const Scenario& sc) {
   out.deadline_stops = sit_model_counter(7);
   out.budget_stops = sit_model_counter(8);
   out.exhausted = sit_model_counter(15);
+  int overruns = 0;
+  sit_model_kbest_stats(&out.kbest_results, &out.kbest_checked, &out.kbest_differ, &overruns);
+  sit_model_keep_reference(0);
   return out;
 }
 
@@ -1001,6 +1014,456 @@ void budget_register_check() {
 }
 
 // ============================================================================
+// K-best search
+// ============================================================================
+
+struct KbestCounts {
+  int problems = 0;
+  int differ = 0;
+  int soft_bits = 0;
+  int saturated_centers = 0;
+  int by_leaves[17] = {};
+};
+
+long leaf_count(const sit::CtxLoad& load) {
+  long leaves = 1;
+  for (int l = 0; l < load.n_levels; ++l) leaves <<= load.pam_bits[l];
+  return leaves;
+}
+
+// K-best with K at least the leaf count against the unlimited depth-first
+// search of the same load, hard and soft: decision, PED and every metric
+void compare_kbest(sit::CtxLoad load, const sit::Labels& labels, std::mt19937& rng,
+                   KbestCounts* counts) {
+  long leaves = leaf_count(load);
+  if (leaves > 16) return;
+  ++counts->problems;
+  ++counts->by_leaves[leaves];
+  for (int l = 0; l < load.n_levels; ++l) {
+    if (load.center[l] == (1 << 19) - 1 || load.center[l] == -(1 << 19)) {
+      ++counts->saturated_centers;
+      break;
+    }
+  }
+  load.kb_k = static_cast<int>(leaves + rng() % (17 - leaves));
+  bool same = true;
+  for (int soft = 0; soft < 2; ++soft) {
+    load.soft_en = soft;
+    sit::ResultHead depth_first;
+    sit::ResultHead kbest;
+    std::vector<sit::KbestLeaf> list;
+    sit::search_unlimited(load, &depth_first, labels);
+    sit::kbest_search(load, labels, &kbest, &list);
+    same = same && static_cast<long>(list.size()) == leaves;
+    same = same && !depth_first.no_leaf && kbest.lambda_ml == depth_first.lambda_ml;
+    for (int l = 0; l < sit::kLevels; ++l) {
+      same = same && kbest.ml_idx[l] == depth_first.ml_idx[l];
+    }
+    for (int m = 0; m < sit::kLevels; ++m) {
+      for (int j = 0; j < 6; ++j) {
+        same = same && kbest.cbar[m][j] == depth_first.cbar[m][j];
+        if (soft && m < load.n_levels && j < load.pam_bits[m]) ++counts->soft_bits;
+      }
+    }
+    same = same && kbest.passes == 0 && !kbest.erasure && !kbest.no_leaf &&
+           !kbest.deadline_stop && !kbest.budget_stop && !kbest.chan_bad && !kbest.late;
+  }
+  if (!same) ++counts->differ;
+}
+
+// Trees of at most 16 leaves through QRD, rotation and prepare, with nearly
+// dependent columns whose tiny r_kk saturates centers
+void kbest_chain(int problems, unsigned seed, KbestCounts* counts) {
+  std::mt19937 rng(seed);
+  std::mt19937_64 rng64(seed);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  auto clamp16 = [](double v) {
+    return static_cast<int32_t>(std::max(-32768.0, std::min(32767.0, v)));
+  };
+  for (int n = 0; n < problems; ++n) {
+    int n_s = 1 + static_cast<int>(rng() % 4);
+    bool dependent = n_s >= 2 && rng() % 3 == 0;
+    int n_a = dependent ? n_s : n_s + static_cast<int>(rng() % (9 - n_s));
+    int32_t h[8][sit::kStreams][2] = {};
+    int32_t y[8][2] = {};
+    double y_level = (rng() % 3 == 0) ? 7.0 : 1.5;
+    for (int i = 0; i < n_a; ++i) {
+      for (int j = 0; j < n_s; ++j) {
+        for (int part = 0; part < 2; ++part) h[i][j][part] = clamp16(normal(rng) * 0.7 * 4096.0);
+      }
+      for (int part = 0; part < 2; ++part) y[i][part] = clamp16(normal(rng) * y_level * 4096.0);
+    }
+    if (dependent) {
+      int j = 1 + static_cast<int>(rng() % (n_s - 1));
+      double spread = (rng() % 2) ? 0.0 : 8.0;
+      for (int i = 0; i < n_a; ++i) {
+        for (int part = 0; part < 2; ++part) {
+          h[i][j][part] = clamp16(h[i][0][part] + normal(rng) * spread);
+        }
+      }
+    }
+    uint32_t sigma2[sit::kStreams] = {};
+    uint32_t sigma[sit::kStreams] = {};
+    for (int k = 0; k < 4; ++k) {
+      sigma2[k] = 1 + static_cast<uint32_t>(rng() % 30000);
+      sigma[k] = sit::derive_sigma(sigma2[k]);
+    }
+    int mmse = dependent ? 0 : static_cast<int>(rng() % 2);
+    sit::QrdResult channel = sit::qrd_matrix(h, n_a, n_s, mmse, sigma2, sigma);
+    int64_t ytilde[sit::kStreams][2];
+    sit::rotate(channel, y, ytilde);
+    sit::PrepareDesc desc;
+    desc.n_streams = n_s;
+    for (int k = 0; k < 4; ++k) {
+      desc.modulation[k] = static_cast<int>(rng() % 3);
+      desc.clip_metric[k] = random_clip(rng64);
+    }
+    sit::Tag tag;
+    sit::CtxLoad load = sit::prepare(desc, channel.rrec, ytilde, tag);
+    compare_kbest(load, random_labels(rng), rng, counts);
+  }
+}
+
+// Random loads whose residual sums stay in the Z range, as R entries in
+// their formats keep them, with centers unrelated to the residuals and
+// values on a grid that make PEDs tie
+void kbest_synthetic(int problems, unsigned seed, KbestCounts* counts) {
+  std::mt19937 rng(seed);
+  std::mt19937_64 rng64(seed);
+  auto field = [&](int64_t limit, int64_t grid) -> int64_t {
+    if (grid > 0) {
+      int64_t steps = static_cast<int64_t>(rng() % 17) - 8;
+      return std::max(-limit, std::min(limit, steps * grid));
+    }
+    return static_cast<int64_t>(rng64() % static_cast<uint64_t>(2 * limit + 1)) - limit;
+  };
+  for (int n = 0; n < problems; ++n) {
+    sit::CtxLoad load;
+    int n_s = 1 + static_cast<int>(rng() % 4);
+    load.n_levels = 2 * n_s;
+    for (int k = 0; k < n_s; ++k) {
+      int code = static_cast<int>(rng() % 3);
+      load.pam_bits[2 * k + 1] = sit::pam_bits_i(code);
+      load.pam_bits[2 * k] = sit::pam_bits_q(code);
+    }
+    if (leaf_count(load) > 16) continue;
+    int64_t grid = (rng() % 2) ? (int64_t{1} << (8 + rng() % 10)) : 0;
+    for (int k = 0; k < n_s; ++k) {
+      load.g[k] = (rng() % 6 == 0) ? 0u
+                  : grid > 0      ? static_cast<uint32_t>(grid * (rng() % 9))
+                                  : static_cast<uint32_t>(rng() % (1u << 22));
+      load.clip_metric[k] = random_clip(rng64);
+    }
+    // |a s| within 38.7 in Z units, beside residuals of at most 256
+    for (int k = 0; k < n_s; ++k) {
+      for (int j = k + 1; j < n_s; ++j) {
+        int p = sit::pair_index(k, j);
+        int spread = std::max((1 << load.pam_bits[2 * j + 1]) - 1, 1);
+        int64_t limit = static_cast<int64_t>(38.7 * 65536.0) / spread;
+        for (int c = 0; c < 2; ++c) {
+          load.a[p][c] = field(limit, grid);
+          load.a_norm[p][c] = field((1 << 23) - 1, 0);
+        }
+      }
+    }
+    for (int l = 0; l < load.n_levels; ++l) {
+      load.resid[l] = field(int64_t{256} << 16, grid);
+      load.center[l] = (rng() % 4 == 0) ? ((rng() % 2) ? (1 << 19) - 1 : -(1 << 19))
+                                        : field((1 << 19) - 1, 0);
+    }
+    compare_kbest(load, random_labels(rng), rng, counts);
+  }
+}
+
+// Frontier merge of ordered children against a sort by PED, parent rank and
+// place in the parent's order: every shape of up to three parents with two
+// children and PEDs 0 to 2, then random shapes of up to 16 parents
+int kbest_merge_check(unsigned seed, int* cases) {
+  int differ = 0;
+  *cases = 0;
+  auto brute = [](const std::vector<std::vector<uint64_t>>& peds, int k) {
+    struct Entry {
+      uint64_t ped;
+      int parent;
+      int child;
+    };
+    std::vector<Entry> all;
+    for (size_t p = 0; p < peds.size(); ++p) {
+      for (size_t c = 0; c < peds[p].size(); ++c) {
+        all.push_back({peds[p][c], static_cast<int>(p), static_cast<int>(c)});
+      }
+    }
+    std::stable_sort(all.begin(), all.end(), [](const Entry& a, const Entry& b) {
+      if (a.ped != b.ped) return a.ped < b.ped;
+      if (a.parent != b.parent) return a.parent < b.parent;
+      return a.child < b.child;
+    });
+    std::vector<sit::KbestPick> picks;
+    for (int i = 0; i < k && i < static_cast<int>(all.size()); ++i) {
+      sit::KbestPick pick;
+      pick.parent = all[i].parent;
+      pick.child = all[i].child;
+      picks.push_back(pick);
+    }
+    return picks;
+  };
+  auto same = [](const std::vector<sit::KbestPick>& a, const std::vector<sit::KbestPick>& b) {
+    if (a.size() != b.size()) return false;
+    for (size_t i = 0; i < a.size(); ++i) {
+      if (a[i].parent != b[i].parent || a[i].child != b[i].child) return false;
+    }
+    return true;
+  };
+
+  // Exhaustive: parents 1 to 3, children 1 or 2 each, PEDs 0 to 2
+  for (int parents = 1; parents <= 3; ++parents) {
+    int shapes = 1;
+    for (int p = 0; p < parents; ++p) shapes *= 2 * 3 * 3;
+    for (int code = 0; code < shapes; ++code) {
+      std::vector<std::vector<uint64_t>> peds(parents);
+      int rest = code;
+      bool ordered = true;
+      for (int p = 0; p < parents; ++p) {
+        int count = 1 + rest % 2;
+        rest /= 2;
+        uint64_t first = rest % 3;
+        rest /= 3;
+        uint64_t second = rest % 3;
+        rest /= 3;
+        peds[p].push_back(first);
+        if (count == 2) peds[p].push_back(second);
+        ordered = ordered && (count == 1 || second >= first);
+      }
+      if (!ordered) continue;
+      for (int k = 1; k <= 16; ++k) {
+        ++*cases;
+        if (!same(sit::kbest_merge(peds, k), brute(peds, k))) ++differ;
+      }
+    }
+  }
+
+  // Random ordered children of up to 16 parents and 64 children each
+  std::mt19937 rng(seed);
+  for (int n = 0; n < 20000; ++n) {
+    int parents = 1 + static_cast<int>(rng() % 16);
+    uint64_t span = 1 + rng() % 40;
+    std::vector<std::vector<uint64_t>> peds(parents);
+    for (auto& set : peds) {
+      int count = 1 << (rng() % 7);
+      uint64_t ped = rng() % span;
+      for (int c = 0; c < count; ++c) {
+        set.push_back(ped);
+        ped += rng() % 3 == 0 ? rng() % span : 0;
+      }
+    }
+    int k = 1 + static_cast<int>(rng() % 16);
+    ++*cases;
+    if (!same(sit::kbest_merge(peds, k), brute(peds, k))) ++differ;
+  }
+
+  // Unordered children follow the frontier, not the sort: parent 0 has PEDs
+  // 5 then 1, parent 1 has 3, so the survivors are (1, 0) and (0, 0)
+  std::vector<std::vector<uint64_t>> unordered = {{5, 1}, {3}};
+  std::vector<sit::KbestPick> picks = sit::kbest_merge(unordered, 2);
+  ++*cases;
+  if (picks.size() != 2 || picks[0].parent != 1 || picks[1].parent != 0 ||
+      picks[1].child != 0) {
+    ++differ;
+  }
+  return differ;
+}
+
+// ============================================================================
+// K-best registers
+// ============================================================================
+
+// Lane parameters, the KBEST field, the unmapped offsets and commit codes
+// 11 and 12 with their place after code 8
+void kbest_register_check() {
+  for (int lanes : {3, 1}) {
+    sit_model_init(2, 64, 64, 64, 16);
+    sit_model_set_lanes(lanes);
+    Bench bench;
+    int value = 0;
+    uint32_t expected = lanes == 3 ? 0x05400603u : 0x05401001u;
+    expect(sit_model_apb_read(bench.cycle, kKbParams, &value) == 0 &&
+               static_cast<uint32_t>(value) == expected,
+           "KB_PARAMS gives the lanes, the shortest cadence and L_KB");
+    bench.tick(2);
+    expect(sit_model_apb_write(bench.cycle, kKbParams, 0, 0xF) == 1,
+           "a write to KB_PARAMS is refused");
+    bench.tick(2);
+    expect(bench.read(kKbest) == 0x10, "KBEST resets to 16");
+    sit_model_apb_write(bench.cycle, kKbest, -1, 0x2);
+    bench.tick(2);
+    expect(bench.read(kKbest) == 0x10, "KBEST ignores bytes without a strobe");
+    sit_model_apb_write(bench.cycle, kKbest, -1, 0x1);
+    bench.tick(2);
+    expect(bench.read(kKbest) == 0x1F, "KBEST holds five bits");
+
+    // Every offset below 0x240 answers as the register map lists it
+    bool map_ok = true;
+    for (int addr = 0; addr < 0x240; addr += 4) {
+      bool unmapped = addr == 0x00C || (addr >= 0x038 && addr <= 0x03C) ||
+                      (addr >= 0x070 && addr <= 0x07C) || (addr >= 0x0D4 && addr <= 0x0DC) ||
+                      (addr >= 0x0F4 && addr <= 0x0FC) || (addr >= 0x154 && addr <= 0x1FC);
+      value = 0x5A5A5A5A;
+      int error = sit_model_apb_read(bench.cycle, addr, &value);
+      bench.tick(2);
+      if (unmapped) {
+        map_ok = map_ok && error == 1 && value == 0;
+      } else {
+        map_ok = map_ok && error == 0;
+      }
+    }
+    expect(map_ok, "mapped and unmapped offsets below 0x240");
+
+    // Commit codes, one check at a time from a K-best descriptor that passes
+    uint32_t cadence_min = lanes == 3 ? 6 : 16;
+    auto commit_code = [&](uint32_t cfg, uint32_t latency, uint32_t cadence, uint32_t k,
+                           uint32_t clip, uint32_t commit) {
+      bench.write(kCfg, cfg);
+      bench.write(kMod, 0x3333u);
+      bench.write(kLlr, 256u | (clip << 16));
+      bench.write(kLatency, latency);
+      bench.write(kCadence, cadence | (64u << 16));
+      bench.write(kKbest, k);
+      bench.write(kCap, 0);
+      bench.write(kPool, 0);
+      bench.write(kCommit, commit);
+      return bench.read(kCommitStatus);
+    };
+    uint32_t kbest_cfg = 4u | (4u << 4) | (3u << 12);
+    expect(commit_code(kbest_cfg, 1504, cadence_min - 1, 0, 0, 0) == 7,
+           "code 7 comes before codes 11 and 12");
+    expect(commit_code(kbest_cfg, 1504, cadence_min - 1, 0, 100, 0) == 11,
+           "K of 0 gives code 11 before code 12");
+    expect(commit_code(kbest_cfg, 1504, cadence_min, 17, 100, 0) == 11, "K of 17 gives code 11");
+    expect(commit_code(kbest_cfg, 1504, cadence_min - 1, 16, 100, 0x8000) == 12,
+           "C below the shortest cadence gives code 12 before code 9");
+    expect(commit_code(kbest_cfg, 1503, cadence_min, 16, 100, 0) == 12,
+           "D below 1,504 gives code 12");
+    expect(commit_code(kbest_cfg | (1u << 9), 1504, cadence_min, 1, 100, 0) == 5,
+           "code 5 comes before codes 11 and 12");
+    expect(commit_code(kbest_cfg, 1504, cadence_min, 1, 100, 0x8000) == 9,
+           "code 9 follows codes 11 and 12");
+    expect(commit_code(kbest_cfg, 1504, cadence_min, 1, 100, 0) == 0,
+           "K-best with a zero cap and pool is accepted, no code 8");
+    sit_model_apb_write(bench.cycle, kCommit, 0, 0xF);
+    bench.tick(4);
+    expect(bench.read(kCommitStatus) == 2, "a pending K-best descriptor gives code 2");
+  }
+}
+
+// ============================================================================
+// K-best admission
+// ============================================================================
+
+struct AdmitOutcome {
+  int offered = 0;   // symbol 1 first offered, cycles after T0 of symbol 0
+  int admitted = 0;  // symbol 1 admitted, cycles after T0 of symbol 0
+  int holds = 0;
+  int beats = 0;
+  int timing_errors = 0;
+  int erased = 0;
+  int kbest_results = 0;
+};
+
+// Two symbols of 16 vectors, two streams of QPSK at cadence 8, the first
+// under policy0 and latency0, the second under policy1 and latency1. The
+// second is offered as soon as its descriptor is pending.
+AdmitOutcome admission_case(int policy0, int latency0, int policy1, int latency1) {
+  AdmitOutcome out;
+  sit_model_init(2, 64, 64, 64, 16);
+  sit_model_set_lanes(3);
+  Bench bench;
+  int t0[2] = {0, 0};
+  int latency[2] = {latency0, latency1};
+  bench.on_beat = [&](const svBitVecVal*, int tuser, int show) {
+    int sym = tuser & 0xFFFF;
+    int vec = (tuser >> 16) & 0x3FF;
+    ++out.beats;
+    if (sym > 1 || show != t0[sym] + latency[sym] + 8 * vec) ++out.timing_errors;
+    if ((tuser >> 26) & 1) ++out.erased;
+  };
+  uint32_t shape = 2u | (2u << 4);
+  program(bench, shape | (static_cast<uint32_t>(policy0) << 12), 0x1111u, 0x100u, 100,
+          static_cast<uint32_t>(latency0), 8, 16);
+  uint32_t table[21] = {};
+  gray_labels(table, false);
+  for (int w = 0; w < 21; ++w) {
+    bench.write(kLabelI + 4 * w, table[w]);
+    bench.write(kLabelQ + 4 * w, table[w]);
+  }
+  bench.write(kCommit, 0x10000u);
+  for (int sc = 0; sc < 16; ++sc) {
+    send_diagonal(bench, sc, sc == 0, sc == 15, 0x1000u, 2);
+    bench.tick(26);
+  }
+
+  auto send_symbol = [&](int sym) {
+    for (int n = 0; n < 16; ++n) {
+      svBitVecVal beat[8] = {};
+      beat[0] = (n & 1) ? 0x0B50F4B0u : 0xF4B00B50u;
+      beat[1] = (n & 2) ? 0x0B500B50u : 0xF4B0F4B0u;
+      if (n == 0) t0[sym] = bench.cycle;
+      bench.send(beat, data_tuser(n), 4);
+    }
+  };
+  expect(bench.wait_admit(2, 5000), "first symbol of the admission case admitted");
+  send_symbol(0);
+  bench.write(kCfg, shape | (static_cast<uint32_t>(policy1) << 12));
+  bench.write(kLatency, static_cast<uint32_t>(latency1));
+  bench.write(kCommit, 1);
+  out.offered = bench.cycle - t0[0];
+  int holds = sit_model_counter(3);
+  expect(bench.wait_admit(2, 5000), "second symbol of the admission case admitted");
+  out.admitted = bench.cycle - t0[0];
+  send_symbol(1);
+  bench.tick(latency1 + 16 * 8 + 200);
+  out.holds = sit_model_counter(3) - holds;
+  int checked = 0;
+  int differ = 0;
+  int overruns = 0;
+  sit_model_kbest_stats(&out.kbest_results, &checked, &differ, &overruns);
+  return out;
+}
+
+// Depth-first to K-best with D lowered, depth-first to depth-first with the
+// same timing, and K-best to K-best, each against the cycle the rules give
+void kbest_admission_check() {
+  struct Row {
+    const char* name;
+    int policy0, latency0, policy1, latency1;
+    int expected;   // admission cycle after T0, or 0 for the offer cycle
+    int kbest;
+  };
+  // Symbol 0 ends its slots at T0 + D0 + 120. Windows: T1 >= T0 + D0 + 128
+  // - D1. K-best order: T1 >= T0 + D0 + 128 - X0 - D1 + X1, with X = 32 for
+  // two depth-first streams and 1,344 for K-best.
+  const Row rows[] = {
+      {"depth-first to K-best", 0, 2000, 3, 1504, 2000 + 128 - 32 - 1504 + 1344, 16},
+      {"depth-first to depth-first", 0, 2000, 0, 1504, 2000 + 128 - 1504, 0},
+      {"K-best to K-best", 3, 3000, 3, 1504, 3000 + 128 - 1504, 32},
+      {"K-best to depth-first", 3, 1504, 0, 160, 1504 + 128 - 160, 16},
+  };
+  for (const Row& row : rows) {
+    AdmitOutcome got = admission_case(row.policy0, row.latency0, row.policy1, row.latency1);
+    std::printf("%-28s offered %d, admitted %d (rules %d), holds %d, beats %d timing %d "
+                "erased %d lanes %d\n",
+                row.name, got.offered, got.admitted, row.expected, got.holds, got.beats,
+                got.timing_errors, got.erased, got.kbest_results);
+    std::string what = std::string(row.name) + ": ";
+    expect(row.expected > got.offered, (what + "the rule holds the start").c_str());
+    expect(got.admitted == row.expected, (what + "admitted in the cycle the rules give").c_str());
+    expect(got.holds == got.admitted - got.offered, (what + "every held cycle counted").c_str());
+    expect(got.beats == 32 && got.timing_errors == 0 && got.erased == 0,
+           (what + "every beat at its slot, none erased").c_str());
+    expect(got.kbest_results == row.kbest, (what + "K-best vectors through the lanes").c_str());
+  }
+}
+
+// ============================================================================
 // End-to-end scenarios
 // ============================================================================
 
@@ -1017,6 +1480,9 @@ enum class Check {
   kStopsCounted,
   kMostByPool,
   kPoolKept,
+  kNoErasure,
+  kKbestAll,
+  kKbestMl,
 };
 
 bool holds(Check check, const Scenario& sc, const Outcome& got) {
@@ -1034,6 +1500,9 @@ bool holds(Check check, const Scenario& sc, const Outcome& got) {
     case Check::kStopsCounted: return got.budget_stops + got.deadline_stops == got.early;
     case Check::kMostByPool:   return got.budget_stops > vectors / 2;
     case Check::kPoolKept:     return got.exhausted == 0;
+    case Check::kNoErasure:    return got.erased == 0;
+    case Check::kKbestAll:     return got.kbest_results == vectors && got.vectors == 0;
+    case Check::kKbestMl:      return got.kbest_checked == vectors && got.kbest_differ == 0;
   }
   return false;
 }
@@ -1202,6 +1671,57 @@ const std::vector<Case> kCases = {
      {{Check::kTiming, "eight BPSK streams: beats at T0 + D + nC"},
       {Check::kMatchesMl, "eight BPSK streams: soft search equals exhaustive ML"},
       {Check::kAllChecked, "eight BPSK streams: every vector checked"}}},
+    {"2x2 QPSK K-best 16 ZF 20 dB",
+     [](Scenario& sc) {
+       sc.streams = 2;
+       sc.antennas = 2;
+       sc.modulation = 1;
+       sc.mmse = 0;
+       sc.snr_db = 20.0;
+       sc.budget = 3;
+       sc.latency = 1504;
+       sc.lanes = 3;
+       sc.seed = 31;
+     },
+     {{Check::kAllBeats, "K-best: every beat shown"},
+      {Check::kTiming, "K-best: beats at T0 + D + nC"},
+      {Check::kNoErasure, "K-best: no vector erased"},
+      {Check::kKbestAll, "K-best: every vector through a lane"},
+      {Check::kKbestMl, "K-best of 16 leaves: decisions of the unstopped search"}}},
+    {"4x4 16-QAM K-best 4 soft C=6",
+     [](Scenario& sc) {
+       sc.soft = 1;
+       sc.snr_db = 14.0;
+       sc.llr_clip = 8;
+       sc.budget = 3;
+       sc.kbest = 4;
+       sc.latency = 1600;
+       sc.cadence = 6;
+       sc.lanes = 3;
+       sc.seed = 32;
+     },
+     {{Check::kAllBeats, "soft K-best at the shortest cadence: every beat shown"},
+      {Check::kTiming, "soft K-best at the shortest cadence: beats at T0 + D + nC"},
+      {Check::kNoErasure, "soft K-best at the shortest cadence: no vector erased"},
+      {Check::kKbestAll, "soft K-best at the shortest cadence: every vector through a lane"},
+      {Check::kSoftValues, "soft K-best: magnitudes below the clip"}}},
+    {"8x8 64-QAM K-best 16 1 lane",
+     [](Scenario& sc) {
+       sc.streams = 8;
+       sc.antennas = 8;
+       sc.modulation = 3;
+       sc.mmse = 0;
+       sc.snr_db = 30.0;
+       sc.budget = 3;
+       sc.latency = 1504;
+       sc.cadence = 16;
+       sc.lanes = 1;
+       sc.seed = 33;
+     },
+     {{Check::kAllBeats, "one lane at cadence 16: every beat shown"},
+      {Check::kTiming, "one lane at cadence 16: beats at T0 + D + nC"},
+      {Check::kNoErasure, "one lane at cadence 16: no vector erased"},
+      {Check::kKbestAll, "one lane at cadence 16: every vector through the lane"}}},
 };
 
 }  // namespace
@@ -1269,6 +1789,31 @@ int main(int argc, char** argv) {
     expect(framing_errors == 0, "no framing error in the drain check");
   }
   budget_register_check();
+  {
+    KbestCounts chain;
+    kbest_chain(20000, 41, &chain);
+    KbestCounts synthetic;
+    kbest_synthetic(20000, 42, &synthetic);
+    for (const KbestCounts* c : {&chain, &synthetic}) {
+      std::printf("%-28s %d problems (2, 4, 8, 16 leaves: %d %d %d %d), differ %d, "
+                  "%d soft bits, saturated centers %d\n",
+                  c == &chain ? "K-best, QRD chain" : "K-best, random loads", c->problems,
+                  c->by_leaves[2], c->by_leaves[4], c->by_leaves[8], c->by_leaves[16],
+                  c->differ, c->soft_bits, c->saturated_centers);
+    }
+    expect(chain.problems > 2000 && synthetic.problems > 2000,
+           "enough K-best problems of at most 16 leaves");
+    expect(chain.saturated_centers > 50 && synthetic.saturated_centers > 50,
+           "saturated centers among the K-best problems");
+    expect(chain.differ == 0, "K-best with K at least the leaves equals depth-first");
+    expect(synthetic.differ == 0, "random loads: K-best equals depth-first");
+    int cases = 0;
+    int differ = kbest_merge_check(43, &cases);
+    std::printf("%-28s %d cases, %d differ\n", "K-best frontier merge", cases, differ);
+    expect(differ == 0, "frontier merge of ordered children equals the sort");
+  }
+  kbest_register_check();
+  kbest_admission_check();
   for (const Case& item : kCases) {
     Scenario sc;
     item.setup(sc);
@@ -1277,6 +1822,10 @@ int main(int argc, char** argv) {
     if (sc.budget == 2)
       std::printf("%-28s budget stops %d, pools exhausted %d\n", "", got.budget_stops,
                   got.exhausted);
+    if (sc.budget == 3)
+      std::printf("%-28s lane results %d, unstopped decisions %d/%d\n", "",
+                  got.kbest_results, got.kbest_checked - got.kbest_differ,
+                  got.kbest_checked);
     for (const Expectation& entry : item.expectations)
       expect(holds(entry.check, sc, got), entry.what);
   }

@@ -28,6 +28,7 @@ constexpr int      kQrdBuffers     = 6;
 constexpr int      kQrdEntries     = 8;
 constexpr int      kQrdOrder       = 8;
 constexpr uint32_t kTail           = 40;
+constexpr int      kPolicyKbest    = 3;
 constexpr int32_t  kRobMargin      = 6;
 
 bool slot_lower(uint16_t a, uint16_t b) {
@@ -531,6 +532,8 @@ void Model::step_sched(uint32_t t) {
     item.n_streams = desc.n_streams;
     item.t_stop    = item.tag.t_slot - kTail;
     item.t_disp    = item.t_stop - l_leaf(desc.n_streams);
+    item.t_kb      = item.t_stop - kKbestLatency;
+    item.kbest     = desc.budget_policy == kPolicyKbest;
     int bank = item.tag.bank;
     int sc   = item.tag.vec_idx;
     if (item.tag.chan_bad ||
@@ -547,27 +550,23 @@ void Model::step_sched(uint32_t t) {
     pd.soft_en       = desc.soft_en;
     pd.budget_policy = desc.budget_policy;
     pd.budget_cap    = desc.budget_cap;
+    pd.kbest_k       = desc.kbest_k;
     item.load = prepare(pd, data_[bank][sc].rrec, item.ytilde, item.tag);
+    uint32_t key = (static_cast<uint32_t>(item.tag.sym_idx) << 16) | item.tag.vec_idx;
+    Labels labels;
+    std::memcpy(labels.label_i, desc.label_i, sizeof(labels.label_i));
+    std::memcpy(labels.label_q, desc.label_q, sizeof(labels.label_q));
     if (keep_reference_) {
       ResultHead head;
-      Labels labels;
-      std::memcpy(labels.label_i, desc.label_i, sizeof(labels.label_i));
-      std::memcpy(labels.label_q, desc.label_q, sizeof(labels.label_q));
       search_unlimited(item.load, &head, labels);
-      LlrDesc ld;
-      ld.n_streams = desc.n_streams;
-      for (int k = 0; k < kStreams; ++k) ld.modulation[k] = desc.modulation[k];
-      ld.llr_clip = 1;
-      std::memcpy(ld.label_i, desc.label_i, sizeof(ld.label_i));
-      std::memcpy(ld.label_q, desc.label_q, sizeof(ld.label_q));
-      uint8_t llr[48];
-      llr_beat(ld, head, llr);
-      std::vector<uint32_t> bits(2, 0);
-      for (int b = 0; b < 48; ++b) {
-        if (llr[b] & 0x80u) bits[b / 32] |= 1u << (b % 32);
-      }
-      reference_[(static_cast<uint32_t>(item.tag.sym_idx) << 16) |
-                 item.tag.vec_idx] = bits;
+      reference_[key] = hard_bits(desc, head);
+    }
+    if (kbest_reference_k_ > 0) {
+      ResultHead head;
+      CtxLoad load = item.load;
+      load.kb_k = kbest_reference_k_;
+      kbest_search(load, labels, &head);
+      kbest_reference_[key] = hard_bits(desc, head);
     }
   }
 
@@ -579,10 +578,11 @@ void Model::step_sched(uint32_t t) {
   if (!head.prepared || before(t, head.read + 8)) return;
   int16_t distance = static_cast<int16_t>(head.tag.slot - slot_ptr_);
   bool gate     = distance < config_.rob_depth - config_.rob_slack;
-  bool ers_shown = ports_[config_.num_engines].active || ers_beat3_now_;
-  bool ers_free  = !ports_[config_.num_engines].active || ers_beat3_now_;
+  bool ers_shown = ports_[erasure_port()].active || ers_beat3_now_;
+  bool ers_free  = !ports_[erasure_port()].active || ers_beat3_now_;
   ers_free       = ers_free && ers_queue_.empty();
-  bool late      = static_cast<int32_t>(t - head.t_disp) >= 0;
+  uint32_t latest = head.kbest ? head.t_kb : head.t_disp;
+  bool late      = static_cast<int32_t>(t - latest) >= 0;
   if (head.chan_erase || late) {
     ResultHead res;
     res.tag      = head.tag;
@@ -605,6 +605,22 @@ void Model::step_sched(uint32_t t) {
     yield_flag_ = false;
     return;
   }
+
+  // A K-best head leaves only in the cycle before its t_kb, with no gate
+  if (head.kbest) {
+    if (t != head.t_kb - 1) return;
+    int lane = -1;
+    for (int i = 0; i < config_.num_lanes && lane < 0; ++i) {
+      if (lane_free(i, t)) lane = i;
+    }
+    if (lane < 0) return;
+    load_lane(lane, head, t + 1);
+    count_delta_[head.tag.bank][t + 1] -= 1;
+    prep_.pop_front();
+    yield_flag_ = false;
+    return;
+  }
+
   if (!gate) return;
   int chosen = -1;
   for (int index = 0; index < static_cast<int>(contexts_.size()); ++index) {
@@ -625,6 +641,62 @@ void Model::step_sched(uint32_t t) {
   count_delta_[head.tag.bank][t + 1] -= 1;
   prep_.pop_front();
   yield_flag_ = false;
+}
+
+// ============================================================================
+// K-best lanes
+// ============================================================================
+
+// Free in cycle d unless loaded in one of the cycles d - 14 to d
+bool Model::lane_free(int lane, uint32_t t) const {
+  const Lane& state = lanes_[lane];
+  return !state.loaded || static_cast<int32_t>(t - state.last_load) > 14;
+}
+
+// The search runs at the load, and its result waits for the offer cycle
+void Model::load_lane(int lane, const SchedItem& item, uint32_t t_load) {
+  Lane& state = lanes_[lane];
+  state.loaded    = true;
+  state.last_load = t_load;
+  const Desc& desc = applied_[item.tag.desc_slot];
+  Labels labels;
+  std::memcpy(labels.label_i, desc.label_i, sizeof(labels.label_i));
+  std::memcpy(labels.label_q, desc.label_q, sizeof(labels.label_q));
+  LaneResult result;
+  kbest_search(item.load, labels, &result.head);
+  result.offer = t_load + kKbestLatency;
+  state.results.push_back(result);
+  ++kbest_results_;
+
+  // Decision against the unstopped search, where it was kept
+  uint32_t key = (static_cast<uint32_t>(item.tag.sym_idx) << 16) | item.tag.vec_idx;
+  auto found = reference_.find(key);
+  if (found != reference_.end()) {
+    ++kbest_checked_;
+    if (hard_bits(desc, result.head) != found->second) ++kbest_differ_;
+  }
+  if (trace_ >= 2) {
+    std::printf("model: cycle %u lane %d slot %u sym %u vec %u K %d lambda %llu\n",
+                t_load, lane, item.tag.slot, item.tag.sym_idx, item.tag.vec_idx,
+                item.load.kb_k, static_cast<unsigned long long>(result.head.lambda_ml));
+  }
+}
+
+// Hard bits of a result, one per LLR byte, 1 for a negative LLR
+std::vector<uint32_t> Model::hard_bits(const Desc& desc, const ResultHead& head) const {
+  LlrDesc ld;
+  ld.n_streams = desc.n_streams;
+  for (int k = 0; k < kStreams; ++k) ld.modulation[k] = desc.modulation[k];
+  ld.llr_clip = 1;
+  std::memcpy(ld.label_i, desc.label_i, sizeof(ld.label_i));
+  std::memcpy(ld.label_q, desc.label_q, sizeof(ld.label_q));
+  uint8_t llr[48];
+  llr_beat(ld, head, llr);
+  std::vector<uint32_t> bits(2, 0);
+  for (int b = 0; b < 48; ++b) {
+    if (llr[b] & 0x80u) bits[b / 32] |= 1u << (b % 32);
+  }
+  return bits;
 }
 
 // ============================================================================
@@ -708,7 +780,7 @@ void Model::check_ml(const Context& ctx) {
 void Model::step_engines(uint32_t t) {
   int engines = config_.num_engines;
   int per     = config_.num_contexts;
-  int ers     = engines;
+  int ers     = erasure_port();
 
   // Yield offers from the state at the start of t
   offer_yields(t);
@@ -729,6 +801,27 @@ void Model::step_engines(uint32_t t) {
     port.beat    = 0;
     port.head    = ctx.head;
     port.offered = t;
+  }
+
+  // Lane results at t_L + L_KB; one still waiting on the port delays the
+  // next, which the design flags by an assertion
+  for (int i = 0; i < config_.num_lanes; ++i) {
+    Lane& lane = lanes_[i];
+    if (lane.results.empty() || before(t, lane.results.front().offer)) continue;
+    Port& port = ports_[engines + i];
+    if (port.active) {
+      if (lane.results.front().offer == t) {
+        ++lane_overruns_;
+        note_ = "lane result due while the previous one of its lane waits";
+      }
+      continue;
+    }
+    port.active  = true;
+    port.context = -1;
+    port.beat    = 0;
+    port.head    = lane.results.front().head;
+    port.offered = t;
+    lane.results.pop_front();
   }
   if (!ports_[ers].active && !ers_queue_.empty() && !before(t, ers_ready_)) {
     Port& port = ports_[ers];
@@ -761,7 +854,7 @@ void Model::step_engines(uint32_t t) {
       port.active = false;
       if (llr_port_ == ers) {
         ers_beat3_now_ = true;
-      } else {
+      } else if (llr_port_ < engines) {
         Context& ctx = contexts_[port.context];
         ctx.busy      = false;
         ctx.sending   = false;
@@ -774,7 +867,7 @@ void Model::step_engines(uint32_t t) {
   // Grant among the ports that offered beat 0 in t - 1
   if (!llr_any_grant_ || !before(t, llr_grant_ + 4)) {
     int winner = -1;
-    for (int p = 0; p <= engines; ++p) {
+    for (int p = 0; p <= ers; ++p) {
       if (!ports_[p].beat0_prev) continue;
       if (winner < 0 ||
           slot_lower(ports_[p].offer_prev.tag.slot, ports_[winner].offer_prev.tag.slot)) {
@@ -1176,6 +1269,16 @@ bool Model::reference_bits(uint16_t sym_idx, uint16_t vec_idx,
   bits[0] = found->second[0];
   bits[1] = found->second[1];
   reference_.erase(found);
+  return true;
+}
+
+bool Model::kbest_reference_bits(uint16_t sym_idx, uint16_t vec_idx,
+                                 uint32_t bits[2]) {
+  auto found = kbest_reference_.find((static_cast<uint32_t>(sym_idx) << 16) | vec_idx);
+  if (found == kbest_reference_.end()) return false;
+  bits[0] = found->second[0];
+  bits[1] = found->second[1];
+  kbest_reference_.erase(found);
   return true;
 }
 
