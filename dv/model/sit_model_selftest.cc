@@ -200,6 +200,10 @@ struct Outcome {
   int kbest_results = 0;
   int kbest_checked = 0;
   int kbest_differ = 0;
+  int variant_beats = 0;     // default-budget depth-first beats, not erased
+  int variant_differ = 0;    // their bits that differ from the output signs
+  int reference_beats = 0;   // K-best reference bits of the same K
+  int reference_differ = 0;
 };
 
 int pam_bits(int code) { return code <= 1 ? 1 : code; }
@@ -210,6 +214,11 @@ Outcome run(const Scenario& sc) {
   sit_model_set_lanes(sc.lanes);
   sit_model_trace(sc.trace);
   sit_model_keep_reference(sc.budget == 3 ? 1 : 0);
+  int variant = -1;
+  if (sc.budget == 3) {
+    variant = sit_model_variant_add_policy(2);
+    sit_model_keep_kbest_reference(sc.kbest);
+  }
   std::mt19937 rng(sc.seed);
   std::normal_distribution<double> normal(0.0, 1.0);
 
@@ -229,6 +238,26 @@ Outcome run(const Scenario& sc) {
     // magnitudes are counted
     bool early = (tuser >> 28) & 1;
     if (early) ++out.early;
+    if (variant >= 0) {
+      auto differ = [&](const svBitVecVal* bits) {
+        int count = 0;
+        for (int b = 0; b < 48; ++b) {
+          int8_t value = static_cast<int8_t>((data[b / 4] >> (8 * (b % 4))) & 0xFF);
+          if (static_cast<int>((bits[b / 32] >> (b % 32)) & 1u) != (value < 0 ? 1 : 0)) ++count;
+        }
+        return count;
+      };
+      svBitVecVal bits[2] = {0, 0};
+      int erased = 1;
+      if (sit_model_variant_bits(variant, sym, vec, bits, &erased) && !erased) {
+        ++out.variant_beats;
+        out.variant_differ += differ(bits);
+      }
+      if (sit_model_kbest_reference_bits(sym, vec, bits)) {
+        ++out.reference_beats;
+        out.reference_differ += differ(bits);
+      }
+    }
     int index = sym * sc.n_vec + vec;
     for (int b = 0; b < 48; ++b) {
       int sent = sent_bits[48 * index + b];
@@ -340,6 +369,7 @@ Outcome run(const Scenario& sc) {
   int overruns = 0;
   sit_model_kbest_stats(&out.kbest_results, &out.kbest_checked, &out.kbest_differ, &overruns);
   sit_model_keep_reference(0);
+  sit_model_keep_kbest_reference(0);
   return out;
 }
 
@@ -1483,6 +1513,9 @@ enum class Check {
   kNoErasure,
   kKbestAll,
   kKbestMl,
+  kKbestReference,
+  kVariantShown,
+  kVariantSame,
 };
 
 bool holds(Check check, const Scenario& sc, const Outcome& got) {
@@ -1503,6 +1536,10 @@ bool holds(Check check, const Scenario& sc, const Outcome& got) {
     case Check::kNoErasure:    return got.erased == 0;
     case Check::kKbestAll:     return got.kbest_results == vectors && got.vectors == 0;
     case Check::kKbestMl:      return got.kbest_checked == vectors && got.kbest_differ == 0;
+    case Check::kKbestReference:
+      return got.reference_beats == vectors && got.reference_differ == 0;
+    case Check::kVariantShown: return got.variant_beats == vectors;
+    case Check::kVariantSame:  return got.variant_differ == 0;
   }
   return false;
 }
@@ -1679,6 +1716,7 @@ const std::vector<Case> kCases = {
        sc.mmse = 0;
        sc.snr_db = 20.0;
        sc.budget = 3;
+       sc.cap = 65535;
        sc.latency = 1504;
        sc.lanes = 3;
        sc.seed = 31;
@@ -1687,13 +1725,17 @@ const std::vector<Case> kCases = {
       {Check::kTiming, "K-best: beats at T0 + D + nC"},
       {Check::kNoErasure, "K-best: no vector erased"},
       {Check::kKbestAll, "K-best: every vector through a lane"},
-      {Check::kKbestMl, "K-best of 16 leaves: decisions of the unstopped search"}}},
+      {Check::kKbestMl, "K-best of 16 leaves: decisions of the unstopped search"},
+      {Check::kKbestReference, "K-best: reference bits equal the output signs"},
+      {Check::kVariantShown, "K-best: default-budget depth-first beats shown"},
+      {Check::kVariantSame, "K-best of 16 leaves: signs of the default-budget search"}}},
     {"4x4 16-QAM K-best 4 soft C=6",
      [](Scenario& sc) {
        sc.soft = 1;
        sc.snr_db = 14.0;
        sc.llr_clip = 8;
        sc.budget = 3;
+       sc.cap = 65535;
        sc.kbest = 4;
        sc.latency = 1600;
        sc.cadence = 6;
@@ -1704,7 +1746,9 @@ const std::vector<Case> kCases = {
       {Check::kTiming, "soft K-best at the shortest cadence: beats at T0 + D + nC"},
       {Check::kNoErasure, "soft K-best at the shortest cadence: no vector erased"},
       {Check::kKbestAll, "soft K-best at the shortest cadence: every vector through a lane"},
-      {Check::kSoftValues, "soft K-best: magnitudes below the clip"}}},
+      {Check::kSoftValues, "soft K-best: magnitudes below the clip"},
+      {Check::kKbestReference, "soft K-best: reference bits equal the output signs"},
+      {Check::kVariantShown, "soft K-best: default-budget depth-first beats shown"}}},
     {"8x8 64-QAM K-best 16 1 lane",
      [](Scenario& sc) {
        sc.streams = 8;
@@ -1713,6 +1757,7 @@ const std::vector<Case> kCases = {
        sc.mmse = 0;
        sc.snr_db = 30.0;
        sc.budget = 3;
+       sc.cap = 65535;
        sc.latency = 1504;
        sc.cadence = 16;
        sc.lanes = 1;
@@ -1721,7 +1766,9 @@ const std::vector<Case> kCases = {
      {{Check::kAllBeats, "one lane at cadence 16: every beat shown"},
       {Check::kTiming, "one lane at cadence 16: beats at T0 + D + nC"},
       {Check::kNoErasure, "one lane at cadence 16: no vector erased"},
-      {Check::kKbestAll, "one lane at cadence 16: every vector through the lane"}}},
+      {Check::kKbestAll, "one lane at cadence 16: every vector through the lane"},
+      {Check::kKbestReference, "one lane at cadence 16: reference bits equal the output signs"},
+      {Check::kVariantShown, "one lane at cadence 16: default-budget beats shown"}}},
 };
 
 }  // namespace
@@ -1823,9 +1870,11 @@ int main(int argc, char** argv) {
       std::printf("%-28s budget stops %d, pools exhausted %d\n", "", got.budget_stops,
                   got.exhausted);
     if (sc.budget == 3)
-      std::printf("%-28s lane results %d, unstopped decisions %d/%d\n", "",
-                  got.kbest_results, got.kbest_checked - got.kbest_differ,
-                  got.kbest_checked);
+      std::printf("%-28s lane results %d, unstopped decisions %d/%d, default-budget "
+                  "beats %d with %d bits apart, K-best references %d with %d bits apart\n",
+                  "", got.kbest_results, got.kbest_checked - got.kbest_differ,
+                  got.kbest_checked, got.variant_beats, got.variant_differ,
+                  got.reference_beats, got.reference_differ);
     for (const Expectation& entry : item.expectations)
       expect(holds(entry.check, sc, got), entry.what);
   }
