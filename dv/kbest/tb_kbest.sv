@@ -37,6 +37,7 @@ module tb_kbest;
   int unsigned ready_pct;
   int unsigned resets;
   int unsigned watchdog;
+  int unsigned spacing;
   logic [31:0] offset;
 
   // ==========================================================================
@@ -170,6 +171,7 @@ module tb_kbest;
   int unsigned reports;
   int unsigned beats_seen;
   int unsigned loads_done;
+  int unsigned last_any_load;
   logic        done;
   logic        draining;
   int unsigned tail_cycles;
@@ -253,10 +255,11 @@ module tb_kbest;
     if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 60;
     if (!$value$plusargs("resets=%d", resets)) resets = 0;
     if (!$value$plusargs("offset=%h", offset)) offset = 0;
+    if (!$value$plusargs("spacing=%d", spacing)) spacing = 0;
     if (!$value$plusargs("got=%s", got_path)) got_path = "";
     if (resets > MAX_RESETS) $fatal(1, "at most %0d resets", MAX_RESETS);
     read_vectors();
-    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 4 * L_KB + 80 * num_vectors;
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 4 * L_KB + (80 + spacing) * num_vectors;
     got_fd = 0;
     if (got_path != "") got_fd = $fopen(got_path, "w");
 
@@ -291,6 +294,7 @@ module tb_kbest;
     reports      = 0;
     beats_seen   = 0;
     loads_done   = 0;
+    last_any_load = 0;
     done         = 1'b0;
     draining     = 1'b0;
     tail_cycles  = 0;
@@ -405,6 +409,7 @@ module tb_kbest;
         pend_due[lane][(pend_head[lane]+pend_count[lane])%DEPTH]    = now + L_KB;
         pend_count[lane]++;
         loads_done++;
+        last_any_load = now;
       end
 
       // Next load, on a lane that the design calls free. Loads pause while a
@@ -416,6 +421,7 @@ module tb_kbest;
         if (lane_free[lane]) free_count++;
       end
       if (next_vector < num_vectors && free_count != 0 && !reset_armed
+          && (loads_done == 0 || now - last_any_load >= spacing)
           && (mode == "rate" || chance(load_pct))) begin
         pick = (mode == "rate") ? 0 : $urandom % free_count;
         for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -467,13 +473,13 @@ module tb_kbest;
       end
 
       // End: every vector loaded and taken, then a quiet tail
-      if (next_vector == num_vectors && !reset_armed) begin
+      if (loads_done == num_vectors && !reset_armed) begin
         logic empty;
         empty = 1'b1;
         for (int unsigned lane = 0; lane < LANES; lane++) begin
           if (pend_count[lane] != 0) empty = 1'b0;
         end
-        if (empty && !load_valid) draining = 1'b1;
+        if (empty) draining = 1'b1;
       end
       if (draining) begin
         tail_cycles++;
@@ -511,7 +517,10 @@ module tb_kbest;
         errors++;
       end
     end
-    if (checked + lost != num_vectors) errors++;
+    if (checked + lost != num_vectors) begin
+      $display("summary: %0d vectors neither checked nor lost", num_vectors - checked - lost);
+      errors++;
+    end
     $display("summary: %0d vectors, %0d checked, %0d lost in %0d resets, %0d beats", num_vectors,
              checked, lost, reset_index, beats_seen);
     $display("summary: %0d beats differ, %0d valid errors, %0d lane_free errors, %0d bench errors",
