@@ -23,6 +23,10 @@ rtl/sit_tse_thresh.sv
 rtl/sit_tse_store.sv
 rtl/sit_tse_ctrl.sv
 rtl/sit_tse.sv
+rtl/sit_kbest_child.sv
+rtl/sit_kbest_stage.sv
+rtl/sit_kbest_fill.sv
+rtl/sit_kbest_lane.sv
 rtl/sit_kbest_leaf.sv
 rtl/sit_kbest.sv
 rtl/sit_llr.sv
