@@ -224,6 +224,7 @@ def kbest_search(load, trace=None):
     levels = load["n_levels"]
     k = load["kb_k"]
     survivors = [([0] * LEVELS, 0)]
+    trace_ties = [0]
     for level in range(levels - 1, -1, -1):
         bits = load["pam_bits"][level]
         g = load["g"][level // 2]
@@ -249,6 +250,10 @@ def kbest_search(load, trace=None):
                     pick = (rank, ped)
             if pick is None:
                 continue
+            if trace is not None:
+                tied = sum(1 for r, children in enumerate(lists) if position[r] < len(children)
+                           and children[position[r]][1] == pick[1])
+                trace_ties[0] += tied > 1
             rank = pick[0]
             index, ped = lists[rank][position[rank]]
             position[rank] += 1
@@ -256,7 +261,8 @@ def kbest_search(load, trace=None):
             path[level] = index
             chosen.append((path, ped, rank, position[rank] - 1))
         if trace is not None:
-            trace.append({"level": level, "lists": lists, "chosen": chosen, "inputs": inputs})
+            trace.append({"level": level, "lists": lists, "chosen": chosen, "inputs": inputs,
+                          "tied_turns": trace_ties[0]})
         survivors = [(path, ped) for path, ped, _, _ in chosen]
     return survivors
 
@@ -830,6 +836,8 @@ def write_set(folder, seed, count, kind, label_style):
     os.makedirs(folder, exist_ok=True)
     labels = draw_labels(rng, label_style)
     exhaustive = 0
+    tied_turns = 0
+    ml_ties = 0
     with open(os.path.join(folder, "labels.hex"), "w") as out:
         for label_i, label_q in labels:
             out.write(hex_word((label_i << LABEL_BITS) | label_q, LABELS_W) + "\n")
@@ -838,7 +846,10 @@ def write_set(folder, seed, count, kind, label_style):
             open(os.path.join(folder, "fields.txt"), "w") as fields:
         for _ in range(count):
             load = make_load(rng, nrng, kind)
-            beats, leaves, (ml_path, ml_ped, _) = kbest_result(load, labels)
+            trace = []
+            beats, leaves, (ml_path, ml_ped, _) = kbest_result(load, labels, trace)
+            tied_turns += trace[-1]["tied_turns"] > 0
+            ml_ties += sum(1 for _, ped in leaves if ped == ml_ped) > 1
             if leaf_count(load) <= load["kb_k"]:
                 full = exhaustive_max_log(load, labels, exhaustive_leaves(load))
                 if full != max_log(load, labels, leaves):
@@ -850,7 +861,8 @@ def write_set(folder, seed, count, kind, label_style):
                 expect.write(hex_word(pack_result(head, beat, entries), RESULT_W) + "\n")
             fields.write("%d %d %d %d %x\n" % (load["n_levels"], load["kb_k"], load["soft_en"],
                                                load["tag"]["t_slot"], ml_ped))
-    print("%s: %d loads, %d with K at least the leaf count" % (folder, count, exhaustive))
+    print("%s: %d loads, %d with K at least the leaf count, %d with a tie in the merge, "
+          "%d with a tie for the ML leaf" % (folder, count, exhaustive, tied_turns, ml_ties))
     return True
 
 

@@ -30,17 +30,17 @@ while read -r name offset count kind labels; do
   set_kind[$name]=$kind
   set_labels[$name]=$labels
 done <<'EOF'
-exhaustive   0 300 small     random
-random       1 300 mixed     random
-rate         2 300 rayleigh  gray
-ties         3 250 ties      random
-singular     4 250 singular  any
-extreme      5 250 extreme   random
-overrange    6 150 overrange gray
-reset        7 250 mixed     random
-wrap         8 200 mixed     gray
-lanes_rate   9 450 mixed     random
-lanes_random 10 300 mixed    gray
+exhaustive   0  600  small     random
+random       1  800  mixed     random
+rate         2  800  rayleigh  gray
+ties         3  500  ties      random
+singular     4  500  singular  any
+extreme      5  500  extreme   random
+overrange    6  300  overrange gray
+reset        7  500  mixed     random
+wrap         8  400  mixed     gray
+lanes_rate   9  1200 mixed     random
+lanes_random 10 800  mixed     gray
 EOF
 
 # SET
