@@ -32,6 +32,7 @@
 #define SIT_REG_COMMIT              0x024u
 #define SIT_REG_COMMIT_STATUS       0x028u
 #define SIT_REG_COUNTER_CLEAR       0x02Cu
+#define SIT_REG_KB_PARAMS           0x030u
 #define SIT_REG_PARAMS2             0x034u
 
 #define SIT_REG_CFG                 0x040u
@@ -45,6 +46,7 @@
 #define SIT_REG_CADENCE             0x060u
 #define SIT_REG_CAP                 0x064u
 #define SIT_REG_POOL                0x068u
+#define SIT_REG_KBEST               0x06Cu
 
 #define SIT_LABEL_BITS              642u
 #define SIT_LABEL_WORDS             21u
@@ -86,6 +88,13 @@
 #define SIT_PARAMS2_STREAMS_MASK    0x0000000Fu
 #define SIT_PARAMS2_ANTENNAS_SHIFT  4u
 #define SIT_PARAMS2_ANTENNAS_MASK   0x000000F0u
+
+#define SIT_KB_PARAMS_LANES_SHIFT   0u
+#define SIT_KB_PARAMS_LANES_MASK    0x0000000Fu
+#define SIT_KB_PARAMS_CADENCE_MIN_SHIFT 8u
+#define SIT_KB_PARAMS_CADENCE_MIN_MASK 0x0000FF00u
+#define SIT_KB_PARAMS_LATENCY_SHIFT 16u
+#define SIT_KB_PARAMS_LATENCY_MASK  0xFFFF0000u
 
 #define SIT_STATUS_PENDING_SHIFT    0u
 #define SIT_STATUS_PENDING_MASK     0x00000001u
@@ -161,15 +170,21 @@
 #define SIT_POOL_SHIFT              0u
 #define SIT_POOL_MASK               0x00FFFFFFu
 
+#define SIT_KBEST_K_SHIFT           0u
+#define SIT_KBEST_K_MASK            0x0000001Fu
+
 /* Budget reset values: pooled policy, largest cap, 16 engines x 6,400 cycles */
 #define SIT_CFG_RESET               0x00002000u
 #define SIT_CAP_RESET               0x0000FFFFu
 #define SIT_POOL_RESET              0x00019000u
+#define SIT_KBEST_RESET             0x00000010u  /* K = 16 */
 
 /* Build and status values after reset */
 #define SIT_PARAMS_DEFAULT          0x04000410u  /* 16 engines, 4 contexts, 1,024 vectors */
 #define SIT_PARAMS_SMALL            0x00400402u  /* 2 engines, 4 contexts, 64 vectors */
 #define SIT_PARAMS2_VALUE           0x00000088u
+#define SIT_KB_PARAMS_DEFAULT       0x05400603u  /* 3 lanes, cadence 6, latency 1,344 */
+#define SIT_KB_PARAMS_SMALL         0x05401001u  /* 1 lane, cadence 16, latency 1,344 */
 #define SIT_BANK_RESET              0x00000100u  /* both banks free, bank 1 active */
 #define SIT_MIN_MARGIN_RESET        0xFFFFFFFFu
 
@@ -180,6 +195,11 @@
 #define SIT_WIDE_MAX_MOD            3u  /* 64-QAM above four streams */
 #define SIT_D_MIN                   160u
 #define SIT_C_MIN                   4u
+#define SIT_KBEST_K_MAX             16u
+#define SIT_L_KB                    1344u  /* lane latency */
+#define SIT_D_KB_MIN                1504u  /* SIT_L_KB + SIT_D_MIN */
+/* Shortest cadence of a K-best descriptor with the given lane count */
+#define SIT_KB_CADENCE_MIN(lanes)   ((16u + (unsigned)(lanes) - 1u) / (unsigned)(lanes))
 
 /* ============================================================================
  * Codes
@@ -198,6 +218,7 @@
 #define SIT_BUDGET_UNLIMITED        0u
 #define SIT_BUDGET_CAP              1u
 #define SIT_BUDGET_POOLED           2u
+#define SIT_BUDGET_KBEST            3u
 
 #define SIT_BANK_FREE               0u
 #define SIT_BANK_LOADING            1u
@@ -206,7 +227,7 @@
 #define SIT_BANK_DRAINING           4u
 
 /* Commit status codes, in the order the checks are made except that code
- * 10 is checked right after code 4 */
+ * 10 is checked right after code 4, and codes 11 and 12 right after code 8 */
 #define SIT_COMMIT_OK               0u
 #define SIT_COMMIT_STROBE           1u
 #define SIT_COMMIT_PENDING          2u
@@ -218,6 +239,8 @@
 #define SIT_COMMIT_BUDGET           8u
 #define SIT_COMMIT_APPLY            9u
 #define SIT_COMMIT_WIDE_MOD         10u
+#define SIT_COMMIT_KBEST_K          11u
+#define SIT_COMMIT_KBEST_RATE       12u
 
 /* ============================================================================
  * Interrupt sources, bits of IRQ_STATUS and IRQ_ENABLE

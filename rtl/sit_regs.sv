@@ -54,6 +54,7 @@ module sit_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT = 12'h024;
   localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT_STATUS = 12'h028;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTER_CLEAR = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_KB_PARAMS = 12'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_PARAMS2 = 12'h034;
   localparam logic [APB_ADDR_W-1:0] ADDR_CFG = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_MOD = 12'h044;
@@ -66,6 +67,7 @@ module sit_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_CADENCE = 12'h060;
   localparam logic [APB_ADDR_W-1:0] ADDR_CAP = 12'h064;
   localparam logic [APB_ADDR_W-1:0] ADDR_POOL = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_KBEST = 12'h06C;
   localparam logic [APB_ADDR_W-1:0] ADDR_LABEL_I = 12'h080;
   localparam logic [APB_ADDR_W-1:0] ADDR_MOD_HI = 12'h0E0;
   localparam logic [APB_ADDR_W-1:0] ADDR_SIGMA2_4 = 12'h0E4;
@@ -81,6 +83,10 @@ module sit_regs
   // Default budget, the passes of 16 engines over a symbol period of 6,400 cycles
   localparam logic [CAP_W-1:0] CAP_RESET = '1;
   localparam logic [POOL_W-1:0] POOL_RESET = POOL_W'(16 * 6400);
+  localparam logic [KB_K_W-1:0] KBEST_RESET = KB_K_W'(KB_K_MAX);
+
+  // Lane count, shortest cadence and lane latency of the K-best search
+  localparam int unsigned KB_CADENCE_MIN = kb_cadence_min(CFG.NUM_LANES);
 
   // The pool floor is formed before the shape and vector count are checked,
   // so it is sized for any value of the two fields
@@ -120,6 +126,8 @@ module sit_regs
   localparam logic [CODE_W-1:0] CODE_BUDGET = 4'd8;
   localparam logic [CODE_W-1:0] CODE_APPLY = 4'd9;
   localparam logic [CODE_W-1:0] CODE_WIDE_MOD = 4'd10;
+  localparam logic [CODE_W-1:0] CODE_KBEST_K = 4'd11;
+  localparam logic [CODE_W-1:0] CODE_KBEST_RATE = 4'd12;
 
   localparam logic [2:0] MOD_RESERVED = 3'd7;
 
@@ -184,6 +192,7 @@ module sit_regs
   logic            [ APB_DATA_W-1:0]       bank_word;
   logic            [ APB_DATA_W-1:0]       params_word;
   logic            [ APB_DATA_W-1:0]       params2_word;
+  logic            [ APB_DATA_W-1:0]       kb_params_word;
 
   assign setup = (state == APB_IDLE) && psel && !penable;
   assign word_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
@@ -225,12 +234,13 @@ module sit_regs
     end
   end
 
-  assign llr_word     = {9'd0, shadow.llr_clip, shadow.llr_scale};
-  assign cadence_word = {5'd0, shadow.n_vec, 8'd0, shadow.cadence_c};
-  assign status_word  = {20'd0, commit_code, 5'd0, last_slot, applied_any, pending_flag};
-  assign bank_word    = {23'd0, active_bank_i, 1'b0, bank_state_i[1], 1'b0, bank_state_i[0]};
-  assign params_word  = {CFG.NUM_SUBCARRIERS[15:0], CFG.NUM_CONTEXTS[7:0], CFG.NUM_ENGINES[7:0]};
-  assign params2_word = {24'd0, CFG.MAX_ANTENNAS[3:0], CFG.MAX_STREAMS[3:0]};
+  assign llr_word       = {9'd0, shadow.llr_clip, shadow.llr_scale};
+  assign cadence_word   = {5'd0, shadow.n_vec, 8'd0, shadow.cadence_c};
+  assign status_word    = {20'd0, commit_code, 5'd0, last_slot, applied_any, pending_flag};
+  assign bank_word      = {23'd0, active_bank_i, 1'b0, bank_state_i[1], 1'b0, bank_state_i[0]};
+  assign params_word    = {CFG.NUM_SUBCARRIERS[15:0], CFG.NUM_CONTEXTS[7:0], CFG.NUM_ENGINES[7:0]};
+  assign params2_word   = {24'd0, CFG.MAX_ANTENNAS[3:0], CFG.MAX_STREAMS[3:0]};
+  assign kb_params_word = {L_KB[15:0], KB_CADENCE_MIN[7:0], 4'd0, CFG.NUM_LANES[3:0]};
 
   always_comb begin
     mapped    = 1'b1;
@@ -261,6 +271,10 @@ module sit_regs
         ADDR_PARAMS2: begin
           read_only = 1'b1;
           read_data = params2_word;
+        end
+        ADDR_KB_PARAMS: begin
+          read_only = 1'b1;
+          read_data = kb_params_word;
         end
         ADDR_STATUS: begin
           read_only = 1'b1;
@@ -298,6 +312,7 @@ module sit_regs
         ADDR_CADENCE:       read_data = cadence_word;
         ADDR_CAP:           read_data = APB_DATA_W'(shadow.budget_cap);
         ADDR_POOL:          read_data = APB_DATA_W'(shadow.pool_size);
+        ADDR_KBEST:         read_data = APB_DATA_W'(shadow.kbest_k);
         default:            mapped = 1'b0;
       endcase
     end
@@ -321,6 +336,10 @@ module sit_regs
   logic                    mod_bad;
   logic                    wide_mod_bad;
   logic                    noise_bad;
+  logic                    budget_bad;
+  logic                    kbest;
+  logic                    kbest_k_bad;
+  logic                    kbest_rate_bad;
   logic [       SYM_W-1:0] apply_distance;
 
   assign levels            = {shadow.n_streams, 1'b0};
@@ -352,6 +371,17 @@ module sit_regs
 
   assign wide_mod_bad = too_wide(shadow.n_streams, shadow.modulation);
 
+  // Budget of the depth-first policies, and the K and rate of the K-best one
+  assign budget_bad = ((shadow.budget_policy == BUDGET_CAP || shadow.budget_policy == BUDGET_POOLED)
+                       && shadow.budget_cap < CAP_W'(levels))
+                   || (shadow.budget_policy == BUDGET_POOLED
+                       && shadow.pool_size < POOL_W'(first_leaf_passes));
+
+  assign kbest          = (shadow.budget_policy == BUDGET_KBEST);
+  assign kbest_k_bad    = kbest && (shadow.kbest_k == '0 || 32'(shadow.kbest_k) > KB_K_MAX);
+  assign kbest_rate_bad = kbest && (32'(shadow.cadence_c) < KB_CADENCE_MIN
+                                    || 32'(shadow.latency_d) < D_KB_MIN);
+
   always_comb begin
     if (!commit_strobe_ok) begin
       check_code = CODE_STROBE;
@@ -372,12 +402,12 @@ module sit_regs
       check_code = CODE_TIMING;
     end else if (shadow.llr_clip == '0) begin
       check_code = CODE_CLIP;
-    end else if (shadow.budget_policy == sit_budget_e'(2'd3)
-                 || (shadow.budget_policy != BUDGET_UNLIMITED
-                     && shadow.budget_cap < CAP_W'(levels))
-                 || (shadow.budget_policy == BUDGET_POOLED
-                     && shadow.pool_size < POOL_W'(first_leaf_passes))) begin
+    end else if (budget_bad) begin
       check_code = CODE_BUDGET;
+    end else if (kbest_k_bad) begin
+      check_code = CODE_KBEST_K;
+    end else if (kbest_rate_bad) begin
+      check_code = CODE_KBEST_RATE;
     end else if (apply_distance[SYM_W-1]) begin
       check_code = CODE_APPLY;
     end else begin
@@ -502,6 +532,7 @@ module sit_regs
       shadow.budget_policy <= BUDGET_POOLED;
       shadow.budget_cap    <= CAP_RESET;
       shadow.pool_size     <= POOL_RESET;
+      shadow.kbest_k       <= KBEST_RESET;
     end else if (write_ok) begin
       if (in_label_i) shadow.label_i <= label_i_next[LABEL_BITS-1:0];
       if (in_label_q) shadow.label_q <= label_q_next[LABEL_BITS-1:0];
@@ -543,6 +574,7 @@ module sit_regs
         end
         ADDR_CAP:      shadow.budget_cap <= write_word[CAP_W-1:0];
         ADDR_POOL:     shadow.pool_size <= write_word[POOL_W-1:0];
+        ADDR_KBEST:    shadow.kbest_k <= write_word[KB_K_W-1:0];
         default:       ;
       endcase
     end
@@ -597,6 +629,7 @@ module sit_regs
   assign pending_o.pending          = pending_flag;
   assign pending_o.shape.n_streams  = pending_desc.n_streams;
   assign pending_o.shape.n_antennas = pending_desc.n_antennas;
+  assign pending_o.kbest            = (pending_desc.budget_policy == BUDGET_KBEST);
   assign pending_o.apply_idx        = pending_desc.apply_idx;
   assign pending_o.new_channel      = pending_desc.new_channel;
   assign pending_o.latency_d        = pending_desc.latency_d;
@@ -684,6 +717,12 @@ module sit_regs
                    && !too_wide(
       pending_desc.n_streams, pending_desc.modulation
   ));
+  a_pending_kbest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pending_flag && pending_o.kbest |->
+                   (pending_desc.kbest_k != '0) && (32'(pending_desc.kbest_k) <= KB_K_MAX)
+                   && (32'(pending_desc.cadence_c) >= KB_CADENCE_MIN)
+                   && (32'(pending_desc.latency_d) >= D_KB_MIN));
 `endif
 
 endmodule
