@@ -9,20 +9,21 @@ module sit_llr
     parameter type      res_t = sit_result_t,
     parameter type      out_t = sit_llr_beat_t
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  sit_desc_full_t [              1:0] applied_desc_i,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  sit_desc_full_t [                            1:0] applied_desc_i,
     input  logic           [CFG.NUM_ENGINES+CFG.NUM_LANES:0] res_valid_i,
     output logic           [CFG.NUM_ENGINES+CFG.NUM_LANES:0] res_ready_o,
     input  res_t           [CFG.NUM_ENGINES+CFG.NUM_LANES:0] res_i,
-    input  logic                               next_valid_i,
-    input  logic           [       SLOT_W-1:0] next_slot_i,
-    output logic                               out_valid_o,
-    input  logic                               out_ready_i,
-    output out_t                               out_o,
-    output sit_events_t                        events_o
+    input  logic                                             next_valid_i,
+    input  logic           [                     SLOT_W-1:0] next_slot_i,
+    output logic                                             out_valid_o,
+    input  logic                                             out_ready_i,
+    output out_t                                             out_o,
+    output sit_events_t                                      events_o
 );
 
+  // Engines, then the K-best lanes, then the erasure port
   localparam int unsigned PORTS = CFG.NUM_ENGINES + CFG.NUM_LANES + 1;
   localparam int unsigned ERASURE_PORT = PORTS - 1;
   localparam int unsigned QUEUE_DEPTH = 4;
