@@ -37,7 +37,11 @@
 // not predicted; the room rule takes V as 8, the DATA_FIFO_VECTORS of both
 // configurations, because init does not pass it; a channel matrix with a
 // subcarrier index at or above NUM_SUBCARRIERS is kept at that index; an
-// end token waits for wr_ready like a matrix result. The environment
+// end token waits for wr_ready like a matrix result; a lane result due while
+// the previous one of its lane waits is offered after it; a lane takes its
+// label tables at the load; K-best metrics are kept by level and bit rather
+// than in the beat layout; K outside 1 to 16 is searched as the nearest
+// bound. The environment
 // variable SIT_MODEL_TRACE (1 or 2) prints
 // the model's symbol, channel and search events.
 

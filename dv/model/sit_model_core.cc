@@ -179,7 +179,16 @@ std::string Model::limits() const {
       "open\n"
       "qrd: an end token is taken to wait for wr_ready like a matrix result\n"
       "regs: a commit whose setup cycle is the cycle of an apply is "
-      "predicted before that beat is known (counted as assumed)\n";
+      "predicted before that beat is known (counted as assumed)\n"
+      "kbest: a lane result that comes due while the previous result of its "
+      "lane still waits on the port is offered after it; the specification "
+      "only flags the case by an assertion (counted as a lane overrun)\n"
+      "kbest: the lane takes the label tables of its descriptor slot at the "
+      "load, because the slot is not rewritten before the result leaves\n"
+      "kbest: results carry their metrics by level and bit; the cbar beat "
+      "layout is checked against the LLR unit's table in the self-test only\n"
+      "kbest: K outside 1 to 16, which the commit check refuses, is searched "
+      "as the nearest of the two\n";
 }
 
 // ============================================================================

@@ -227,4 +227,28 @@ void kbest_search(const CtxLoad& load, const Labels& labels, ResultHead* head,
   }
 }
 
+// ============================================================================
+// Result beats
+// ============================================================================
+
+void cbar_beat(const ResultHead& head, int n_levels, bool soft, int beat,
+               uint64_t entries[12]) {
+  for (int e = 0; e < 12; ++e) entries[e] = 0;
+  if (!soft) return;
+  if (n_levels <= 8) {
+    for (int b = 0; b < 6; ++b) {
+      entries[b]     = head.cbar[2 * beat + 1][b];
+      entries[6 + b] = head.cbar[2 * beat][b];
+    }
+    return;
+  }
+  for (int h = 0; h < 2; ++h) {
+    int k = 2 * beat + h;
+    for (int b = 0; b < 3; ++b) {
+      entries[6 * h + b]     = head.cbar[2 * k + 1][b];
+      entries[6 * h + 3 + b] = head.cbar[2 * k][b];
+    }
+  }
+}
+
 }  // namespace sit

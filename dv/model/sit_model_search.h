@@ -229,6 +229,11 @@ struct KbestLeaf {
 void kbest_search(const CtxLoad& load, const Labels& labels, ResultHead* head,
                   std::vector<KbestLeaf>* leaves = nullptr);
 
+// Twelve cbar entries of result beat 0 to 3 in the layout of the engine and
+// the lane for a tree of n_levels levels, zero in hard mode
+void cbar_beat(const ResultHead& head, int n_levels, bool soft, int beat,
+               uint64_t entries[12]);
+
 }  // namespace sit
 
 #endif

@@ -1303,6 +1303,44 @@ int kbest_merge_check(unsigned seed, int* cases) {
   return differ;
 }
 
+// Beat layout of the metrics against the LLR unit's table: beat p (or p / 2
+// beyond four streams), entry b of I-axis bit b and 6 + b - p_I (or 6h + b and
+// 6h + 3 + b - p_I) of Q-axis bit b, for every bit of every stream count
+int cbar_layout_check(unsigned seed, int* bits) {
+  std::mt19937_64 rng(seed);
+  int differ = 0;
+  *bits = 0;
+  for (int n_s = 1; n_s <= 8; ++n_s) {
+    for (int code = 0; code <= (n_s <= 4 ? 6 : 3); ++code) {
+      sit::ResultHead head;
+      for (auto& level : head.cbar) {
+        for (auto& metric : level) metric = rng() & sit::PED_MAX;
+      }
+      int p_i = sit::pam_bits_i(code);
+      int p_q = sit::pam_bits_q(code);
+      for (int p = 0; p < n_s; ++p) {
+        int beat = n_s <= 4 ? p : p / 2;
+        int h = p % 2;
+        uint64_t entries[12];
+        sit::cbar_beat(head, 2 * n_s, true, beat, entries);
+        for (int b = 0; b < p_i + p_q; ++b) {
+          bool i_axis = b < p_i;
+          int entry = n_s <= 4 ? (i_axis ? b : 6 + b - p_i)
+                               : (i_axis ? 6 * h + b : 6 * h + 3 + b - p_i);
+          uint64_t metric = i_axis ? head.cbar[2 * p + 1][b] : head.cbar[2 * p][b - p_i];
+          ++*bits;
+          if (entries[entry] != metric) ++differ;
+        }
+        sit::cbar_beat(head, 2 * n_s, false, beat, entries);
+        for (uint64_t entry : entries) {
+          if (entry != 0) ++differ;
+        }
+      }
+    }
+  }
+  return differ;
+}
+
 // ============================================================================
 // K-best registers
 // ============================================================================
@@ -1858,6 +1896,10 @@ int main(int argc, char** argv) {
     int differ = kbest_merge_check(43, &cases);
     std::printf("%-28s %d cases, %d differ\n", "K-best frontier merge", cases, differ);
     expect(differ == 0, "frontier merge of ordered children equals the sort");
+    int bits = 0;
+    differ = cbar_layout_check(44, &bits);
+    std::printf("%-28s %d bits, %d differ\n", "result beat layout", bits, differ);
+    expect(differ == 0, "beat layout of the metrics matches the LLR unit's table");
   }
   kbest_register_check();
   kbest_admission_check();
