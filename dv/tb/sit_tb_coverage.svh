@@ -31,11 +31,27 @@ class sit_coverage;
   int commit_code;
   bit commit_wide;
 
+  // K-best symbols and results
+  int kbest_k;
+  int kbest_lane;
+  int kbest_layout;
+  int kbest_outcome;
+  int mode_change;
+
   // Bank states as the bench follows them from the ports
   localparam int BANK_DETECTED = 0;
   localparam int BANK_ERASED = 1;
   localparam int BANK_OTHER_STREAMS = 2;
   localparam int BANK_OTHER_ANTENNAS = 3;
+
+  // K-best beats as seen at the port
+  localparam int KB_DETECTED = 0;
+  localparam int KB_ERASED = 1;
+  localparam int KB_ERASED_SHAPE = 2;
+  localparam int KB_MISSING = 3;
+
+  localparam int TO_KBEST = 1;
+  localparam int TO_DEPTH_FIRST = 2;
 
   covergroup cg_beat;
     cp_erasure: coverpoint erasure;
@@ -54,7 +70,7 @@ class sit_coverage;
     cp_antennas: coverpoint antennas {bins count[] = {[1 : 8]};}
     cp_modulation: coverpoint modulation {bins code[] = {[0 : 6]};}
     cp_wide_modulation: coverpoint modulation {bins code[] = {[0 : 3]};}
-    cp_policy: coverpoint policy {bins policy[] = {[0 : 2]};}
+    cp_policy: coverpoint policy {bins policy[] = {[0 : 3]};}
     cp_soft: coverpoint soft_mode;
     cp_mmse: coverpoint mmse;
     x_shape: cross cp_narrow_streams, cp_modulation;
@@ -99,6 +115,8 @@ class sit_coverage;
       bins budget = {COMMIT_BUDGET};
       bins apply = {COMMIT_APPLY};
       bins wide_mod = {COMMIT_WIDE_MOD};
+      bins kbest_k = {COMMIT_KBEST_K};
+      bins kbest_rate = {COMMIT_KBEST_RATE};
     }
     // Checks whose rule reads streams 4 to 7 or the eight-stream limits
     cp_wide_code: coverpoint commit_code iff (commit_wide) {
@@ -109,6 +127,46 @@ class sit_coverage;
       bins budget = {COMMIT_BUDGET};
       bins wide_mod = {COMMIT_WIDE_MOD};
     }
+  endgroup
+
+  covergroup cg_kbest_symbol;
+    cp_k: coverpoint kbest_k {
+      bins one = {1};
+      bins few = {[2 : 4]};
+      bins some = {[5 : 8]};
+      bins many = {[9 : 15]};
+      bins all = {16};
+    }
+  endgroup
+
+  covergroup cg_kbest_beat;
+    cp_layout: coverpoint kbest_layout {
+      bins narrow = {BITS_PER_STR};
+      bins wide = {BITS_PER_STR_WIDE};
+    }
+    cp_outcome: coverpoint kbest_outcome {
+      bins detected = {KB_DETECTED};
+      bins erased = {KB_ERASED};
+      bins erased_shape = {KB_ERASED_SHAPE};
+      bins missing = {KB_MISSING};
+    }
+  endgroup
+
+  covergroup cg_mode_change;
+    cp_change: coverpoint mode_change {
+      bins to_kbest = {TO_KBEST};
+      bins to_depth_first = {TO_DEPTH_FIRST};
+    }
+  endgroup
+
+  // Only the group of the build's lane count is built, so that the reduced
+  // build of the coverage run has no bins of lanes it does not hold
+  covergroup cg_lane_one;
+    cp_lane: coverpoint kbest_lane {bins lane[] = {0};}
+  endgroup
+
+  covergroup cg_lane_three;
+    cp_lane: coverpoint kbest_lane {bins lane[] = {[0 : 2]};}
   endgroup
 
   // ==========================================================================
@@ -133,18 +191,36 @@ class sit_coverage;
   bit target_taken;
   int symbol_bank_shape[int];
 
+  // Policy of the shadow, the pending descriptor and the last symbol
+  int shadow_policy;
+  int commit_policy;
+  int pending_policy;
+  int applied_policy;
+  bit policy_known;
+
+  // Lane loads rebuilt from the dispatch rules, one lane count per build
+  int lanes;
+  bit lane_used[3];
+  int unsigned lane_load[3];
+
   // Channel framing
   bit upload_open;
   int upload_columns;
   int upload_streams;
   int next_column;
 
-  function new();
+  function new(int lane_count = 1);
     cg_beat   = new();
     cg_symbol = new();
     cg_output = new();
     cg_upload = new();
     cg_commit = new();
+    cg_kbest_symbol = new();
+    cg_kbest_beat = new();
+    cg_mode_change = new();
+    if (lane_count == 1) cg_lane_one = new();
+    else cg_lane_three = new();
+    lanes = lane_count;
     on_reset();
   endfunction
 
@@ -165,6 +241,10 @@ class sit_coverage;
     upload_open = 1'b0;
     upload_columns = 0;
     next_column = 0;
+    shadow_policy = 0;
+    commit_policy = 0;
+    policy_known = 1'b0;
+    lane_used = '{0, 0, 0};
   endfunction
 
   // ==========================================================================
@@ -178,11 +258,13 @@ class sit_coverage;
       shadow_shape = ((data & 'hF) << 4) | ((data >> 4) & 'hF);
       shadow_wide = ((data & 'hF) > NARROW_STREAMS);
     end
+    if (write && offset == REG_CFG && strb[1]) shadow_policy = (data >> 12) & 3;
     if (write && offset == REG_COMMIT) begin
       commit_open = 1'b1;
       commit_new_channel = data[16];
       commit_apply = data & 'hFFFF;
       commit_wide = shadow_wide;
+      commit_policy = shadow_policy;
     end
     read_open = !write && offset == REG_COMMIT_STATUS;
   endfunction
@@ -193,6 +275,7 @@ class sit_coverage;
       pending = 1'b1;
       pending_new_channel = commit_new_channel;
       pending_apply = commit_apply;
+      pending_policy = commit_policy;
     end
     if (read_open && !slverr) begin
       commit_code = rdata & 'hF;
@@ -256,6 +339,13 @@ class sit_coverage;
         active_bank = 1 - active_bank;
         target_taken = 1'b0;
       end
+      if (policy_known && ((pending_policy == BUDGET_POLICY_KBEST) !=
+                           (applied_policy == BUDGET_POLICY_KBEST))) begin
+        mode_change = (pending_policy == BUDGET_POLICY_KBEST) ? TO_KBEST : TO_DEPTH_FIRST;
+        cg_mode_change.sample();
+      end
+      applied_policy = pending_policy;
+      policy_known = 1'b1;
     end
     symbol_bank_shape[next_symbol] = bank_shape[active_bank];
     next_symbol = (next_symbol + 1) & 'hFFFF;
@@ -288,6 +378,35 @@ class sit_coverage;
     cg_output.sample();
   endfunction
 
+  // Beat of a K-best symbol. A vector is loaded at its K-best dispatch
+  // time into the lowest lane not loaded in the 15 cycles before, and every
+  // result shown without an erasure was loaded, so the lanes are rebuilt
+  // from the loads in slot order.
+  function void sample_kbest_beat(sit_desc desc, int symbol_index, bit erased, bit missed,
+                                  bit timed, int unsigned t_kb);
+    int bank = symbol_bank_shape.exists(symbol_index) ? symbol_bank_shape[symbol_index] : 0;
+    kbest_layout = erased ? 0 : desc.bytes_per_stream();
+    if (!erased) kbest_outcome = KB_DETECTED;
+    else if (missed) kbest_outcome = KB_MISSING;
+    else if (bank != 0 && bank != ((int'(desc.n_streams) << 4) | int'(desc.n_antennas)))
+      kbest_outcome = KB_ERASED_SHAPE;
+    else kbest_outcome = KB_ERASED;
+    cg_kbest_beat.sample();
+    if (erased || !timed) return;
+    kbest_lane = -1;
+    for (int i = 0; i < lanes && i < 3; i++) begin
+      if (!lane_used[i] || int'(t_kb - lane_load[i]) >= KBEST_FRAME) begin
+        kbest_lane = i;
+        break;
+      end
+    end
+    if (kbest_lane < 0) return;
+    lane_used[kbest_lane] = 1'b1;
+    lane_load[kbest_lane] = t_kb;
+    if (lanes == 1) cg_lane_one.sample();
+    else cg_lane_three.sample();
+  endfunction
+
   // One sample per used stream of a detected symbol
   function void sample_symbol(sit_desc desc);
     streams = desc.n_streams;
@@ -295,6 +414,10 @@ class sit_coverage;
     policy = desc.budget_policy;
     soft_mode = desc.soft_en;
     mmse = desc.mmse_en;
+    if (desc.budget_policy == BUDGET_POLICY_KBEST) begin
+      kbest_k = desc.kbest_k;
+      cg_kbest_symbol.sample();
+    end
     for (int k = 0; k < int'(desc.n_streams) && k < STREAMS; k++) begin
       modulation = desc.modulation[k];
       cg_symbol.sample();

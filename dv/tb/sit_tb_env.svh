@@ -32,10 +32,11 @@ class sit_env;
     apb = new(apb_vif, ctl);
     src = new(in_vif, ctl);
     sink = new(out_vif, ctl);
-    sb = new(ctl, apb_vif, in_vif, out_vif, sink);
+    sb = new(ctl, apb_vif, in_vif, out_vif, sink, int'(cfg.NUM_LANES));
     monitor = new(ctl, apb_vif, in_vif, out_vif, sb);
     sit_model_init(int'(cfg.NUM_ENGINES), int'(cfg.NUM_SUBCARRIERS), int'(cfg.QUEUE_DEPTH),
                    int'(cfg.ROB_DEPTH), int'(cfg.ROB_SLACK));
+    sit_model_set_lanes(int'(cfg.NUM_LANES));
   endfunction
 
   task start();
@@ -168,6 +169,10 @@ class sit_env;
     write(REG_CADENCE, (desc.cadence_c & 'hFF) | ((desc.n_vec & 'h7FF) << 16));
     write(REG_CAP, desc.cap & 'hFFFF);
     write(REG_POOL, desc.pool & 'hFFFFFF);
+    // KBEST is written only where it matters, so that the accesses of a
+    // depth-first descriptor stay those of release 2.0
+    if (desc.budget_policy == BUDGET_POLICY_KBEST || desc.kbest_k != KBEST_RESET)
+      write(REG_KBEST, desc.kbest_k);
   endtask
 
   // Returns the observed PSLVERR of the commit write

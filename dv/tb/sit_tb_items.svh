@@ -67,6 +67,8 @@ class sit_desc;
   rand int unsigned pool;
 
   int unsigned      max_vec            = 64;
+  // Survivors per level of the K-best policy, outside the random draw
+  int unsigned      kbest_k            = KBEST_RESET;
   int unsigned      modulation    [STREAMS];
   int unsigned      sigma2        [STREAMS];
 
@@ -166,6 +168,7 @@ class sit_desc;
     other.cap = cap;
     other.pool = pool;
     other.max_vec = max_vec;
+    other.kbest_k = kbest_k;
     other.modulation = modulation;
     other.sigma2 = sigma2;
     return other;
@@ -173,9 +176,10 @@ class sit_desc;
 
   function string describe();
     string mods = $sformatf("%0d", modulation[0]);
+    string text;
     for (int k = 1; k < ((n_streams > NARROW_STREAMS) ? STREAMS : NARROW_STREAMS); k++)
       mods = {mods, $sformatf("/%0d", modulation[k])};
-    return $sformatf(
+    text = $sformatf(
         "Ns=%0d Nr=%0d mod=%s soft=%0d mmse=%0d budget=%0d cap=%0d pool=%0d D=%0d C=%0d N=%0d clip=%0d",
         n_streams,
         n_antennas,
@@ -190,6 +194,8 @@ class sit_desc;
         n_vec,
         llr_clip
     );
+    if (budget_policy == BUDGET_POLICY_KBEST) text = {text, $sformatf(" K=%0d", kbest_k)};
+    return text;
   endfunction
 endclass
 

@@ -30,6 +30,7 @@ package sit_tb_pkg;
     input int rob_depth,
     input int rob_slack
   );
+  import "DPI-C" function void sit_model_set_lanes(input int num_lanes);
   import "DPI-C" function void sit_model_reset();
   import "DPI-C" function int sit_model_apb_write(
     input int cycle,

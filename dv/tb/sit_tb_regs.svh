@@ -18,6 +18,7 @@ localparam int REG_BANK = 'h020;
 localparam int REG_COMMIT = 'h024;
 localparam int REG_COMMIT_STATUS = 'h028;
 localparam int REG_COUNTER_CLEAR = 'h02C;
+localparam int REG_KB_PARAMS = 'h030;
 localparam int REG_CFG = 'h040;
 localparam int REG_MOD = 'h044;
 localparam int REG_SIGMA2_0 = 'h048;
@@ -26,6 +27,7 @@ localparam int REG_LATENCY = 'h05C;
 localparam int REG_CADENCE = 'h060;
 localparam int REG_CAP = 'h064;
 localparam int REG_POOL = 'h068;
+localparam int REG_KBEST = 'h06C;
 localparam int REG_MOD_HI = 'h0E0;
 localparam int REG_SIGMA2_4 = 'h0E4;
 localparam int REG_LABEL_I_0 = 'h080;
@@ -53,6 +55,15 @@ localparam int COMMIT_CLIP = 7;
 localparam int COMMIT_BUDGET = 8;
 localparam int COMMIT_APPLY = 9;
 localparam int COMMIT_WIDE_MOD = 10;
+localparam int COMMIT_KBEST_K = 11;
+localparam int COMMIT_KBEST_RATE = 12;
+
+// K-best policy
+localparam int BUDGET_POLICY_KBEST = 3;
+localparam int KBEST_RESET = 16;
+localparam int KBEST_LATENCY = 1344;
+localparam int KBEST_D_MIN = KBEST_LATENCY + 160;
+localparam int KBEST_FRAME = 16;
 
 // Highest modulation code of five to eight streams (64-QAM)
 localparam int WIDE_TOP_MODULATION = 3;

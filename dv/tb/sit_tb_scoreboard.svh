@@ -59,13 +59,13 @@ class sit_scoreboard;
 
   function new(virtual sit_tb_ctl_if ctl_vif, virtual sit_apb_if apb_vif,
                virtual sit_axis_in_if in_vif, virtual sit_axis_out_if out_vif,
-               sit_sink sink_handle);
+               sit_sink sink_handle, int lane_count = 1);
     ctl = ctl_vif;
     apb = apb_vif;
     src = in_vif;
     snk = out_vif;
     sink = sink_handle;
-    coverage = new();
+    coverage = new(lane_count);
     prev_show_sym = -1;
   endfunction
 
@@ -332,6 +332,10 @@ class sit_scoreboard;
     symbol.beats_seen++;
     if (symbol.beats_seen == 1) coverage.sample_symbol(symbol.desc);
     coverage.sample_output(symbol.desc, sym, erasure_flag);
+    if (symbol.desc.budget_policy == BUDGET_POLICY_KBEST)
+      coverage.sample_kbest_beat(symbol.desc, sym, erasure_flag, missing_flag, symbol.started,
+                                 symbol.t0 + symbol.desc.latency_d + vec * symbol.desc.cadence_c
+                                 - L_TAIL - KBEST_LATENCY);
     if (int'(snk.tlast) != int'(vec == int'(symbol.desc.n_vec) - 1))
       fail($sformatf(
            "beat sym %0d vec %0d tlast %0d with N = %0d", sym, vec, snk.tlast, symbol.desc.n_vec));

@@ -133,6 +133,7 @@ package sit_test_pkg;
   `include "sit_tests_eight.svh"
   `include "sit_tests_erasure_rate.svh"
   `include "sit_tests_replay.svh"
+  `include "sit_tests_kbest.svh"
 
   // ==========================================================================
   // Test list
@@ -229,6 +230,11 @@ package sit_test_pkg;
       return sit_make_eight_test(name, env);
       "erasure_rate_c4", "erasure_rate_c5", "erasure_rate_c6", "erasure_rate_late":
       return sit_make_erasure_test(name, env);
+      "kbest_qam64_8x8", "kbest_qam4096_4x4", "kbest_equiv_depth_first", "kbest_k_values",
+          "kbest_k_change", "kbest_mixed", "kbest_near_singular", "kbest_ties", "kbest_mode_change",
+          "kbest_two_modes", "kbest_bank_swap", "kbest_commit_errors", "kbest_late", "kbest_shape",
+          "kbest_reset_mid", "kbest_ber_qam64_8x8", "random_kbest":
+      return sit_make_kbest_test(name, env);
       default: return sit_make_mutant_test(name, env);
     endcase
   endfunction

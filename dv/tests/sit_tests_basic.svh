@@ -43,6 +43,10 @@ class test_random extends sit_test;
     ready_percent = percent;
   endfunction
 
+  // Further draws of a variant, after every draw of the plain test
+  virtual function void redraw(sit_desc desc);
+  endfunction
+
   task body();
     sit_symbol last_sym;
     if (ready_percent < 100) env.sink.set_mode(SINK_RANDOM, ready_percent);
@@ -54,6 +58,7 @@ class test_random extends sit_test;
         desc.mixed = 1'b1;
         desc.post_randomize();
       end
+      redraw(desc);
       if (last_sym != null) env.wait_started(last_sym);
       $display("segment %0d from symbol %0d: %s", seg, env.next_sym, desc.describe());
       switch_channel(desc, kind, env.next_sym);

@@ -561,7 +561,7 @@ class test_regs_eight_map extends sit_test;
   endtask
 
   task body();
-    int unmapped[] = '{'h00C, 'h030, 'h03C, 'h06C, 'h07C, 'h0D4, 'h0FC};
+    int unmapped[] = '{'h00C, 'h038, 'h03C, 'h070, 'h07C, 'h0D4, 'h0FC};
     int value;
     bit slverr;
 

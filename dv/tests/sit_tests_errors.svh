@@ -473,9 +473,10 @@ class test_err_commit extends sit_test;
     desc.llr_clip = 0;
     try_commit(desc, 0, COMMIT_CLIP);
 
+    // Policy 3 is K-best, whose rate check refuses D = 200
     desc = good.copy();
     desc.budget_policy = 3;
-    try_commit(desc, 0, COMMIT_BUDGET);
+    try_commit(desc, 0, COMMIT_KBEST_RATE);
     desc = good.copy();
     desc.budget_policy = 1;
     desc.cap = 3;
@@ -515,9 +516,9 @@ class test_err_apb extends sit_test;
     bit slverr;
     int unmapped[] = '{
         'h00C,
-        'h030,
+        'h038,
         'h03C,
-        'h06C,
+        'h070,
         'h07C,
         'h0D4,
         'h0FC,
