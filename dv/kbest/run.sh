@@ -130,13 +130,26 @@ kb_run() {
     record "$name" 1
     return
   fi
-  run_case "$name" "summary" "differs|valid|lane_free|watchdog|falls due|Assertion|%Error|expected" \
+  run_case "$name" "summary" "differs|valid|lane_free|watchdog|not taken|Assertion|%Error|expected" \
     "$build/$bench/tb_kbest" +verilator+seed+"$seed" +dir="$build/$set" \
     +got="$build/$set/got.txt" "$@"
 }
 
-# The bench first checks itself against a replay of the expected results
+# The bench first checks itself against a replay of the expected results,
+# which must pass, and against replays with a fault, each of which must fail
 kb_run bench_check replay reset +mode=random +load_pct=70 +ready_pct=50 +resets=3
+for fault in 1 2 3 4 5; do
+  name="bench_catches_fault_$fault"
+  stopped "$name" && continue
+  if [ "${built[replay]}" -eq 0 ] && [ -f "$build/reset/loads.hex" ]; then
+    "$build/replay/tb_kbest" +verilator+seed+"$seed" +dir="$build/reset" +mode=random +load_pct=70 \
+      +ready_pct=50 +resets=3 +replay_fault=$fault >"$build/$name.log" 2>&1
+    grep -q "TEST FAILED" "$build/$name.log"
+    record "$name" $?
+  else
+    record "$name" 1
+  fi
+done
 kb_run exhaustive small exhaustive +mode=random +load_pct=60 +ready_pct=70
 kb_run random small random +mode=random +load_pct=40 +ready_pct=50
 kb_run rate small rate +mode=rate +ready_pct=100

@@ -168,6 +168,7 @@ module tb_kbest;
   int unsigned valid_errors;
   int unsigned free_errors;
   int unsigned bench_errors;
+  int unsigned missed;
   int unsigned reports;
   int unsigned beats_seen;
   int unsigned loads_done;
@@ -291,6 +292,7 @@ module tb_kbest;
     valid_errors = 0;
     free_errors  = 0;
     bench_errors = 0;
+    missed       = 0;
     reports      = 0;
     beats_seen   = 0;
     loads_done   = 0;
@@ -354,16 +356,23 @@ module tb_kbest;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         logic want_valid;
         int unsigned slot;
+        // The bench takes every offered result before the next one falls
+        // due, so a result still pending then was not offered in time. It
+        // is dropped, so that one late result does not fail every later one.
+        while (pend_count[lane] > 1
+               && now >= pend_due[lane][(pend_head[lane]+1)%DEPTH]) begin
+          missed++;
+          if (missed <= MAX_REPORTS) begin
+            $display("cycle %0d lane %0d: vector %0d due in cycle %0d not taken when the next fell due",
+                     now, lane, pend_vector[lane][pend_head[lane]], pend_due[lane][pend_head[lane]]);
+          end
+          pend_head[lane]  = (pend_head[lane] + 1) % DEPTH;
+          pend_count[lane]--;
+          beat_count[lane] = 0;
+        end
         want_valid = 1'b0;
         slot = pend_head[lane];
-        if (pend_count[lane] != 0) begin
-          want_valid = (now >= pend_due[lane][slot]);
-          if (pend_count[lane] > 1 && now >= pend_due[lane][(slot+1)%DEPTH]) begin
-            bench_errors++;
-            $display("cycle %0d lane %0d: a result falls due before the previous was taken",
-                     now, lane);
-          end
-        end
+        if (pend_count[lane] != 0) want_valid = (now >= pend_due[lane][slot]);
         if (res_valid[lane] != want_valid) begin
           valid_errors++;
           if (valid_errors <= MAX_REPORTS) begin
@@ -510,19 +519,20 @@ module tb_kbest;
     wait (done);
     @(posedge clk);
     if (got_fd != 0) $fclose(got_fd);
-    errors = mismatches + valid_errors + free_errors + bench_errors;
+    errors = mismatches + valid_errors + free_errors + bench_errors + missed;
     for (int unsigned r = 0; r < resets; r++) begin
       if (reset_lost[r] == 0) begin
         $display("summary: reset %0d fell with no result in flight", r);
         errors++;
       end
     end
-    if (checked + lost != num_vectors) begin
-      $display("summary: %0d vectors neither checked nor lost", num_vectors - checked - lost);
+    if (checked + lost + missed != num_vectors) begin
+      $display("summary: %0d vectors neither checked, lost nor missed",
+               num_vectors - checked - lost - missed);
       errors++;
     end
-    $display("summary: %0d vectors, %0d checked, %0d lost in %0d resets, %0d beats", num_vectors,
-             checked, lost, reset_index, beats_seen);
+    $display("summary: %0d vectors, %0d checked, %0d missed, %0d lost in %0d resets, %0d beats",
+             num_vectors, checked, missed, lost, reset_index, beats_seen);
     $display("summary: %0d beats differ, %0d valid errors, %0d lane_free errors, %0d bench errors",
              mismatches, valid_errors, free_errors, bench_errors);
     for (int unsigned lane = 0; lane < LANES; lane++) begin

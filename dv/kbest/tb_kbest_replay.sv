@@ -33,7 +33,8 @@ module tb_kbest_replay
   int unsigned       num_vectors;
 
   // Faults for the bench's own check: 1 late offer, 2 wrong cbar entry,
-  // 3 lane free one cycle early
+  // 3 lane free one cycle early, 4 results kept over a reset, 5 valid
+  // dropped for a cycle after beat 1
   int unsigned       fault;
 
   initial begin
@@ -67,13 +68,15 @@ module tb_kbest_replay
   int unsigned queue_head[LANES];
   int unsigned queue_count[LANES];
   int unsigned beat[LANES];
+  logic        held[LANES];
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_free_o[lane] = (since_load[lane] >= ((fault == 3) ? 14 : 15))
           && !(load_valid_i && load_lane_i == KB_LANE_W'(lane));
       res_valid_o[lane] = (queue_count[lane] != 0)
-          && (time_now >= queue_due[lane][queue_head[lane]] + ((fault == 1) ? 1 : 0));
+          && (time_now >= queue_due[lane][queue_head[lane]] + ((fault == 1) ? 1 : 0))
+          && !(fault == 5 && beat[lane] == 2 && !held[lane]);
       res_o[lane] = res_valid_o[lane]
           ? res_t'(expected[4*queue_vector[lane][queue_head[lane]]+beat[lane]]) : '0;
       if (fault == 2 && res_valid_o[lane] && queue_vector[lane][queue_head[lane]] == 7) begin
@@ -84,12 +87,15 @@ module tb_kbest_replay
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_now <= 0;
+      time_now <= (fault == 4) ? time_now : 0;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        since_load[lane]  <= 15;
-        queue_head[lane]  <= 0;
-        queue_count[lane] <= 0;
-        beat[lane]        <= 0;
+        since_load[lane] <= 15;
+        held[lane]       <= 1'b0;
+        if (fault != 4) begin
+          queue_head[lane]  <= 0;
+          queue_count[lane] <= 0;
+          beat[lane]        <= 0;
+        end
       end
     end else begin
       time_now <= time_now + 1;
@@ -97,6 +103,7 @@ module tb_kbest_replay
         int unsigned count;
         count = queue_count[lane];
         since_load[lane] <= (since_load[lane] < 15) ? since_load[lane] + 1 : 15;
+        held[lane] <= (beat[lane] == 2);
         if (res_valid_o[lane] && res_ready_i[lane]) begin
           if (beat[lane] == 3) begin
             beat[lane]       <= 0;
