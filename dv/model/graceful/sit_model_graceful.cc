@@ -279,6 +279,7 @@ int main(int argc, char** argv) {
 
   // Product configuration, reference search kept from the reset on
   sit_model_init(16, 1024, 1024, 256, 16);
+  sit_model_set_lanes(3);
   sit_model_keep_reference(1);
   sit_model_reset();
 
