@@ -25,12 +25,13 @@ module sit_kbest_lane
   // ==========================================================================
 
   // A vector loaded in cycle t takes frame f = (t + FRAME_LEAD) / 16, and
-  // its constants are written in the cycle 16f - 11, the first one after the
-  // load with phase 5. Turn j of stage q falls in cycle 16f + 80q + slot + 4j
-  // with slot f mod 4, and the last stage hands its leaves to the leaf unit
-  // from cycle 16f + 1203 + slot.
+  // its constants are written in the first cycle after the load with phase
+  // 5. Turn j of stage q falls in cycle 16f + 80q + slot + 4j with slot
+  // f mod 4, and the last stage hands its leaves to the leaf unit from cycle
+  // 16f + 1203 + slot. The lead puts the end of every vector 8 to 26 cycles
+  // ahead of its release.
   localparam int unsigned PHASE_W = 12;
-  localparam int unsigned FRAME_LEAD = 27;
+  localparam int unsigned FRAME_LEAD = 67;
   localparam logic [3:0] WRITE_PHASE = 4'd5;
   localparam int unsigned LAST_TURNS = KB_PERIOD * (KB_STAGES - 1);
   localparam logic [PHASE_W-1:0] VEC_READ_OFFSET = PHASE_W'(LAST_TURNS + 1);
@@ -40,6 +41,11 @@ module sit_kbest_lane
   // follow each other at 64 cycles and its leaves span 61
   localparam logic [PHASE_W-1:0] END_OFFSET = PHASE_W'(LAST_TURNS + 4 * KB_TURNS + 2);
   localparam int unsigned BUSY_CYCLES = KB_FRAME - 2;
+  // The root waits until the vector eight frames earlier has left stage 0
+  localparam int unsigned ROOT_DELAY = 7;
+  // The live bit cleared at each frame lies far from both the newest load
+  // and the oldest vector still at the leaves
+  localparam int unsigned CLEAR_AHEAD = 40;
   localparam int unsigned DEPTH = 128;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
 
@@ -77,26 +83,28 @@ module sit_kbest_lane
   logic  [               ADDR_W-1:0] load_frame_q;
   logic                              pending_q;
   logic                              root_valid;
+  logic  [           ROOT_DELAY-1:0] root_delay;
   logic                              write_now;
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [               ADDR_W+3:0] lead_time;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign free_o    = (busy_q == '0) && !load_valid_i;
-  assign write_now = pending_q && (cycle_i[3:0] == WRITE_PHASE);
-  assign lead_time = cycle_i[ADDR_W+3:0] + (ADDR_W + 4)'(FRAME_LEAD);
+  assign free_o     = (busy_q == '0) && !load_valid_i;
+  assign root_valid = root_delay[ROOT_DELAY-1];
+  assign write_now  = pending_q && (cycle_i[3:0] == WRITE_PHASE);
+  assign lead_time  = cycle_i[ADDR_W+3:0] + (ADDR_W + 4)'(FRAME_LEAD);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q     <= '0;
       pending_q  <= 1'b0;
-      root_valid <= 1'b0;
+      root_delay <= '0;
     end else begin
       if (load_valid_i) busy_q <= ($bits(busy_q))'(BUSY_CYCLES);
       else if (busy_q != '0) busy_q <= busy_q - 1'b1;
       if (load_valid_i) pending_q <= 1'b1;
       else if (write_now) pending_q <= 1'b0;
-      root_valid <= load_valid_i;
+      root_delay <= {root_delay[ROOT_DELAY-2:0], load_valid_i};
     end
   end
 
@@ -129,14 +137,18 @@ module sit_kbest_lane
 
   logic [ DEPTH-1:0] live_q;
   logic [ADDR_W-1:0] write_addr;
-  logic [ADDR_W-1:0] next_frame;
+  logic [ADDR_W-1:0] clear_frame;
 
-  assign next_frame = cycle_i[ADDR_W+3:4] + 1'b1;
-  assign write_addr = load_frame_q;
+  assign clear_frame = cycle_i[ADDR_W+3:4] + ADDR_W'(CLEAR_AHEAD);
+  assign write_addr  = load_frame_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) live_q <= '0;
-    else if (cycle_i[3:0] == WRITE_PHASE) live_q[next_frame] <= pending_q;
+    if (!rst_n) begin
+      live_q <= '0;
+    end else if (cycle_i[3:0] == WRITE_PHASE) begin
+      live_q[clear_frame] <= 1'b0;
+      if (pending_q) live_q[write_addr] <= 1'b1;
+    end
   end
 
   // ==========================================================================
@@ -473,8 +485,11 @@ module sit_kbest_lane
 `ifndef SYNTHESIS
   a_load_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) load_valid_i |-> busy_q == '0);
-  a_write_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) write_now |-> next_frame == write_addr);
+  a_write_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_now |-> ADDR_W'(write_addr - cycle_i[ADDR_W+3:4]) inside {[2 : 5]});
+  a_root_with_load :
+  assert property (@(posedge clk) disable iff (!rst_n) root_valid |-> busy_q != '0);
   a_vec_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(write_now && vec_read.hit));
   // Leaves of a slot come only between its start and its end
