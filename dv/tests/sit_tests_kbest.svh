@@ -139,9 +139,12 @@ virtual class sit_kbest_test extends sit_test;
   endfunction
 
   // A held start must come exactly at the bound, and a start that was not
-  // held at or after it
-  function void check_start(sit_symbol previous, sit_symbol next);
+  // held at or after it. With the symbol before the previous one given, the
+  // start also waits for the cycle after its last slot.
+  function void check_start(sit_symbol previous, sit_symbol next, sit_symbol older = null);
     int bound = earliest_start(previous, next.desc);
+    if (older != null && int'(older.t_last() + 1 - previous.t0) > bound)
+      bound = int'(older.t_last() + 1 - previous.t0);
     int start = int'(next.t0 - previous.t0);
     int hold = held.exists(next.sym_idx) ? int'(held[next.sym_idx]) : 0;
     $display("admission: symbol %0d started %0d cycles after symbol %0d, held %0d, rules allow %0d",
@@ -251,6 +254,8 @@ class test_kbest_equiv extends sit_kbest_test;
         end
       end
       env.drain();
+      // The margin counter shows whether results came at K-best times
+      dump_counters();
     end
 
     foreach (originals[s]) begin
@@ -332,6 +337,7 @@ class test_kbest_k_change extends sit_kbest_test;
   task body();
     int        ks[6] = '{16, 3, 12, 1, 5, 16};
     sit_desc   base = kb_plain(8, 8, MOD_QPSK, KBEST_D_MIN, cadence_min(), 24);
+    sit_symbol older;
     sit_symbol previous;
     sit_symbol sym;
     base.soft_en = 1'b1;
@@ -352,8 +358,9 @@ class test_kbest_k_change extends sit_kbest_test;
       sym = env.symbol(desc, 0.12, 0, 1'b0);
       if (previous != null) begin
         env.wait_started(sym);
-        check_start(previous, sym);
+        check_start(previous, sym, older);
       end
+      older = previous;
     end
     env.drain();
     expect_counter(CNT_LATE_IDX, 0);
@@ -585,7 +592,7 @@ class test_kbest_mode_change extends sit_kbest_test;
       sent.push_back(env.symbol(order[i], 0.03, 0, 1'b0, gap));
       if (i > 0) begin
         env.wait_started(sent[i]);
-        check_start(sent[i-1], sent[i]);
+        check_start(sent[i-1], sent[i], (i > 1) ? sent[i-2] : null);
       end
     end
     if (int'(sent[2].t0 - sent[1].t0) != 7048)
@@ -632,7 +639,7 @@ class test_kbest_two_modes extends sit_kbest_test;
       sent.push_back(env.symbol(order[i], 0.04, 0, 1'b0));
       if (i > 0) begin
         env.wait_started(sent[i]);
-        check_start(sent[i-1], sent[i]);
+        check_start(sent[i-1], sent[i], (i > 1) ? sent[i-2] : null);
         if (int'(sent[i].t0 - sent[i-1].t_last()) >= 0)
           env.sb.fail($sformatf("symbol %0d started after the last slot of symbol %0d",
                                 sent[i].sym_idx, sent[i-1].sym_idx));
@@ -1041,6 +1048,7 @@ class test_kbest_ber extends sit_kbest_test;
       end
       $display("ber pass %0d: %s", pass, (pass == 0) ? kb.describe() : df.describe());
       run_pass((pass == 0) ? kb : df, matrices);
+      dump_counters();
     end
 
     foreach (sent[s]) begin
