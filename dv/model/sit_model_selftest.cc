@@ -1303,6 +1303,75 @@ int kbest_merge_check(unsigned seed, int* cases) {
   return differ;
 }
 
+// Order of the children against the enumeration steps 1 to 4, taken
+// literally: one stream whose Q level has a single point, so that with one
+// parent the top level keeps the first K children of the order, and the
+// leaves show them as a set for every K
+int kbest_order_check(int problems, unsigned seed, int* cases) {
+  std::mt19937_64 rng(seed);
+  int differ = 0;
+  *cases = 0;
+  for (int n = 0; n < problems; ++n) {
+    sit::CtxLoad load;
+    load.n_levels = 2;
+    load.pam_bits[1] = 1 + static_cast<int>(rng() % 6);
+    load.pam_bits[0] = 0;
+    int size = 1 << load.pam_bits[1];
+    switch (rng() % 4) {
+      case 0: load.g[0] = 0; break;
+      case 1: load.g[0] = static_cast<uint32_t>(rng() % 64); break;
+      default: load.g[0] = static_cast<uint32_t>(rng() % (1u << 22)); break;
+    }
+    int64_t g = load.g[0];
+    load.resid[1] = static_cast<int64_t>(rng() % (1u << 28)) - (1 << 27);
+    if (rng() % 3 == 0 && g > 0) {
+      // Halfway between two points, so that PEDs tie
+      int64_t point = 2 * static_cast<int64_t>(rng() % size) - (size - 1);
+      load.resid[1] = sit::sat_signed(static_cast<sit::i128>(g) * point + g, 28);
+    }
+    load.center[1] = static_cast<int64_t>(rng() % (1u << 20)) - (1 << 19);
+    load.resid[0] = static_cast<int64_t>(rng() % (1u << 28)) - (1 << 27);
+
+    // Steps 1 to 4
+    int64_t z = load.resid[1];
+    int i0 = 0;
+    if (size > 1) {
+      int64_t start = (load.center[1] >> 11) + size / 2;
+      i0 = static_cast<int>(std::max<int64_t>(0, std::min<int64_t>(start, size - 1)));
+    }
+    auto d_of = [&](int i) { return static_cast<sit::i128>(z) - static_cast<sit::i128>(g) * (2 * i - (size - 1)); };
+    int ib = i0;
+    if (d_of(i0) > g && i0 < size - 1) {
+      ib = i0 + 1;
+    } else if (d_of(i0) < -g && i0 > 0) {
+      ib = i0 - 1;
+    }
+    int delta = d_of(ib) >= 0 ? 1 : -1;
+    std::vector<int> order = {ib};
+    for (int step = 1; step < size; ++step) {
+      for (int side : {1, -1}) {
+        int i = ib + side * step * delta;
+        if (i >= 0 && i < size) order.push_back(i);
+      }
+    }
+
+    for (int k = 1; k <= std::min(size, 16); ++k) {
+      load.kb_k = k;
+      sit::ResultHead head;
+      std::vector<sit::KbestLeaf> leaves;
+      sit::kbest_search(load, sit::Labels(), &head, &leaves);
+      std::vector<int> got;
+      for (const auto& leaf : leaves) got.push_back(leaf.path[1]);
+      std::vector<int> want(order.begin(), order.begin() + k);
+      std::sort(got.begin(), got.end());
+      std::sort(want.begin(), want.end());
+      ++*cases;
+      if (got != want) ++differ;
+    }
+  }
+  return differ;
+}
+
 // Beat layout of the metrics against the LLR unit's table: beat p (or p / 2
 // beyond four streams), entry b of I-axis bit b and 6 + b - p_I (or 6h + b and
 // 6h + 3 + b - p_I) of Q-axis bit b, for every bit of every stream count
@@ -1896,6 +1965,9 @@ int main(int argc, char** argv) {
     int differ = kbest_merge_check(43, &cases);
     std::printf("%-28s %d cases, %d differ\n", "K-best frontier merge", cases, differ);
     expect(differ == 0, "frontier merge of ordered children equals the sort");
+    differ = kbest_order_check(5000, 45, &cases);
+    std::printf("%-28s %d cases, %d differ\n", "K-best enumeration order", cases, differ);
+    expect(differ == 0, "children follow the enumeration steps 1 to 4");
     int bits = 0;
     differ = cbar_layout_check(44, &bits);
     std::printf("%-28s %d bits, %d differ\n", "result beat layout", bits, differ);
