@@ -130,7 +130,7 @@ kb_run() {
     record "$name" 1
     return
   fi
-  run_case "$name" "summary" "differs|valid|lane_free|watchdog|not taken|Assertion|%Error|expected" \
+  run_case "$name" "summary" "differs|valid|lane_free|watchdog|not taken in time|Assertion|%Error|expected" \
     "$build/$bench/tb_kbest" +verilator+seed+"$seed" +dir="$build/$set" \
     +got="$build/$set/got.txt" "$@"
 }

@@ -29,6 +29,7 @@ module tb_kbest;
   localparam int unsigned BUSY_WINDOW = 14;
   localparam int unsigned TAIL = 64;
   localparam int unsigned MAX_REPORTS = 12;
+  localparam int unsigned LATE_LIMIT = 64;
 
   string       dir;
   string       mode;
@@ -38,6 +39,12 @@ module tb_kbest;
   int unsigned resets;
   int unsigned watchdog;
   int unsigned spacing;
+  int          ready_delay;
+  logic        verbose;
+  string       schedule_path;
+  int unsigned schedule_cycle[MAX_VECTORS];
+  int unsigned schedule_lane [MAX_VECTORS];
+  int unsigned schedule_count;
   logic [31:0] offset;
 
   // ==========================================================================
@@ -257,6 +264,22 @@ module tb_kbest;
     if (!$value$plusargs("resets=%d", resets)) resets = 0;
     if (!$value$plusargs("offset=%h", offset)) offset = 0;
     if (!$value$plusargs("spacing=%d", spacing)) spacing = 0;
+    if (!$value$plusargs("ready_delay=%d", ready_delay)) ready_delay = -1;
+    verbose = $test$plusargs("verbose");
+    schedule_count = 0;
+    if ($value$plusargs("schedule=%s", schedule_path)) begin
+      int fd;
+      int unsigned load_cycle, lane;
+      fd = $fopen(schedule_path, "r");
+      if (fd == 0) $fatal(1, "cannot open %s", schedule_path);
+      while (!$feof(fd) && schedule_count < MAX_VECTORS) begin
+        if ($fscanf(fd, "%d %d\n", load_cycle, lane) != 2) continue;
+        schedule_cycle[schedule_count] = load_cycle;
+        schedule_lane[schedule_count]  = lane;
+        schedule_count++;
+      end
+      $fclose(fd);
+    end
     if (!$value$plusargs("got=%s", got_path)) got_path = "";
     if (resets > MAX_RESETS) $fatal(1, "at most %0d resets", MAX_RESETS);
     read_vectors();
@@ -357,13 +380,14 @@ module tb_kbest;
         logic want_valid;
         int unsigned slot;
         // The bench takes every offered result before the next one falls
-        // due, so a result still pending then was not offered in time. It
-        // is dropped, so that one late result does not fail every later one.
-        while (pend_count[lane] > 1
-               && now >= pend_due[lane][(pend_head[lane]+1)%DEPTH]) begin
+        // due, so a result still pending then, or LATE_LIMIT cycles after
+        // its own offer cycle, was not offered in time. It is dropped, so
+        // that one late result does not fail every later one.
+        while ((pend_count[lane] > 1 && now >= pend_due[lane][(pend_head[lane]+1)%DEPTH])
+               || (pend_count[lane] != 0 && now >= pend_due[lane][pend_head[lane]] + LATE_LIMIT)) begin
           missed++;
           if (missed <= MAX_REPORTS) begin
-            $display("cycle %0d lane %0d: vector %0d due in cycle %0d not taken when the next fell due",
+            $display("cycle %0d lane %0d: vector %0d due in cycle %0d dropped, not taken in time",
                      now, lane, pend_vector[lane][pend_head[lane]], pend_due[lane][pend_head[lane]]);
           end
           pend_head[lane]  = (pend_head[lane] + 1) % DEPTH;
@@ -417,6 +441,7 @@ module tb_kbest;
         pend_vector[lane][(pend_head[lane]+pend_count[lane])%DEPTH] = loads_done;
         pend_due[lane][(pend_head[lane]+pend_count[lane])%DEPTH]    = now + L_KB;
         pend_count[lane]++;
+        if (verbose) $display("cycle %0d lane %0d: load of vector %0d", now, lane, loads_done);
         loads_done++;
         last_any_load = now;
       end
@@ -429,7 +454,20 @@ module tb_kbest;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         if (lane_free[lane]) free_count++;
       end
-      if (next_vector < num_vectors && free_count != 0 && !reset_armed
+      if (schedule_count != 0) begin
+        // Loads at the cycles of a schedule file, one line per vector
+        if (next_vector < num_vectors && next_vector < schedule_count
+            && schedule_cycle[next_vector] == now + 1) begin
+          if (schedule_lane[next_vector] < LANES && lane_free[schedule_lane[next_vector]]) begin
+            choice[schedule_lane[next_vector]] = 1'b1;
+          end else begin
+            bench_errors++;
+            $display("cycle %0d: the schedule loads lane %0d, which is not free", now + 1,
+                     schedule_lane[next_vector]);
+            next_vector++;
+          end
+        end
+      end else if (next_vector < num_vectors && free_count != 0 && !reset_armed
           && (loads_done == 0 || now - last_any_load >= spacing)
           && (mode == "rate" || chance(load_pct))) begin
         pick = (mode == "rate") ? 0 : $urandom % free_count;
@@ -467,7 +505,13 @@ module tb_kbest;
         if (pend_count[lane] > 1 && pend_due[lane][(slot+1)%DEPTH] <= now + 1 + left + 1) begin
           urgent = 1'b1;
         end
-        res_ready[lane] <= urgent || chance(ready_pct);
+        if (ready_delay >= 0) begin
+          // Ready held low for a fixed time from each offer
+          res_ready[lane] <= urgent || (pend_count[lane] != 0
+              && now + 1 >= pend_due[lane][slot] + ready_delay);
+        end else begin
+          res_ready[lane] <= urgent || chance(ready_pct);
+        end
       end
 
       // Reset with results in flight
