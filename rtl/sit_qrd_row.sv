@@ -47,12 +47,29 @@ module sit_qrd_row
   localparam int unsigned SQ_W = 48;
   localparam int unsigned MANT_W = 24;
   localparam int unsigned SEED_W = 17;
-  localparam int unsigned T1_W = 26;
   localparam int unsigned T3_W = 27;
   localparam int unsigned ROOT_W = 20;
   localparam int unsigned SCALED_W = 23;
   localparam int unsigned PROD_W = LANE_W + CS_W;
   localparam int unsigned LOW_W = LANE_W / 2;
+  localparam int unsigned PAIRS = SQ_W / 2;
+
+  // Pieces of the diagonal cell's products, split at a low part of LOW_*
+  // bits
+  localparam int unsigned HIGH_R_W = DIAG_W - LOW_W;
+  localparam int unsigned LOW_SEED_W = 9;
+  localparam int unsigned HIGH_SEED_W = SEED_W - LOW_SEED_W;
+  localparam int unsigned SEED_LOW_SQ_W = 2 * LOW_SEED_W - 8;
+  localparam int unsigned T1_HIGH_W = LOW_W + 2 * HIGH_SEED_W;
+  localparam int unsigned T1_MID_W = LOW_W + SEED_W;
+  localparam int unsigned T1_LOW_W = MANT_W + SEED_LOW_SQ_W;
+  localparam int unsigned T3_WIDE_W = 51;
+  localparam int unsigned LOW_T3_W = 14;
+  localparam int unsigned Y_HIGH_W = SEED_W + T3_W - LOW_T3_W;
+  localparam int unsigned Y_LOW_W = SEED_W + LOW_T3_W;
+  localparam int unsigned LOW_ROOT_W = ROOT_W / 2;
+  localparam int unsigned ROOT_PART_W = MANT_W + LOW_ROOT_W;
+  localparam int unsigned COEF_PART_W = SCALED_W + LOW_ROOT_W;
   localparam int unsigned PART_HI_W = CS_W + LANE_W - LOW_W;
   localparam int unsigned PART_LO_W = CS_W + LOW_W + 1;
   localparam int unsigned SUM_W = PROD_W + 2;
@@ -84,6 +101,8 @@ module sit_qrd_row
   typedef logic signed [PART_HI_W-1:0] part_hi_t;
   typedef logic signed [PART_LO_W-1:0] part_lo_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [2*LOW_W-1:0] piece_t;
+  typedef logic signed [COEF_PART_W-1:0] coef_part_t;
 
   // ==========================================================================
   // Helpers
@@ -114,96 +133,180 @@ module sit_qrd_row
     return STATE_IDX_W'(ctx) * STATE_IDX_W'(3) + STATE_IDX_W'(phase);
   endfunction
 
-  function automatic logic [5:0] even_length(input logic [SQ_W-1:0] value);
-    logic [5:0] bits;
-    bits = '0;
-    for (int b = 0; b < SQ_W; b++) begin
-      if (value[b]) bits = 6'(b + 1);
-    end
-    return bits + {5'd0, bits[0]};
+  // Pieces of the square of a lane value: high half squared, high times low
+  function automatic piece_t square_high(input logic [LANE_W-LOW_W-1:0] value);
+    piece_t high;
+    high = piece_t'(signed'(value));
+    return high * high;
+  endfunction
+
+  function automatic piece_t square_mid(input lane_t value);
+    return piece_t'(signed'(value[LANE_W-1:LOW_W])) * piece_t'({1'b0, value[LOW_W-1:0]});
   endfunction
 
   // ==========================================================================
   // Diagonal cell
   // ==========================================================================
 
-  logic        [  DIAG_W-1:0] diag_state  [SLOT_ENTRIES];
+  // Every product of the cell is cut into pieces of at most 16 by 16 bits,
+  // formed in one stage and joined by an adder in the next. The Newton step
+  // therefore runs from the seed to the root in five stages, and the leading
+  // pair search and the mantissa shift share one stage to keep the
+  // coefficients at stage 11.
+
+  logic        [       DIAG_W-1:0] diag_state    [SLOT_ENTRIES];
 
   // Stage valid bits and tags
-  logic        [        12:1] d_valid;
-  tag_t                       d_tag       [        1:12];
-  logic                       d_skip      [        1:11];
-  logic                       d_zero      [        5:11];
+  logic        [             12:1] d_valid;
+  tag_t                            d_tag         [        1:12];
+  logic                            d_skip        [        1:11];
+  logic                            d_zero        [        3:11];
+  logic        [       DIAG_W-1:0] d_r           [        1:11];
+  lane_t                           d_xr          [         1:3];
+  lane_t                           d_xi          [         1:3];
 
-  // Operands, squares, norm
-  logic        [  DIAG_W-1:0] d1_r;
-  lane_t                      d1_xr;
-  lane_t                      d1_xi;
-  logic        [  DIAG_W-1:0] d_r         [        2:11];
-  lane_t                      d_xr        [         2:4];
-  lane_t                      d_xi        [         2:4];
-  logic        [        45:0] d2_rr;
-  logic        [        46:0] d2_xrr;
-  logic        [        46:0] d2_xii;
-  logic        [    SQ_W-1:0] d3_v;
-  logic        [    SQ_W-1:0] d4_v;
-  logic        [         5:0] d4_q;
+  // Square pieces and norm
+  logic        [   2*HIGH_R_W-1:0] d1_rr_high;
+  logic        [       DIAG_W-1:0] d1_rr_mid;
+  logic        [      2*LOW_W-1:0] d1_rr_low;
+  piece_t                          d1_xx_high    [           2];
+  piece_t                          d1_xx_mid     [           2];
+  logic        [      2*LOW_W-1:0] d1_xx_low     [           2];
+  logic        [         SQ_W-1:0] d2_v;
 
-  // Normalized mantissa, exponent e = q/2 - 16, scaled operands
-  logic        [  MANT_W-1:0] d_mant      [        5:10];
-  logic signed [         5:0] d_exp       [        5:11];
-  logic signed [SCALED_W-1:0] d_scaled    [        5:10] [3];
+  // Mantissa, exponent e = p - 15 of the leading bit pair p, scaled operands
+  logic        [       MANT_W-1:0] d_mant        [        3:10];
+  logic signed [              5:0] d_exp         [        3:11];
+  logic signed [     SCALED_W-1:0] d_scaled      [         4:9] [3];
 
   // Newton step
-  logic        [  SEED_W-1:0] d_seed      [         6:9];
-  logic        [    T1_W-1:0] d7_t1;
-  logic        [    T1_W-1:0] d8_t2;
-  logic        [    T3_W-1:0] d9_t3;
-  logic        [  ROOT_W-1:0] d_root      [       10:11];
+  logic        [       SEED_W-1:0] d_seed        [         4:8];
+  logic        [2*HIGH_SEED_W-1:0] d5_seed_high;
+  logic        [       SEED_W-1:0] d5_seed_mid;
+  logic        [SEED_LOW_SQ_W-1:0] d5_seed_low;
+  logic        [    T1_HIGH_W-1:0] d6_mt_high    [           2];
+  logic        [     T1_MID_W-1:0] d6_mt_mid     [           2];
+  logic        [     T1_LOW_W-1:0] d6_mt_low;
+  logic        [         T3_W-1:0] d7_t3;
+  logic        [     Y_HIGH_W-1:0] d8_y_high;
+  logic        [      Y_LOW_W-1:0] d8_y_low;
+  logic        [       ROOT_W-1:0] d_root        [        9:11];
+
+  // Coefficient and root product pieces, by high and low half of the root
+  coef_part_t                      d10_coef_high [           3];
+  coef_part_t                      d10_coef_low  [           3];
+  logic        [  ROOT_PART_W-1:0] d10_root_high;
+  logic        [  ROOT_PART_W-1:0] d10_root_low;
 
   // Coefficients, one copy per lane for the fanout into the products, and
   // root product
-  cs_t                        d11_c       [       LANES];
-  cs_t                        d11_sr      [       LANES];
-  cs_t                        d11_si      [       LANES];
-  logic        [ROOT_P_W-1:0] d11_root_p;
-  logic        [  DIAG_W-1:0] d12_rho;
-  logic        [   INV_W-1:0] d12_inv;
+  cs_t                             d11_c         [       LANES];
+  cs_t                             d11_sr        [       LANES];
+  cs_t                             d11_si        [       LANES];
+  logic        [     ROOT_P_W-1:0] d11_root_p;
+  logic        [       DIAG_W-1:0] d12_rho;
+  logic        [        INV_W-1:0] d12_inv;
 
-  logic        [  SEED_W-1:0] seed;
-  logic                       in_row_skip;
-  logic        [  DIAG_W-1:0] in_r;
+  logic        [       SEED_W-1:0] seed;
+  logic                            in_row_skip;
+  logic        [       DIAG_W-1:0] in_r;
+  lane_t                           in_xr;
+  lane_t                           in_xi;
 
   assign in_row_skip = (32'(in_tag_i.row) >= 32'(in_tag_i.n_antennas))
                        || (ROW >= 32'(in_tag_i.n_streams));
   assign in_r = (in_tag_i.row == '0) ? init_r_i : diag_state[in_tag_i.ctx];
+  assign in_xr = in_x_i[DIAG_LANE][0];
+  assign in_xi = in_x_i[DIAG_LANE][1];
 
   sit_qrd_rsqrt_rom u_rom (
-      .index_i(d_mant[5][MANT_W-1:MANT_W-9]),
+      .index_i(d_mant[3][MANT_W-1:MANT_W-9]),
       .seed_o (seed)
   );
 
-  // Normalization, exponent e = q/2 - 16
-  logic signed [         5:0] norm_exp;
+  // Square norm, the x pieces masked on a skipped row
+  logic [SQ_W-1:0] norm;
+
+  always_comb begin
+    logic [SQ_W-1:0] x_mask;
+    x_mask = {SQ_W{!d_skip[1]}};
+    norm   = (SQ_W'(d1_rr_high) << (2 * LOW_W)) + (SQ_W'(d1_rr_mid) << (LOW_W + 1))
+             + SQ_W'(d1_rr_low);
+    for (int part = 0; part < 2; part++) begin
+      norm = norm + (x_mask & (SQ_W'(d1_xx_high[part]) << (2 * LOW_W)))
+             + (x_mask & (SQ_W'(d1_xx_mid[part]) << (LOW_W + 1)))
+             + (x_mask & SQ_W'(d1_xx_low[part]));
+    end
+  end
+
+  // Leading bit pair, the mantissa window below it and the exponent. The
+  // pair flags are one-hot, so the window and exponent are plain AND-OR
+  // selects.
+  logic        [ PAIRS-1:0] pair_any;
+  logic        [ PAIRS-1:0] pair_top;
+  logic        [MANT_W-1:0] lead_mant;
+  logic signed [       5:0] lead_exp;
+
+  always_comb begin
+    logic above;
+    logic [SQ_W+MANT_W-1:0] padded;
+    above  = 1'b0;
+    padded = {d2_v, MANT_W'(0)};
+    for (int p = PAIRS - 1; p >= 0; p--) begin
+      pair_any[p] = |d2_v[2*p+:2];
+      pair_top[p] = pair_any[p] && !above;
+      above       = above || pair_any[p];
+    end
+    lead_mant = '0;
+    lead_exp  = '0;
+    for (int p = 0; p < PAIRS; p++) begin
+      lead_mant = lead_mant | ({MANT_W{pair_top[p]}} & padded[2*p+2+:MANT_W]);
+      lead_exp  = lead_exp | ({6{pair_top[p]}} & 6'(p - 15));
+    end
+    if (!above) lead_exp = -6'sd16;
+  end
+
+  // Operands scaled by 2^(6 - e)
   logic signed [         6:0] norm_scale;
-  logic        [  MANT_W-1:0] norm_mant;
   logic signed [SCALED_W-1:0] norm_scaled[3];
 
   always_comb begin
-    norm_exp   = signed'(6'(d4_q >> 1)) - 6'sd16;
-    norm_scale = 7'sd6 - 7'(norm_exp);
-    if (d4_q <= 6'd24) norm_mant = MANT_W'(d4_v << (6'd24 - d4_q));
-    else norm_mant = MANT_W'(d4_v >> (d4_q - 6'd24));
+    norm_scale = 7'sd6 - 7'(d_exp[3]);
     if (norm_scale >= 0) begin
-      norm_scaled[0] = SCALED_W'({1'b0, d_r[4]} << norm_scale);
-      norm_scaled[1] = SCALED_W'(d_xr[4] <<< norm_scale);
-      norm_scaled[2] = SCALED_W'(d_xi[4] <<< norm_scale);
+      norm_scaled[0] = SCALED_W'({1'b0, d_r[3]} << norm_scale);
+      norm_scaled[1] = SCALED_W'(d_xr[3] <<< norm_scale);
+      norm_scaled[2] = SCALED_W'(d_xi[3] <<< norm_scale);
     end else begin
-      norm_scaled[0] = SCALED_W'({1'b0, d_r[4]} >> (-norm_scale));
-      norm_scaled[1] = SCALED_W'(d_xr[4] >>> (-norm_scale));
-      norm_scaled[2] = SCALED_W'(d_xi[4] >>> (-norm_scale));
+      norm_scaled[0] = SCALED_W'({1'b0, d_r[3]} >> (-norm_scale));
+      norm_scaled[1] = SCALED_W'(d_xr[3] >>> (-norm_scale));
+      norm_scaled[2] = SCALED_W'(d_xi[3] >>> (-norm_scale));
     end
   end
+
+  // Low piece of y0^2, of which t1 keeps the bits from 2^8
+  logic [2*LOW_SEED_W-1:0] seed_low_square;
+
+  assign seed_low_square = d_seed[4][LOW_SEED_W-1:0] * d_seed[4][LOW_SEED_W-1:0];
+
+  // t3 = 3 * 2^24 - floor(M t1 / 2^24), from the five pieces of M t1. The
+  // floor of the difference is taken as that of 3 * 2^48 + 2^24 - 1 - M t1,
+  // so one adder forms both.
+  logic [T3_W-1:0] newton_t3;
+
+  always_comb begin
+    logic [T3_WIDE_W-1:0] wide;
+    wide = T3_WIDE_W'(3) << 48;
+    wide = wide + T3_WIDE_W'((1 << 24) - 1) - (T3_WIDE_W'(d6_mt_high[0]) << (LOW_W + 10))
+           - (T3_WIDE_W'(d6_mt_high[1]) << 10) - (T3_WIDE_W'(d6_mt_mid[0]) << (LOW_W + 2))
+           - (T3_WIDE_W'(d6_mt_mid[1]) << 2) - T3_WIDE_W'(d6_mt_low);
+    newton_t3 = wide[T3_WIDE_W-1:24];
+  end
+
+  // y1 = (y0 t3 + 2^22) >> 23 from the two pieces of y0 t3
+  logic [ROOT_W-1:0] newton_root;
+
+  assign newton_root = ROOT_W'(((ROOT_P_W'(d8_y_high) << LOW_T3_W) + ROOT_P_W'(d8_y_low)
+                                + ROOT_P_W'(1 << 22)) >> 23);
 
   // Coefficients, the identity on a skipped row or a zero norm
   cs_t coef_c;
@@ -211,20 +314,19 @@ module sit_qrd_row
   cs_t coef_si;
 
   always_comb begin
-    logic signed [47:0] prod_c;
-    logic signed [47:0] prod_sr;
-    logic signed [47:0] prod_si;
-    prod_c  = (48'(d_scaled[10][0]) * signed'({28'd0, d_root[10]}) + 48'sd8388608) >>> 24;
-    prod_sr = (48'(d_scaled[10][1]) * signed'({28'd0, d_root[10]}) + 48'sd8388608) >>> 24;
-    prod_si = (48'(d_scaled[10][2]) * signed'({28'd0, d_root[10]}) + 48'sd8388608) >>> 24;
+    logic signed [47:0] prod[3];
+    for (int k = 0; k < 3; k++) begin
+      prod[k] = ((48'(d10_coef_high[k]) <<< LOW_ROOT_W) + 48'(d10_coef_low[k]) + 48'sd8388608)
+                >>> 24;
+    end
     if (d_skip[10] || d_zero[10]) begin
       coef_c  = CS_ONE;
       coef_sr = '0;
       coef_si = '0;
     end else begin
-      coef_c  = sat_cs(prod_c);
-      coef_sr = sat_cs(prod_sr);
-      coef_si = sat_cs(prod_si);
+      coef_c  = sat_cs(prod[0]);
+      coef_sr = sat_cs(prod[1]);
+      coef_si = sat_cs(prod[2]);
     end
   end
 
@@ -274,72 +376,91 @@ module sit_qrd_row
   end
 
   always_ff @(posedge clk) begin
-    // Operands
+    // Operands and square pieces
     if (in_valid_i && (in_phase_i == DIAG_PHASE)) begin
-      d_tag[1]  <= in_tag_i;
-      d_skip[1] <= in_row_skip;
-      d1_r      <= in_r;
-      d1_xr     <= in_row_skip ? '0 : in_x_i[DIAG_LANE][0];
-      d1_xi     <= in_row_skip ? '0 : in_x_i[DIAG_LANE][1];
-    end
-
-    // Squares
-    if (d_valid[1]) begin
-      d_tag[2]  <= d_tag[1];
-      d_skip[2] <= d_skip[1];
-      d_r[2]    <= d1_r;
-      d_xr[2]   <= d1_xr;
-      d_xi[2]   <= d1_xi;
-      d2_rr     <= d1_r * d1_r;
-      d2_xrr    <= 47'(48'(d1_xr) * 48'(d1_xr));
-      d2_xii    <= 47'(48'(d1_xi) * 48'(d1_xi));
+      d_tag[1]      <= in_tag_i;
+      d_skip[1]     <= in_row_skip;
+      d_r[1]        <= in_r;
+      d_xr[1]       <= in_row_skip ? '0 : in_xr;
+      d_xi[1]       <= in_row_skip ? '0 : in_xi;
+      d1_rr_high    <= in_r[DIAG_W-1:LOW_W] * in_r[DIAG_W-1:LOW_W];
+      d1_rr_mid     <= in_r[DIAG_W-1:LOW_W] * in_r[LOW_W-1:0];
+      d1_rr_low     <= in_r[LOW_W-1:0] * in_r[LOW_W-1:0];
+      d1_xx_high[0] <= square_high(in_xr[LANE_W-1:LOW_W]);
+      d1_xx_high[1] <= square_high(in_xi[LANE_W-1:LOW_W]);
+      d1_xx_mid[0]  <= square_mid(in_xr);
+      d1_xx_mid[1]  <= square_mid(in_xi);
+      d1_xx_low[0]  <= in_xr[LOW_W-1:0] * in_xr[LOW_W-1:0];
+      d1_xx_low[1]  <= in_xi[LOW_W-1:0] * in_xi[LOW_W-1:0];
     end
 
     // Square norm
+    if (d_valid[1]) begin
+      d_tag[2]  <= d_tag[1];
+      d_skip[2] <= d_skip[1];
+      d_r[2]    <= d_r[1];
+      d_xr[2]   <= d_xr[1];
+      d_xi[2]   <= d_xi[1];
+      d2_v      <= norm;
+    end
+
+    // Leading pair and mantissa
     if (d_valid[2]) begin
       d_tag[3]  <= d_tag[2];
       d_skip[3] <= d_skip[2];
+      d_zero[3] <= (d2_v == '0);
       d_r[3]    <= d_r[2];
       d_xr[3]   <= d_xr[2];
       d_xi[3]   <= d_xi[2];
-      d3_v      <= SQ_W'(d2_rr) + SQ_W'(d2_xrr) + SQ_W'(d2_xii);
+      d_exp[3]  <= lead_exp;
+      d_mant[3] <= lead_mant;
     end
 
-    // Even bit length
+    // Seed and scaled operands
     if (d_valid[3]) begin
-      d_tag[4]  <= d_tag[3];
-      d_skip[4] <= d_skip[3];
-      d_r[4]    <= d_r[3];
-      d_xr[4]   <= d_xr[3];
-      d_xi[4]   <= d_xi[3];
-      d4_v      <= d3_v;
-      d4_q      <= even_length(d3_v);
+      d_tag[4]    <= d_tag[3];
+      d_skip[4]   <= d_skip[3];
+      d_zero[4]   <= d_zero[3];
+      d_r[4]      <= d_r[3];
+      d_exp[4]    <= d_exp[3];
+      d_mant[4]   <= d_mant[3];
+      d_scaled[4] <= norm_scaled;
+      d_seed[4]   <= seed;
     end
 
-    // Normalize
+    // Newton step, pieces of t1 = y0^2 >> 8
     if (d_valid[4]) begin
-      d_tag[5]    <= d_tag[4];
-      d_skip[5]   <= d_skip[4];
-      d_zero[5]   <= (d4_v == '0);
-      d_r[5]      <= d_r[4];
-      d_exp[5]    <= norm_exp;
-      d_mant[5]   <= norm_mant;
-      d_scaled[5] <= norm_scaled;
+      d_tag[5]     <= d_tag[4];
+      d_skip[5]    <= d_skip[4];
+      d_zero[5]    <= d_zero[4];
+      d_r[5]       <= d_r[4];
+      d_exp[5]     <= d_exp[4];
+      d_mant[5]    <= d_mant[4];
+      d_scaled[5]  <= d_scaled[4];
+      d_seed[5]    <= d_seed[4];
+      d5_seed_high <= d_seed[4][SEED_W-1:LOW_SEED_W] * d_seed[4][SEED_W-1:LOW_SEED_W];
+      d5_seed_mid  <= d_seed[4][SEED_W-1:LOW_SEED_W] * d_seed[4][LOW_SEED_W-1:0];
+      d5_seed_low  <= SEED_LOW_SQ_W'(seed_low_square >> 8);
     end
 
-    // Seed
+    // Newton step, pieces of M t1
     if (d_valid[5]) begin
-      d_tag[6]    <= d_tag[5];
-      d_skip[6]   <= d_skip[5];
-      d_zero[6]   <= d_zero[5];
-      d_r[6]      <= d_r[5];
-      d_exp[6]    <= d_exp[5];
-      d_mant[6]   <= d_mant[5];
-      d_scaled[6] <= d_scaled[5];
-      d_seed[6]   <= seed;
+      d_tag[6]      <= d_tag[5];
+      d_skip[6]     <= d_skip[5];
+      d_zero[6]     <= d_zero[5];
+      d_r[6]        <= d_r[5];
+      d_exp[6]      <= d_exp[5];
+      d_mant[6]     <= d_mant[5];
+      d_scaled[6]   <= d_scaled[5];
+      d_seed[6]     <= d_seed[5];
+      d6_mt_high[0] <= d_mant[5][MANT_W-1:LOW_W] * d5_seed_high;
+      d6_mt_high[1] <= d_mant[5][LOW_W-1:0] * d5_seed_high;
+      d6_mt_mid[0]  <= d_mant[5][MANT_W-1:LOW_W] * d5_seed_mid;
+      d6_mt_mid[1]  <= d_mant[5][LOW_W-1:0] * d5_seed_mid;
+      d6_mt_low     <= d_mant[5] * d5_seed_low;
     end
 
-    // Newton step, y0^2
+    // Newton step, t3
     if (d_valid[6]) begin
       d_tag[7]    <= d_tag[6];
       d_skip[7]   <= d_skip[6];
@@ -349,10 +470,10 @@ module sit_qrd_row
       d_mant[7]   <= d_mant[6];
       d_scaled[7] <= d_scaled[6];
       d_seed[7]   <= d_seed[6];
-      d7_t1       <= T1_W'((34'(d_seed[6]) * 34'(d_seed[6])) >> 8);
+      d7_t3       <= newton_t3;
     end
 
-    // Newton step, m y0^2
+    // Newton step, pieces of y0 t3
     if (d_valid[7]) begin
       d_tag[8]    <= d_tag[7];
       d_skip[8]   <= d_skip[7];
@@ -362,10 +483,11 @@ module sit_qrd_row
       d_mant[8]   <= d_mant[7];
       d_scaled[8] <= d_scaled[7];
       d_seed[8]   <= d_seed[7];
-      d8_t2       <= T1_W'((50'(d_mant[7]) * 50'(d7_t1)) >> 24);
+      d8_y_high   <= d_seed[7] * d7_t3[T3_W-1:LOW_T3_W];
+      d8_y_low    <= d_seed[7] * d7_t3[LOW_T3_W-1:0];
     end
 
-    // Newton step, 3 - m y0^2
+    // Newton step, y1
     if (d_valid[8]) begin
       d_tag[9]    <= d_tag[8];
       d_skip[9]   <= d_skip[8];
@@ -374,20 +496,23 @@ module sit_qrd_row
       d_exp[9]    <= d_exp[8];
       d_mant[9]   <= d_mant[8];
       d_scaled[9] <= d_scaled[8];
-      d_seed[9]   <= d_seed[8];
-      d9_t3       <= T3_W'(27'd50331648 - T3_W'(d8_t2));
+      d_root[9]   <= newton_root;
     end
 
-    // Newton step, y1
+    // Coefficient and root product pieces
     if (d_valid[9]) begin
-      d_tag[10]    <= d_tag[9];
-      d_skip[10]   <= d_skip[9];
-      d_zero[10]   <= d_zero[9];
-      d_r[10]      <= d_r[9];
-      d_exp[10]    <= d_exp[9];
-      d_mant[10]   <= d_mant[9];
-      d_scaled[10] <= d_scaled[9];
-      d_root[10]   <= ROOT_W'((44'(d_seed[9]) * 44'(d9_t3) + 44'(1 << 22)) >> 23);
+      d_tag[10]     <= d_tag[9];
+      d_skip[10]    <= d_skip[9];
+      d_zero[10]    <= d_zero[9];
+      d_r[10]       <= d_r[9];
+      d_exp[10]     <= d_exp[9];
+      d_root[10]    <= d_root[9];
+      d10_root_high <= d_mant[9] * d_root[9][ROOT_W-1:LOW_ROOT_W];
+      d10_root_low  <= d_mant[9] * d_root[9][LOW_ROOT_W-1:0];
+      for (int k = 0; k < 3; k++) begin
+        d10_coef_high[k] <= d_scaled[9][k] * coef_part_t'({1'b0, d_root[9][ROOT_W-1:LOW_ROOT_W]});
+        d10_coef_low[k]  <= d_scaled[9][k] * coef_part_t'({1'b0, d_root[9][LOW_ROOT_W-1:0]});
+      end
     end
 
     // Coefficients and root product
@@ -398,7 +523,7 @@ module sit_qrd_row
       d_r[11]    <= d_r[10];
       d_exp[11]  <= d_exp[10];
       d_root[11] <= d_root[10];
-      d11_root_p <= ROOT_P_W'(d_mant[10]) * ROOT_P_W'(d_root[10]);
+      d11_root_p <= (ROOT_P_W'(d10_root_high) << LOW_ROOT_W) + ROOT_P_W'(d10_root_low);
       for (int l = 0; l < LANES; l++) begin
         d11_c[l]  <= coef_c;
         d11_sr[l] <= coef_sr;
@@ -633,9 +758,9 @@ module sit_qrd_row
                    in_valid_i |-> 32'(in_tag_i.ctx) < NUM_SLOTS);
   a_mantissa_normal :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   d_valid[5] && !d_zero[5] |-> d_mant[5][MANT_W-1:MANT_W-2] != 2'b00);
+                   d_valid[3] && !d_zero[3] |-> d_mant[3][MANT_W-1:MANT_W-2] != 2'b00);
   a_newton_positive :
-  assert property (@(posedge clk) disable iff (!rst_n) d_valid[9] |-> !d9_t3[T3_W-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid[7] |-> !d7_t3[T3_W-1]);
 `endif
 
 endmodule
