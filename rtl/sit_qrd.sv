@@ -517,52 +517,71 @@ module sit_qrd
   // Result entries
   // ==========================================================================
 
-  logic [NUM_RES-1:0] res_done;
-  logic [NUM_RES-1:0] res_token;
-  logic [NUM_RES-1:0] res_wide;
-  logic [SC_W-1:0] res_subcarrier[NUM_RES];
-  logic res_bank[NUM_RES];
-  logic res_last[NUM_RES];
-  logic [STREAMS-1:0][PERM_W-1:0] res_perm[NUM_RES];
-  logic [STREAMS-1:0][R_W-1:0] res_r_diag[NUM_RES];
-  logic [STREAMS-1:0][INV_R_W-1:0] res_inv_r[NUM_RES];
-  logic narrow_complete;
-  logic wide_complete;
+  logic [  NUM_RES-1:0]             res_done;
+  logic [  NUM_RES-1:0]             res_token;
+  logic [  NUM_RES-1:0]             res_wide;
+  logic [     SC_W-1:0]             res_subcarrier  [NUM_RES];
+  logic                             res_bank        [NUM_RES];
+  logic                             res_last        [NUM_RES];
+  logic [  STREAMS-1:0][PERM_W-1:0] res_perm        [NUM_RES];
+  logic                             res_alloc;
+  logic                             narrow_complete;
+  logic                             wide_complete;
 
-  assign res_pop = rsp_valid_o && rsp_ready_i;
+  // Queue state of the next cycle
+  logic [RES_IDX_W-1:0]             res_read_next;
+  logic [  NUM_RES-1:0]             done_next;
+  logic [  RES_IDX_W:0]             count_next;
+  logic [RES_IDX_W-1:0]             head_next;
+  logic                             head_alloc;
+  logic                             next_token;
+  logic                             next_wide;
+  logic                             rsp_valid_q;
+
+  assign res_alloc = token_go || start_go;
+  assign res_pop = rsp_valid_q && rsp_ready_i;
   assign narrow_complete = row_valid[LANES] && !row_tag[LANES].wide
                            && (row_phase[LANES] == NARROW_LAST_PHASE)
                            && (row_tag[LANES].row == ROW_IDX_W'(LAST_ROW));
   assign wide_complete = row_valid[STREAMS] && (row_phase[STREAMS] == WIDE_LAST_PHASE)
                          && (row_tag[STREAMS].row == ROW_IDX_W'(LAST_ROW));
 
+  always_comb begin
+    done_next = res_done;
+    if (res_alloc) done_next[res_write_ptr] = token_go;
+    if (narrow_complete) done_next[row_tag[LANES].res] = 1'b1;
+    if (wide_complete) done_next[row_tag[STREAMS].res] = 1'b1;
+  end
+
+  assign count_next = res_count + (RES_IDX_W + 1)'(res_alloc) - (RES_IDX_W + 1)'(res_pop);
+  assign head_next  = res_pop ? res_read_next : res_read_ptr;
+  assign head_alloc = res_alloc && (res_write_ptr == head_next);
+  assign next_token = res_token[res_read_next];
+  assign next_wide  = res_wide[res_read_next];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       res_write_ptr <= '0;
       res_read_ptr  <= '0;
+      res_read_next <= RES_IDX_W'(1);
       res_count     <= '0;
       res_done      <= '0;
+      rsp_valid_q   <= 1'b0;
     end else begin
-      if (token_go || start_go) begin
-        res_write_ptr           <= res_write_ptr + 1'b1;
-        res_done[res_write_ptr] <= token_go;
+      if (res_alloc) res_write_ptr <= res_write_ptr + 1'b1;
+      if (res_pop) begin
+        res_read_ptr  <= res_read_next;
+        res_read_next <= res_read_next + 1'b1;
       end
-      if (narrow_complete) res_done[row_tag[LANES].res] <= 1'b1;
-      if (wide_complete) res_done[row_tag[STREAMS].res] <= 1'b1;
-      if (res_pop) res_read_ptr <= res_read_ptr + 1'b1;
-      case ({
-        token_go || start_go, res_pop
-      })
-        2'b10:   res_count <= res_count + 1'b1;
-        2'b01:   res_count <= res_count - 1'b1;
-        default: res_count <= res_count;
-      endcase
+      res_count   <= count_next;
+      res_done    <= done_next;
+      rsp_valid_q <= (count_next != '0) && done_next[head_next];
     end
   end
 
+  // Allocation in queue order
   always_ff @(posedge clk) begin
-    // Allocation in queue order
-    if (token_go || start_go) begin
+    if (res_alloc) begin
       res_token[res_write_ptr]      <= token_go;
       res_wide[res_write_ptr]       <= head_wide && !token_go;
       res_subcarrier[res_write_ptr] <= order_head.subcarrier;
@@ -570,121 +589,205 @@ module sit_qrd
       res_last[res_write_ptr]       <= order_head.upload_last;
       res_perm[res_write_ptr]       <= buf_perm[order_head.buf_idx];
     end
+  end
 
-    // Diagonal of row k, formed from the state after the last row
-    for (int k = 0; k < STREAMS; k++) begin
-      if (diag_valid[k] && (diag_tag[k].row == ROW_IDX_W'(LAST_ROW))) begin
-        if (k < 32'(diag_tag[k].n_streams)) begin
-          res_r_diag[diag_tag[k].res][k] <= round_diag(diag_r[k]);
-          res_inv_r[diag_tag[k].res][k]  <= diag_inv[k];
-        end else begin
-          res_r_diag[diag_tag[k].res][k] <= '0;
-          res_inv_r[diag_tag[k].res][k]  <= '0;
-        end
-      end
+  // ==========================================================================
+  // Output registers
+  // ==========================================================================
+
+  // Every output register holds the head entry of the queue at all times. It
+  // loads the next entry when the head transfers, takes the writes to the
+  // head as they are made, and clears when a new entry becomes the head at
+  // once. Fields that the result does not carry load as zero.
+  logic [   SC_W-1:0]                              out_subcarrier;
+  logic                                            out_bank;
+  logic                                            out_last;
+  logic                                            out_token;
+  logic [STREAMS-1:0][  PERM_W-1:0]                out_perm;
+  logic [STREAMS-1:0][ANTENNAS-1:0][1:0][QH_W-1:0] out_qh;
+  logic [STREAMS-1:0][     R_W-1:0]                out_diag;
+  logic [STREAMS-1:0][ INV_R_W-1:0]                out_inv;
+  logic [STREAMS-1:0][ STREAMS-1:0][1:0][ R_W-1:0] out_off;
+
+  always_ff @(posedge clk) begin
+    if (head_alloc) begin
+      out_subcarrier <= order_head.subcarrier;
+      out_bank       <= order_head.bank;
+      out_last       <= order_head.upload_last;
+      out_token      <= token_go;
+      out_perm       <= token_go ? '0 : buf_perm[order_head.buf_idx];
+    end else if (res_pop) begin
+      out_subcarrier <= res_subcarrier[res_read_next];
+      out_bank       <= res_bank[res_read_next];
+      out_last       <= res_last[res_read_next];
+      out_token      <= next_token;
+      out_perm       <= next_token ? '0 : res_perm[res_read_next];
     end
   end
 
-  // Rows of R and Q^H, one store of each per row processor. Columns 0 to 3
-  // of R come with the first beat of the last row, columns 4 to 7 of an
-  // eight-column matrix with the second, and Q^H with the two identity
-  // beats.
-  logic [STREAMS-1:0][ STREAMS-1:0][1:0][ R_W-1:0] read_off;
-  logic [STREAMS-1:0][ANTENNAS-1:0][1:0][QH_W-1:0] read_qh;
-
+  // Rows of R and Q^H, one store of each per row processor, each with its
+  // own copies of the head and next entry numbers. Columns 0 to 3 of R come
+  // with the first beat of the last row, columns 4 to 7 of an eight-column
+  // matrix with the second, and Q^H with the two identity beats.
   for (genvar k = 0; k < STREAMS; k++) begin : g_result_row
+    localparam int unsigned FIRST = k + 1;
+    localparam logic WIDE_ROW = (k >= LANES);
+
+    (* keep *) logic [RES_IDX_W-1:0] head_entry;
+    (* keep *) logic [RES_IDX_W-1:0] next_entry;
+
     logic [ANTENNAS-1:0][1:0][QH_W-1:0] qh_row[NUM_RES];
+    logic [R_W+INV_R_W-1:0] diag_row[NUM_RES];
     logic last_row;
     logic qh_beat;
     logic qh_high;
+    logic [RES_IDX_W-1:0] write_res;
+    logic [ANTENNAS-1:0] qh_write;
+    logic [ANTENNAS-1:0][1:0][QH_W-1:0] qh_data;
+    logic diag_write;
+    logic [RES_IDX_W-1:0] diag_res;
+    logic [R_W+INV_R_W-1:0] diag_data;
+    logic [R_W+INV_R_W-1:0] diag_out;
+    logic [ANTENNAS-1:0][1:0][QH_W-1:0] qh_out;
 
-    assign last_row = row_valid[k+1] && (row_tag[k+1].row == ROW_IDX_W'(LAST_ROW));
-
-    if (k < STREAMS - 1) begin : g_off
-      localparam int unsigned FIRST = k + 1;
-
-      logic [STREAMS-1:FIRST][1:0][R_W-1:0] off_row[NUM_RES];
-
-      always_ff @(posedge clk) begin
-        if (last_row && (row_phase[k+1] == 2'd0)) begin
-          for (int j = FIRST; j < LANES; j++) begin
-            for (int part = 0; part < 2; part++) begin
-              if (j < 32'(row_tag[k+1].n_streams)) begin
-                off_row[row_tag[k+1].res][j][part] <= round_r(row_state[k][j][part]);
-              end else begin
-                off_row[row_tag[k+1].res][j][part] <= '0;
-              end
-            end
-          end
-        end
-        if (last_row && row_tag[k+1].wide && (row_phase[k+1] == 2'd1)) begin
-          for (int j = (FIRST > LANES) ? FIRST : LANES; j < STREAMS; j++) begin
-            for (int part = 0; part < 2; part++) begin
-              if (j < 32'(row_tag[k+1].n_streams)) begin
-                off_row[row_tag[k+1].res][j][part] <= round_r(row_state[k][j-LANES][part]);
-              end else begin
-                off_row[row_tag[k+1].res][j][part] <= '0;
-              end
-            end
-          end
-        end
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_entry <= '0;
+        next_entry <= RES_IDX_W'(1);
+      end else if (res_pop) begin
+        head_entry <= next_entry;
+        next_entry <= next_entry + 1'b1;
       end
-
-      assign read_off[k] = {off_row[res_read_ptr], (FIRST * 2 * R_W)'(0)};
-    end else begin : g_no_off
-      assign read_off[k] = '0;
     end
 
+    assign last_row = row_valid[k+1] && (row_tag[k+1].row == ROW_IDX_W'(LAST_ROW));
+    assign write_res = row_tag[k+1].res;
     assign qh_beat = last_row && (row_phase[k+1] > 2'(row_tag[k+1].wide));
     assign qh_high = (row_phase[k+1] == (row_tag[k+1].wide ? WIDE_LAST_PHASE : NARROW_LAST_PHASE));
 
-    always_ff @(posedge clk) begin
-      if (qh_beat) begin
-        for (int l = 0; l < LANES; l++) begin
-          for (int part = 0; part < 2; part++) begin
-            if (k < 32'(row_tag[k+1].n_streams)) begin
-              qh_row[row_tag[k+1].res][qh_high?LANES+l : l][part] <=
-                  round_qh(row_state[k][l][part]);
-            end else begin
-              qh_row[row_tag[k+1].res][qh_high?LANES+l : l][part] <= '0;
-            end
+    // Diagonal and reciprocal from the state after the last row
+    assign diag_write = diag_valid[k] && (diag_tag[k].row == ROW_IDX_W'(LAST_ROW));
+    assign diag_res = diag_tag[k].res;
+    assign diag_data = (k < 32'(diag_tag[k].n_streams)) ? {round_diag(diag_r[k]), diag_inv[k]} : '0;
+
+    always_comb begin
+      for (int i = 0; i < ANTENNAS; i++) begin
+        qh_write[i] = qh_beat && (qh_high == (i >= LANES));
+        for (int part = 0; part < 2; part++) begin
+          if (k < 32'(row_tag[k+1].n_streams)) begin
+            qh_data[i][part] = round_qh(row_state[k][i%LANES][part]);
+          end else begin
+            qh_data[i][part] = '0;
           end
         end
       end
     end
 
-    assign read_qh[k] = qh_row[res_read_ptr];
+    always_ff @(posedge clk) begin
+      if (diag_write) diag_row[diag_res] <= diag_data;
+      for (int i = 0; i < ANTENNAS; i++) begin
+        if (qh_write[i]) qh_row[write_res][i] <= qh_data[i];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (head_alloc || (res_pop && (next_token || (WIDE_ROW && !next_wide)))) begin
+        diag_out <= '0;
+      end else if (res_pop) begin
+        diag_out <= (diag_write && (diag_res == next_entry)) ? diag_data : diag_row[next_entry];
+      end else if (diag_write && (diag_res == head_entry)) begin
+        diag_out <= diag_data;
+      end
+      for (int i = 0; i < ANTENNAS; i++) begin
+        if (head_alloc || (res_pop && (next_token || (WIDE_ROW && !next_wide)))) begin
+          qh_out[i] <= '0;
+        end else if (res_pop) begin
+          qh_out[i] <= (qh_write[i] && (write_res == next_entry)) ? qh_data[i]
+                                                                  : qh_row[next_entry][i];
+        end else if (qh_write[i] && (write_res == head_entry)) begin
+          qh_out[i] <= qh_data[i];
+        end
+      end
+    end
+
+    assign out_qh[k]   = qh_out;
+    assign out_diag[k] = diag_out[INV_R_W+:R_W];
+    assign out_inv[k]  = diag_out[INV_R_W-1:0];
+
+    if (k < STREAMS - 1) begin : g_off
+      logic [STREAMS-1:FIRST][1:0][R_W-1:0] off_row[NUM_RES];
+      logic [STREAMS-1:FIRST] off_write;
+      logic [STREAMS-1:FIRST][1:0][R_W-1:0] off_data;
+      logic [STREAMS-1:FIRST][1:0][R_W-1:0] off_out;
+
+      always_comb begin
+        for (int j = FIRST; j < STREAMS; j++) begin
+          if (j < LANES) begin
+            off_write[j] = last_row && (row_phase[k+1] == 2'd0);
+          end else begin
+            off_write[j] = last_row && row_tag[k+1].wide && (row_phase[k+1] == 2'd1);
+          end
+          for (int part = 0; part < 2; part++) begin
+            if (j < 32'(row_tag[k+1].n_streams)) begin
+              off_data[j][part] = round_r(row_state[k][j%LANES][part]);
+            end else begin
+              off_data[j][part] = '0;
+            end
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        for (int j = FIRST; j < STREAMS; j++) begin
+          if (off_write[j]) off_row[write_res][j] <= off_data[j];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        for (int j = FIRST; j < STREAMS; j++) begin
+          if (head_alloc || (res_pop && (next_token || ((j >= LANES) && !next_wide)))) begin
+            off_out[j] <= '0;
+          end else if (res_pop) begin
+            off_out[j] <= (off_write[j] && (write_res == next_entry)) ? off_data[j]
+                                                                      : off_row[next_entry][j];
+          end else if (off_write[j] && (write_res == head_entry)) begin
+            off_out[j] <= off_data[j];
+          end
+        end
+      end
+
+      assign out_off[k] = {off_out, (FIRST * 2 * R_W)'(0)};
+    end else begin : g_no_off
+      assign out_off[k] = '0;
+    end
+
+`ifndef SYNTHESIS
+    a_entry_copies :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (head_entry == res_read_ptr) && (next_entry == res_read_next));
+`endif
   end
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
 
-  assign rsp_valid_o = (res_count != '0) && res_done[res_read_ptr];
+  assign rsp_valid_o = rsp_valid_q;
   assign busy_o      = collecting || (order_count != '0) || (res_count != '0);
 
-  // Rows 4 to 7 of a four-column result are not written and read as zero
   always_comb begin
     rsp_o             = '0;
-    rsp_o.subcarrier  = res_subcarrier[res_read_ptr];
-    rsp_o.bank        = res_bank[res_read_ptr];
-    rsp_o.upload_last = res_last[res_read_ptr];
-    rsp_o.end_only    = res_token[res_read_ptr];
-    if (!res_token[res_read_ptr]) begin
-      rsp_o.rrec.perm = res_perm[res_read_ptr];
-      for (int k = 0; k < STREAMS; k++) begin
-        if ((k < LANES) || res_wide[res_read_ptr]) begin
-          rsp_o.qh[k]          = read_qh[k];
-          rsp_o.rrec.r_diag[k] = res_r_diag[res_read_ptr][k];
-          rsp_o.rrec.inv_r[k]  = res_inv_r[res_read_ptr][k];
-        end
-      end
-      for (int j = 1; j < STREAMS; j++) begin
-        for (int k = 0; k < j; k++) begin
-          if ((j < LANES) || res_wide[res_read_ptr]) begin
-            rsp_o.rrec.r_off[pair_index(k, j)] = read_off[k][j];
-          end
-        end
+    rsp_o.subcarrier  = out_subcarrier;
+    rsp_o.bank        = out_bank;
+    rsp_o.upload_last = out_last;
+    rsp_o.end_only    = out_token;
+    rsp_o.rrec.perm   = out_perm;
+    rsp_o.qh          = out_qh;
+    rsp_o.rrec.r_diag = out_diag;
+    rsp_o.rrec.inv_r  = out_inv;
+    for (int j = 1; j < STREAMS; j++) begin
+      for (int k = 0; k < j; k++) begin
+        rsp_o.rrec.r_off[pair_index(k, j)] = out_off[k][j];
       end
     end
   end

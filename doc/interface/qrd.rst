@@ -283,7 +283,8 @@ token that took its entry in cycle u from cycle u + 1, in every case
 not before the cycle after the previous result transferred. ``busy_o`` is
 high from the cycle after the column 0 beat of a matrix, or the token,
 transfers until the cycle in which its result transfers, and low from the
-cycle after that if nothing else is inside.
+cycle after that if nothing else is inside. ``rsp_valid_o`` and every field
+of ``rsp_o`` are driven by registers of the unit with no logic after them.
 
 An eight-column slot released in cycle u + 112 is next at the frame
 position of u in cycle u + 128, so four eight-column slots give one matrix
