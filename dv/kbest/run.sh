@@ -73,9 +73,10 @@ cat "$build/cover.log"
 
 # The reduced build has one lane and the default build three, and the
 # replay build puts a replay of the expected results in place of the lanes,
-# so that the bench can be checked on its own. A build is
-# skipped when the stamp of its command and sources is unchanged.
+# so that the bench can be checked on its own. A build is skipped when the
+# stamp of its command and sources is unchanged.
 declare -A built
+
 # NAME DEFINES [SOURCE]
 kb_build() {
   local name="$1" defines="$2"
@@ -83,11 +84,12 @@ kb_build() {
   local sources=("$rtl/sit_pkg.sv" ${3:+"$3"} dv/kbest/tb_kbest.sv)
   local options
   read -ra options <<<"$defines"
-  local command=(verilator --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style
-    "${options[@]}" -y "$rtl" -y "$rtl/common" -y dv/macros --top-module tb_kbest -Mdir "$folder"
+  local command=(verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" -O2
+    -Wno-fatal -Wno-lint -Wno-style "${options[@]}" -y "$rtl" -y "$rtl/common" -y dv/macros --top-module tb_kbest -Mdir "$folder"
     -o tb_kbest -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" "${sources[@]}")
   local stamp
-  stamp="$( (echo "${command[*]}"; cat dv/kbest/*.sv "$rtl"/sit_pkg.sv "$rtl"/sit_kbest*.sv "$rtl"/common/*.sv) |
+  stamp="$( (echo "${command[*]}"
+    cat dv/kbest/*.sv "$rtl"/sit_pkg.sv "$rtl"/sit_kbest*.sv "$rtl"/common/*.sv) |
     md5sum | cut -d' ' -f1)"
   if [ -x "$folder/tb_kbest" ] && [ "$(cat "$folder.stamp" 2>/dev/null)" = "$stamp" ]; then
     echo "kbest: build $name is up to date"
@@ -157,6 +159,7 @@ kb_run ties small ties +mode=rate +ready_pct=80
 kb_run singular small singular +mode=random +load_pct=80 +ready_pct=60
 kb_run extreme small extreme +mode=rate +ready_pct=100
 kb_run overrange small overrange +mode=random +load_pct=70 +ready_pct=70
+kb_run hold small random +mode=random +load_pct=50 +ready_delay=9
 kb_run reset small reset +mode=random +load_pct=70 +ready_pct=50 +resets=3
 kb_run wrap small wrap +mode=rate +ready_pct=60 +offset=fffff000
 kb_run lanes_rate full lanes_rate +mode=rate +ready_pct=100
