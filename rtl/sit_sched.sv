@@ -1,5 +1,5 @@
 // ============================================================================
-// sit_sched.sv : Vector queue, context dispatch and deadline stops
+// sit_sched.sv : Vector queue, engine and lane dispatch, deadline stops
 // ============================================================================
 
 module sit_sched
@@ -68,6 +68,8 @@ module sit_sched
 
   localparam int unsigned GATE_WINDOW = CFG.ROB_DEPTH - CFG.ROB_SLACK;
 
+  localparam int unsigned LANES = CFG.NUM_LANES;
+
   localparam int unsigned POOLS = 2;
   localparam int unsigned REMAINDER_W = POOL_W + 2;
   localparam int unsigned RESERVE_W = $clog2((2 ** SC_W) * LEVELS + 1);
@@ -78,10 +80,13 @@ module sit_sched
   localparam int unsigned RELEASE_W = $clog2(ENGINES * CONTEXTS * STREAMS + STREAMS + 1);
   localparam logic [1:0] LAST_BEAT = 2'(RESULT_BEATS - 1);
 
+  // t_disp holds the latest dispatch time, which is t_kb for a K-best vector
   typedef struct packed {
     load_t             load;
     logic              chan_bad;
+    logic              kbest;
     logic [TIME_W-1:0] t_disp;
+    logic [TIME_W-1:0] t_kb_early;
     logic [TIME_W-1:0] t_stop_early;
   } head_t;
 
@@ -166,7 +171,9 @@ module sit_sched
       .out_valid_o       (prep_valid),
       .out_load_o        (prep_entry.load),
       .out_chan_bad_o    (prep_entry.chan_bad),
+      .out_kbest_o       (prep_entry.kbest),
       .out_t_disp_o      (prep_entry.t_disp),
+      .out_t_kb_early_o  (prep_entry.t_kb_early),
       .out_t_stop_early_o(prep_entry.t_stop_early)
   );
 
@@ -204,6 +211,10 @@ module sit_sched
   logic                       erase_chan;
   logic                       erase_late;
   logic                       dispatch;
+  logic                       kb_due;
+  logic                       lane_any;
+  logic [      KB_LANE_W-1:0] lane_pick;
+  logic                       kb_dispatch;
 
   assign ctx_free      = ctx_free_i;
 
@@ -213,6 +224,8 @@ module sit_sched
   // A slot that has already come reads as negative and opens the gate
   assign gate_open     = ($signed(slot_distance) < $signed(SLOT_W'(GATE_WINDOW)));
   assign late          = !disp_distance[TIME_W-1];
+  // Equality with t_kb - 1 needs no carry, so it runs beside the late test
+  assign kb_due        = (cycle_i == head.t_kb_early);
   assign ers_free      = !ers_valid_o || (ers_ready_i && (ers_beat == LAST_BEAT));
 
   // Lowest free context
@@ -233,14 +246,30 @@ module sit_sched
     end
   end
 
+  // Lowest free lane
+  always_comb begin
+    lane_any  = 1'b0;
+    lane_pick = '0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (kb_lane_free_i[lane]) begin
+        lane_any  = 1'b1;
+        lane_pick = KB_LANE_W'(lane);
+      end
+    end
+  end
+
+  // A K-best head takes neither the gate nor the load spacing, and waits
+  // at the head until the cycle before its t_kb
   assign erase_wanted = head_valid && (head.chan_bad || late) && gate_open;
   assign erase_chan = erase_wanted && head.chan_bad && ers_free;
   assign erase_late = erase_wanted && !head.chan_bad && ers_free;
-  assign dispatch = head_valid && !head.chan_bad && !late && gate_open && free_any && !load_valid_o;
-  assign head_leave = erase_chan || erase_late || dispatch;
+  assign dispatch = head_valid && !head.kbest && !head.chan_bad && !late && gate_open && free_any
+      && !load_valid_o;
+  assign kb_dispatch = head_valid && head.kbest && !head.chan_bad && !late && kb_due && lane_any;
+  assign head_leave = erase_chan || erase_late || dispatch || kb_dispatch;
 
   // ==========================================================================
-  // Context load
+  // Context and lane load
   // ==========================================================================
 
   load_t                       load_q;
@@ -253,10 +282,13 @@ module sit_sched
       load_engine_o   <= '0;
       load_ctx_o      <= '0;
       load_index      <= '0;
+      kb_load_valid_o <= 1'b0;
+      kb_load_lane_o  <= '0;
       vec_dec_valid_o <= 1'b0;
       vec_dec_bank_o  <= 1'b0;
     end else begin
       load_valid_o    <= dispatch;
+      kb_load_valid_o <= kb_dispatch;
       vec_dec_valid_o <= head_leave;
       if (head_leave) vec_dec_bank_o <= head.load.tag.bank;
       if (dispatch) begin
@@ -264,6 +296,7 @@ module sit_sched
         load_ctx_o    <= free_ctx;
         load_index    <= free_index;
       end
+      if (kb_dispatch) kb_load_lane_o <= lane_pick;
     end
   end
 
@@ -648,7 +681,7 @@ module sit_sched
     end
   end
 
-  assign yield_now = head_valid && !head.chan_bad && !late && gate_open && !free_any
+  assign yield_now = head_valid && !head.kbest && !head.chan_bad && !late && gate_open && !free_any
       && !yield_hold && yield_any;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -784,8 +817,42 @@ module sit_sched
   assert property (@(posedge clk) disable iff (!rst_n) ers_next_valid_o |-> $past(ers_valid_o));
   a_one_leave :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {erase_chan, erase_late, dispatch}
+      {erase_chan, erase_late, dispatch, kb_dispatch}
   ));
+
+  // Lane loads
+  logic              kbest_q;
+  logic [TIME_W-1:0] kb_early_q;
+  logic [ LANES-1:0] lane_free_q;
+
+  always_ff @(posedge clk) begin
+    if (head_valid) begin
+      kbest_q    <= head.kbest;
+      kb_early_q <= head.t_kb_early;
+    end
+    lane_free_q <= kb_lane_free_i;
+  end
+
+  a_kb_lane_exists :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   kb_load_valid_o |-> 32'(kb_load_lane_o) < LANES);
+  a_kb_lane_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   kb_load_valid_o |-> lane_free_q[kb_load_lane_o]);
+  a_kb_at_t_kb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   kb_load_valid_o |-> cycle_i == kb_early_q + 1'b1);
+  a_kb_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) kb_load_valid_o |-> !load_valid_o);
+  a_kb_only_kbest :
+  assert property (@(posedge clk) disable iff (!rst_n) kb_load_valid_o |-> kbest_q);
+  a_load_not_kbest :
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid_o |-> !kbest_q);
+  a_kb_due_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_valid && head.kbest && kb_due |-> !late);
+  a_kb_no_yield :
+  assert property (@(posedge clk) disable iff (!rst_n) yield_now |-> !head.kbest);
 
   for (genvar index = 0; index < CONTEXT_TOTAL; index++) begin : g_stop_check
     a_one_stop :

@@ -21,7 +21,9 @@ module sit_sched_prepare
     output logic                        out_valid_o,
     output load_t                       out_load_o,
     output logic                        out_chan_bad_o,
+    output logic                        out_kbest_o,
     output logic           [TIME_W-1:0] out_t_disp_o,
+    output logic           [TIME_W-1:0] out_t_kb_early_o,
     output logic           [TIME_W-1:0] out_t_stop_early_o
 );
 
@@ -45,6 +47,7 @@ module sit_sched_prepare
 
   localparam int unsigned STOP_EARLY_OFFSET = L_TAIL + 1;
   localparam int unsigned DISP_OFFSET = L_TAIL + LEAF_BASE;
+  localparam int unsigned KB_OFFSET = L_KB - 1;
 
   // Pair p = (k, j): the six pairs of four streams row by row, then
   // columns 4 to 7 from the top row down
@@ -94,8 +97,11 @@ module sit_sched_prepare
     logic                           soft_en;
     logic                           cap_en;
     logic [CAP_W-1:0]               cap;
+    logic [KB_K_W-1:0]              kb_k;
     logic [STREAMS-1:0][PED_W-1:0]  clip;
+    logic                           kbest;
     logic [TIME_W-1:0]              t_disp;
+    logic [TIME_W-1:0]              t_kb_early;
     logic [TIME_W-1:0]              t_stop_early;
   } side_t;
 
@@ -130,6 +136,8 @@ module sit_sched_prepare
     logic                          soft_en;
     logic                          cap_en;
     logic [CAP_W-1:0]              cap;
+    logic [KB_K_W-1:0]             kb_k;
+    logic                          kbest;
     logic [STREAMS-1:0][PED_W-1:0] clip;
     logic [TIME_W-1:0]             t_base;
     logic [TIME_W-1:0]             t_stop_early;
@@ -172,6 +180,8 @@ module sit_sched_prepare
       s2.cap_en       <= (desc.desc.budget_policy == BUDGET_CAP) ||
                          (desc.desc.budget_policy == BUDGET_POOLED);
       s2.cap <= desc.desc.budget_cap;
+      s2.kb_k <= desc.desc.kbest_k;
+      s2.kbest <= (desc.desc.budget_policy == BUDGET_KBEST);
       s2.clip <= clip_used;
       s2.t_base <= s1_vec.tag.t_slot - TIME_W'(DISP_OFFSET);
       s2.t_stop_early <= s1_vec.tag.t_slot - TIME_W'(STOP_EARLY_OFFSET);
@@ -200,6 +210,13 @@ module sit_sched_prepare
   // copies carry keep, or one K would drive fifteen products.
   (* keep *)
   logic      [  PAIRS-1:0][        1:0][K_W-1:0] s3_k_pair;
+
+  // Latest dispatch time, t_kb for a K-best vector
+  logic [TIME_W-1:0] t_disp;
+  logic [TIME_W-1:0] t_kb;
+
+  assign t_disp = s2.t_base - TIME_W'({s2.streams, 3'b000});
+  assign t_kb   = s2.t_stop_early - TIME_W'(KB_OFFSET);
 
   // Invalid subcarriers return undefined records, so they are zeroed here
   assign rrec_good = s2.read && rrec_rd_sc_valid_i;
@@ -245,7 +262,10 @@ module sit_sched_prepare
       s3_side.soft_en      <= s2.soft_en;
       s3_side.cap_en       <= s2.cap_en;
       s3_side.cap          <= s2.cap;
-      s3_side.t_disp       <= s2.t_base - TIME_W'({s2.streams, 3'b000});
+      s3_side.kb_k         <= s2.kb_k;
+      s3_side.kbest        <= s2.kbest;
+      s3_side.t_disp       <= s2.kbest ? t_kb : t_disp;
+      s3_side.t_kb_early   <= s2.t_stop_early - TIME_W'(L_KB);
       s3_side.t_stop_early <= s2.t_stop_early;
     end
   end
@@ -388,13 +408,16 @@ module sit_sched_prepare
     out_load_o.clip_metric = s6_side.clip;
     out_load_o.cap         = s6_side.cap;
     out_load_o.cap_en      = s6_side.cap_en;
+    out_load_o.kb_k        = s6_side.kb_k;
     out_load_o.perm        = s6_side.perm;
     out_load_o.tag         = s6_side.tag;
   end
 
   assign out_valid_o        = s6_valid;
   assign out_chan_bad_o     = s6_side.chan_bad;
+  assign out_kbest_o        = s6_side.kbest;
   assign out_t_disp_o       = s6_side.t_disp;
+  assign out_t_kb_early_o   = s6_side.t_kb_early;
   assign out_t_stop_early_o = s6_side.t_stop_early;
 
   // ==========================================================================

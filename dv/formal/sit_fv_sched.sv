@@ -85,6 +85,8 @@ module sit_fv_sched
   logic          [ENGINE_W-1:0]               load_engine;
   logic          [         1:0]               load_ctx;
   sit_ctx_load_t                              load;
+  logic                                       kb_load_valid;
+  logic          [KB_LANE_W-1:0]              kb_load_lane;
   sit_stop_t     [ ENGINES-1:0][CONTEXTS-1:0] stop;
   logic          [ ENGINES-1:0][CONTEXTS-1:0] ctx_free;
   logic                                       ers_valid;
@@ -131,6 +133,10 @@ module sit_fv_sched
       .load_engine_o     (load_engine),
       .load_ctx_o        (load_ctx),
       .load_o            (load),
+      // No descriptor takes the K-best policy, so no lane is ever loaded
+      .kb_load_valid_o   (kb_load_valid),
+      .kb_load_lane_o    (kb_load_lane),
+      .kb_lane_free_i    ('0),
       .stop_o            (stop),
       .ctx_free_i        (ctx_free),
       .pass_valid_i      (pass_valid),
@@ -308,6 +314,8 @@ module sit_fv_sched
       end
       assume (applied_desc[0].desc.n_streams inside {[STREAM_W'(1) : STREAM_W'(STREAMS)]});
       assume (applied_desc[1].desc.n_streams inside {[STREAM_W'(1) : STREAM_W'(STREAMS)]});
+      assume (applied_desc[0].desc.budget_policy != BUDGET_KBEST);
+      assume (applied_desc[1].desc.budget_policy != BUDGET_KBEST);
 
       // A is taken once, B once and after A
       if (accept) begin
@@ -415,7 +423,9 @@ module sit_fv_sched
   typedef struct packed {
     sit_ctx_load_t     load;
     logic              chan_bad;
+    logic              kbest;
     logic [TIME_W-1:0] t_disp;
+    logic [TIME_W-1:0] t_kb_early;
     logic [TIME_W-1:0] t_stop_early;
   } head_t;
 
@@ -425,7 +435,8 @@ module sit_fv_sched
   endfunction
 
   function automatic logic head_times(input head_t entry);
-    return (entry.t_disp == disp_time(entry.load.tag.t_slot, entry.load.n_levels)) &&
+    return !entry.kbest &&
+        (entry.t_disp == disp_time(entry.load.tag.t_slot, entry.load.n_levels)) &&
         (entry.t_stop_early == entry.load.tag.t_slot - TIME_W'(L_TAIL + 1));
   endfunction
 
@@ -487,35 +498,35 @@ module sit_fv_sched
     if (DEADLINE && rst_n) begin
       if (u_sched.u_prepare.s2_valid) begin
         l_s2 :
-        assert ((u_sched.u_prepare.s2.t_base
+        assert (!u_sched.u_prepare.s2.kbest && (u_sched.u_prepare.s2.t_base
                         == u_sched.u_prepare.s2.vec.tag.t_slot - TIME_W'(DISP_LEAD))
                        && (u_sched.u_prepare.s2.t_stop_early
                            == u_sched.u_prepare.s2.vec.tag.t_slot - TIME_W'(L_TAIL + 1)));
       end
       if (u_sched.u_prepare.s3_valid) begin
         l_s3 :
-        assert ((u_sched.u_prepare.s3_side.t_disp == disp_time(
+        assert (!u_sched.u_prepare.s3_side.kbest && (u_sched.u_prepare.s3_side.t_disp == disp_time(
             u_sched.u_prepare.s3_side.tag.t_slot, u_sched.u_prepare.s3_side.levels
         )) && (u_sched.u_prepare.s3_side.t_stop_early ==
                u_sched.u_prepare.s3_side.tag.t_slot - TIME_W'(L_TAIL + 1)));
       end
       if (u_sched.u_prepare.s4_valid) begin
         l_s4 :
-        assert ((u_sched.u_prepare.s4_side.t_disp == disp_time(
+        assert (!u_sched.u_prepare.s4_side.kbest && (u_sched.u_prepare.s4_side.t_disp == disp_time(
             u_sched.u_prepare.s4_side.tag.t_slot, u_sched.u_prepare.s4_side.levels
         )) && (u_sched.u_prepare.s4_side.t_stop_early ==
                u_sched.u_prepare.s4_side.tag.t_slot - TIME_W'(L_TAIL + 1)));
       end
       if (u_sched.u_prepare.s5_valid) begin
         l_s5 :
-        assert ((u_sched.u_prepare.s5_side.t_disp == disp_time(
+        assert (!u_sched.u_prepare.s5_side.kbest && (u_sched.u_prepare.s5_side.t_disp == disp_time(
             u_sched.u_prepare.s5_side.tag.t_slot, u_sched.u_prepare.s5_side.levels
         )) && (u_sched.u_prepare.s5_side.t_stop_early ==
                u_sched.u_prepare.s5_side.tag.t_slot - TIME_W'(L_TAIL + 1)));
       end
       if (u_sched.u_prepare.s6_valid) begin
         l_s6 :
-        assert ((u_sched.u_prepare.s6_side.t_disp == disp_time(
+        assert (!u_sched.u_prepare.s6_side.kbest && (u_sched.u_prepare.s6_side.t_disp == disp_time(
             u_sched.u_prepare.s6_side.tag.t_slot, u_sched.u_prepare.s6_side.levels
         )) && (u_sched.u_prepare.s6_side.t_stop_early ==
                u_sched.u_prepare.s6_side.tag.t_slot - TIME_W'(L_TAIL + 1)));
