@@ -71,6 +71,18 @@ module sit_kbest_lane
   endfunction
 
   // ==========================================================================
+  // Local time
+  // ==========================================================================
+
+  // The schedule runs from a registered copy of the cycle counter, so that
+  // no event decode follows the input delay of the counter
+  logic [PHASE_W-1:0] now_q;
+
+  always_ff @(posedge clk) begin
+    now_q <= cycle_i[PHASE_W-1:0] + 1'b1;
+  end
+
+  // ==========================================================================
   // Load
   // ==========================================================================
 
@@ -91,7 +103,7 @@ module sit_kbest_lane
 
   assign free_o     = (busy_q == '0) && !load_valid_i;
   assign root_valid = root_delay[ROOT_DELAY-1];
-  assign write_now  = pending_q && (cycle_i[3:0] == WRITE_PHASE);
+  assign write_now  = pending_q && (now_q[3:0] == WRITE_PHASE);
   assign lead_time  = cycle_i[ADDR_W+3:0] + (ADDR_W + 4)'(FRAME_LEAD);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,13 +151,13 @@ module sit_kbest_lane
   logic [ADDR_W-1:0] write_addr;
   logic [ADDR_W-1:0] clear_frame;
 
-  assign clear_frame = cycle_i[ADDR_W+3:4] + ADDR_W'(CLEAR_AHEAD);
+  assign clear_frame = now_q[ADDR_W+3:4] + ADDR_W'(CLEAR_AHEAD);
   assign write_addr  = load_frame_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= '0;
-    end else if (cycle_i[3:0] == WRITE_PHASE) begin
+    end else if (now_q[3:0] == WRITE_PHASE) begin
       live_q[clear_frame] <= 1'b0;
       if (pending_q) live_q[write_addr] <= 1'b1;
     end
@@ -347,7 +359,7 @@ module sit_kbest_lane
       ) u_fill (
           .clk           (clk),
           .rst_n         (rst_n),
-          .cycle_i       (cycle_i),
+          .cycle_i       (TIME_W'(now_q)),
           .read_o        (stage_read[stage]),
           .read_frame_o  (stage_read_frame[stage]),
           .row_resid_i   (row_head[STREAM].resid),
@@ -386,7 +398,7 @@ module sit_kbest_lane
     ) u_stage (
         .clk           (clk),
         .rst_n         (rst_n),
-        .cycle_i       (cycle_i),
+        .cycle_i       (TIME_W'(now_q)),
         .param_valid_i (param_valid[stage]),
         .param_set_i   (param_set[stage]),
         .param_k_i     (param_k[stage]),
@@ -437,9 +449,9 @@ module sit_kbest_lane
     vec_wdata.release_time = load_time_q + TIME_W'(L_KB);
   end
 
-  assign vec_read    = frame_event(cycle_i[PHASE_W-1:0], VEC_READ_OFFSET);
-  assign start_event = frame_event(cycle_i[PHASE_W-1:0], START_OFFSET);
-  assign end_event   = frame_event(cycle_i[PHASE_W-1:0], END_OFFSET);
+  assign vec_read    = frame_event(now_q, VEC_READ_OFFSET);
+  assign start_event = frame_event(now_q, START_OFFSET);
+  assign end_event   = frame_event(now_q, END_OFFSET);
   assign start_valid = start_event.hit && live_q[start_event.frame[ADDR_W-1:0]];
   assign end_valid   = end_event.hit && live_q[end_event.frame[ADDR_W-1:0]];
 
