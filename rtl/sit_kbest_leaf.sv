@@ -26,7 +26,11 @@ module sit_kbest_leaf
 
   localparam int unsigned SLOTS = KB_SLOTS;
   localparam int unsigned TREE_BITS = LLR_COUNT;
-  localparam int unsigned ENTRIES = 2;
+  // A lane ends a vector up to 26 cycles ahead of its release, and its ends
+  // can be 13 cycles apart, so three results can be held at once (one due
+  // and two waiting for their release times)
+  localparam int unsigned ENTRIES = 3;
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
 
   typedef logic [TREE_BITS-1:0][PED_W-1:0] metrics_t;
 
@@ -281,8 +285,8 @@ module sit_kbest_leaf
   logic   [ENTRIES-1:0]             entry_valid_q;
   logic   [ENTRIES-1:0]             entry_due_q;
   logic   [ENTRIES-1:0]             due_hit;
-  logic                             head_q;
-  logic                             tail_q;
+  logic   [ENTRY_W-1:0]             head_q;
+  logic   [ENTRY_W-1:0]             tail_q;
   logic   [        1:0]             beat_q;
   entry_t                           snapshot;
   logic   [ TIME_W-1:0]             snapshot_early;
@@ -290,6 +294,10 @@ module sit_kbest_leaf
   logic                             push;
   logic                             fire;
   logic                             result_done;
+
+  function automatic logic [ENTRY_W-1:0] next_entry(input logic [ENTRY_W-1:0] entry);
+    return (32'(entry) == ENTRIES - 1) ? '0 : entry + ENTRY_W'(1);
+  endfunction
 
   always_comb begin
     snapshot.tag       = vec_q[end_slot_i].tag;
@@ -322,8 +330,8 @@ module sit_kbest_leaf
     if (!rst_n) begin
       entry_valid_q <= '0;
       entry_due_q   <= '0;
-      head_q        <= 1'b0;
-      tail_q        <= 1'b0;
+      head_q        <= '0;
+      tail_q        <= '0;
       beat_q        <= '0;
     end else begin
       entry_due_q <= entry_due_q | due_hit;
@@ -331,12 +339,12 @@ module sit_kbest_leaf
       if (result_done) begin
         entry_valid_q[head_q] <= 1'b0;
         entry_due_q[head_q]   <= 1'b0;
-        head_q                <= !head_q;
+        head_q                <= next_entry(head_q);
       end
       if (push) begin
         entry_valid_q[tail_q] <= 1'b1;
         entry_due_q[tail_q]   <= snapshot_due;
-        tail_q                <= !tail_q;
+        tail_q                <= next_entry(tail_q);
       end
     end
   end
@@ -435,9 +443,14 @@ module sit_kbest_leaf
   assert property (@(posedge clk) disable iff (!rst_n)
                    end_valid_i |-> push);
   // A lane holds one result waiting for the LLR unit at a time
-  a_due_at_head :
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry_checks
+    a_due_at_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     entry_valid_q[entry] && entry_due_q[entry] |-> head_q == ENTRY_W'(entry));
+  end
+  a_pointers :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !(entry_valid_q[!head_q] && entry_due_q[!head_q]));
+                   (32'(head_q) < ENTRIES) && (32'(tail_q) < ENTRIES));
   a_result_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    res_valid_o && !res_ready_i |=> res_valid_o && $stable(res_o));
@@ -453,8 +466,10 @@ module sit_kbest_leaf
 
     a_leaf_spacing :
     assert property (@(posedge clk) disable iff (!rst_n) leaf_hit |=> !leaf_hit [* 3]);
+    // A leaf has updated its slot by the edge that ends the second cycle after
+    // it, so the snapshot may follow the slot's last leaf by three cycles
     a_end_after_leaf :
-    assert property (@(posedge clk) disable iff (!rst_n) leaf_hit |-> !end_hit ##1 !end_hit [* 3]);
+    assert property (@(posedge clk) disable iff (!rst_n) leaf_hit |-> !end_hit ##1 !end_hit [* 2]);
     a_start_not_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
                      start_valid_i && (start_slot_i == 2'(slot)) |->
