@@ -61,6 +61,11 @@ module sit_ingress
 
   localparam window_t PASSED = '1;
 
+  // Lead of the latest dispatch time before the stop deadline
+  function automatic window_t dispatch_lead(input logic kbest, input logic [STREAM_W-1:0] streams);
+    return kbest ? window_t'(L_KB) : window_t'(LEAF_BASE) + window_t'({streams, 3'b000});
+  endfunction
+
   // ==========================================================================
   // Beat decode
   // ==========================================================================
@@ -120,6 +125,7 @@ module sit_ingress
   logic       [   C_W-1:0] cur_c;
   logic       [NVEC_W-1:0] cur_n;
   sit_shape_t              cur_shape;
+  logic                    cur_kbest;
 
   logic                    cand_any;
   logic                    cand_due;
@@ -128,6 +134,9 @@ module sit_ingress
   logic       [   C_W-1:0] cand_c;
   logic       [NVEC_W-1:0] cand_n;
   sit_shape_t              cand_shape;
+  logic                    cand_kbest;
+  logic                    cand_order;
+  window_t                 cand_margin;
 
   logic                    admitted;
   logic       [ SYM_W-1:0] cur_sym_next;
@@ -137,6 +146,10 @@ module sit_ingress
   logic       [   C_W-1:0] cur_c_next;
   logic       [NVEC_W-1:0] cur_n_next;
   sit_shape_t              cur_shape_next;
+  logic                    cur_kbest_next;
+  window_t                 pending_lead;
+  window_t                 margin_after_admit;
+  window_t                 margin_after_hold;
 
   // Index a lies before b over half the 16-bit range
   function automatic logic sym_before(input logic [SYM_W-1:0] a, input logic [SYM_W-1:0] b);
@@ -152,9 +165,18 @@ module sit_ingress
   assign cur_c_next = admitted ? cand_c : cur_c;
   assign cur_n_next = admitted ? cand_n : cur_n;
   assign cur_shape_next = admitted ? cand_shape : cur_shape;
+  assign cur_kbest_next = admitted ? cand_kbest : cur_kbest;
   assign due_next = pending_i.pending && (none_applied_next || !sym_before(
       cur_sym_next, pending_i.apply_idx
   ));
+
+  // K-best order margin D(k) + X(k-1) - X(k) for both outcomes of this
+  // cycle, so that the input port only selects between registers' sums
+  assign pending_lead = dispatch_lead(pending_i.kbest, pending_i.shape.n_streams);
+  assign margin_after_admit = window_t'(pending_i.latency_d)
+      + dispatch_lead(cand_kbest, cand_shape.n_streams) - pending_lead;
+  assign margin_after_hold = window_t'(pending_i.latency_d)
+      + dispatch_lead(cur_kbest, cur_shape.n_streams) - pending_lead;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,6 +188,7 @@ module sit_ingress
       cur_c         <= '0;
       cur_n         <= '0;
       cur_shape     <= '0;
+      cur_kbest     <= 1'b0;
       cand_any      <= 1'b0;
       cand_due      <= 1'b0;
       cand_flip     <= 1'b0;
@@ -173,6 +196,9 @@ module sit_ingress
       cand_c        <= '0;
       cand_n        <= '0;
       cand_shape    <= '0;
+      cand_kbest    <= 1'b0;
+      cand_order    <= 1'b0;
+      cand_margin   <= '0;
     end else begin
       pending_q <= pending_i;
       cur_sym   <= cur_sym_next;
@@ -180,6 +206,7 @@ module sit_ingress
       cur_c     <= cur_c_next;
       cur_n     <= cur_n_next;
       cur_shape <= cur_shape_next;
+      cur_kbest <= cur_kbest_next;
       if (admitted) begin
         if (cand_due) begin
           none_applied  <= 1'b0;
@@ -195,6 +222,11 @@ module sit_ingress
       cand_c     <= due_next ? pending_i.cadence_c : cur_c_next;
       cand_n     <= due_next ? pending_i.n_vec : cur_n_next;
       cand_shape <= due_next ? pending_i.shape : cur_shape_next;
+      cand_kbest <= due_next ? pending_i.kbest : cur_kbest_next;
+      cand_order <= (due_next && pending_i.kbest) || cur_kbest_next;
+      if (!due_next) cand_margin <= window_t'(cur_d_next);
+      else if (admitted) cand_margin <= margin_after_admit;
+      else cand_margin <= margin_after_hold;
     end
   end
 
@@ -265,6 +297,7 @@ module sit_ingress
   logic              rule_spacing;
   logic              rule_stable;
   logic              rule_windows;
+  logic              rule_order;
   logic              rule_two;
   logic              rule_channel;
   logic [HOLD_W-1:0] hold_count;
@@ -276,6 +309,7 @@ module sit_ingress
   assign rule_spacing    = !admitted && !recent;
   assign rule_stable     = pending_same;
   assign rule_windows    = (last1 < 0) || (window_t'(cand_d) >= end1);
+  assign rule_order      = (last1 < 0) || !cand_order || (cand_margin >= end1);
   assign rule_two        = (last2 < 0);
   assign rule_channel    = !cand_flip || chan_idle;
 
@@ -290,7 +324,7 @@ module sit_ingress
       hold_count <= hold_count_next;
       hold_room <= (hold_count_next < HOLD_W'(HOLD_DEPTH));
       admit      <= rule_spacing && rule_stable && (hold_count_next < HOLD_W'(HOLD_DEPTH))
-          && (!cand_any || (rule_windows && rule_two && rule_channel));
+          && (!cand_any || (rule_windows && rule_order && rule_two && rule_channel));
     end
   end
 
@@ -567,23 +601,34 @@ module sit_ingress
   logic               check_live2;
   logic [CYCLE_W-1:0] check_last_new;
   logic [CYCLE_W-1:0] check_gap;
+  logic               check_kbest1;
+  logic [CYCLE_W-1:0] check_lead1;
+  logic [CYCLE_W-1:0] check_lead_new;
+  logic [CYCLE_W-1:0] check_order_gap;
 
   assign check_last_new = cycle + CYCLE_W'(cand_d) + CYCLE_W'(n_minus_one) * CYCLE_W'(cand_c);
   assign check_gap = cycle + CYCLE_W'(cand_d) - check_end1;
+  assign check_lead_new = cand_kbest ? CYCLE_W'(L_KB)
+                                     : CYCLE_W'(LEAF_BASE) + CYCLE_W'(8 * cand_shape.n_streams);
+  assign check_order_gap = cycle + CYCLE_W'(cand_d) - check_lead_new - (check_end1 - check_lead1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_live1 <= 1'b0;
-      check_live2 <= 1'b0;
-      check_last1 <= '0;
-      check_end1  <= '0;
-      check_last2 <= '0;
+      check_live1  <= 1'b0;
+      check_live2  <= 1'b0;
+      check_last1  <= '0;
+      check_end1   <= '0;
+      check_last2  <= '0;
+      check_kbest1 <= 1'b0;
+      check_lead1  <= '0;
     end else if (admitted) begin
-      check_live1 <= (check_last_new != cycle);
-      check_live2 <= check_live1 && (check_last1 != cycle);
-      check_last2 <= check_last1;
-      check_last1 <= check_last_new;
-      check_end1  <= check_last_new + CYCLE_W'(cand_c);
+      check_live1  <= (check_last_new != cycle);
+      check_live2  <= check_live1 && (check_last1 != cycle);
+      check_last2  <= check_last1;
+      check_last1  <= check_last_new;
+      check_end1   <= check_last_new + CYCLE_W'(cand_c);
+      check_kbest1 <= cand_kbest;
+      check_lead1  <= check_lead_new;
     end else begin
       if (check_last1 == cycle) check_live1 <= 1'b0;
       if (check_last2 == cycle) check_live2 <= 1'b0;
@@ -595,6 +640,10 @@ module sit_ingress
   a_start_windows :
   assert property (@(posedge clk) disable iff (!rst_n)
                    admitted && check_live1 |-> !check_gap[CYCLE_W-1]);
+  a_start_kbest_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   admitted && check_live1 && (cand_kbest || check_kbest1)
+                   |-> !check_order_gap[CYCLE_W-1]);
   a_start_channel :
   assert property (@(posedge clk) disable iff (!rst_n) flip_o |-> $past(chan_idle));
   a_start_stable :
