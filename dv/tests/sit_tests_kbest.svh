@@ -657,15 +657,17 @@ endclass
 // A new channel applies to the second K-best symbol while vectors of the
 // first still wait for their dispatch times or sit in the lanes. The old
 // bank drains only when its last vector has been loaded, so a third upload
-// to it is held until then.
+// to it is held until then. D is long enough that the second symbol, which
+// waits for its whole channel to be written, starts before the last
+// dispatch time of the first.
 class test_kbest_bank_swap extends sit_kbest_test;
   function new(sit_env test_env);
     super.new(test_env);
   endfunction
 
   task body();
-    sit_desc   first = kb_plain(4, 4, MOD_QAM16, KBEST_D_MIN + 500, cadence_min(), 64, 16);
-    sit_desc   second = kb_plain(4, 4, MOD_QPSK, KBEST_D_MIN + 500, cadence_min(), 64, 6);
+    sit_desc   first = kb_plain(4, 4, MOD_QAM16, 4000, cadence_min(), 64, 16);
+    sit_desc   second = kb_plain(4, 4, MOD_QPSK, 4000, cadence_min(), 64, 6);
     sit_desc   third = kb_plain(2, 4, MOD_QAM64, KBEST_D_MIN, cadence_min(), 64, 16);
     sit_matrix matrices[$];
     sit_symbol sent[$];
@@ -962,7 +964,10 @@ endclass
 // their reset values. The bits of both are scored against the sent bits
 // and against the model's search without any stop on the same vectors.
 // Erased beats count every bit as an error. The figures are printed
-// without a limit.
+// without a limit. The test runs on the reduced build, because a K-best
+// result depends on neither the lane count nor the engines. Its
+// depth-first figure is that of two engines at C = 16, not of the default
+// build.
 class test_kbest_ber extends sit_kbest_test;
   int          symbol_count;
   real         snr_db;
