@@ -34,7 +34,10 @@ module sit_fv_sched_sva
     input logic                                            queue_waiting,
     input logic      [                  1:0]               pool_active,
     input logic      [                  1:0][  POOL_W+1:0] remainder,
-    input logic      [                  1:0][        14:0] reserve
+    input logic      [                  1:0][        14:0] reserve,
+    // Lane loads and the K-best flag of the head, low where not bound
+    input logic                                            kb_load_valid_o = 1'b0,
+    input logic                                            head_kbest = 1'b0
 );
 
   localparam int unsigned TOTAL = ENGINES * CONTEXTS;
@@ -65,10 +68,12 @@ module sit_fv_sched_sva
   logic                  friendly;
   logic     [       4:0] idle_q;
 
+  // A lane load presents the same load copy as an engine load. A K-best head
+  // waits for its dispatch time, so progress is not asked of it.
   assign ers_new   = ers_valid_o && (ers_beat == 2'd0) && !ers_held_q;
-  assign leave     = load_valid_o || ers_new;
-  assign leave_tag = load_valid_o ? load_tag : ers_tag;
-  assign friendly  = ers_ready_i && (ctx_free_i != '0) && (!head_valid || gate_open);
+  assign leave     = load_valid_o || kb_load_valid_o || ers_new;
+  assign leave_tag = ers_new ? ers_tag : load_tag;
+  assign friendly  = ers_ready_i && (ctx_free_i != '0) && (!head_valid || (gate_open && !head_kbest));
 
   // Order tracking
   always_ff @(posedge clk or negedge rst_n) begin
@@ -98,7 +103,7 @@ module sit_fv_sched_sva
   a_sched_order :
   assert property (@(posedge clk) disable iff (!rst_n) leave |-> leave_tag == accepted_q[read_q].tag);
   a_sched_single_leave :
-  assert property (@(posedge clk) disable iff (!rst_n) !(load_valid_o && ers_new));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({load_valid_o, kb_load_valid_o, ers_new}));
   a_sched_dec_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) vec_dec_valid_o == leave);
   a_sched_load_range :
@@ -127,7 +132,7 @@ module sit_fv_sched_sva
   // The erasure port is left out, because no erasure leaves while the head
   // is searchable and in time.
   assign dispatch_hold = (ctx_free_i != '0)
-                         && (!head_valid || (gate_open && !head_chan_bad && !late));
+                         && (!head_valid || (gate_open && !head_chan_bad && !late && !head_kbest));
   assign rate_hold     = dispatch_hold && queue_waiting;
 
   // The gap is checked only after a load that comes at least READ_TO_LOAD
@@ -218,6 +223,11 @@ module sit_fv_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n) load_valid_o |-> $signed(
       disp_time(load_tag.t_slot, load_levels) - cycle_i
   ) >= 0);
+
+  // A lane load comes exactly at t_kb of its vector
+  a_sched_lane_at_t_kb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   kb_load_valid_o |-> cycle_i == load_tag.t_slot - TIME_W'(L_TAIL + L_KB));
 
   for (genvar index = 0; index < TOTAL; index++) begin : g_stop
     logic              loaded_q;
