@@ -12,3 +12,6 @@ lint_off -rule UNUSEDPARAM -file "*/sit_pkg.sv"
 // Reset is asynchronous in the logic and also used in the disable clause of
 // concurrent assertions, which Verilator reports as synchronous use.
 lint_off -rule SYNCASYNCNET
+
+// The engine takes the shared load, whose K field only the K-best lanes read.
+lint_off -rule UNUSEDSIGNAL -file "*/sit_tse.sv" -match "Bits of signal are not used: 'load_i'*"
