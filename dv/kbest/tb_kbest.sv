@@ -192,6 +192,7 @@ module tb_kbest;
   int unsigned pend_head  [LANES];
   int unsigned pend_count [LANES];
   int unsigned beat_count [LANES];
+  logic        offered    [LANES];
   logic        loaded_once[LANES];
   int unsigned last_load  [LANES];
   int unsigned min_gap    [LANES];
@@ -252,6 +253,7 @@ module tb_kbest;
       pend_head[lane]   = 0;
       pend_count[lane]  = 0;
       beat_count[lane]  = 0;
+      offered[lane]     = 1'b0;
       loaded_once[lane] = 1'b0;
     end
   endfunction
@@ -296,6 +298,7 @@ module tb_kbest;
       pend_head[lane]   = 0;
       pend_count[lane]  = 0;
       beat_count[lane]  = 0;
+      offered[lane]     = 1'b0;
       loaded_once[lane] = 1'b0;
       min_gap[lane]     = '1;
       lane_loads[lane]  = 0;
@@ -380,11 +383,12 @@ module tb_kbest;
         logic want_valid;
         int unsigned slot;
         // The bench takes every offered result before the next one falls
-        // due, so a result still pending then, or LATE_LIMIT cycles after
-        // its own offer cycle, was not offered in time. It is dropped, so
-        // that one late result does not fail every later one.
+        // due, so a result still pending then, or not yet offered LATE_LIMIT
+        // cycles after its offer cycle, was not offered in time. It is
+        // dropped, so that one late result does not fail every later one.
         while ((pend_count[lane] > 1 && now >= pend_due[lane][(pend_head[lane]+1)%DEPTH])
-               || (pend_count[lane] != 0 && now >= pend_due[lane][pend_head[lane]] + LATE_LIMIT)) begin
+               || (pend_count[lane] != 0 && !offered[lane]
+                   && now >= pend_due[lane][pend_head[lane]] + LATE_LIMIT)) begin
           missed++;
           if (missed <= MAX_REPORTS) begin
             $display("cycle %0d lane %0d: vector %0d due in cycle %0d dropped, not taken in time",
@@ -393,6 +397,7 @@ module tb_kbest;
           pend_head[lane]  = (pend_head[lane] + 1) % DEPTH;
           pend_count[lane]--;
           beat_count[lane] = 0;
+          offered[lane]    = 1'b0;
         end
         want_valid = 1'b0;
         slot = pend_head[lane];
@@ -414,6 +419,7 @@ module tb_kbest;
         if (res_valid[lane] && want_valid) begin
           int unsigned vector;
           vector = pend_vector[lane][slot];
+          offered[lane] = 1'b1;
           if (res[lane] != sit_result_t'(expected[4*vector+beat_count[lane]])) begin
             mismatches++;
             report_mismatch(lane, vector, res[lane],
@@ -425,6 +431,7 @@ module tb_kbest;
             beat_count[lane]++;
             if (beat_count[lane] == 4) begin
               beat_count[lane] = 0;
+              offered[lane]    = 1'b0;
               pend_head[lane]  = (slot + 1) % DEPTH;
               pend_count[lane]--;
               checked++;
