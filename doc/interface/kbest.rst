@@ -107,7 +107,7 @@ them ordered, the survivors of a level are the K children of smallest PED,
 ties going to the lower parent rank and then to the earlier place in the
 parent's order. The survivors of level 0 are the leaves of the list.
 
-When K is at least the number of leaves of the tree, every level has fewer
+When K is at least the number of leaves of the tree, no level has more
 nodes than K, so the list holds every leaf, and the result below equals that
 of the engine's search with an unlimited budget on the same load.
 
