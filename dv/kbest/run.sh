@@ -161,8 +161,22 @@ kb_run extreme small extreme +mode=rate +ready_pct=100
 kb_run overrange small overrange +mode=random +load_pct=70 +ready_pct=70
 kb_run hold small random +mode=random +load_pct=50 +ready_delay=9
 kb_run reset small reset +mode=random +load_pct=70 +ready_pct=50 +resets=3
+# Resets at every phase of the lane schedule: a schedule line holds the cycle
+# and the lane of a load, or lane 9 for a reset, and cycles count again from
+# each reset. Then resets while a result is offered, and loads after them.
+{
+  for phase in $(seq 0 31); do printf '1 0\n%d 9\n' $((90 + phase)); done
+  for offer in 1344 1345 1346 1347 1348 1349; do printf '1 0\n17 0\n%d 9\n' "$offer"; done
+  printf '1 0\n20 0\n'
+} >"$build/reset_sweep.txt"
+{
+  for phase in $(seq 0 15); do printf '1 0\n2 1\n3 2\n%d 9\n' $((90 + phase)); done
+  printf '1 0\n2 1\n3 2\n'
+} >"$build/reset_sweep_lanes.txt"
+kb_run reset_sweep small reset +schedule="$build/reset_sweep.txt"
 kb_run wrap small wrap +mode=rate +ready_pct=60 +offset=fffff000
 kb_run lanes_rate full lanes_rate +mode=rate +ready_pct=100
 kb_run lanes_random full lanes_random +mode=random +load_pct=60 +ready_pct=40 +resets=1
+kb_run reset_sweep_lanes full lanes_random +schedule="$build/reset_sweep_lanes.txt"
 
 finish

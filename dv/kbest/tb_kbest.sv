@@ -30,6 +30,7 @@ module tb_kbest;
   localparam int unsigned TAIL = 64;
   localparam int unsigned MAX_REPORTS = 12;
   localparam int unsigned LATE_LIMIT = 64;
+  localparam int unsigned SCHEDULE_RESET = 9;
 
   string       dir;
   string       mode;
@@ -45,6 +46,9 @@ module tb_kbest;
   int unsigned schedule_cycle[MAX_VECTORS];
   int unsigned schedule_lane [MAX_VECTORS];
   int unsigned schedule_count;
+  int unsigned schedule_next;
+  int unsigned schedule_loads;
+  int unsigned schedule_span;
   logic [31:0] offset;
 
   // ==========================================================================
@@ -249,7 +253,7 @@ module tb_kbest;
   function automatic void clear_lanes();
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       lost += pend_count[lane];
-      reset_lost[reset_index] += pend_count[lane];
+      if (reset_index < MAX_RESETS) reset_lost[reset_index] += pend_count[lane];
       pend_head[lane]   = 0;
       pend_count[lane]  = 0;
       beat_count[lane]  = 0;
@@ -269,6 +273,7 @@ module tb_kbest;
     if (!$value$plusargs("ready_delay=%d", ready_delay)) ready_delay = -1;
     verbose = $test$plusargs("verbose");
     schedule_count = 0;
+    schedule_next  = 0;
     if ($value$plusargs("schedule=%s", schedule_path)) begin
       int fd;
       int unsigned load_cycle, lane;
@@ -282,10 +287,20 @@ module tb_kbest;
       end
       $fclose(fd);
     end
+    schedule_loads = 0;
+    schedule_span  = 0;
+    for (int unsigned e = 0; e < schedule_count; e++) begin
+      if (schedule_lane[e] == SCHEDULE_RESET) schedule_span += schedule_cycle[e];
+      else schedule_loads++;
+    end
+    if (schedule_count != 0) schedule_span += schedule_cycle[schedule_count-1];
     if (!$value$plusargs("got=%s", got_path)) got_path = "";
     if (resets > MAX_RESETS) $fatal(1, "at most %0d resets", MAX_RESETS);
     read_vectors();
-    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 4 * L_KB + (80 + spacing) * num_vectors;
+    if (schedule_count != 0 && schedule_loads < num_vectors) num_vectors = schedule_loads;
+    if (!$value$plusargs("watchdog=%d", watchdog)) begin
+      watchdog = 4 * L_KB + (80 + spacing) * num_vectors + schedule_span;
+    end
     got_fd = 0;
     if (got_path != "") got_fd = $fopen(got_path, "w");
 
@@ -456,23 +471,29 @@ module tb_kbest;
       // Next load, on a lane that the design calls free. Loads pause while a
       // reset is armed, so that only the last few vectors are in flight.
       fire = reset_armed && (reset_wait == 0);
+      if (schedule_next < schedule_count && schedule_lane[schedule_next] == SCHEDULE_RESET
+          && schedule_cycle[schedule_next] == now + 1) begin
+        fire = 1'b1;
+        schedule_next++;
+      end
       choice = '0;
       free_count = 0;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         if (lane_free[lane]) free_count++;
       end
       if (schedule_count != 0) begin
-        // Loads at the cycles of a schedule file, one line per vector
-        if (next_vector < num_vectors && next_vector < schedule_count
-            && schedule_cycle[next_vector] == now + 1) begin
-          if (schedule_lane[next_vector] < LANES && lane_free[schedule_lane[next_vector]]) begin
-            choice[schedule_lane[next_vector]] = 1'b1;
+        // Loads at the cycles of a schedule file, one line per load or reset
+        if (!fire && next_vector < num_vectors && schedule_next < schedule_count
+            && schedule_cycle[schedule_next] == now + 1) begin
+          if (schedule_lane[schedule_next] < LANES && lane_free[schedule_lane[schedule_next]]) begin
+            choice[schedule_lane[schedule_next]] = 1'b1;
           end else begin
             bench_errors++;
             $display("cycle %0d: the schedule loads lane %0d, which is not free", now + 1,
-                     schedule_lane[next_vector]);
+                     schedule_lane[schedule_next]);
             next_vector++;
           end
+          schedule_next++;
         end
       end else if (next_vector < num_vectors && free_count != 0 && !reset_armed
           && (loads_done == 0 || now - last_any_load >= spacing)
@@ -524,7 +545,8 @@ module tb_kbest;
       // Reset with results in flight
       if (fire) begin
         rst_n       <= 1'b0;
-        reset_hold  = 2 + $urandom % 4;
+        reset_hold  = (schedule_count != 0) ? 2 : 2 + $urandom % 4;
+        if (verbose) $display("cycle %0d: reset low for %0d cycles", now + 1, reset_hold);
         reset_armed = 1'b0;
         clear_lanes();
         reset_index++;
