@@ -32,7 +32,9 @@ bind sit_sched sit_fv_sched_sva #(
     .queue_waiting  (queue_count != '0),
     .pool_active    (pool_active),
     .remainder      (remainder),
-    .reserve        (reserve)
+    .reserve        (reserve),
+    .kb_load_valid_o(kb_load_valid_o),
+    .head_kbest     (head.kbest)
 );
 
 bind sit_reorder sit_fv_reorder_sva u_fv_sva (

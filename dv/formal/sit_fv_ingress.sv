@@ -224,6 +224,7 @@ module sit_fv_ingress
       + WIDE_W'(pending.n_vec) * WIDE_W'(pending.cadence_c);
 
   always_comb begin
+    if (rst_n) assume (!pending.kbest);
     if (rst_n && pending.pending) begin
       assume (pending.n_vec != '0);
       assume (span_any <= WIDE_W'(SPAN_LIMIT));
@@ -343,6 +344,9 @@ module sit_fv_ingress
                        && (u_ingress.cand_flip == c_flip) && (u_ingress.cand_d == c_d)
                        && (u_ingress.cand_c == c_c) && (u_ingress.cand_n == c_n));
       l_admit : assert (u_ingress.admit == c_rules);
+      l_no_kbest :
+      assert (!u_ingress.cur_kbest && !u_ingress.cand_kbest && !u_ingress.cand_order
+              && !u_ref.kb1_q);
       l_first : assert (u_ingress.ctx_first == first_q);
       l_idle_path :
       assert (!path_idle_q

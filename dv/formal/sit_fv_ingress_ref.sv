@@ -43,11 +43,18 @@ module sit_fv_ingress_ref
   logic         [    D_W-1:0] d_q;
   logic         [    C_W-1:0] c_q;
   logic         [ NVEC_W-1:0] n_q;
+  logic         [STREAM_W-1:0] streams_q;
   logic         [CYCLE_W-1:0] last1_q;
   logic         [CYCLE_W-1:0] last2_q;
   logic         [    C_W-1:0] cad1_q;
   logic                       live1_q;
   logic                       live2_q;
+  logic                       kb1_q;
+  logic         [CYCLE_W-1:0] lead1_q;
+  logic                       use_kb;
+  logic         [CYCLE_W-1:0] use_lead;
+  logic         [CYCLE_W-1:0] order_gap;
+  logic                       rule_order;
 
   logic                       applies;
   logic                       any_desc;
@@ -88,6 +95,11 @@ module sit_fv_ingress_ref
   assign use_n = applies ? pending.n_vec : n_q;
   assign last_new = cycle_q + CYCLE_W'(use_d) + CYCLE_W'(WIDE_W'(use_n - 1'b1) * WIDE_W'(use_c));
   assign gap = cycle_q + CYCLE_W'(use_d) - last1_q - CYCLE_W'(cad1_q);
+  assign use_kb = applies ? pending.kbest : kb1_q;
+  assign use_lead = use_kb ? CYCLE_W'(L_KB)
+      : CYCLE_W'(16 + 8 * (applies ? pending.shape.n_streams : streams_q));
+  assign order_gap = (cycle_q + CYCLE_W'(use_d) - use_lead) - (last1_q - lead1_q + CYCLE_W'(cad1_q));
+  assign rule_order = !live1_q || !(use_kb || kb1_q) || !order_gap[CYCLE_W-1];
 
   assign rule_spacing = !admit_q1 && !admit_q2;
   assign rule_stable = same_now && same_before;
@@ -96,7 +108,7 @@ module sit_fv_ingress_ref
   assign rule_two = !live2_q;
   assign rule_channel = !(applies && pending.new_channel) || idle_q;
   assign rules_hold = rule_spacing && rule_stable && rule_room
-      && (!any_desc || (rule_windows && rule_two && rule_channel));
+      && (!any_desc || (rule_windows && rule_order && rule_two && rule_channel));
 
   // ==========================================================================
   // Symbol state, last slots with a flag per symbol
@@ -121,6 +133,9 @@ module sit_fv_ingress_ref
       cad1_q    <= '0;
       live1_q   <= 1'b0;
       live2_q   <= 1'b0;
+      kb1_q     <= 1'b0;
+      lead1_q   <= '0;
+      streams_q <= '0;
       first_q   <= '0;
       stale_q   <= '0;
     end else begin
@@ -139,6 +154,9 @@ module sit_fv_ingress_ref
         last1_q <= last_new;
         last2_q <= last1_q;
         cad1_q  <= use_c;
+        kb1_q   <= use_kb;
+        lead1_q <= use_lead;
+        if (applies) streams_q <= pending.shape.n_streams;
         live1_q <= (last_new != cycle_q);
         live2_q <= live1_q && (last1_q != cycle_q);
         first_q <= cycle_q + CYCLE_W'(use_d);
