@@ -193,8 +193,9 @@ and after a stall the queue delivers up to four heads in every nine cycles.
 
 Each pipeline stage holds one multiplier or one carry-propagate adder on its
 path. The decision cycle holds the 32-bit subtraction of the late test, in
-parallel with the slot-gate subtraction and the search for the lowest free
-context. ``load_o`` is a copy of the head that is taken in every cycle in
+parallel with the slot-gate subtraction, the search for the lowest free
+context, the equality test of ``cycle`` against t_kb − 1 and the search for
+the lowest free lane. ``load_o`` is a copy of the head that is taken in every cycle in
 which the head buffer is not empty, so only ``load_valid_o``, the context
 number and the erasure head wait on the decision.
 

@@ -262,6 +262,10 @@ stable descriptor     ``pending_o`` is equal in t-2, t-1 and t
 room                  fewer than V vectors are held in ingress after t-1
 windows in order      if the last slot of symbol k-1 is at or after t,
                       :math:`t + D(k) \ge t_{last}(k-1) + C(k-1)`
+K-best order          if symbol k or k-1 is K-best and the last slot of symbol
+                      k-1 is at or after t, :math:`t + D(k) - X(k) \ge
+                      t_{last}(k-1) - X(k-1) + C(k-1)`, with :math:`X =
+                      L_{KB}` for K-best and :math:`X = 16 + 8 N_s` otherwise
 two symbols           the last slot of symbol k-2 is before t
 channel written       if the applying descriptor has a new channel: in cycle
                       t-1 the channel FIFO held no complete matrix and no
