@@ -143,10 +143,10 @@ virtual class sit_kbest_test extends sit_test;
   // start also waits for the cycle after its last slot.
   function void check_start(sit_symbol previous, sit_symbol next, sit_symbol older = null);
     int bound = earliest_start(previous, next.desc);
-    if (older != null && int'(older.t_last() + 1 - previous.t0) > bound)
-      bound = int'(older.t_last() + 1 - previous.t0);
     int start = int'(next.t0 - previous.t0);
     int hold = held.exists(next.sym_idx) ? int'(held[next.sym_idx]) : 0;
+    if (older != null && int'(older.t_last() + 1 - previous.t0) > bound)
+      bound = int'(older.t_last() + 1 - previous.t0);
     $display("admission: symbol %0d started %0d cycles after symbol %0d, held %0d, rules allow %0d",
              next.sym_idx, start, previous.sym_idx, hold, bound);
     if (hold != 0 && start != bound)
