@@ -57,7 +57,7 @@ start_suite() {
   drop_slots
 }
 
-suites=(tse qrd rot ingress top)
+suites=(tse qrd rot ingress kbest top)
 if [ "$ci" -eq 1 ]; then
   # The instrumented build of the full configuration holds sixteen engines
   # of sixteen levels and takes longer to compile than every test it would
@@ -77,7 +77,7 @@ if [ "$ci" -eq 1 ]; then
       on_sim+=("$name")
     fi
   done < <(cat dv/tests/tests.list dv/coverage/known_failures.list)
-  suites=(tse qrd rot ingress top coverage)
+  suites=(tse qrd rot ingress kbest top coverage)
   start_suite coverage 0 dv/coverage/run.sh "${reduced[@]}"
   start_suite top 0 dv/run_tests.sh "$sim" "${on_sim[@]}"
 else
@@ -87,6 +87,7 @@ start_suite tse 1 dv/tse/run.sh
 start_suite qrd 1 dv/qrd/run.sh
 start_suite rot 1 dv/rot/run.sh
 start_suite ingress 1 dv/ingress/run.sh
+BUILD_JOBS=1 start_suite kbest 1 dv/kbest/run.sh
 for pid in "${pids[@]}"; do
   wait "$pid"
 done
