@@ -15,11 +15,11 @@ module sit_kbest_fill
     input logic [TIME_W-1:0] cycle_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Row read of the stream constants, data in the next cycle. Pairs with
-    // streams not above this level's and the other level's values are not
-    // used.
-    output logic                                    read_o,
-    output logic [        6:0]                      read_frame_o,
+    // Row read of the stream constants, requested one cycle ahead, data two
+    // cycles after the request. Pairs with streams not above this level's
+    // and the other level's values are not used.
+    output logic                                    read_next_o,
+    output logic [        6:0]                      read_next_frame_o,
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [        1:0][  Z_W-1:0]           row_resid_i,
     input  logic [        1:0][CTR_W-1:0]           row_center_i,
@@ -78,6 +78,7 @@ module sit_kbest_fill
   // the vector four frames earlier and the first use by the next one.
   localparam int unsigned READ_AT = (STAGE % 2 == 1) ? 8 : 6;
   localparam logic [PHASE_W-1:0] READ_OFFSET = PHASE_W'(KB_PERIOD * (STAGE - 1) + READ_AT);
+  localparam logic [PHASE_W-1:0] REQUEST_OFFSET = READ_OFFSET - 1'b1;
   localparam logic [PHASE_W-1:0] TURN_OFFSET = PHASE_W'(KB_PERIOD * STAGE);
 
   typedef struct packed {
@@ -112,24 +113,32 @@ module sit_kbest_fill
     logic [STREAMS-2:0][1:0][AN_W-1:0] a_norm;
   } row_t;
 
-  event_t                read_event;
+  event_t                request_event;
   event_t                turn_event;
+  logic                  read_valid;
+  logic   [         1:0] read_slot;
   logic                  latch_valid;
   logic   [         1:0] latch_slot;
   row_t   [KB_SLOTS-1:0] row_q;
 
-  assign read_event   = slot_event(cycle_i[PHASE_W-1:0], READ_OFFSET);
-  assign turn_event   = slot_event(cycle_i[PHASE_W-1:0], TURN_OFFSET);
-  assign read_o       = read_event.hit;
-  assign read_frame_o = read_event.frame[6:0];
+  assign request_event     = slot_event(cycle_i[PHASE_W-1:0], REQUEST_OFFSET);
+  assign turn_event        = slot_event(cycle_i[PHASE_W-1:0], TURN_OFFSET);
+  assign read_next_o       = request_event.hit;
+  assign read_next_frame_o = request_event.frame[6:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) latch_valid <= 1'b0;
-    else latch_valid <= read_event.hit;
+    if (!rst_n) begin
+      read_valid  <= 1'b0;
+      latch_valid <= 1'b0;
+    end else begin
+      read_valid  <= request_event.hit;
+      latch_valid <= read_valid;
+    end
   end
 
   always_ff @(posedge clk) begin
-    latch_slot <= read_event.frame[1:0];
+    read_slot  <= request_event.frame[1:0];
+    latch_slot <= read_slot;
     if (latch_valid) begin
       row_q[latch_slot].resid  <= row_resid_i[SIDE];
       row_q[latch_slot].center <= row_center_i[SIDE];
@@ -389,11 +398,13 @@ module sit_kbest_fill
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  logic [         2:0]      read_set;
   logic [         2:0]      latch_set;
   logic [KB_SLOTS-1:0][2:0] row_set_q;
 
   always_ff @(posedge clk) begin
-    latch_set <= read_event.frame[2:0];
+    read_set  <= request_event.frame[2:0];
+    latch_set <= read_set;
     if (latch_valid) row_set_q[latch_slot] <= latch_set;
   end
 

@@ -94,37 +94,46 @@ module sit_kbest_lane
   logic  [               TIME_W-1:0] load_time_q;
   logic  [               ADDR_W-1:0] load_frame_q;
   logic                              pending_q;
+  logic                              pending_next;
   logic                              root_valid;
   logic  [           ROOT_DELAY-1:0] root_delay;
   logic                              write_now;
+  logic                              write_next;
+  logic  [               ADDR_W-1:0] load_frame_next;
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [               ADDR_W+3:0] lead_time;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign free_o     = (busy_q == '0) && !load_valid_i;
-  assign root_valid = root_delay[ROOT_DELAY-1];
-  assign write_now  = pending_q && (now_q[3:0] == WRITE_PHASE);
-  assign lead_time  = cycle_i[ADDR_W+3:0] + (ADDR_W + 4)'(FRAME_LEAD);
+  // The constants are written in the first cycle with phase WRITE_PHASE
+  // after the load. The write is decided a cycle ahead, so that the RAM
+  // address and enables come from registers.
+  assign free_o          = (busy_q == '0) && !load_valid_i;
+  assign root_valid      = root_delay[ROOT_DELAY-1];
+  assign lead_time       = cycle_i[ADDR_W+3:0] + (ADDR_W + 4)'(FRAME_LEAD);
+  assign pending_next    = load_valid_i || (pending_q && !write_now);
+  assign write_next      = pending_next && (now_q[3:0] == WRITE_PHASE - 1'b1);
+  assign load_frame_next = load_valid_i ? lead_time[ADDR_W+3:4] : load_frame_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q     <= '0;
       pending_q  <= 1'b0;
+      write_now  <= 1'b0;
       root_delay <= '0;
     end else begin
       if (load_valid_i) busy_q <= ($bits(busy_q))'(BUSY_CYCLES);
       else if (busy_q != '0) busy_q <= busy_q - 1'b1;
-      if (load_valid_i) pending_q <= 1'b1;
-      else if (write_now) pending_q <= 1'b0;
+      pending_q  <= pending_next;
+      write_now  <= write_next;
       root_delay <= {root_delay[ROOT_DELAY-2:0], load_valid_i};
     end
   end
 
   always_ff @(posedge clk) begin
+    load_frame_q <= load_frame_next;
     if (load_valid_i) begin
-      load_q       <= load_i;
-      load_time_q  <= cycle_i;
-      load_frame_q <= lead_time[ADDR_W+3:4];
+      load_q      <= load_i;
+      load_time_q <= cycle_i;
     end
   end
 
@@ -147,19 +156,33 @@ module sit_kbest_lane
   // Vectors in flight, one bit per frame
   // ==========================================================================
 
-  logic [ DEPTH-1:0] live_q;
-  logic [ADDR_W-1:0] write_addr;
-  logic [ADDR_W-1:0] clear_frame;
+  logic [  DEPTH-1:0] live_q;
+  logic [ ADDR_W-1:0] write_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ADDR_W+3:0] clear_time;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              clear_q;
+  logic [ ADDR_W-1:0] clear_frame_q;
 
-  assign clear_frame = now_q[ADDR_W+3:4] + ADDR_W'(CLEAR_AHEAD);
-  assign write_addr  = load_frame_q;
+  // The frame cleared in the next cycle lies CLEAR_AHEAD frames on
+  assign write_addr = load_frame_q;
+  assign clear_time = now_q[ADDR_W+3:0] + (ADDR_W + 4)'(KB_FRAME * CLEAR_AHEAD + 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clear_q <= 1'b0;
+    else clear_q <= now_q[3:0] == WRITE_PHASE - 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    clear_frame_q <= clear_time[ADDR_W+3:4];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= '0;
-    end else if (now_q[3:0] == WRITE_PHASE) begin
-      live_q[clear_frame] <= 1'b0;
-      if (pending_q) live_q[write_addr] <= 1'b1;
+    end else begin
+      if (clear_q) live_q[clear_frame_q] <= 1'b0;
+      if (write_now) live_q[write_addr] <= 1'b1;
     end
   end
 
@@ -191,7 +214,8 @@ module sit_kbest_lane
   row_head_t [  STREAMS-1:0]                row_head;
   row_coef_t [  STREAMS-1:0][  STREAMS-2:0] row_coef;
 
-  // Per stage, the read of its row; stage 0 takes the root from the load
+  // Per stage, the read of its row in the next cycle; stage 0 takes the
+  // root from the load
   logic      [KB_STAGES-1:0]                stage_read;
   logic      [KB_STAGES-1:0][   ADDR_W-1:0] stage_read_frame;
 
@@ -209,6 +233,7 @@ module sit_kbest_lane
     logic                   read_odd;
     logic                   read_even;
     logic                   ram_en;
+    logic                   ram_we;
     logic      [ADDR_W-1:0] ram_addr;
     logic      [ ROW_W-1:0] ram_rdata;
 
@@ -239,9 +264,21 @@ module sit_kbest_lane
       assign read_even = 1'b0;
     end
 
-    assign ram_en = write_now || read_odd || read_even;
-    assign ram_addr = write_now ? write_addr :
-        (read_odd ? stage_read_frame[ODD_STAGE] : stage_read_frame[EVEN_STAGE]);
+    // Access of the next cycle, so that the RAM sees only registers
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ram_en <= 1'b0;
+        ram_we <= 1'b0;
+      end else begin
+        ram_en <= write_next || read_odd || read_even;
+        ram_we <= write_next;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      ram_addr <= write_next ? load_frame_next :
+          (read_odd ? stage_read_frame[ODD_STAGE] : stage_read_frame[EVEN_STAGE]);
+    end
 
     sit_ram_sp #(
         .DEPTH(DEPTH),
@@ -249,7 +286,7 @@ module sit_kbest_lane
     ) u_row (
         .clk  (clk),
         .en   (ram_en),
-        .we   (write_now),
+        .we   (ram_we),
         .addr (ram_addr),
         .wdata(packed_row),
         .rdata(ram_rdata)
@@ -264,7 +301,7 @@ module sit_kbest_lane
 `ifndef SYNTHESIS
     a_one_access :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {write_now, read_odd, read_even}
+        {write_next, read_odd, read_even}
     ));
 `endif
   end
@@ -360,8 +397,8 @@ module sit_kbest_lane
           .clk           (clk),
           .rst_n         (rst_n),
           .cycle_i       (TIME_W'(now_q)),
-          .read_o        (stage_read[stage]),
-          .read_frame_o  (stage_read_frame[stage]),
+          .read_next_o      (stage_read[stage]),
+          .read_next_frame_o(stage_read_frame[stage]),
           .row_resid_i   (row_head[STREAM].resid),
           .row_center_i  (row_head[STREAM].center),
           .row_g_i       (row_head[STREAM].g),
@@ -431,11 +468,16 @@ module sit_kbest_lane
 
   sit_kb_vec_t              vec_wdata;
   logic         [VEC_W-1:0] vec_rdata;
-  event_t                   vec_read;
-  event_t                   start_event;
-  event_t                   end_event;
+  event_t                   vec_read_next;
+  event_t                   start_next;
+  event_t                   end_next;
+  logic                     vec_en;
+  logic                     vec_we;
+  logic         [ADDR_W-1:0] vec_addr;
   logic                     start_valid;
+  logic         [      1:0] start_slot;
   logic                     end_valid;
+  logic         [      1:0] end_slot;
   sit_kb_leaf_t             leaf;
 
   always_comb begin
@@ -449,20 +491,41 @@ module sit_kbest_lane
     vec_wdata.release_time = load_time_q + TIME_W'(L_KB);
   end
 
-  assign vec_read    = frame_event(now_q, VEC_READ_OFFSET);
-  assign start_event = frame_event(now_q, START_OFFSET);
-  assign end_event   = frame_event(now_q, END_OFFSET);
-  assign start_valid = start_event.hit && live_q[start_event.frame[ADDR_W-1:0]];
-  assign end_valid   = end_event.hit && live_q[end_event.frame[ADDR_W-1:0]];
+  // Events of the next cycle. The live bit of a starting or ending frame
+  // is not written around its event, because the frames written and
+  // cleared then lie far from it.
+  assign vec_read_next = frame_event(now_q, VEC_READ_OFFSET - 1'b1);
+  assign start_next    = frame_event(now_q, START_OFFSET - 1'b1);
+  assign end_next      = frame_event(now_q, END_OFFSET - 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vec_en      <= 1'b0;
+      vec_we      <= 1'b0;
+      start_valid <= 1'b0;
+      end_valid   <= 1'b0;
+    end else begin
+      vec_en      <= write_next || vec_read_next.hit;
+      vec_we      <= write_next;
+      start_valid <= start_next.hit && live_q[start_next.frame[ADDR_W-1:0]];
+      end_valid   <= end_next.hit && live_q[end_next.frame[ADDR_W-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    vec_addr    <= write_next ? load_frame_next : vec_read_next.frame[ADDR_W-1:0];
+    start_slot  <= start_next.frame[1:0];
+    end_slot    <= end_next.frame[1:0];
+  end
 
   sit_ram_sp #(
       .DEPTH(DEPTH),
       .WIDTH(VEC_W)
   ) u_vec (
       .clk  (clk),
-      .en   (write_now || vec_read.hit),
-      .we   (write_now),
-      .addr (write_now ? write_addr : vec_read.frame[ADDR_W-1:0]),
+      .en   (vec_en),
+      .we   (vec_we),
+      .addr (vec_addr),
       .wdata(VEC_W'(vec_wdata)),
       .rdata(vec_rdata)
   );
@@ -478,13 +541,13 @@ module sit_kbest_lane
       .cycle_i      (cycle_i),
       .labels_i     (labels_i),
       .start_valid_i(start_valid),
-      .start_slot_i (start_event.frame[1:0]),
+      .start_slot_i (start_slot),
       .start_i      (sit_kb_vec_t'(vec_rdata)),
       .leaf_valid_i (surv_valid[KB_STAGES-1]),
       .leaf_slot_i  (surv_set[KB_STAGES-1][1:0]),
       .leaf_i       (leaf),
       .end_valid_i  (end_valid),
-      .end_slot_i   (end_event.frame[1:0]),
+      .end_slot_i   (end_slot),
       .res_valid_o  (res_valid_o),
       .res_ready_i  (res_ready_i),
       .res_o        (res_o)
@@ -503,7 +566,17 @@ module sit_kbest_lane
   a_root_with_load :
   assert property (@(posedge clk) disable iff (!rst_n) root_valid |-> busy_q != '0);
   a_vec_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !(write_now && vec_read.hit));
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_next && vec_read_next.hit));
+  a_start_live_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   start_next.hit |->
+                   !(clear_q && clear_frame_q == start_next.frame[ADDR_W-1:0]) &&
+                   !(write_now && write_addr == start_next.frame[ADDR_W-1:0]));
+  a_end_live_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   end_next.hit |->
+                   !(clear_q && clear_frame_q == end_next.frame[ADDR_W-1:0]) &&
+                   !(write_now && write_addr == end_next.frame[ADDR_W-1:0]));
   // Leaves of a slot come only between its start and its end
   logic [KB_SLOTS-1:0] started_q;
 
@@ -511,8 +584,8 @@ module sit_kbest_lane
     if (!rst_n) begin
       started_q <= '0;
     end else begin
-      if (end_valid) started_q[end_event.frame[1:0]] <= 1'b0;
-      if (start_valid) started_q[start_event.frame[1:0]] <= 1'b1;
+      if (end_valid) started_q[end_slot] <= 1'b0;
+      if (start_valid) started_q[start_slot] <= 1'b1;
     end
   end
 
@@ -521,8 +594,8 @@ module sit_kbest_lane
                    surv_valid[KB_STAGES-1] |-> started_q[surv_set[KB_STAGES-1][1:0]]);
   a_start_after_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   start_valid |-> !started_q[start_event.frame[1:0]] ||
-                   (end_valid && end_event.frame[1:0] == start_event.frame[1:0]));
+                   start_valid |-> !started_q[start_slot] ||
+                   (end_valid && end_slot == start_slot));
 
   // A result falls due at its release time, and the previous result of the
   // lane must have left by then
@@ -542,8 +615,8 @@ module sit_kbest_lane
         if (due_valid_q[slot] && cycle_i == due_time_q[slot]) due_valid_q[slot] <= 1'b0;
       end
       if (start_valid) begin
-        due_valid_q[start_event.frame[1:0]] <= 1'b1;
-        due_time_q[start_event.frame[1:0]]  <= start_vec.release_time;
+        due_valid_q[start_slot] <= 1'b1;
+        due_time_q[start_slot]  <= start_vec.release_time;
       end
     end
   end
@@ -555,7 +628,7 @@ module sit_kbest_lane
                      !res_valid_o || (res_ready_i && res_o.beat == 2'(RESULT_BEATS - 1)));
     a_end_before_release :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     end_valid && end_event.frame[1:0] == 2'(slot) |->
+                     end_valid && end_slot == 2'(slot) |->
                      due_valid_q[slot] && $signed(
         due_time_q[slot] - cycle_i
     ) >= 8);

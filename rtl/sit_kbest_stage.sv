@@ -407,9 +407,20 @@ module sit_kbest_stage
   a_entry_not_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
                    entry_valid_i && turn_first |-> entry_set_i != clear_set);
+  // Constants are written on the schedule alone, also in the first cycles
+  // after a reset, when the cycle counter may have restarted and the sets of
+  // cycles 1 and 2 still follow the old count
+  logic [1:0] settle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settle_q <= '0;
+    else if (settle_q != 2'd3) settle_q <= settle_q + 1'b1;
+  end
+
   a_param_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   param_valid_i |-> param_set_i != turn_set && param_set_i != c1_set &&
+                   param_valid_i && settle_q == 2'd3 |->
+                   param_set_i != turn_set && param_set_i != c1_set &&
                    param_set_i != c2_set_seen);
   a_record_idle :
   assert property (@(posedge clk) disable iff (!rst_n) record_valid_i |-> record_set_i != c1_set);
