@@ -38,8 +38,6 @@ module sit_kbest_child
   localparam int unsigned SQUARE_SHIFT = 2 * Z_FRAC - PED_FRAC;
   localparam int unsigned TOTAL_W = 2 * SQUARE_W + 1;
   localparam int unsigned HALF_W = CTR_W - CTR_FRAC - 1;
-  localparam int OFFSETS = 5;
-  localparam int CENTER = 2;
 
   typedef logic signed [DIFF_W-1:0] diff_t;
 
@@ -60,19 +58,19 @@ module sit_kbest_child
   endfunction
 
   // ==========================================================================
-  // Cycle 1: start index and the points around it
+  // Cycle 1: start index and point
   // ==========================================================================
 
   typedef struct packed {
-    logic [Z_W-1:0]               z;
-    logic [G_W-1:0]               g;
-    logic [PED_W-1:0]             ped;
-    logic [PT_IDX_W-1:0]          start;
-    logic [PT_IDX_W:0]            top;
-    logic                         room_up;
-    logic                         room_down;
-    logic [OFFSETS-1:0][PT_W-1:0] point;
-    logic [TAG_W-1:0]             tag;
+    logic [Z_W-1:0]      z;
+    logic [G_W-1:0]      g;
+    logic [PED_W-1:0]    ped;
+    logic [PT_IDX_W-1:0] start;
+    logic [PT_IDX_W:0]   top;
+    logic                room_up;
+    logic                room_down;
+    logic [PT_W-1:0]     point;
+    logic [TAG_W-1:0]    tag;
   } start_t;
 
   logic signed [HALF_W-1:0] half;
@@ -106,14 +104,10 @@ module sit_kbest_child
     start_d.tag = tag_i;
     if (bits_i == '0) begin
       start_d.start = '0;
-      for (int offset = 0; offset < OFFSETS; offset++) begin
-        start_d.point[offset] = PT_W'(offset - CENTER);
-      end
+      start_d.point = '0;
     end else begin
       start_d.start = PT_IDX_W'(half_clamped + HALF_W'(half_points));
-      for (int offset = 0; offset < OFFSETS; offset++) begin
-        start_d.point[offset] = PT_W'({half_clamped, 1'b1}) + PT_W'(offset - CENTER);
-      end
+      start_d.point = PT_W'({half_clamped, 1'b1});
     end
     start_d.top       = top_index;
     start_d.room_up   = {1'b0, start_d.start} < top_index;
@@ -133,16 +127,17 @@ module sit_kbest_child
   end
 
   // ==========================================================================
-  // Cycle 2: increments at the start and the halfway points
+  // Cycle 2: increment at the start point
   // ==========================================================================
 
   typedef struct packed {
-    logic [PED_W-1:0]               ped;
-    logic [PT_IDX_W-1:0]            start;
-    logic                           room_up;
-    logic                           room_down;
-    logic [OFFSETS-1:0][DIFF_W-1:0] diff;
-    logic [TAG_W-1:0]               tag;
+    logic [PED_W-1:0]    ped;
+    logic [PT_IDX_W-1:0] start;
+    logic                room_up;
+    logic                room_down;
+    logic [DIFF_W-1:0]   diff;
+    logic [G_W-1:0]      g;
+    logic [TAG_W-1:0]    tag;
   } diff_stage_t;
 
   diff_stage_t diff_d;
@@ -153,11 +148,10 @@ module sit_kbest_child
     diff_d.start     = start_q.start;
     diff_d.room_up   = start_q.room_up;
     diff_d.room_down = start_q.room_down;
+    diff_d.g         = start_q.g;
     diff_d.tag       = start_q.tag;
-    for (int offset = 0; offset < OFFSETS; offset++) begin
-      diff_d.diff[offset] = DIFF_W'($signed(start_q.z)) -
-          DIFF_W'($signed({1'b0, start_q.g}) * $signed(start_q.point[offset]));
-    end
+    diff_d.diff      = DIFF_W'($signed(start_q.z)) -
+        DIFF_W'($signed({1'b0, start_q.g}) * $signed(start_q.point));
   end
 
   logic        diff_valid;
@@ -183,25 +177,37 @@ module sit_kbest_child
     logic [TAG_W-1:0]  tag;
   } best_t;
 
+  diff_t step;
+  diff_t half_up;
+  diff_t half_down;
+  diff_t diff_up;
+  diff_t diff_down;
   logic  move_up;
   logic  move_down;
   best_t best_d;
 
+  // Increments at the halfway points and the neighbours, one scale step
+  // apart, each a single add on the increment at the start
   always_comb begin
-    move_up = !diff_q.diff[CENTER+1][DIFF_W-1] && (diff_q.diff[CENTER+1] != '0) && diff_q.room_up;
-    move_down = !move_up && diff_q.diff[CENTER-1][DIFF_W-1] && diff_q.room_down;
+    step      = DIFF_W'({1'b0, diff_q.g});
+    half_up   = diff_q.diff - step;
+    half_down = diff_q.diff + step;
+    diff_up   = diff_q.diff - {step[DIFF_W-2:0], 1'b0};
+    diff_down = diff_q.diff + {step[DIFF_W-2:0], 1'b0};
+    move_up   = !half_up[DIFF_W-1] && (half_up != '0) && diff_q.room_up;
+    move_down = !move_up && half_down[DIFF_W-1] && diff_q.room_down;
 
     best_d = '0;
     best_d.ped = diff_q.ped;
     best_d.tag = diff_q.tag;
     if (move_up) begin
-      best_d.diff     = diff_q.diff[CENTER+2];
+      best_d.diff     = diff_up;
       best_d.order.hi = diff_q.start + 1'b1;
     end else if (move_down) begin
-      best_d.diff     = diff_q.diff[CENTER-2];
+      best_d.diff     = diff_down;
       best_d.order.hi = diff_q.start - 1'b1;
     end else begin
-      best_d.diff     = diff_q.diff[CENTER];
+      best_d.diff     = diff_q.diff;
       best_d.order.hi = diff_q.start;
     end
     best_d.order.lo      = best_d.order.hi;

@@ -30,12 +30,15 @@ module sit_kbest_fill
     input  logic [STREAMS-2:0][      1:0][AN_W-1:0] row_a_norm_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Survivor of the level above
+    // Survivor of the level above, whose path is zero at this level and
+    // below
     input logic                  surv_valid_i,
     input logic      [      2:0] surv_set_i,
     input logic      [      3:0] surv_rank_i,
     input logic      [PED_W-1:0] surv_ped_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input sit_path_t             surv_path_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Turn constants of the stage's next vector
     output logic              param_valid_o,
@@ -163,11 +166,12 @@ module sit_kbest_fill
   // left by the vector four frames earlier
   // ==========================================================================
 
+  // Only the path levels above this one are carried
   typedef struct packed {
-    logic [2:0]       set;
-    logic [3:0]       rank;
-    logic [PED_W-1:0] ped;
-    sit_path_t        path;
+    logic [2:0]                      set;
+    logic [3:0]                      rank;
+    logic [PED_W-1:0]                ped;
+    logic [STAGE-1:0][PT_IDX_W-1:0] path;
   } surv_t;
 
   logic  [DELAY-1:0] delay_valid;
@@ -179,7 +183,12 @@ module sit_kbest_fill
   end
 
   always_ff @(posedge clk) begin
-    delay_q[0] <= '{set: surv_set_i, rank: surv_rank_i, ped: surv_ped_i, path: surv_path_i};
+    delay_q[0] <= '{
+        set: surv_set_i,
+        rank: surv_rank_i,
+        ped: surv_ped_i,
+        path: surv_path_i[LEVELS-1-:STAGE]
+    };
     for (int stage = 1; stage < DELAY; stage++) delay_q[stage] <= delay_q[stage-1];
   end
 
@@ -210,7 +219,7 @@ module sit_kbest_fill
     point_d.g    = point_row.g;
     point_d.bits = point_row.bits[LEVEL];
     for (int level = 2 * STREAM + 2; level < LEVELS; level++) begin
-      point_d.point[level] = PT_W'({1'b0, point_surv.path[level], 1'b1}) -
+      point_d.point[level] = PT_W'({1'b0, point_surv.path[level-LEVEL-1], 1'b1}) -
           PT_W'(8'd1 << point_row.bits[level]);
     end
   end
@@ -361,7 +370,7 @@ module sit_kbest_fill
   always_ff @(posedge clk) begin
     record_set_o  <= vector_q.surv.set;
     record_rank_o <= vector_q.surv.rank;
-    record_path_o <= vector_q.surv.path;
+    record_path_o <= sit_path_t'(vector_q.surv.path) << (PT_IDX_W * (LEVEL + 1));
     record_ped_o  <= vector_q.surv.ped;
     record_z_o    <= vector_q.z;
   end

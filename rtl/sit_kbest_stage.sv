@@ -29,12 +29,15 @@ module sit_kbest_stage
     input logic       [PED_W-1:0] entry_ped_i,
     input sit_order_t             entry_order_i,
 
-    // Record of that survivor
+    // Record of that survivor. Its path levels at and below this one are
+    // zero, and stage 0 keeps only the root's residual.
     input logic                  record_valid_i,
     input logic      [      2:0] record_set_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic      [      3:0] record_rank_i,
     input sit_path_t             record_path_i,
     input logic      [PED_W-1:0] record_ped_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic      [  Z_W-1:0] record_z_i,
 
     // Survivor of this level, in the cycle after its parent record is read
@@ -52,6 +55,8 @@ module sit_kbest_stage
   localparam int unsigned LEVEL = LEVELS - 1 - STAGE;
   localparam int unsigned SETS = 2 * KB_SLOTS;
   localparam int unsigned ENTRIES = KB_TURNS;
+  // Stage 0 has the root as its only parent
+  localparam int unsigned USED = (STAGE == 0) ? 1 : ENTRIES;
   localparam int unsigned GROUPS = 4;
   localparam int unsigned GROUP_SIZE = ENTRIES / GROUPS;
   localparam int unsigned DIFF_W = 32;
@@ -61,14 +66,12 @@ module sit_kbest_stage
   localparam int unsigned PHASE_W = 7;
   localparam logic [PHASE_W-1:0] OFFSET = PHASE_W'(KB_PERIOD * STAGE);
 
-  typedef struct packed {
-    sit_path_t        path;
-    logic [PED_W-1:0] ped;
-    logic [Z_W-1:0]   z;
-  } record_t;
-
-  localparam int unsigned RECORD_W = $bits(record_t);
-  localparam int unsigned ADDR_W = 7;
+  // A record holds the path levels above this one, the PED and the
+  // residual, and a root record the residual alone
+  localparam int unsigned ABOVE_W = STAGE * PT_IDX_W;
+  localparam int unsigned RECORD_W = (STAGE == 0) ? Z_W : ABOVE_W + PED_W + Z_W;
+  localparam int unsigned RECORDS = SETS * USED;
+  localparam int unsigned ADDR_W = $clog2(RECORDS);
 
   typedef struct packed {
     logic       exists;
@@ -175,9 +178,26 @@ module sit_kbest_stage
     end
   end
 
-  logic       [   SETS-1:0][ENTRIES-1:0]            front_valid_q;
-  logic       [   SETS-1:0][ENTRIES-1:0][PED_W-1:0] front_ped_q;
-  sit_order_t [   SETS-1:0][ENTRIES-1:0]            front_order_q;
+  logic       [   SETS-1:0][   USED-1:0]            front_valid_q;
+  logic       [   SETS-1:0][   USED-1:0][PED_W-1:0] front_ped_q;
+  sit_order_t [   SETS-1:0][   USED-1:0]            front_order_q;
+  logic       [   SETS-1:0][ENTRIES-1:0]            front_valid;
+  logic       [   SETS-1:0][ENTRIES-1:0][PED_W-1:0] front_ped;
+  sit_order_t [   SETS-1:0][ENTRIES-1:0]            front_order;
+
+  // Entries above USED are never valid
+  always_comb begin
+    front_valid = '0;
+    front_ped   = '0;
+    front_order = '0;
+    for (int set = 0; set < SETS; set++) begin
+      for (int entry = 0; entry < USED; entry++) begin
+        front_valid[set][entry] = front_valid_q[set][entry];
+        front_ped[set][entry]   = front_ped_q[set][entry];
+        front_order[set][entry] = front_order_q[set][entry];
+      end
+    end
+  end
 
   // ==========================================================================
   // Cycle 0: slot and turn, group minima
@@ -207,8 +227,8 @@ module sit_kbest_stage
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
       group_d[group] = smallest(
-        front_valid_q[turn_set][group*GROUP_SIZE+:GROUP_SIZE],
-        front_ped_q[turn_set][group*GROUP_SIZE+:GROUP_SIZE]
+        front_valid[turn_set][group*GROUP_SIZE+:GROUP_SIZE],
+        front_ped[turn_set][group*GROUP_SIZE+:GROUP_SIZE]
       );
     end
   end
@@ -251,21 +271,43 @@ module sit_kbest_stage
     winner       = {final_pick.index, c1_group[final_pick.index].index};
     choose       = c1_active && final_pick.valid;
     c1_bits      = bits_q[c1_set];
-    winner_order = front_order_q[c1_set][winner];
+    winner_order = front_order[c1_set][winner];
     next_step    = next_point(winner_order, c1_bits);
   end
 
-  logic                   rd_en;
-  logic    [  ADDR_W-1:0] rd_addr;
-  logic    [RECORD_W-1:0] rd_data;
-  record_t                parent;
+  logic                rd_en;
+  logic [  ADDR_W-1:0] rd_addr;
+  logic [  ADDR_W-1:0] wr_addr;
+  logic [RECORD_W-1:0] wr_data;
+  logic [RECORD_W-1:0] rd_data;
+  sit_path_t           parent_path;
+  logic [   PED_W-1:0] parent_ped;
+  logic [     Z_W-1:0] parent_z;
 
-  assign rd_en   = choose;
-  assign rd_addr = {c1_set, winner};
-  assign parent  = record_t'(rd_data);
+  assign rd_en = choose;
+
+  if (STAGE == 0) begin : g_root_record
+    assign rd_addr     = c1_set;
+    assign wr_addr     = record_set_i;
+    assign wr_data     = record_z_i;
+    assign parent_path = '0;
+    assign parent_ped  = '0;
+    assign parent_z    = rd_data;
+  end else begin : g_record
+    assign rd_addr    = {c1_set, winner};
+    assign wr_addr    = {record_set_i, record_rank_i};
+    assign wr_data    = {record_path_i[LEVELS-1-:STAGE], record_ped_i, record_z_i};
+    assign parent_ped = rd_data[Z_W+:PED_W];
+    assign parent_z   = rd_data[Z_W-1:0];
+
+    always_comb begin
+      parent_path                   = '0;
+      parent_path[LEVELS-1-:STAGE] = rd_data[RECORD_W-1-:ABOVE_W];
+    end
+  end
 
   sit_ram_1r1w #(
-      .DEPTH(SETS * ENTRIES),
+      .DEPTH(RECORDS),
       .WIDTH(RECORD_W)
   ) u_records (
       .clk    (clk),
@@ -273,8 +315,8 @@ module sit_kbest_stage
       .rd_addr(rd_addr),
       .rd_data(rd_data),
       .wr_en  (record_valid_i),
-      .wr_addr({record_set_i, record_rank_i}),
-      .wr_data(RECORD_W'({record_path_i, record_ped_i, record_z_i}))
+      .wr_addr(wr_addr),
+      .wr_data(wr_data)
   );
 
   typedef struct packed {
@@ -315,8 +357,8 @@ module sit_kbest_stage
   sit_path_t                surv_path_d;
 
   always_comb begin
-    next_diff = DIFF_W'($signed(parent.z)) - DIFF_W'($signed({1'b0, c2.g}) * $signed(c2.point));
-    surv_path_d = parent.path;
+    next_diff = DIFF_W'($signed(parent_z)) - DIFF_W'($signed({1'b0, c2.g}) * $signed(c2.point));
+    surv_path_d = parent_path;
     surv_path_d[LEVEL] = c2.index;
   end
 
@@ -353,7 +395,7 @@ module sit_kbest_stage
     c3.entry      <= c2.entry;
     c3.next       <= c2.next;
     c3.diff       <= next_diff;
-    c3.parent_ped <= parent.ped;
+    c3.parent_ped <= parent_ped;
   end
 
   // ==========================================================================
@@ -371,20 +413,32 @@ module sit_kbest_stage
     if (!rst_n) begin
       front_valid_q <= '0;
     end else begin
-      if (turn_first) front_valid_q[clear_set] <= '0;
-      if (entry_valid_i) front_valid_q[entry_set_i][entry_rank_i] <= 1'b1;
-      if (c3_choose) front_valid_q[c3.set][c3.entry] <= c3.next.exists;
+      for (int set = 0; set < SETS; set++) begin
+        for (int entry = 0; entry < USED; entry++) begin
+          if (turn_first && clear_set == 3'(set)) front_valid_q[set][entry] <= 1'b0;
+          if (entry_valid_i && entry_set_i == 3'(set) && entry_rank_i == 4'(entry)) begin
+            front_valid_q[set][entry] <= 1'b1;
+          end
+          if (c3_choose && c3.set == 3'(set) && c3.entry == 4'(entry)) begin
+            front_valid_q[set][entry] <= c3.next.exists;
+          end
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (entry_valid_i) begin
-      front_ped_q[entry_set_i][entry_rank_i]   <= entry_ped_i;
-      front_order_q[entry_set_i][entry_rank_i] <= entry_order_i;
-    end
-    if (c3_choose) begin
-      front_ped_q[c3.set][c3.entry]   <= next_ped;
-      front_order_q[c3.set][c3.entry] <= c3.next.order;
+    for (int set = 0; set < SETS; set++) begin
+      for (int entry = 0; entry < USED; entry++) begin
+        if (entry_valid_i && entry_set_i == 3'(set) && entry_rank_i == 4'(entry)) begin
+          front_ped_q[set][entry]   <= entry_ped_i;
+          front_order_q[set][entry] <= entry_order_i;
+        end
+        if (c3_choose && c3.set == 3'(set) && c3.entry == 4'(entry)) begin
+          front_ped_q[set][entry]   <= next_ped;
+          front_order_q[set][entry] <= c3.next.order;
+        end
+      end
     end
   end
 
@@ -426,11 +480,11 @@ module sit_kbest_stage
   assert property (@(posedge clk) disable iff (!rst_n) record_valid_i |-> record_set_i != c1_set);
   a_entry_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   entry_valid_i |-> !front_valid_q[entry_set_i][entry_rank_i]);
+                   entry_valid_i |-> !front_valid[entry_set_i][entry_rank_i]);
   a_turn_in_k :
   assert property (@(posedge clk) disable iff (!rst_n) choose |-> {1'b0, c1_turn} < k_q[c1_set]);
   a_winner_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) choose |-> front_valid_q[c1_set][winner]);
+  assert property (@(posedge clk) disable iff (!rst_n) choose |-> front_valid[c1_set][winner]);
   a_index_on_axis :
   assert property (@(posedge clk) disable iff (!rst_n) choose |-> winner_order.hi <= max_index(
       c1_bits
