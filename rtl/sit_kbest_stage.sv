@@ -178,23 +178,30 @@ module sit_kbest_stage
     end
   end
 
-  logic       [   SETS-1:0][   USED-1:0]            front_valid_q;
-  logic       [   SETS-1:0][   USED-1:0][PED_W-1:0] front_ped_q;
-  sit_order_t [   SETS-1:0][   USED-1:0]            front_order_q;
-  logic       [   SETS-1:0][ENTRIES-1:0]            front_valid;
-  logic       [   SETS-1:0][ENTRIES-1:0][PED_W-1:0] front_ped;
-  sit_order_t [   SETS-1:0][ENTRIES-1:0]            front_order;
+  // The first children of a slot's next vector are kept apart and copied
+  // into the slot's frontier in the cycle before its turn 0. A first child
+  // has its lowest and highest index equal, so one index is kept.
+  logic       [KB_SLOTS-1:0][   USED-1:0]               first_valid_q;
+  logic       [KB_SLOTS-1:0][   USED-1:0][   PED_W-1:0] first_ped_q;
+  logic       [KB_SLOTS-1:0][   USED-1:0][PT_IDX_W-1:0] first_index_q;
+  logic       [KB_SLOTS-1:0][   USED-1:0]               first_up_q;
+  logic       [KB_SLOTS-1:0][   USED-1:0]               front_valid_q;
+  logic       [KB_SLOTS-1:0][   USED-1:0][   PED_W-1:0] front_ped_q;
+  sit_order_t [KB_SLOTS-1:0][   USED-1:0]               front_order_q;
+  logic       [KB_SLOTS-1:0][ENTRIES-1:0]               front_valid;
+  logic       [KB_SLOTS-1:0][ENTRIES-1:0][   PED_W-1:0] front_ped;
+  sit_order_t [KB_SLOTS-1:0][ENTRIES-1:0]               front_order;
 
   // Entries above USED are never valid
   always_comb begin
     front_valid = '0;
     front_ped   = '0;
     front_order = '0;
-    for (int set = 0; set < SETS; set++) begin
+    for (int slot = 0; slot < KB_SLOTS; slot++) begin
       for (int entry = 0; entry < USED; entry++) begin
-        front_valid[set][entry] = front_valid_q[set][entry];
-        front_ped[set][entry]   = front_ped_q[set][entry];
-        front_order[set][entry] = front_order_q[set][entry];
+        front_valid[slot][entry] = front_valid_q[slot][entry];
+        front_ped[slot][entry]   = front_ped_q[slot][entry];
+        front_order[slot][entry] = front_order_q[slot][entry];
       end
     end
   end
@@ -227,8 +234,8 @@ module sit_kbest_stage
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
       group_d[group] = smallest(
-        front_valid[turn_set][group*GROUP_SIZE+:GROUP_SIZE],
-        front_ped[turn_set][group*GROUP_SIZE+:GROUP_SIZE]
+        front_valid[turn_slot][group*GROUP_SIZE+:GROUP_SIZE],
+        front_ped[turn_slot][group*GROUP_SIZE+:GROUP_SIZE]
       );
     end
   end
@@ -271,7 +278,7 @@ module sit_kbest_stage
     winner       = {final_pick.index, c1_group[final_pick.index].index};
     choose       = c1_active && final_pick.valid;
     c1_bits      = bits_q[c1_set];
-    winner_order = front_order[c1_set][winner];
+    winner_order = front_order[c1_set[1:0]][winner];
     next_step    = next_point(winner_order, c1_bits);
   end
 
@@ -402,25 +409,40 @@ module sit_kbest_stage
   // Cycle 3: PED of the next child, frontier writes
   // ==========================================================================
 
-  logic [PED_W-1:0] next_ped;
-  logic [      2:0] clear_set;
+  logic [        PED_W-1:0] next_ped;
+  logic [              5:0] copy_phase;
+  logic [              3:0] copy_index;
+  logic [     KB_SLOTS-1:0] copy_q;
 
-  assign next_ped  = ped_of(c3.diff, c3.parent_ped);
-  // Turn 0 of a slot frees the other bank of that slot for its next vector
-  assign clear_set = {~turn_set[2], turn_set[1:0]};
+  assign next_ped = ped_of(c3.diff, c3.parent_ped);
+
+  // Copy of a slot's first children, decoded two cycles ahead of its turn 0
+  // so that the wide copy is enabled from a register
+  always_comb begin
+    copy_phase = cycle_i[5:0] - OFFSET[5:0] + 6'd2;
+    copy_index = copy_phase[5:2] - {copy_phase[1:0], 2'b00};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) copy_q <= '0;
+    else copy_q <= (copy_index == '0) ? KB_SLOTS'(1) << copy_phase[1:0] : '0;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      first_valid_q <= '0;
       front_valid_q <= '0;
     end else begin
-      for (int set = 0; set < SETS; set++) begin
+      for (int slot = 0; slot < KB_SLOTS; slot++) begin
         for (int entry = 0; entry < USED; entry++) begin
-          if (turn_first && clear_set == 3'(set)) front_valid_q[set][entry] <= 1'b0;
-          if (entry_valid_i && entry_set_i == 3'(set) && entry_rank_i == 4'(entry)) begin
-            front_valid_q[set][entry] <= 1'b1;
+          if (copy_q[slot]) first_valid_q[slot][entry] <= 1'b0;
+          if (entry_valid_i && entry_set_i[1:0] == 2'(slot) && entry_rank_i == 4'(entry)) begin
+            first_valid_q[slot][entry] <= 1'b1;
           end
-          if (c3_choose && c3.set == 3'(set) && c3.entry == 4'(entry)) begin
-            front_valid_q[set][entry] <= c3.next.exists;
+          if (copy_q[slot]) begin
+            front_valid_q[slot][entry] <= first_valid_q[slot][entry];
+          end else if (c3_choose && c3.set[1:0] == 2'(slot) && c3.entry == 4'(entry)) begin
+            front_valid_q[slot][entry] <= c3.next.exists;
           end
         end
       end
@@ -428,15 +450,21 @@ module sit_kbest_stage
   end
 
   always_ff @(posedge clk) begin
-    for (int set = 0; set < SETS; set++) begin
+    for (int slot = 0; slot < KB_SLOTS; slot++) begin
       for (int entry = 0; entry < USED; entry++) begin
-        if (entry_valid_i && entry_set_i == 3'(set) && entry_rank_i == 4'(entry)) begin
-          front_ped_q[set][entry]   <= entry_ped_i;
-          front_order_q[set][entry] <= entry_order_i;
+        if (entry_valid_i && entry_set_i[1:0] == 2'(slot) && entry_rank_i == 4'(entry)) begin
+          first_ped_q[slot][entry]   <= entry_ped_i;
+          first_index_q[slot][entry] <= entry_order_i.hi;
+          first_up_q[slot][entry]    <= entry_order_i.last_up;
         end
-        if (c3_choose && c3.set == 3'(set) && c3.entry == 4'(entry)) begin
-          front_ped_q[set][entry]   <= next_ped;
-          front_order_q[set][entry] <= c3.next.order;
+        if (copy_q[slot]) begin
+          front_ped_q[slot][entry]           <= first_ped_q[slot][entry];
+          front_order_q[slot][entry].hi      <= first_index_q[slot][entry];
+          front_order_q[slot][entry].lo      <= first_index_q[slot][entry];
+          front_order_q[slot][entry].last_up <= first_up_q[slot][entry];
+        end else if (c3_choose && c3.set[1:0] == 2'(slot) && c3.entry == 4'(entry)) begin
+          front_ped_q[slot][entry]   <= next_ped;
+          front_order_q[slot][entry] <= c3.next.order;
         end
       end
     end
@@ -447,7 +475,26 @@ module sit_kbest_stage
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Constants and copies follow the schedule alone, also in the first
+  // cycles after a reset, when the cycle counter may have restarted and the
+  // registers of the pipeline still follow the old count
+  logic [1:0] settle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settle_q <= '0;
+    else if (settle_q != 2'd3) settle_q <= settle_q + 1'b1;
+  end
+
+  logic [KB_SLOTS-1:0][ENTRIES-1:0] first_valid;
   logic [2:0] c2_set_seen;
+
+  always_comb begin
+    first_valid = '0;
+    for (int slot = 0; slot < KB_SLOTS; slot++) begin
+      first_valid[slot][USED-1:0] = first_valid_q[slot];
+    end
+  end
+
   logic [2:0] c3_set_seen;
 
   assign c2_set_seen = c2.set;
@@ -458,19 +505,16 @@ module sit_kbest_stage
   assert property (@(posedge clk) disable iff (!rst_n)
                    entry_valid_i |-> entry_set_i != turn_set && entry_set_i != c1_set &&
                    entry_set_i != c2_set_seen && entry_set_i != c3_set_seen);
-  a_entry_not_cleared :
+  a_entry_not_copied :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   entry_valid_i && turn_first |-> entry_set_i != clear_set);
-  // Constants are written on the schedule alone, also in the first cycles
-  // after a reset, when the cycle counter may have restarted and the sets of
-  // cycles 1 and 2 still follow the old count
-  logic [1:0] settle_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) settle_q <= '0;
-    else if (settle_q != 2'd3) settle_q <= settle_q + 1'b1;
-  end
-
+                   entry_valid_i |-> !copy_q[entry_set_i[1:0]]);
+  a_entry_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   entry_valid_i |-> entry_order_i.hi == entry_order_i.lo);
+  a_copy_before_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   copy_q != '0 && settle_q == 2'd3 |=>
+                   turn_first && $past(copy_q) == KB_SLOTS'(1) << turn_slot);
   a_param_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
                    param_valid_i && settle_q == 2'd3 |->
@@ -480,11 +524,12 @@ module sit_kbest_stage
   assert property (@(posedge clk) disable iff (!rst_n) record_valid_i |-> record_set_i != c1_set);
   a_entry_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   entry_valid_i |-> !front_valid[entry_set_i][entry_rank_i]);
+                   entry_valid_i |-> !first_valid[entry_set_i[1:0]][entry_rank_i]);
   a_turn_in_k :
   assert property (@(posedge clk) disable iff (!rst_n) choose |-> {1'b0, c1_turn} < k_q[c1_set]);
   a_winner_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) choose |-> front_valid[c1_set][winner]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   choose |-> front_valid[c1_set[1:0]][winner]);
   a_index_on_axis :
   assert property (@(posedge clk) disable iff (!rst_n) choose |-> winner_order.hi <= max_index(
       c1_bits
