@@ -6,7 +6,8 @@
 # Usage: dv/mutants/run.sh SIMULATOR [--record] [ID...]
 #   Each row of dv/mutants/mutants.tsv is applied to its own copy of rtl/ in
 #   build/mutants/<id>/ and run against the test named in the row: a
-#   top-level test of dv/tests/tests.list, or the unit benches tse and qrd.
+#   top-level test of dv/tests/tests.list, or the unit benches tse, qrd and
+#   kbest.
 #   The product RTL is never changed. Every test also runs once on an
 #   unchanged copy, and a row only counts as killed when that run passes.
 #   --record writes the results into the table's result column. JOBS sets
@@ -15,10 +16,11 @@
 #   MUTANT_TABLE and MUTANT_BUILD name another table and build folder.
 #   MUTANT_BASE_LOGS names the log folder of a run of dv/run_all.sh that
 #   runs beside this one on the same tree (continuous integration): the
-#   unchanged engine and QR benches are then not run again here, and their
+#   unchanged unit benches are then not run again here, and their
 #   outcome is read from that run's logs once it has written them.
-#   On a faulted copy the engine and QR benches stop at their first failing
-#   run (BENCH_STOP_ON_FAIL), and the unchanged copy runs them in full.
+#   On a faulted copy the unit benches stop at their first failing run
+#   (BENCH_STOP_ON_FAIL), and the unchanged copy runs them in full. The
+#   K-best bench builds with one job (BUILD_JOBS=1), as in the suite run.
 #   A row whose test is eqy:NAME is a fault shown equivalent: eqy compares
 #   the unchanged RTL with the copy using dv/mutants/NAME.eqy, under its own
 #   limit EQY_TIME_LIMIT (default 2400 s), and the row passes when the proof
@@ -146,6 +148,7 @@ EOF
 declare -A bench_build_failed=(
   [tse]="^tse: (build .* failed|no engine module)"
   [qrd]="^FAIL bench build"
+  [kbest]="^FAIL bench build"
 )
 
 # Outcome of a unit bench run: TEST TIMED_OUT STATUS LOG
@@ -169,6 +172,7 @@ bench_outcome() {
 run_one() {
   local dir="$1" test="$2" stop="$3"
   local log status outcome
+  local began=$SECONDS
   case "$test" in
     eqy:*)
       log="$dir/eqy.log"
@@ -225,6 +229,13 @@ run_one() {
       status=$?
       outcome=$(bench_outcome qrd "$((status == 124))" "$status" "$log")
       ;;
+    kbest)
+      log="$dir/kbest.log"
+      BENCH_STOP_ON_FAIL="$stop" RTL_DIR="$dir/rtl" KBEST_BUILD="$dir/kbest" BUILD_JOBS=1 \
+        timeout "$time_limit" bash dv/kbest/run.sh >"$log" 2>&1
+      status=$?
+      outcome=$(bench_outcome kbest "$((status == 124))" "$status" "$log")
+      ;;
     *)
       log="$dir/tb/${test}.log"
       RTL_F="$dir/sit.f" TB_BUILD="$dir/tb" MODEL_BUILD="$model_build" JOBS=1 \
@@ -244,6 +255,7 @@ run_one() {
   esac
   echo "$outcome" >"$dir/outcome"
   echo "$log" >"$dir/log_name"
+  echo "$((SECONDS - began))" >"$dir/seconds"
 }
 
 run_mutant() {
@@ -295,9 +307,9 @@ for id in "${ids[@]}"; do tests_wanted[${test_of[$id]}]=1; done
 # runs on the same RTL.
 base_logs="${MUTANT_BASE_LOGS:-}"
 order=()
-for pass in tse same eqy qrd short; do
+for pass in tse same eqy kbest qrd short; do
   for test in "${!tests_wanted[@]}"; do
-    case "$test" in eqy:* | same:*) continue ;; tse | qrd) kind="$test" ;; *) kind=short ;; esac
+    case "$test" in eqy:* | same:*) continue ;; tse | qrd | kbest) kind="$test" ;; *) kind=short ;; esac
     [ -n "$base_logs" ] && [ "$kind" != "short" ] && continue
     [ "$kind" = "$pass" ] && order+=("base:$test")
   done
@@ -305,7 +317,7 @@ for pass in tse same eqy qrd short; do
     case "${test_of[$id]}" in
       eqy:*) kind=eqy ;;
       same:*) kind=same ;;
-      tse | qrd) kind="${test_of[$id]}" ;;
+      tse | qrd | kbest) kind="${test_of[$id]}" ;;
       *) kind=short ;;
     esac
     [ "$kind" = "$pass" ] && order+=("row:$id")
@@ -321,7 +333,7 @@ case "$model_build" in
 esac
 mkdir -p "$model_build"
 rm -f "$model_build/built"
-if make -C dv/model -j "$(nproc)" BUILD="$model_build" "$model_build/libsit_model.so" \
+if make -C dv/model -j "$jobs_max" BUILD="$model_build" "$model_build/libsit_model.so" \
     "$model_build/libsit_model.a" "$model_build/sit_model_graceful" \
     >"$model_build/build.log" 2>&1; then
   echo ok >"$model_build/built"
@@ -348,7 +360,7 @@ wait
 # holds no slot.
 if [ -n "$base_logs" ]; then
   for test in "${!tests_wanted[@]}"; do
-    case "$test" in tse | qrd) ;; *) continue ;; esac
+    case "$test" in tse | qrd | kbest) ;; *) continue ;; esac
     base_dir="$build/base_${test}"
     rm -rf "$base_dir"
     mkdir -p "$base_dir"
@@ -412,8 +424,10 @@ for id in "${ids[@]}"; do
     failed=$((failed + 1))
   fi
   moved=$(cat "$build/$id/moved" 2>/dev/null)
-  printf '%-6s %3s  %-28s %-14s %s%s\n' "$status" "$id" \
-    "${file_of[$id]#rtl/}:${line_of[$id]}" "$test" "$result" "${moved:+ (line now $moved)}"
+  seconds=$(cat "$build/$id/seconds" 2>/dev/null)
+  printf '%-6s %3s  %-28s %-14s %s%s%s\n' "$status" "$id" \
+    "${file_of[$id]#rtl/}:${line_of[$id]}" "$test" "$result" "${moved:+ (line now $moved)}" \
+    "${seconds:+, $seconds s}"
   printf '%s\t%s\n' "$id" "$result" >>"$results"
 done
 
@@ -450,6 +464,10 @@ with open(table, "w", newline="") as handle:
 EOF
 fi
 
+for test in "${!tests_wanted[@]}"; do
+  seconds=$(cat "$build/base_${test//@/_}/seconds" 2>/dev/null) || continue
+  echo "mutants: unchanged copy of $test, ${seconds} s"
+done
 echo "mutants: $(($(date +%s) - start)) s with $jobs_max runs at once"
 echo "${passed} passed, ${failed} failed, ${waived} waived"
 [ "$failed" -eq 0 ]
