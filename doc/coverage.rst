@@ -80,17 +80,28 @@ The covergroups are sampled by the scoreboard from the port traffic that it
 already checks against the reference model. They are listed in the
 following table.
 
-=============  ================================================  ====
-Covergroup     Sampled at                                        Bins
-=============  ================================================  ====
-``cg_beat``    every output beat, when first shown               16
-``cg_symbol``  every used stream of a symbol the bench built,    118
-               at its first shown beat
-``cg_output``  every shown beat of a symbol the bench built      12
-``cg_upload``  every channel matrix whose columns arrived in     10
-               order
-``cg_commit``  every read of COMMIT_STATUS                       17
-=============  ================================================  ====
+===================  ==========================================  ====
+Covergroup           Sampled at                                  Bins
+===================  ==========================================  ====
+``cg_beat``          every output beat, when first shown         16
+``cg_symbol``        every used stream of a symbol the bench     119
+                     built, at its first shown beat
+``cg_output``        every shown beat of a symbol the bench      12
+                     built
+``cg_upload``        every channel matrix whose columns arrived  10
+                     in order
+``cg_commit``        every read of COMMIT_STATUS                 19
+``cg_kbest_symbol``  every K-best symbol the bench built, at     5
+                     its first shown beat
+``cg_kbest_beat``    every shown beat of a K-best symbol the     6
+                     bench built
+``cg_mode_change``   every symbol start at which the applied     2
+                     policy changes between K-best and a
+                     depth-first policy
+``cg_lane_one``      every K-best beat shown without an          1
+                     erasure, reduced configuration
+``cg_lane_three``    the same, full configuration                3
+===================  ==========================================  ====
 
 The points of each covergroup are listed in the following table.
 
@@ -102,7 +113,7 @@ Point                      Bins
 ``cg_beat.x_flags``        erasure crossed with early_stop
 ``cg_symbol.cp_streams``   stream count 1 to 8
 ``cg_symbol``, others      antenna count 1 to 8, modulation 0 to 6, budget
-                           policy 0 to 2, and soft and MMSE, each 0 and 1
+                           policy 0 to 3, and soft and MMSE, each 0 and 1
 ``cg_symbol.x_shape``      stream count 1 to 4 crossed with modulation 0 to 6
 ``x_wide_shape``           stream count 5 to 8 crossed with modulation 0 to 3
 ``x_streams_soft``         stream count 1 to 8 crossed with soft
@@ -112,9 +123,16 @@ Point                      Bins
 ``cg_output.cp_bank``      bank state, see below
 ``cg_upload.cp_columns``   4 or 8 columns
 ``cg_upload.cp_streams``   stream count 1 to 8 of the upload
-``cg_commit.cp_code``      status code 0 to 10
+``cg_commit.cp_code``      status code 0 to 12
 ``cp_wide_code``           codes OK, SHAPE, MODULATION, NOISE, BUDGET and
                            WIDE_MOD after a commit of five to eight streams
+``cg_kbest_symbol.cp_k``   K of 1, 2 to 4, 5 to 8, 9 to 15 and 16
+``cg_kbest_beat``          12 or 6 bytes per stream on beats that are not
+                           erased, and the outcome: detected, erased, erased
+                           after a change of shape, and erased as missing
+``cg_mode_change``         to K-best and to depth-first
+``cp_lane``                lane 0 in the reduced configuration, lanes 0 to 2
+                           in the full one
 =========================  ==================================================
 
 The coverpoints that feed a cross hold bins of their own, such as the
@@ -153,6 +171,13 @@ An upload takes the stream count of the last accepted commit, and its
 matrices have four columns up to four streams and eight above. A matrix is
 counted when its last column has followed columns 0 to C − 1 in order.
 
+The lane of a K-best result cannot be seen at the ports, so the testbench
+rebuilds it from the dispatch rule. A vector is loaded at its K-best
+dispatch time into the lowest lane that took no load in the 15 cycles
+before, and every beat shown without an erasure was loaded. Only the group
+of the build's lane count is constructed, so the reduced build holds no
+bin of lanes 1 and 2 and needs no exclusion entry for them.
+
 Pass rule
 =========
 
@@ -169,10 +194,13 @@ Builds
 Functions are split at 300 statements (``--output-split-cfuncs``), because
 the settle function takes over half an hour to compile in one piece. The
 constructors and the coverage set-up run once and are compiled without
-optimization (``OPT_SLOW=-O0``), and the evaluation code with ``-O2``. The
-instrumented reduced configuration of the eight-stream tree holds 141.5 MB
-of generated C++ in 549 files, which compiled in 1,189 s with two threads
-on the loaded machine of the run below.
+optimization (``OPT_SLOW=-O0``), and the evaluation code with ``-O1``. The
+instrumented reduced configuration of commit 142257b holds 117.5 MB of
+generated C++ in 756 files. With two build threads on a loaded machine,
+generation and compilation took 197 s of wall time, and the whole run of
+the coverage suite (model library, build, 108 tests two at a time, merge
+and report) took 437 s. The same run on commit 851b14e took 174 s and
+350 s.
 
 Earlier builds of release 1.0 compiled every file with ``-O2``, and every
 test of the full configuration then ended in a crash of the simulation
@@ -184,71 +212,94 @@ later change removed it is not known.
 Results
 =======
 
-The figures below were measured in the all-processor run of continuous
-integration on commit 20b6b62 (README, Continuous integration time), which
-runs the 94 tests of the reduced configuration in the instrumented build,
-the selection that ``COVERAGE_CONFIG=small make coverage`` makes. All 94
-tests passed and were counted, and the report passed its seven checks. The
-tests of the full configuration were not run in this build. The RAM
-wrappers have no line or branch of their own since their single-row read
-select was dropped, so they have no row.
+The figures below were measured on commit 142257b by the coverage suite
+of ``make ci``, which runs ``dv/coverage/run.sh`` with the 108 tests of the
+reduced configuration outside the skip list, the selection that
+``COVERAGE_CONFIG=small make coverage`` makes. The run used ``JOBS=2`` and
+``BUILD_JOBS=2``. All 108 tests passed and were counted, and the report
+passed its 11 checks. The tests of the full configuration were not run in
+this build. The same run on commit 851b14e, before the K-best child and
+stage were reworked and before the exclusion of the leaf unit's helper
+(Exclusions), gave 98.7 % of 2,564 lines and 95.7 % of 3,069 branch
+points, with the same cover bins hit.
 
 The line and branch figures per unit are given in the following table.
+The one-read one-write RAM wrapper has a row for its register-file form,
+which the record store of K-best stage 0 takes. The single-port wrapper
+has no line or branch of its own.
 
 ======================  =====  =====  ======  ========  =====  ========
 Unit                    Lines  Hit    Line %  Branches  Hit    Branch %
 ======================  =====  =====  ======  ========  =====  ========
 sit_fifo                9      9      100.0   72        72     100.0
+sit_ram_1r1w            1      1      100.0   4         4      100.0
 sit_rst_sync            1      1      100.0   2         2      100.0
 sit_chmem               26     26     100.0   36        36     100.0
-sit_ingress             80     80     100.0   64        64     100.0
+sit_ingress             89     89     100.0   72        72     100.0
 sit_ingress_chan        36     36     100.0   50        50     100.0
+sit_kbest_child         68     62     91.2    44        42     95.5
+sit_kbest_fill          82     62     75.6    420       373    88.8
+sit_kbest_lane          71     71     100.0   48        47     97.9
+sit_kbest_leaf          89     89     100.0   63        63     100.0
+sit_kbest_stage         118    118    100.0   544       528    97.1
 sit_llr                 180    180    100.0   68        68     100.0
 sit_mon                 29     29     100.0   6         6      100.0
-sit_qrd                 81     81     100.0   114       108    94.7
-sit_qrd_row             95     93     97.9    592       547    92.4
+sit_qrd                 113    113    100.0   128       121    94.5
+sit_qrd_row             126    124    98.4    576       531    92.2
 sit_qrd_rsqrt_rom       387    387    100.0   0         0      100.0
 sit_qrd_sort            32     32     100.0   24        24     100.0
-sit_regs                172    172    100.0   42        42     100.0
+sit_regs                181    181    100.0   42        42     100.0
 sit_regs_derive         24     24     100.0   22        22     100.0
 sit_regs_div            7      7      100.0   4         4      100.0
 sit_regs_sqrt           9      9      100.0   4         4      100.0
 sit_reorder             81     81     100.0   58        58     100.0
 sit_rot                 66     66     100.0   24        20     83.3
-sit_sched               109    109    100.0   76        76     100.0
-sit_sched_prepare       84     84     100.0   46        44     95.7
+sit_sched               115    115    100.0   82        82     100.0
+sit_sched_prepare       85     85     100.0   48        46     95.8
 sit_tse                 149    149    100.0   55        55     100.0
 sit_tse_ctrl            46     46     100.0   38        37     97.4
 sit_tse_expand          246    241    98.0    76        72     94.7
 sit_tse_store           37     37     100.0   410       408    99.5
 sit_tse_thresh          83     83     100.0   52        52     100.0
-total                   2069   2062   99.7    1935      1871   96.7
+total                   2586   2553   98.7    3072      2941   95.7
 ======================  =====  =====  ======  ========  =====  ========
 
-Both totals are above the 90 % target. The run missed 63 branch points
-and 7 lines, as many as an earlier run at commit 7fc1f7e, whose miss list
-(``misses.txt`` in the build folder) was read for the two tables below. The
-miss list of the later run was not read again, and the line numbers are
-those of commit 7fc1f7e. None of them is excluded. The generated model of the
-build was then searched for the increment of each missed point, and 53
-branch points and 5 lines have none. These are the arms of an if that
-returns from a function and the items of a small case statement in a
-function, so they read zero whatever the stimulus. They are listed in the
-following table.
+Both totals are above the 90 % target. The run missed 131 branch points
+and 33 source lines, and the miss list (``misses.txt`` in the build
+folder) of this run was read in full for the tables below. The line
+numbers are those of commit 142257b. A point of a module built with
+several parameter sets (the K-best stages and fill units, the QR rows) is
+counted once per parameter set, because the coverage tool gives each set
+a page of its own.
+
+The generated model of the build was searched for the increment of each
+missed point, and 113 branch points and 9 line points have none. These
+are the arms of an if that returns from a function, the items of a small
+case statement in a function, and code that a stage's parameters remove
+(third table), so they read zero whatever the stimulus. The first two
+kinds are listed in the following table.
 
 ===================================  ======  =============================
 Location                             Points  Function
 ===================================  ======  =============================
+sit_kbest_child, line 56             2       PED saturation of ped_of,
+                                             root and child copies
+sit_kbest_stage, line 130            16      PED saturation of ped_of,
+                                             sixteen stages
+sit_kbest_fill, lines 313 and 318    30      in-range returns of
+                                             saturate_z and saturate_c,
+                                             fifteen fill units
+sit_kbest_lane, line 69              1       pair_of below four streams
 sit_qrd, lines 83 to 99              5       saturation of Q^H, R and
                                              diagonal entries
 sit_qrd, line 106                    1       pair_index of columns 4 to 7
-sit_qrd_row, lines 93 to 102         32      sat_cs and sat_lane clamps,
+sit_qrd_row, lines 112 to 121        32      sat_cs and sat_lane clamps,
                                              eight rows
-sit_qrd_row, line 113                8       state_entry of a wide
+sit_qrd_row, line 132                8       state_entry of a wide
                                              context, eight rows
 sit_rot, line 77                     1       in-range return of the
                                              saturation
-sit_sched_prepare, lines 81 and 82   2       clamps of the search start
+sit_sched_prepare, lines 84 and 85   2       clamps of round_sat
 sit_tse_expand, line 114             1       pair_of below four streams
 sit_tse_expand, lines 120 to 142     3       in-range returns of
                                              saturate_z and saturate_c,
@@ -256,22 +307,28 @@ sit_tse_expand, lines 120 to 142     3       in-range returns of
 sit_tse_expand, lines 534 to 538     5       case items (lines)
 ===================================  ======  =============================
 
-The paths of pair_index, state_entry and pair_of, and the in-range returns
-of the rotation and of saturate_z and saturate_c, are taken by every
-eight-stream or four-stream detection, which the reference model checks,
-so their zero is the missing counter alone. Whether the saturation arms of
-this table are reached is not measured.
+The paths of pair_of, pair_index and state_entry, and the in-range returns
+of the rotation, of saturate_z and saturate_c in the engine and in the
+fill units, are taken by every detection of their kind, which the
+reference model checks, so their zero is the missing counter alone.
+Whether the saturation arms of this table are reached is not measured.
 
-The other 11 branch points and 2 lines have counters that no test reached.
-They are listed in the following table.
+Twelve branch points and 8 source lines have counters that no test
+reached, besides those of the fill units in the third table. They are
+listed in the following table.
 
 ===================================  ======  =============================
 Location                             Points  Arm
 ===================================  ======  =============================
-sit_qrd_row, line 197                5       else arm of a negative
+sit_kbest_child, lines 203 to 208    6       move up and move down of the
+                                     lines   start point, root copy only
+sit_qrd, line 618                    1       then arm of the output
+                                             register's load of an end
+                                             token as a new head
+sit_qrd_row, line 275                5       else arm of a negative
                                              normalizing shift
-sit_qrd_row, lines 259 and 262       2       lines of the saturated root
-                                             and reciprocal
+sit_qrd_row, lines 361 and 364       2       lines of the saturated root
+                                     lines   and reciprocal
 sit_rot, lines 77 and 78             3       saturation of a rotated
                                              sample
 sit_tse_ctrl, line 161               1       saturation of the pass
@@ -281,82 +338,134 @@ sit_tse_store, line 189              1       then arm of the own-row read
                                              of the leaf store
 ===================================  ======  =============================
 
+The points of the K-best root and of the QR unit's output register can
+be reached by a test, and the reach of the others was not worked out. The
+QR row's points are those of earlier runs at their new lines, since the
+diagonal cell was split.
+
+The start point of the root is corrected only when the rounded center of
+the top level and its residual lie on opposite sides of a decision
+boundary. That needs a top-level residual within the center's rounding
+error of the boundary, and no test sends one. The child copies in the fill
+units moved the start point in 24,671 evaluations. An end token becomes
+the head of the QR unit's empty result queue only when an upload ends
+without its last matrix after every earlier result has left that queue.
+In ``upload_bad_last`` and ``mut_end_token`` the token follows a matrix
+still in the queue.
+
+The lowest fill unit (stage 1, the lower level of stream 7) has no stream
+above it, and in the fill units of odd stages the level is the I axis of
+its stream, so no coefficient is negated. The points that these constants
+fix are listed in the following table. Their code is not reached, and
+where it has no increment it was removed by the coverage tool. The
+exclusion file selects points by file and source text, so an entry would
+also remove the same line of the other fill units, where it is reached.
+They are therefore counted as missed.
+
+==================================  =======  =============================
+Location                            Points   Fixed by
+==================================  =======  =============================
+sit_kbest_fill, lines 221 to 339    20       stage 1, bodies of the loops
+                                    lines    over the streams above, which
+                                             run no iteration (lines 221
+                                             to 223, 269 to 280, 291, 292
+                                             and 337 to 339)
+sit_kbest_fill, lines 279 and 281   3        stage 1, arms inside those
+                                             loops
+sit_kbest_fill, line 281            8        stage 1 and the seven odd
+                                             stages, negation of the
+                                             coefficient
+sit_kbest_fill, lines 313 to 319    6        stage 1, saturation of a sum
+                                             that holds the residual and
+                                             the center alone
+==================================  =======  =============================
+
 The own-row read of the leaf store (line 189) was reached in the run on
 dfe96ad only by ``random_init``, from its random start state before the
 first reset. That state is drawn for every register of the bench in turn,
 so the change of the reorder checker's registers in 20b6b62 gave another
 draw, which no longer reaches it.
 
-Of the 173 cover point bins, 172 were hit. The bins per covergroup are
+Of the 190 cover point bins, 189 were hit. The bins per covergroup are
 given in the following table.
 
-=============  =====  ====
-Covergroup     Bins   Hit
-=============  =====  ====
-``cg_beat``    16     15
-``cg_symbol``  118    118
-``cg_output``  12     12
-``cg_upload``  10     10
-``cg_commit``  17     17
-total          173    172
-=============  =====  ====
+===================  =====  ====
+Covergroup           Bins   Hit
+===================  =====  ====
+``cg_beat``          16     15
+``cg_symbol``        119    119
+``cg_output``        12     12
+``cg_upload``        10     10
+``cg_commit``        19     19
+``cg_kbest_symbol``  5      5
+``cg_kbest_beat``    6      6
+``cg_mode_change``   2      2
+``cg_lane_one``      1      1
+total                190    189
+===================  =====  ====
 
-The bins missed by the run at commit 7fc1f7e are listed in the following
-table. The first is missed again and keeps its entry in the exclusion file,
-and the second is hit by ``eight_noise_refused``, which was added after
-that run.
+The missed bin is ``x_flags`` 1 and 1, a beat with both erasure and
+early_stop, which the error table of the interface specification never
+gives. It keeps its entry in the exclusion file.
 
-===============================  ==============================================
-Bin                              Reason
-===============================  ==============================================
-``x_flags``, 1 and 1             a beat with both erasure and early_stop, which
-                                 the error table of the interface
-                                 specification never gives
-``cp_wide_code``, NOISE          no test of that run committed a descriptor
-                                 of five to eight streams with SOFT or MMSE
-                                 set and a zero σ² on streams 4 to 7
-===============================  ==============================================
+The K-best bins were hit by the tests in the following table, with the
+number of samples.
 
-The two shape-mismatch bins were hit by ``eight_shape_mismatch`` alone,
-with 32 beats of another stream count and 16 of another antenna count,
-which are the 48 vectors that the test expects to be erased as
-channel-not-ready. Eight-column matrices were counted in 16 tests, and the
-wide byte layout was shown in the same 16. Code 10 (WIDE_MOD) was read 12
-times, every one in ``eight_commit_errors``.
+=============================  =====  =========================================
+Bin                            Hits   Tests
+=============================  =====  =========================================
+K of 1                         4      ``kbest_k_values``, ``kbest_k_change``,
+                                      ``kbest_ties``
+K of 2 to 4                    12     six tests, among them ``kbest_mixed``
+                                      and ``random_kbest``
+K of 5 to 8                    14     seven tests, among them
+                                      ``kbest_equiv_depth_first``
+K of 9 to 15                   14     ``kbest_k_change``,
+                                      ``kbest_near_singular``, ``kbest_shape``,
+                                      ``kbest_reset_mid``, ``random_kbest``
+K of 16                        41     ten tests, 16 of them in
+                                      ``kbest_ber_qam64_8x8``
+narrow layout                  824    eight tests
+wide layout                    1,628  eight tests, 1,024 of them in
+                                      ``kbest_ber_qam64_8x8``
+erased                         11     ``kbest_late``
+erased after a shape change    48     ``kbest_shape``
+erased as missing              29     ``kbest_late``
+lane 0                         2,452  every detected K-best beat
+to K-best                      4      ``kbest_two_modes``, ``kbest_shape``,
+                                      ``random_kbest``
+to depth-first                 5      the same three tests
+code 11 (KBEST_K)              5      ``kbest_commit_errors``
+code 12 (KBEST_RATE)           6      ``kbest_commit_errors``, ``err_commit``
+=============================  =====  =========================================
 
-After the testbench stopped taking a refused upload as started, 18 tests of
-the reduced configuration were run in the coverage build
-(``dv/coverage/run.sh`` with the test names, not a whole coverage run).
-Every bank-state bin was hit, as listed in the following table.
-``cov_refused_shape`` refuses an upload with a bank error and then erases a
-symbol of another stream count and one of another antenna count on the
-bank it could not replace.
+``kbest_mode_change`` runs in the full configuration only, so it adds
+nothing here. The bins of lanes 1 and 2 exist only in the build of the
+full configuration, which was not run, so they are not measured.
 
-=========================  =====  ============================================
-Bin                        Hits   Tests
-=========================  =====  ============================================
-detected                   865    all 18
-erased                     279    10 tests with incomplete banks or invalid
-                                  subcarriers
-erased_other_streams       808    ``eight_shape_mismatch``,
-                                  ``erasure_rate_c4`` to ``erasure_rate_c6``,
-                                  ``cov_refused_shape``
-erased_other_antennas      24     ``eight_shape_mismatch``,
-                                  ``cov_refused_shape``
-=========================  =====  ============================================
+The bank-state bins were hit as listed in the following table. The
+shape-mismatch bins come from the tests that expect those erasures.
 
-In a first run of the same tests, the bins of six streams with BPSK and
-with 64-QAM and of seven streams with MMSE were not drawn by the random
-tests. ``gen_file@mixed_6x8`` (BPSK and 64-QAM on six streams) and
-``gen_file@mmse_7x8`` (seven QPSK streams with MMSE) build them, and they
-are the only tests that hit them. Both also passed on the simulator, run
-alone by ``dv/run_tests.sh``, the runner of ``make test``.
+=========================  ======  ============================================
+Bin                        Hits    Tests
+=========================  ======  ============================================
+detected                   12,063  102 tests
+erased                     934     27 tests with incomplete banks, invalid
+                                   subcarriers, late vectors or deadlines
+erased_other_streams       840     ``cov_refused_shape``,
+                                   ``eight_shape_mismatch``,
+                                   ``erasure_rate_c4`` to ``erasure_rate_c6``,
+                                   ``kbest_shape``
+erased_other_antennas      40      ``cov_refused_shape``,
+                                   ``eight_shape_mismatch``, ``kbest_shape``
+=========================  ======  ============================================
 
-Every bin is hit in the reduced configuration or listed, so continuous
-integration, which runs the same build, misses no bin that only the full
-configuration would hit. Whether the full configuration adds
-line or branch points was not measured on the eight-stream tree. On
-release 1.0 it added eight branch points, every one hit.
+
+Every bin of the reduced build is hit or listed, so continuous
+integration misses no bin of that build. Whether the full configuration
+adds line or branch points was not measured on the eight-stream tree or
+with the K-best lanes. On release 1.0 it added eight branch points, every
+one hit.
 
 Exclusions
 ==========
@@ -379,31 +488,43 @@ sit_tse, context slot select      1        the else arm of a slot at or above
 sit_qrd, pair_index               3        case items of a small function that
                                            Verilator turns into a lookup table
                                            without counters
+sit_kbest_leaf, path_within       1        false return of the helper of the
+                                           leaf level assertion, not built for
+                                           synthesis, which only a failing
+                                           assertion takes
 ================================  =======  ===================================
 
-For the last row the generated model of the small configuration of
+For the pair_index row the generated model of the small configuration of
 release 1.0 was searched for the counters of these items, and none is
-incremented.
+incremented. The model of commit 142257b has none either, and the
+path_within arm has no counter there.
+
+Lanes 1 and 2 need no entry, because the reduced build has neither their
+cover bins nor branches of their own. The lanes are built by a generate
+loop from one module, and the lane select of the dispatch unit is a loop
+whose points are summed over the lanes.
 
 Known issues
 ============
 
 The following issues were open when the figures were measured.
 
-* The coverage build of the full configuration of the eight-stream tree
-  has not been run to its end, so its figures are not measured. Its 18
-  tests run on the simulator only.
+* The coverage build of the full configuration has not been run to its
+  end on the eight-stream tree or with the K-best lanes, so its figures
+  and the cover bins of lanes 1 and 2 are not measured. Its 23 tests run
+  on the simulator only.
 * The four tests of the skip list do not count towards the figures.
-* When the figures were measured no test committed a descriptor of five
-  to eight streams with a zero noise variance on streams 4 to 7 while SOFT
-  or MMSE is set, so that refusal was a missed bin. The test
-  ``eight_noise_refused`` was added for it afterwards. In a coverage run of
-  that test and the four erasure rate tests alone it passed and hit the
-  bin eight times, so the bin's entry left the exclusion list. The figures
-  above were not measured again with these tests.
-* 53 branch points and 5 lines of the RTL have no increment in the
+* 113 branch points and 9 line points of the RTL have no increment in the
   generated model (Results). They count as missed, and whether their
   saturation arms are reached is not measured.
-* The unit benches of the search engine and the QR decomposition are not
-  part of the measurement. The exclusion of the else arm of the context
-  slot select rests on the top-level configurations only.
+* 17 branch points and 20 source lines of the lowest and the odd fill
+  units of the K-best lanes cannot be reached, because the stage's
+  parameters fix them (Results). The exclusion file cannot name one
+  parameter set of a module, so they count as missed.
+* No test moves the start point of a K-best root (the top level of a
+  lane), and no test lets an end token become the head of the QR unit's
+  empty result queue (Results).
+* The unit benches of the search engine, the QR decomposition and the
+  K-best lanes are not part of the measurement. The exclusion of the else
+  arm of the context slot select rests on the top-level configurations
+  only.
