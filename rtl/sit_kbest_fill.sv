@@ -106,23 +106,42 @@ module sit_kbest_fill
   // Row latch per slot
   // ==========================================================================
 
-  typedef struct packed {
-    logic [Z_W-1:0]                    resid;
-    logic [CTR_W-1:0]                  center;
-    logic [G_W-1:0]                    g;
-    logic [LEVELS-1:0][2:0]            bits;
-    logic [KB_K_W-1:0]                 k;
-    logic [STREAMS-2:0][1:0][A_W-1:0]  a;
-    logic [STREAMS-2:0][1:0][AN_W-1:0] a_norm;
-  } row_t;
+  // The rows of the four slots turn in a ring by one place every cycle.
+  // Survivors follow the slots in the same rotation, so the point step
+  // always finds its survivor's row at place 1 and the product step at
+  // place 0, and a row is loaded at the place its slot takes next.
+  localparam int unsigned COEFS = (UPPER > 0) ? UPPER : 1;
+  localparam int unsigned FIRST_ABOVE = 2 * STREAM + 2;
 
-  event_t                request_event;
-  event_t                turn_event;
-  logic                  read_valid;
-  logic   [         1:0] read_slot;
-  logic                  latch_valid;
-  logic   [         1:0] latch_slot;
-  row_t   [KB_SLOTS-1:0] row_q;
+  typedef struct packed {
+    logic [Z_W-1:0]    resid;
+    logic [CTR_W-1:0]  center;
+    logic [G_W-1:0]    g;
+    logic [2:0]        bits;
+    logic [KB_K_W-1:0] k;
+  } head_t;
+
+  // Sizes of the levels above and the pairs with their streams
+  typedef struct packed {
+    logic [2*COEFS-1:0][2:0]        bits;
+    logic [COEFS-1:0][1:0][A_W-1:0]  a;
+    logic [COEFS-1:0][1:0][AN_W-1:0] a_norm;
+  } coef_t;
+
+  event_t                 request_event;
+  event_t                 turn_event;
+  logic                   read_valid;
+  logic   [          1:0] read_slot;
+  logic                   latch_valid;
+  logic   [          1:0] latch_slot;
+  logic   [          1:0] load_place;
+  logic   [          1:0] param_place;
+  head_t  [KB_SLOTS-1:0]  head_q;
+  // Each step reads its own fields of the row
+  /* verilator lint_off UNUSEDSIGNAL */
+  coef_t                  point_coef;
+  coef_t                  part_coef;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign request_event     = slot_event(cycle_i[PHASE_W-1:0], REQUEST_OFFSET);
   assign turn_event        = slot_event(cycle_i[PHASE_W-1:0], TURN_OFFSET);
@@ -139,27 +158,63 @@ module sit_kbest_fill
     end
   end
 
+  // The product step in cycle c serves slot c + 1, which place 0 holds
+  assign load_place  = latch_slot - cycle_i[1:0] - 2'd2;
+  assign param_place = turn_event.frame[1:0] - cycle_i[1:0] - 2'd1;
+
   always_ff @(posedge clk) begin
     read_slot  <= request_event.frame[1:0];
     latch_slot <= read_slot;
-    if (latch_valid) begin
-      row_q[latch_slot].resid  <= row_resid_i[SIDE];
-      row_q[latch_slot].center <= row_center_i[SIDE];
-      row_q[latch_slot].g      <= row_g_i;
-      row_q[latch_slot].bits   <= row_bits_i;
-      row_q[latch_slot].k      <= row_k_i;
-      row_q[latch_slot].a      <= row_a_i;
-      row_q[latch_slot].a_norm <= row_a_norm_i;
+    for (int place = 0; place < KB_SLOTS; place++) begin
+      if (latch_valid && load_place == 2'(place)) begin
+        head_q[place] <= '{
+            resid: row_resid_i[SIDE],
+            center: row_center_i[SIDE],
+            g: row_g_i,
+            bits: row_bits_i[LEVEL],
+            k: row_k_i
+        };
+      end else begin
+        head_q[place] <= head_q[(place+1)%KB_SLOTS];
+      end
     end
+  end
+
+  if (UPPER > 0) begin : g_coef
+    coef_t                coef_d;
+    coef_t [KB_SLOTS-1:0] coef_q;
+
+    always_comb begin
+      for (int level = 0; level < 2 * UPPER; level++) begin
+        coef_d.bits[level] = row_bits_i[FIRST_ABOVE+level];
+      end
+      for (int upper = 0; upper < int'(UPPER); upper++) begin
+        coef_d.a[upper]      = row_a_i[upper];
+        coef_d.a_norm[upper] = row_a_norm_i[upper];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int place = 0; place < KB_SLOTS; place++) begin
+        if (latch_valid && load_place == 2'(place)) coef_q[place] <= coef_d;
+        else coef_q[place] <= coef_q[(place+1)%KB_SLOTS];
+      end
+    end
+
+    assign point_coef = coef_q[1];
+    assign part_coef  = coef_q[0];
+  end else begin : g_no_coef
+    assign point_coef = '0;
+    assign part_coef  = '0;
   end
 
   // The stage takes the constants of a slot's next vector at turn 0 of the
   // vector before it, when the row latch already holds the next one
   assign param_valid_o = turn_event.hit;
   assign param_set_o   = {~turn_event.frame[2], turn_event.frame[1:0]};
-  assign param_k_o     = row_q[turn_event.frame[1:0]].k;
-  assign param_bits_o  = row_q[turn_event.frame[1:0]].bits[LEVEL];
-  assign param_g_o     = row_q[turn_event.frame[1:0]].g;
+  assign param_k_o     = head_q[param_place].k;
+  assign param_bits_o  = head_q[param_place].bits;
+  assign param_g_o     = head_q[param_place].g;
 
   // ==========================================================================
   // Survivor delay, so that the row and record writes fall in the windows
@@ -206,21 +261,23 @@ module sit_kbest_fill
   surv_t        point_surv;
   // Each step reads its own fields of the row
   /* verilator lint_off UNUSEDSIGNAL */
-  row_t         point_row;
+  head_t        point_head;
+  head_t        part_head;
   /* verilator lint_on UNUSEDSIGNAL */
   point_stage_t point_d;
 
   assign point_surv = delay_q[DELAY-1];
-  assign point_row  = row_q[point_surv.set[1:0]];
+  assign point_head = head_q[1];
+  assign part_head  = head_q[0];
 
   always_comb begin
     point_d      = '0;
     point_d.surv = point_surv;
-    point_d.g    = point_row.g;
-    point_d.bits = point_row.bits[LEVEL];
-    for (int level = 2 * STREAM + 2; level < LEVELS; level++) begin
+    point_d.g    = point_head.g;
+    point_d.bits = point_head.bits;
+    for (int level = FIRST_ABOVE; level < LEVELS; level++) begin
       point_d.point[level] = PT_W'({1'b0, point_surv.path[level-LEVEL-1], 1'b1}) -
-          PT_W'(8'd1 << point_row.bits[level]);
+          PT_W'(8'd1 << point_coef.bits[level-FIRST_ABOVE]);
     end
   end
 
@@ -250,12 +307,7 @@ module sit_kbest_fill
     logic [STREAMS-1:0][SUM_W-1:0] part_c;
   } part_stage_t;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  row_t        part_row;
-  /* verilator lint_on UNUSEDSIGNAL */
   part_stage_t part_d;
-
-  assign part_row = row_q[point_q.surv.set[1:0]];
 
   // Coefficient of path level j for this level m: the real or imaginary
   // part of the pair's entry, negated for an odd m under an even j
@@ -264,8 +316,8 @@ module sit_kbest_fill
     part_d.surv   = point_q.surv;
     part_d.g      = point_q.g;
     part_d.bits   = point_q.bits;
-    part_d.resid  = part_row.resid;
-    part_d.center = part_row.center;
+    part_d.resid  = part_head.resid;
+    part_d.center = part_head.center;
     for (int upper = 0; upper < int'(UPPER); upper++) begin
       sum_t sum_z;
       sum_t sum_c;
@@ -279,13 +331,13 @@ module sit_kbest_fill
         part   = (side == 1) ? 1 - int'(SIDE) : int'(SIDE);
         negate = (SIDE == 1) && (side == 0);
         if (negate) begin
-          sum_z = sum_z - SUM_W'($signed(part_row.a[upper][part]) * $signed(point_q.point[level]));
+          sum_z = sum_z - SUM_W'($signed(part_coef.a[upper][part]) * $signed(point_q.point[level]));
           sum_c = sum_c -
-              SUM_W'($signed(part_row.a_norm[upper][part]) * $signed(point_q.point[level]));
+              SUM_W'($signed(part_coef.a_norm[upper][part]) * $signed(point_q.point[level]));
         end else begin
-          sum_z = sum_z + SUM_W'($signed(part_row.a[upper][part]) * $signed(point_q.point[level]));
+          sum_z = sum_z + SUM_W'($signed(part_coef.a[upper][part]) * $signed(point_q.point[level]));
           sum_c = sum_c +
-              SUM_W'($signed(part_row.a_norm[upper][part]) * $signed(point_q.point[level]));
+              SUM_W'($signed(part_coef.a_norm[upper][part]) * $signed(point_q.point[level]));
         end
       end
       part_d.part_z[upper] = sum_z;
@@ -424,6 +476,13 @@ module sit_kbest_fill
   a_row_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
                    point_valid |-> row_set_q[point_q.surv.set[1:0]] == point_q.surv.set);
+  // Survivors follow the ring of rows
+  a_point_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   delay_valid[DELAY-1] |-> point_surv.set[1:0] == cycle_i[1:0] + 2'd2);
+  a_part_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   point_valid |-> point_q.surv.set[1:0] == cycle_i[1:0] + 2'd1);
   a_points_known :
   assert property (@(posedge clk) disable iff (!rst_n) point_valid |-> !$isunknown(point_q.point));
 `endif
