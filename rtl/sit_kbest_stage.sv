@@ -30,22 +30,27 @@ module sit_kbest_stage
     input sit_order_t             entry_order_i,
 
     // Record of that survivor. Its path levels at and below this one are
-    // zero, and stage 0 keeps only the root's residual.
-    input logic                  record_valid_i,
-    input logic      [      2:0] record_set_i,
+    // zero, and stage 0 keeps only the root's residual. The residual and
+    // center of the stream's lower level are kept only at an odd level with
+    // streams above.
+    input logic                      record_valid_i,
+    input logic      [          2:0] record_set_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic      [      3:0] record_rank_i,
-    input sit_path_t             record_path_i,
-    input logic      [PED_W-1:0] record_ped_i,
+    input logic      [          3:0] record_rank_i,
+    input sit_path_t                 record_path_i,
+    input logic      [    PED_W-1:0] record_ped_i,
+    input logic      [Z_W+CTR_W-1:0] record_below_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      [  Z_W-1:0] record_z_i,
+    input logic      [      Z_W-1:0] record_z_i,
 
-    // Survivor of this level, in the cycle after its parent record is read
-    output logic                  surv_valid_o,
-    output logic      [      2:0] surv_set_o,
-    output logic      [      3:0] surv_rank_o,
-    output logic      [PED_W-1:0] surv_ped_o,
-    output sit_path_t             surv_path_o
+    // Survivor of this level, in the cycle after its parent record is read,
+    // with its parent's residual and center of the level below
+    output logic                      surv_valid_o,
+    output logic      [          2:0] surv_set_o,
+    output logic      [          3:0] surv_rank_o,
+    output logic      [    PED_W-1:0] surv_ped_o,
+    output sit_path_t                 surv_path_o,
+    output logic      [Z_W+CTR_W-1:0] surv_below_o
 );
 
   // ==========================================================================
@@ -68,8 +73,11 @@ module sit_kbest_stage
 
   // A record holds the path levels above this one, the PED and the
   // residual, and a root record the residual alone
+  localparam bit BELOW = (STAGE % 2 == 0) && (STAGE >= 2);
+  localparam int unsigned BELOW_W = Z_W + CTR_W;
   localparam int unsigned ABOVE_W = STAGE * PT_IDX_W;
-  localparam int unsigned RECORD_W = (STAGE == 0) ? Z_W : ABOVE_W + PED_W + Z_W;
+  localparam int unsigned Z_AT = BELOW ? BELOW_W : 0;
+  localparam int unsigned RECORD_W = (STAGE == 0) ? Z_W : ABOVE_W + PED_W + Z_W + Z_AT;
   localparam int unsigned RECORDS = SETS * USED;
   localparam int unsigned ADDR_W = $clog2(RECORDS);
 
@@ -290,26 +298,35 @@ module sit_kbest_stage
   sit_path_t           parent_path;
   logic [   PED_W-1:0] parent_ped;
   logic [     Z_W-1:0] parent_z;
+  logic [ BELOW_W-1:0] parent_below;
 
   assign rd_en = choose;
 
   if (STAGE == 0) begin : g_root_record
-    assign rd_addr     = c1_set;
-    assign wr_addr     = record_set_i;
-    assign wr_data     = record_z_i;
-    assign parent_path = '0;
-    assign parent_ped  = '0;
-    assign parent_z    = rd_data;
+    assign rd_addr      = c1_set;
+    assign wr_addr      = record_set_i;
+    assign wr_data      = record_z_i;
+    assign parent_path  = '0;
+    assign parent_ped   = '0;
+    assign parent_z     = rd_data;
+    assign parent_below = '0;
   end else begin : g_record
     assign rd_addr    = {c1_set, winner};
     assign wr_addr    = {record_set_i, record_rank_i};
-    assign wr_data    = {record_path_i[LEVELS-1-:STAGE], record_ped_i, record_z_i};
-    assign parent_ped = rd_data[Z_W+:PED_W];
-    assign parent_z   = rd_data[Z_W-1:0];
+    assign parent_ped = rd_data[Z_AT+Z_W+:PED_W];
+    assign parent_z   = rd_data[Z_AT+:Z_W];
 
     always_comb begin
       parent_path                   = '0;
       parent_path[LEVELS-1-:STAGE] = rd_data[RECORD_W-1-:ABOVE_W];
+    end
+
+    if (BELOW) begin : g_below
+      assign wr_data      = {record_path_i[LEVELS-1-:STAGE], record_ped_i, record_z_i, record_below_i};
+      assign parent_below = rd_data[BELOW_W-1:0];
+    end else begin : g_alone
+      assign wr_data      = {record_path_i[LEVELS-1-:STAGE], record_ped_i, record_z_i};
+      assign parent_below = '0;
     end
   end
 
@@ -378,7 +395,8 @@ module sit_kbest_stage
     surv_set_o  <= c2.set;
     surv_rank_o <= c2.turn;
     surv_ped_o  <= c2.ped;
-    surv_path_o <= surv_path_d;
+    surv_path_o  <= surv_path_d;
+    surv_below_o <= parent_below;
   end
 
   typedef struct packed {
