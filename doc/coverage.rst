@@ -195,12 +195,12 @@ Functions are split at 300 statements (``--output-split-cfuncs``), because
 the settle function takes over half an hour to compile in one piece. The
 constructors and the coverage set-up run once and are compiled without
 optimization (``OPT_SLOW=-O0``), and the evaluation code with ``-O1``. The
-instrumented reduced configuration of commit 142257b holds 117.5 MB of
-generated C++ in 756 files. With two build threads on a loaded machine,
-generation and compilation took 197 s of wall time, and the whole run of
+instrumented reduced configuration of commit 4225277 holds 117.4 MB of
+generated C++ in 759 files. With two build threads on a loaded machine,
+generation and compilation took 191 s of wall time, and the whole run of
 the coverage suite (model library, build, 108 tests two at a time, merge
-and report) took 437 s. The same run on commit 851b14e took 174 s and
-350 s.
+and report) took 401 s. The same runs on commits 851b14e and 142257b took
+174 s and 350 s, and 197 s and 437 s.
 
 Earlier builds of release 1.0 compiled every file with ``-O2``, and every
 test of the full configuration then ended in a crash of the simulation
@@ -212,7 +212,7 @@ later change removed it is not known.
 Results
 =======
 
-The figures below were measured on commit 142257b by the coverage suite
+The figures below were measured on commit 4225277 by the coverage suite
 of ``make ci``, which runs ``dv/coverage/run.sh`` with the 108 tests of the
 reduced configuration outside the skip list, the selection that
 ``COVERAGE_CONFIG=small make coverage`` makes. The run used ``JOBS=2`` and
@@ -221,7 +221,9 @@ passed its 11 checks. The tests of the full configuration were not run in
 this build. The same run on commit 851b14e, before the K-best child and
 stage were reworked and before the exclusion of the leaf unit's helper
 (Exclusions), gave 98.7 % of 2,564 lines and 95.7 % of 3,069 branch
-points, with the same cover bins hit.
+points. On commit 142257b it gave 98.7 % of 2,586 lines and 95.7 % of
+3,072 branch points, and it missed the same points as on 4225277 at the
+same lines. All three runs hit the same cover bins.
 
 The line and branch figures per unit are given in the following table.
 The one-read one-write RAM wrapper has a row for its register-file form,
@@ -241,7 +243,7 @@ sit_kbest_child         68     62     91.2    44        42     95.5
 sit_kbest_fill          82     62     75.6    420       373    88.8
 sit_kbest_lane          71     71     100.0   48        47     97.9
 sit_kbest_leaf          89     89     100.0   63        63     100.0
-sit_kbest_stage         118    118    100.0   544       528    97.1
+sit_kbest_stage         133    133    100.0   608       592    97.4
 sit_llr                 180    180    100.0   68        68     100.0
 sit_mon                 29     29     100.0   6         6      100.0
 sit_qrd                 113    113    100.0   128       121    94.5
@@ -261,13 +263,13 @@ sit_tse_ctrl            46     46     100.0   38        37     97.4
 sit_tse_expand          246    241    98.0    76        72     94.7
 sit_tse_store           37     37     100.0   410       408    99.5
 sit_tse_thresh          83     83     100.0   52        52     100.0
-total                   2586   2553   98.7    3072      2941   95.7
+total                   2601   2568   98.7    3136      3005   95.8
 ======================  =====  =====  ======  ========  =====  ========
 
 Both totals are above the 90 % target. The run missed 131 branch points
 and 33 source lines, and the miss list (``misses.txt`` in the build
 folder) of this run was read in full for the tables below. The line
-numbers are those of commit 142257b. A point of a module built with
+numbers are those of commit 4225277. A point of a module built with
 several parameter sets (the K-best stages and fill units, the QR rows) is
 counted once per parameter set, because the coverage tool gives each set
 a page of its own.
@@ -496,8 +498,8 @@ sit_kbest_leaf, path_within       1        false return of the helper of the
 
 For the pair_index row the generated model of the small configuration of
 release 1.0 was searched for the counters of these items, and none is
-incremented. The model of commit 142257b has none either, and the
-path_within arm has no counter there.
+incremented. The models of commits 142257b and 4225277 have none either,
+and the path_within arm has no counter there.
 
 Lanes 1 and 2 need no entry, because the reduced build has neither their
 cover bins nor branches of their own. The lanes are built by a generate
