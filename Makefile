@@ -91,6 +91,32 @@ coverage:
 	@bash dv/coverage/run.sh
 
 # ============================================================================
+# Whole-netlist timing across the engine borders
+# ============================================================================
+
+# Times the netlist of make synth SYNTH_UNITS=sit_top SYNTH_KEEP=sit_tse:
+# the engine alone first, whose timing model then stands in every engine
+# place of the top. A flat link of sixteen engines needs more memory than
+# the machine has. The top step needs about 10 GB.
+STA               ?= sta
+STA_DIR           := $(BUILD)/sta_whole
+STA_WIRE_PER_SINK ?= 0.177
+
+.PHONY: sta-whole
+sta-whole:
+	@mkdir -p $(STA_DIR)
+	@for step in block top; do \
+	  echo "timing step $$step"; \
+	  STA_STEP=$$step STA_LIBS="$(SYNTH_LIBS) $(MACRO_LIBS)" \
+	  STA_NETLISTS=$(BUILD)/synth/sit_top.v STA_SDC=syn/sit.sdc \
+	  STA_WIRE_RC_FILE=$(FLOW_HOME)/platforms/asap7/setRC.tcl \
+	  STA_WIRE_PER_SINK=$(STA_WIRE_PER_SINK) STA_REPORTS=$(STA_DIR) \
+	  $(STA) -no_init -exit syn/sta_whole.tcl > $(STA_DIR)/$$step.log 2>&1 \
+	    || { echo "sta-whole: step $$step failed, see $(STA_DIR)/$$step.log"; exit 1; }; \
+	done
+	@cat $(STA_DIR)/summary.txt $(STA_DIR)/border_shared.txt
+
+# ============================================================================
 # Continuous integration
 # ============================================================================
 
