@@ -318,13 +318,34 @@ module sit_kbest_leaf
     end
   end
 
-  assign res_valid_o = entry_valid_q[head_q] && entry_due_q[head_q];
+  // Queue reads by compare, so that no pointer value reads past the queue
+  entry_t head_entry;
+  logic   head_valid;
+  logic   head_due;
+  logic   tail_valid;
+
+  always_comb begin
+    head_entry = entry_q[0];
+    head_valid = 1'b0;
+    head_due   = 1'b0;
+    tail_valid = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (head_q == ENTRY_W'(e)) begin
+        head_entry = entry_q[e];
+        head_valid = entry_valid_q[e];
+        head_due   = entry_due_q[e];
+      end
+      if (tail_q == ENTRY_W'(e)) tail_valid = entry_valid_q[e];
+    end
+  end
+
+  assign res_valid_o = head_valid && head_due;
   assign fire        = res_valid_o && res_ready_i;
   assign result_done = fire && (beat_q == 2'd3);
 
   // A full queue takes a result only in the cycle of the last beat of its
   // head. Otherwise the result is lost rather than the one on the port.
-  assign push = end_valid_i && (!entry_valid_q[tail_q] || result_done);
+  assign push = end_valid_i && (!tail_valid || result_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,10 +383,7 @@ module sit_kbest_leaf
 
   // Beat j carries sorted stream j, I axis first, up to eight levels, and
   // sorted streams 2j and 2j+1 above
-  entry_t                               head_entry;
-  logic   [BITS_PER_STR-1:0][PED_W-1:0] beat_cbar;
-
-  assign head_entry = entry_q[head_q];
+  logic [BITS_PER_STR-1:0][PED_W-1:0] beat_cbar;
 
   always_comb begin
     for (int b = 0; b < BITS_PER_STR; b++) begin
