@@ -578,6 +578,52 @@ commit and framing errors, reset in mid-traffic and the register map) check
 every beat, its cycle and every APB response against the model and have no
 figure of their own.
 
+K-best mode
+===========
+
+The requirements give no figure for the K-best mode either, so it is
+measured by acceptance checks of its own. Each is a line of the top-level
+test list and was run with ``bash dv/run_tests.sh SIMULATOR NAME`` on the
+simulator, with K = 16 unless stated. The results are listed in the
+following table.
+
+==========================  =========  =============================================  ============================
+Check                       Build      Measured                                       Test
+==========================  =========  =============================================  ============================
+8x8 64-QAM at C = 6         full       3 symbols of 1,024 vectors (3,072 beats),      ``kbest_qam64_8x8``
+                                       none erased or missing, 0 cycles of
+                                       deviation in D and C
+4x4 4096-QAM at C = 6       full       2,048 vectors, none erased or missing          ``kbest_qam4096_4x4``
+K at least the leaf count   reduced    2x2 QPSK, one 16-QAM stream and three BPSK     ``kbest_equiv_depth_first``
+                                       streams: 96 of 96 beats equal to those of the
+                                       depth-first search with an unlimited budget
+                                       on the same stimulus
+8x8 64-QAM bit error rate   reduced    16 symbols of 64 vectors at 30 dB (49,152      ``kbest_ber_qam64_8x8``
+                                       bits): 17 errors (3.46e-4) for K-best, 969
+                                       (1.97e-2) for the depth-first search under
+                                       the reset budget on the same stimulus, 0 for
+                                       the search that nothing stops, reported
+                                       without a limit
+==========================  =========  =============================================  ============================
+
+The bit error rate test runs on the reduced build, because a K-best result
+depends neither on the lane count nor on the engines. Its depth-first figure
+is therefore that of two engines at C = 16, not that of the default build at
+the product rate. The other K-best tests (K of 1, 2, 7 and 16 on one
+channel, mixed modulations, a near-singular channel, ties, changes of mode
+and of K, a bank swap with vectors in the lanes, two modes in flight, the
+commit codes, a late vector, shape mismatch, a reset in mid-traffic and the
+random K-best draws) check every beat, its cycle and every APB response
+against the model and have no figure of their own.
+
+The lane bench (``dv/kbest/run.sh``, part of ``make test``) checks
+``sit_kbest`` alone in both builds against an independent fixed-point
+reference in Python: every result beat, its offer exactly 1,344 cycles
+after the load, and the free flag of every lane in every cycle, for about
+6,400 loads of 2 to 16 levels, K from 1 to 16, every modulation, ties, full
+lists against exhaustive max-log, loads at the lane rate in every lane and
+resets at every phase of the lane schedule.
+
 Clock
 =====
 

@@ -6,9 +6,10 @@ stream up to four streams and BPSK to 64-QAM beyond, and 1,024 subcarrier
 vectors per OFDM symbol. It hands out one beat of 48 max-log LLRs per
 vector at a fixed latency D and cadence C that never move with the data.
 The clock target is 533 MHz in ASAP7. This is release 2.0 (VERSION
-0x00020000), which extends release 1.0 from four to eight streams. Traffic
-and descriptors of up to four streams keep the release-1.0 formats and
-timing.
+0x00020000), which extends release 1.0 from four to eight streams, with a
+K-best mode added for descriptors whose depth-first search runs out of
+budget. Traffic and descriptors of up to four streams keep the release-1.0
+formats and timing, and depth-first traffic keeps those of release 2.0.
 
 ```
  s_axis 256b --> sit_ingress --+--> sit_qrd -----------> sit_chmem (bank 0, bank 1)
@@ -17,12 +18,15 @@ timing.
                                        | rotated vectors                 |
                                        v                                 v
                                     sit_sched (vector queue, prepare, dispatch, pools, yields)
-                                       | context loads, stops    ^ pass, leaf and yield offers
-                                       v                         |
-                                    sit_tse x 16 (4 contexts each)
-                                       | results, 4 beats each
+                                       | context loads, stops  ^ pass, leaf, yield    | lane loads at t_kb
+                                       v                       |                      v
+                                    sit_tse x 16 (4 contexts each)              sit_kbest x 3 lanes
+                                       | results, 4 beats each                        | results, 4 beats each
+                                       v                                              |
+                                    sit_llr <-----------------------------------------+
+                                       |
                                        v
-                                    sit_llr ---------> sit_reorder (ROB, timed egress) --> m_axis 384b
+                                    sit_reorder (ROB, timed egress) --> m_axis 384b
  APB4 <--> sit_regs (descriptors, interrupt) <---- sit_mon (counters)
 ```
 
@@ -66,6 +70,15 @@ timing.
   get the passes of the whole dispatch window. Deadline stops keep every
   output beat at T0 + D + nC. Stopped searches give early-stop beats, and
   late or missing vectors give flagged erasure beats.
+- K-best mode (budget policy 3, K from 1 to 16 in register KBEST): three
+  lanes of 16 level stages (one in the reduced build) keep the K best
+  partial paths per level, merged in 16 turns from a frontier of the next
+  Schnorr-Euchner child of every parent, with the engine's metric, labels
+  and bit mappings and its leaf rule over the list. A lane takes a vector
+  every 16 cycles, and every result is offered exactly 1,344 cycles after
+  its load, which the dispatch unit makes at the vector's stop deadline
+  minus that latency. With K at least the leaf count every beat equals that
+  of the depth-first search with an unlimited budget.
 - Reorder buffer with a slack of 16 beats and a whole-symbol drop under
   sustained backpressure.
 - The LLR scale and clip recommended for an LDPC decoder input are 1/8 nat
@@ -213,6 +226,17 @@ own acceptance checks, listed below (`doc/results.rst`, Eight streams).
 | 8x8 64-QAM, default budget, BER against the search that nothing stops | 1.758e-2 against 0 on one symbol at 30 dB, reported without a limit, test `eight_ber_qam64` | `make test`, simulator, full configuration |
 | Pooled budget at eight streams, 1,024 vectors | the first-leaf reserve of 16,384 passes equals the model's, a pool of 16,383 is refused, test `eight_pool_reserve` | `make test`, simulator, full configuration |
 
+The K-best mode has no customer figure either, so it is measured by its
+own acceptance checks, listed below (`doc/results.rst`, K-best mode). K is
+16 unless stated.
+
+| Check | Measured | Make target and build |
+|---|---|---|
+| 8x8 64-QAM, 1,024 vectors at C = 6 | 3 symbols, none erased or missing, 0 cycles of variation in D and C, test `kbest_qam64_8x8` | `make test`, simulator, full configuration |
+| 4x4 4096-QAM, 1,024 vectors at C = 6 | 2 symbols, none erased or missing, test `kbest_qam4096_4x4` | `make test`, simulator, full configuration |
+| K at least the leaf count (2x2 QPSK, one 16-QAM stream, three BPSK streams) | 96 of 96 beats equal to those of the depth-first search with an unlimited budget on the same stimulus, test `kbest_equiv_depth_first` | `make test`, simulator, reduced configuration |
+| 8x8 64-QAM bit error rate at 30 dB | 3.46e-4 (17 of 49,152 bits) for K-best, 1.97e-2 for the depth-first search under the reset budget of the reduced build on the same stimulus, 0 for the search that nothing stops, reported without a limit, test `kbest_ber_qam64_8x8` | `make test`, simulator, reduced configuration |
+
 The verification figures are listed below.
 
 | Check | Result | Make target |
@@ -225,30 +249,34 @@ The verification figures are listed below.
 
 ## Known issues
 
-- The whole design misses 533 MHz by 20 ps in the synthesis estimate
-  (`make synth SYNTH_UNITS=sit_top SYNTH_KEEP=sit_tse`, two runs, −20 and
-  −21 ps). The late path is the engine's first-leaf flags, a register that
-  drives the engine's output port with no gate between. Synthesis splits
-  each path that crosses the border of the kept engine and gives the
-  engine's side 130 to 134 ps, less than the 150 ps that the library's
-  only register with an asynchronous reset takes to drive the port. The
-  scheduler's side of the path is an AND and an OR, but synthesis does not
-  time the whole path across the border, so its slack is not known. Holding
-  the flags inverted gained nothing (−21 ps). The engine alone meets the
-  clock by 7 ps. Release 1.0 met it flat by 34 ps. The whole design is not
-  laid out, and the 20 worst paths of its report are channel memory
-  address nets before repair (−1,670 ps on nets of 24 to 46 pins), which
-  the estimate counts as buffered. That run predates the changes to the
-  channel memory's write sequencer, the RAM wrappers and the dispatch
-  unit.
+- The whole design misses 533 MHz by 18 ps in the synthesis estimate
+  (`make synth SYNTH_UNITS=sit_top SYNTH_KEEP=sit_tse`, commit 002490c,
+  before the K-best mode; −20 and −21 ps in the two runs before). The
+  estimate splits every path that crosses the border of the kept engine
+  and gives the engine's side of the first-leaf flags less than a reset
+  flop's clock-to-output. Timed whole across the borders (`make
+  sta-whole`, the engine's timing model in all 16 places, WC libraries,
+  wires per sink as in synthesis), that path has +1,575.5 ps. The paths
+  that fail in that run are nets that synthesis leaves unbuffered: the
+  load's level count and slot bits cross into 16 engines through one INVx1
+  each (−292.6 ps at worst), and the worst path of the design (−1,937.2
+  ps) runs through an INVx1 with 78 pins. Swapping the first of these
+  inverters for an INVx13 alone gave +970.9 ps, so layout repair is
+  expected to close them, but the whole design is not laid out, so its
+  clock after layout is not measured. Reset recovery is not timed in that
+  run. The whole design was not synthesized again with the K-best lanes.
 - Layout (`make pnr-UNIT`, not in continuous integration) lays out each
   unit alone at full size, with its port delays standing for the
   neighbouring units, each corner timed in a mode of its own so that the
   port clock follows that corner's tree. Of the eight units changed for
   eight streams, the input, rotation, LLR, register, dispatch, engine and
   channel memory units pass at WC and BC with no DRC violation and an equivalence proof
-  (`doc/results.rst`, Layout). The QR unit (823,070 cells) is not laid
-  out after two attempts. The first was stopped in global placement when
+  (`doc/results.rst`, Layout). The QR unit is not laid out. Its result now
+  leaves output registers and its diagonal cell holds no product wider than
+  16x16 bits per stage, the changes aimed at the two late paths of the
+  earlier attempts (alone +8 ps in synthesis, 853,967 cells), but the
+  layout was not run again, because it needs the machine to itself. Before
+  these changes it was not laid out after two attempts. The first was stopped in global placement when
   the machine ran out of memory. The second placed it on wire length
   alone, with the steps before the clock tree timed at WC alone to keep
   its memory near 3.4 GB, and was stopped in clock tree synthesis at
