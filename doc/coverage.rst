@@ -526,6 +526,12 @@ The following issues were open when the figures were measured.
 * No test moves the start point of a K-best root (the top level of a
   lane), and no test lets an end token become the head of the QR unit's
   empty result queue (Results).
+* The K-best fill unit was reworked after commit 4225277. The same run on
+  commit 7e36065 passed with 98.2 % of 2,635 lines and 95.0 % of 3,210
+  branch points, and the fill unit missed 35 of its 115 lines and 76 of
+  its 494 branch points there. Those misses, among them branches on the
+  stage constant TAKE_BELOW and saturation arms of further fill units,
+  were not sorted into the tables of Results.
 * The unit benches of the search engine, the QR decomposition and the
   K-best lanes are not part of the measurement. The exclusion of the else
   arm of the context slot select rests on the top-level configurations
