@@ -67,8 +67,10 @@ cover point    one bin of a covergroup of the testbench
 =============  =============================================================
 
 A unit is one file under ``rtl/``. Points of one source location are summed
-over every instance, so a line of the tree search engine counts once, not
-once per engine. The memory macro models and the testbench are not counted.
+over every instance of one parameter set, so a line of the tree search
+engine counts once, not once per engine. A module built with several
+parameter sets (the K-best stages and fill units, the QR rows) counts each
+set apart, because the coverage tool gives each set a page of its own. The memory macro models and the testbench are not counted.
 Cover point bins are read from the per-test databases and summed by the
 report, because the merge of the coverage tool folds every bin of one
 coverpoint into a single point.
@@ -269,10 +271,7 @@ total                   2601   2568   98.7    3136      3005   95.8
 Both totals are above the 90 % target. The run missed 131 branch points
 and 33 source lines, and the miss list (``misses.txt`` in the build
 folder) of this run was read in full for the tables below. The line
-numbers are those of commit 4225277. A point of a module built with
-several parameter sets (the K-best stages and fill units, the QR rows) is
-counted once per parameter set, because the coverage tool gives each set
-a page of its own.
+numbers are those of commit 4225277.
 
 The generated model of the build was searched for the increment of each
 missed point, and 113 branch points and 9 line points have none. These
