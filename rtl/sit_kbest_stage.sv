@@ -189,10 +189,14 @@ module sit_kbest_stage
   // The first children of a slot's next vector are kept apart and copied
   // into the slot's frontier in the cycle before its turn 0. A first child
   // has its lowest and highest index equal, so one index is kept.
-  logic       [KB_SLOTS-1:0][   USED-1:0]               first_valid_q;
-  logic       [KB_SLOTS-1:0][   USED-1:0][   PED_W-1:0] first_ped_q;
-  logic       [KB_SLOTS-1:0][   USED-1:0][PT_IDX_W-1:0] first_index_q;
-  logic       [KB_SLOTS-1:0][   USED-1:0]               first_up_q;
+  typedef struct packed {
+    logic [PED_W-1:0]    ped;
+    logic [PT_IDX_W-1:0] index;
+    logic                up;
+  } first_t;
+
+  logic       [    USED-1:0]                          copy_valid;
+  first_t     [    USED-1:0]                          copy_first;
   logic       [KB_SLOTS-1:0][   USED-1:0]               front_valid_q;
   logic       [KB_SLOTS-1:0][   USED-1:0][   PED_W-1:0] front_ped_q;
   sit_order_t [KB_SLOTS-1:0][   USED-1:0]               front_order_q;
@@ -446,19 +450,76 @@ module sit_kbest_stage
     else copy_q <= (copy_index == '0) ? KB_SLOTS'(1) << copy_phase[1:0] : '0;
   end
 
+  first_t entry_first;
+
+  assign entry_first = '{ped: entry_ped_i, index: entry_order_i.hi, up: entry_order_i.last_up};
+
+  if (STAGE == 0) begin : g_root_first
+    // The root of a vector comes a fixed time after its load, so it is
+    // stored by slot
+    logic   [KB_SLOTS-1:0] first_valid_q;
+    first_t [KB_SLOTS-1:0] first_q;
+    logic   [         1:0] copy_slot;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        first_valid_q <= '0;
+      end else begin
+        for (int slot = 0; slot < KB_SLOTS; slot++) begin
+          if (copy_q[slot]) first_valid_q[slot] <= 1'b0;
+          if (entry_valid_i && entry_set_i[1:0] == 2'(slot)) first_valid_q[slot] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int slot = 0; slot < KB_SLOTS; slot++) begin
+        if (entry_valid_i && entry_set_i[1:0] == 2'(slot)) first_q[slot] <= entry_first;
+      end
+    end
+
+    always_comb begin
+      copy_slot = '0;
+      for (int slot = 0; slot < KB_SLOTS; slot++) begin
+        if (copy_q[slot]) copy_slot = 2'(slot);
+      end
+    end
+
+    assign copy_valid = first_valid_q[copy_slot];
+    assign copy_first = first_q[copy_slot];
+  end else begin : g_chain_first
+    // The first child of rank j comes from the fill 63 - 4j cycles before
+    // its slot's turn 0, one rank of one slot per cycle at most, so a
+    // chain that shifts every cycle holds it at place 61 - 4j when its
+    // slot is copied
+    localparam int unsigned CHAIN = 4 * (USED - 1) + 2;
+
+    logic   [CHAIN-1:0] chain_valid_q;
+    first_t [CHAIN-1:0] chain_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) chain_valid_q <= '0;
+      else chain_valid_q <= {chain_valid_q[CHAIN-2:0], entry_valid_i};
+    end
+
+    always_ff @(posedge clk) begin
+      chain_q <= {chain_q[CHAIN-2:0], entry_first};
+    end
+
+    for (genvar entry = 0; entry < USED; entry++) begin : g_tap
+      assign copy_valid[entry] = chain_valid_q[CHAIN-1-4*entry];
+      assign copy_first[entry] = chain_q[CHAIN-1-4*entry];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_valid_q <= '0;
       front_valid_q <= '0;
     end else begin
       for (int slot = 0; slot < KB_SLOTS; slot++) begin
         for (int entry = 0; entry < USED; entry++) begin
-          if (copy_q[slot]) first_valid_q[slot][entry] <= 1'b0;
-          if (entry_valid_i && entry_set_i[1:0] == 2'(slot) && entry_rank_i == 4'(entry)) begin
-            first_valid_q[slot][entry] <= 1'b1;
-          end
           if (copy_q[slot]) begin
-            front_valid_q[slot][entry] <= first_valid_q[slot][entry];
+            front_valid_q[slot][entry] <= copy_valid[entry];
           end else if (c3_choose && c3.set[1:0] == 2'(slot) && c3.entry == 4'(entry)) begin
             front_valid_q[slot][entry] <= c3.next.exists;
           end
@@ -470,16 +531,11 @@ module sit_kbest_stage
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < KB_SLOTS; slot++) begin
       for (int entry = 0; entry < USED; entry++) begin
-        if (entry_valid_i && entry_set_i[1:0] == 2'(slot) && entry_rank_i == 4'(entry)) begin
-          first_ped_q[slot][entry]   <= entry_ped_i;
-          first_index_q[slot][entry] <= entry_order_i.hi;
-          first_up_q[slot][entry]    <= entry_order_i.last_up;
-        end
         if (copy_q[slot]) begin
-          front_ped_q[slot][entry]           <= first_ped_q[slot][entry];
-          front_order_q[slot][entry].hi      <= first_index_q[slot][entry];
-          front_order_q[slot][entry].lo      <= first_index_q[slot][entry];
-          front_order_q[slot][entry].last_up <= first_up_q[slot][entry];
+          front_ped_q[slot][entry]           <= copy_first[entry].ped;
+          front_order_q[slot][entry].hi      <= copy_first[entry].index;
+          front_order_q[slot][entry].lo      <= copy_first[entry].index;
+          front_order_q[slot][entry].last_up <= copy_first[entry].up;
         end else if (c3_choose && c3.set[1:0] == 2'(slot) && c3.entry == 4'(entry)) begin
           front_ped_q[slot][entry]   <= next_ped;
           front_order_q[slot][entry] <= c3.next.order;
@@ -503,16 +559,7 @@ module sit_kbest_stage
     else if (settle_q != 2'd3) settle_q <= settle_q + 1'b1;
   end
 
-  logic [KB_SLOTS-1:0][ENTRIES-1:0] first_valid;
   logic [2:0] c2_set_seen;
-
-  always_comb begin
-    first_valid = '0;
-    for (int slot = 0; slot < KB_SLOTS; slot++) begin
-      first_valid[slot][USED-1:0] = first_valid_q[slot];
-    end
-  end
-
   logic [2:0] c3_set_seen;
 
   assign c2_set_seen = c2.set;
@@ -540,9 +587,42 @@ module sit_kbest_stage
                    param_set_i != c2_set_seen);
   a_record_idle :
   assert property (@(posedge clk) disable iff (!rst_n) record_valid_i |-> record_set_i != c1_set);
-  a_entry_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   entry_valid_i |-> !first_valid[entry_set_i[1:0]][entry_rank_i]);
+  if (STAGE == 0) begin : g_root_checks
+    a_entry_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     entry_valid_i |-> entry_rank_i == '0 &&
+                     !g_root_first.first_valid_q[entry_set_i[1:0]]);
+  end else begin : g_chain_checks
+    // Slot and rank of every place of the chain
+    localparam int unsigned CHAIN = 4 * (USED - 1) + 2;
+    logic [CHAIN-1:0][5:0] chain_tag_q;
+
+    always_ff @(posedge clk) begin
+      chain_tag_q <= {chain_tag_q[CHAIN-2:0], entry_set_i[1:0], entry_rank_i};
+    end
+
+    for (genvar entry = 0; entry < USED; entry++) begin : g_tap_check
+      a_tap_of_rank :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       copy_q != '0 && copy_valid[entry] |->
+                       copy_q == KB_SLOTS'(1) << chain_tag_q[CHAIN-1-4*entry][5:4] &&
+                       chain_tag_q[CHAIN-1-4*entry][3:0] == 4'(entry));
+    end
+
+    // An entry of rank j comes 63 - 4j cycles before its slot's turn 0, so
+    // that its slot's copy reads it
+    logic [5:0] entry_phase;
+    logic [3:0] entry_turn;
+
+    always_comb begin
+      entry_phase = cycle_i[5:0] - OFFSET[5:0] + 6'(CHAIN + 1) - {entry_rank_i, 2'b00};
+      entry_turn  = entry_phase[5:2] - {entry_phase[1:0], 2'b00};
+    end
+
+    a_entry_on_tap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     entry_valid_i |-> entry_turn == '0 && entry_phase[1:0] == entry_set_i[1:0]);
+  end
   a_turn_in_k :
   assert property (@(posedge clk) disable iff (!rst_n) choose |-> {1'b0, c1_turn} < k_q[c1_set]);
   a_winner_valid :
