@@ -262,8 +262,11 @@ module sit_kbest_stage
     else c1_active <= turn_active;
   end
 
+  // The set is taken only for an active turn. Every stage then keeps its
+  // own set register, which synthesis would otherwise share between all
+  // stages as one net of very high fan-out.
   always_ff @(posedge clk) begin
-    c1_set   <= turn_set;
+    if (turn_active) c1_set <= turn_set;
     c1_turn  <= turn_index;
     c1_group <= group_d;
   end
@@ -568,8 +571,10 @@ module sit_kbest_stage
   // A slot's set in turn is never written from above or given new constants
   a_entry_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   entry_valid_i |-> entry_set_i != turn_set && entry_set_i != c1_set &&
-                   entry_set_i != c2_set_seen && entry_set_i != c3_set_seen);
+                   entry_valid_i |-> entry_set_i != turn_set &&
+                   !(c1_active && entry_set_i == c1_set) &&
+                   !(c2_choose && entry_set_i == c2_set_seen) &&
+                   !(c3_choose && entry_set_i == c3_set_seen));
   a_entry_not_copied :
   assert property (@(posedge clk) disable iff (!rst_n)
                    entry_valid_i |-> !copy_q[entry_set_i[1:0]]);
@@ -583,10 +588,11 @@ module sit_kbest_stage
   a_param_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
                    param_valid_i && settle_q == 2'd3 |->
-                   param_set_i != turn_set && param_set_i != c1_set &&
-                   param_set_i != c2_set_seen);
+                   param_set_i != turn_set && !(c1_active && param_set_i == c1_set) &&
+                   !(c2_choose && param_set_i == c2_set_seen));
   a_record_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) record_valid_i |-> record_set_i != c1_set);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   record_valid_i && c1_active |-> record_set_i != c1_set);
   if (STAGE == 0) begin : g_root_checks
     a_entry_once :
     assert property (@(posedge clk) disable iff (!rst_n)
