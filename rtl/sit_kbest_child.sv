@@ -122,8 +122,10 @@ module sit_kbest_child
     else start_valid <= valid_i;
   end
 
+  // The data registers load in every cycle, because every user takes the
+  // child only with valid_o
   always_ff @(posedge clk) begin
-    if (valid_i) start_q <= start_d;
+    start_q <= start_d;
   end
 
   // ==========================================================================
@@ -163,7 +165,7 @@ module sit_kbest_child
   end
 
   always_ff @(posedge clk) begin
-    if (start_valid) diff_q <= diff_d;
+    diff_q <= diff_d;
   end
 
   // ==========================================================================
@@ -225,7 +227,7 @@ module sit_kbest_child
   end
 
   always_ff @(posedge clk) begin
-    if (diff_valid) best_q <= best_d;
+    best_q <= best_d;
   end
 
   // ==========================================================================
@@ -238,11 +240,9 @@ module sit_kbest_child
   end
 
   always_ff @(posedge clk) begin
-    if (best_valid) begin
-      ped_o   <= ped_of(best_q.diff, best_q.ped);
-      order_o <= best_q.order;
-      tag_o   <= best_q.tag;
-    end
+    ped_o   <= ped_of(best_q.diff, best_q.ped);
+    order_o <= best_q.order;
+    tag_o   <= best_q.tag;
   end
 
   // ==========================================================================
