@@ -27,6 +27,7 @@ constexpr int      kNarrowStreams = 4;
 constexpr int      kNarrowPairs   = 6;
 constexpr int      kWideBits      = 3;
 constexpr int      kPermW      = 3;
+constexpr int      kKbestKWidth = 5;
 constexpr int      kTableBits  = 642;
 constexpr int      kZWidth     = 28;
 constexpr int      kCWidth     = 20;
@@ -200,6 +201,7 @@ Problem unpack(const svBitVecVal* bits) {
   for (int k = kStreams - 1; k >= 0; k--) p.clip[k] = r.take(kPedW);
   p.cap    = static_cast<int>(r.take(16));
   p.cap_en = static_cast<int>(r.take(1));
+  r.take(kKbestKWidth);
   for (int k = kStreams - 1; k >= 0; k--) p.perm[k] = static_cast<int>(r.take(kPermW));
   read_tag(r, p.tag);
   if (r.pos != 0) {
@@ -225,6 +227,7 @@ void pack(const Problem& p, svBitVecVal* bits) {
   for (int k = kStreams - 1; k >= 0; k--) w.put(p.clip[k], kPedW);
   w.put(p.cap, 16);
   w.put(p.cap_en, 1);
+  w.put(0, kKbestKWidth);
   for (int k = kStreams - 1; k >= 0; k--) w.put(p.perm[k], kPermW);
   write_tag(w, p.tag);
 }
