@@ -502,9 +502,14 @@ module sit_kbest_fill
     else record_valid_o <= vector_valid;
   end
 
+  // The record address is taken only with a survivor. Every fill then
+  // keeps its own address register, which synthesis would otherwise share
+  // between all fills as one net of very high fan-out.
   always_ff @(posedge clk) begin
-    record_set_o  <= vector_q.surv.set;
-    record_rank_o <= vector_q.surv.rank;
+    if (vector_valid) begin
+      record_set_o  <= vector_q.surv.set;
+      record_rank_o <= vector_q.surv.rank;
+    end
     record_path_o <= sit_path_t'(vector_q.surv.path) << (PT_IDX_W * (LEVEL + 1));
     record_ped_o  <= vector_q.surv.ped;
     record_z_o    <= vector_q.z;
