@@ -382,7 +382,7 @@ behind the results of older depth-first vectors for an unbounded time, and
 a lane that cannot stall would then need a result queue. Loaded at
 :math:`t_{kb}`, a K-best result meets the LLR unit like an engine result
 stopped at its deadline, the existing bound of L_tail covers it, and a
-lane holds one result at a time. The ROB window no longer gates a K-best
+lane offers one result at a time. The ROB window no longer gates a K-best
 load, because its result is written just before its slot.
 
 Consecutive K-best loads are at least C ≥ 6 cycles apart, so with three

@@ -491,7 +491,7 @@ No.   Failing case                                        Severity  Fix         
       and L_KB near 2,050 exceeds the ROB window.
 ====  ==================================================  ========  ==================================================  ==========================================
 
-One choice was made after the review. A K-best vector is loaded exactly at :math:`t_{kb}` rather than as early as the
-ROB window allows, so that its result is offered at its stop deadline and a
-lane never holds more than one result (Architecture, section Dispatch and
-timing).
+One choice was made after the review. A K-best vector is loaded exactly at
+:math:`t_{kb}` rather than as early as the ROB window allows, so that its
+result is offered at its stop deadline and a lane never offers more than
+one result at a time (Architecture, section Dispatch and timing).
