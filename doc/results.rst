@@ -770,6 +770,36 @@ and the tool's log notes that it trades the spare time of a loose clock
 for area. The rotation unit holds 294 more registers than before, the head
 of its output buffer.
 
+The K-best lane, its leaf unit and the changed QR unit were synthesized
+alone, each by ``make synth SYNTH_UNITS=UNIT SYNTH_THREADS=2`` on a
+machine loaded by other jobs. The synthesis recipe has no configuration
+choice, so the lane (``sit_kbest_lane``) stands for the single lane of the
+reduced build. The slack is the estimate that the log prints at its end.
+The figures are listed in the following table.
+
+==============  ==========  ========  =========  ==========================================
+Unit            Slack (ps)  Cells     Registers  Macros and latest path
+==============  ==========  ========  =========  ==========================================
+sit_kbest_lane  +43         694,926   176,369    22 fakeram7_256x256, 40 fakeregfile_128x64;
+                                                 a stage's cycle-1 select before repair
+sit_kbest_leaf  +44         87,223    17,983     none; the leaf slot to the accept decision
+sit_qrd         +8          853,967   145,125    none; a product of a row lane to its first
+                                                 adder stage (area 125,557.7 um²)
+==============  ==========  ========  =========  ==========================================
+
+The lane took two attempts at its budget of 600,000 cells. The first gave
+914,166 cells and 209,196 registers, with a path of −622 ps before repair
+from the cycle copy through a fill's address subtract to a RAM address.
+The second registered every RAM request a cycle ahead, formed the first
+child from one product and four adds, passed the first children of a slot
+through a shifting chain instead of a second frontier bank, and let the
+fill of each odd level form the residual and center of the even level
+below it. The frontier of four vectors with 40-bit PEDs, about 96,000
+registers per lane, remains, so the lane misses the budget by 16 %. The
+QR unit's result leaves output registers with its port timing unchanged,
+and its diagonal cell holds no product wider than 16x16 bits per stage.
+The release-2.0 QR unit gave +38 ps with 825,933 cells in the same call.
+
 Whole design
 ------------
 
@@ -952,6 +982,66 @@ No.  From                                               To                      
 Run 4 peaked at 12.2 GB of memory. The net from the cycle counter to the
 phase copies (177 register inputs in all) is left unbuffered by synthesis
 and is buffered in layout, which was not run on the whole design.
+
+Timing across the engine borders
+--------------------------------
+
+The whole design was synthesized again on commit 002490c, the tree before
+the K-best mode and the QR changes, with the same command under four
+threads on a machine with little other load: −18 ps in the estimate,
+9,550,813 cells, 1,820,385 registers and 1,690,306.9 um², 101 s of
+synthesis and 582 s for the whole call, at a peak of 5,140 MB in synthesis
+and 11.5 GiB for the call. The latest path is again the first-leaf flags.
+
+``make sta-whole`` then times that netlist across its borders with the
+static timer of the layout flow. A flat link of all sixteen engines reached
+18 GB within 92 s, so the engine is timed alone first, and its timing model
+stands in every engine place of the top. The WC libraries of synthesis and
+the project's constraints are used with ideal clocks, and every sink adds
+0.177 fF of wire (the figure of synthesis's estimate) with the platform's
+wire resistance, but no placement. Reset paths are disabled, because the
+reset net is not buffered before layout and would mask every other path.
+The engine step took 11 minutes at 3.6 GB and the top step 9 minutes at
+10.1 GB. The results are listed in the following table.
+
+=======================================  ==============================================
+Quantity                                 Value
+=======================================  ==============================================
+worst path inside the engine             +56.0 ps, stage 3 to stage 4 of the expand
+                                         pipeline
+first-leaf flags to the dispatch unit    +1,575.5 ps
+worst path leaving an engine             +413.1 ps, a result beat to the LLR unit
+worst paths entering an engine           −292.6 ps (16 places), the load's level count
+                                         bit 3, one INVx1 driving 16 engines; then
+                                         −139.8 ps (bit 2), −65.8 ps and −13.2 ps (slot
+                                         bits 4 and 6), −49.1 ps (bit 4); the next
+                                         crossing path +110.9 ps
+worst path of the design                 −1,937.2 ps, the queue write pointer of the
+                                         dispatch unit to the head register of the
+                                         rotation unit's output FIFO, through one INVx1
+                                         with 78 pins (376.6 fF against its 46.08 fF
+                                         limit)
+pins over the slew and capacitance       52,983 and 1,411
+limits
+=======================================  ==============================================
+
+The −18 ps of the estimate therefore comes from its split of the period at
+the border, not from the first-leaf path. Every failing path runs through
+a net that synthesis leaves to layout to buffer. Replacing only the INVx1
+of the level count bit 3 by an INVx13 gave that path +970.9 ps. If layout
+cannot close these nets, each engine can take its own registered copy of
+the load's level count and slot, 336 registers in all. The whole design is
+not laid out, so its clock after layout is not measured.
+
+The 20 worst paths of the earlier report were channel memory address nets
+before repair (an AND2x2 with 46 pins, an INVx1 with 35 and an AO32x1 with
+24 macro pins, each far past its load limit). The same path gives −1,729.3
+ps in the new report and −1,427.0 ps in the timer. These three nets take
+about 90 % of its arrival. The channel memory laid out alone (section
+Layout) is the same RTL and meets WC setup by +136.9 ps after repair added
+about 74,900 cells, so these figures are an artifact of timing before
+repair, within the limit that the unit was laid out alone at 51.1 %
+utilization and not in a whole-die floorplan.
 
 Paths of the whole design
 -------------------------
