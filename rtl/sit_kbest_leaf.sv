@@ -320,26 +320,23 @@ module sit_kbest_leaf
 
   // Queue reads by compare, so that no pointer value reads past the queue
   entry_t head_entry;
-  logic   head_valid;
-  logic   head_due;
+  logic   head_offer;
   logic   tail_valid;
 
   always_comb begin
     head_entry = entry_q[0];
-    head_valid = 1'b0;
-    head_due   = 1'b0;
+    head_offer = 1'b0;
     tail_valid = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (head_q == ENTRY_W'(e)) begin
         head_entry = entry_q[e];
-        head_valid = entry_valid_q[e];
-        head_due   = entry_due_q[e];
+        head_offer = entry_valid_q[e] && entry_due_q[e];
       end
       if (tail_q == ENTRY_W'(e)) tail_valid = entry_valid_q[e];
     end
   end
 
-  assign res_valid_o = head_valid && head_due;
+  assign res_valid_o = head_offer;
   assign fire        = res_valid_o && res_ready_i;
   assign result_done = fire && (beat_q == 2'd3);
 
