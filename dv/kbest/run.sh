@@ -74,7 +74,9 @@ cat "$build/cover.log"
 # The reduced build has one lane and the default build three, and the
 # replay build puts a replay of the expected results in place of the lanes,
 # so that the bench can be checked on its own. A build is skipped when the
-# stamp of its command and sources is unchanged.
+# stamp of its command and sources is unchanged, and each is made when its
+# first run comes, so that a run that stops at its first failure builds
+# only what it used.
 declare -A built
 
 # NAME DEFINES [SOURCE]
@@ -108,9 +110,15 @@ kb_build() {
   fi
 }
 
-kb_build replay "-DKB_SMALL -DKB_DUT=tb_kbest_replay" dv/kbest/tb_kbest_replay.sv
-kb_build small -DKB_SMALL
-kb_build full ""
+# NAME
+need_build() {
+  [ -n "${built[$1]+set}" ] && return
+  case "$1" in
+    replay) kb_build replay "-DKB_SMALL -DKB_DUT=tb_kbest_replay" dv/kbest/tb_kbest_replay.sv ;;
+    small) kb_build small -DKB_SMALL ;;
+    full) kb_build full "" ;;
+  esac
+}
 
 # ============================================================================
 # Runs
@@ -122,6 +130,7 @@ kb_run() {
   local name="$1" bench="$2" set="$3"
   shift 3
   stopped "$name" && return
+  need_build "$bench"
   if [ "${built[$bench]}" -ne 0 ]; then
     echo "$name: bench $bench was not built"
     record "$name" 1
@@ -137,21 +146,6 @@ kb_run() {
     +got="$build/$set/got.txt" "$@"
 }
 
-# The bench first checks itself against a replay of the expected results,
-# which must pass, and against replays with a fault, each of which must fail
-kb_run bench_check replay reset +mode=random +load_pct=70 +ready_pct=50 +resets=3
-for fault in 1 2 3 4 5; do
-  name="bench_catches_fault_$fault"
-  stopped "$name" && continue
-  if [ "${built[replay]}" -eq 0 ] && [ -f "$build/reset/loads.hex" ]; then
-    "$build/replay/tb_kbest" +verilator+seed+"$seed" +dir="$build/reset" +mode=random +load_pct=70 \
-      +ready_pct=50 +resets=3 +replay_fault=$fault >"$build/$name.log" 2>&1
-    grep -q "TEST FAILED" "$build/$name.log"
-    record "$name" $?
-  else
-    record "$name" 1
-  fi
-done
 kb_run exhaustive small exhaustive +mode=random +load_pct=60 +ready_pct=70
 kb_run random small random +mode=random +load_pct=40 +ready_pct=50
 kb_run rate small rate +mode=rate +ready_pct=100
@@ -178,5 +172,22 @@ kb_run wrap small wrap +mode=rate +ready_pct=60 +offset=fffff000
 kb_run lanes_rate full lanes_rate +mode=rate +ready_pct=100
 kb_run lanes_random full lanes_random +mode=random +load_pct=60 +ready_pct=40 +resets=1
 kb_run reset_sweep_lanes full lanes_random +schedule="$build/reset_sweep_lanes.txt"
+
+# The bench checks itself against a replay of the expected results, which
+# must pass, and against replays with a fault, each of which must fail
+kb_run bench_check replay reset +mode=random +load_pct=70 +ready_pct=50 +resets=3
+for fault in 1 2 3 4 5; do
+  name="bench_catches_fault_$fault"
+  stopped "$name" && continue
+  need_build replay
+  if [ "${built[replay]}" -eq 0 ] && [ -f "$build/reset/loads.hex" ]; then
+    "$build/replay/tb_kbest" +verilator+seed+"$seed" +dir="$build/reset" +mode=random +load_pct=70 \
+      +ready_pct=50 +resets=3 +replay_fault=$fault >"$build/$name.log" 2>&1
+    grep -q "TEST FAILED" "$build/$name.log"
+    record "$name" $?
+  else
+    record "$name" 1
+  fi
+done
 
 finish
