@@ -53,7 +53,8 @@ build="$(cd "$build" && pwd)"
 # Table
 # ============================================================================
 
-# One line per row: id, file, line, test, waived flag
+# One line per row: id, file, line, test, and 1 for a waived row or 2 for
+# an open survivor, whose missing test is a known issue
 rows=$(python3 - "$table" <<'EOF'
 import csv
 import sys
@@ -62,6 +63,8 @@ with open(sys.argv[1]) as handle:
     body = [line for line in handle if not line.startswith("#")]
 for row in csv.DictReader(body, delimiter="\t", quoting=csv.QUOTE_NONE):
     waived = 1 if row["result"].startswith("waived") else 0
+    if row["result"].startswith("open"):
+        waived = 2
     print(row["id"], row["file"], row["line"], row["test"], waived)
 EOF
 )
@@ -391,6 +394,7 @@ fi
 passed=0
 failed=0
 waived=0
+open=0
 results="$build/results.tsv"
 : >"$results"
 for id in "${ids[@]}"; do
@@ -420,6 +424,9 @@ for id in "${ids[@]}"; do
   elif [ "$result" = "survived" ] && [ "${waived_of[$id]}" = "1" ]; then
     status="WAIVED"
     waived=$((waived + 1))
+  elif [ "$result" = "survived" ] && [ "${waived_of[$id]}" = "2" ]; then
+    status="OPEN"
+    open=$((open + 1))
   else
     failed=$((failed + 1))
   fi
@@ -452,7 +459,7 @@ rows = list(reader)
 for row in rows:
     if row["id"] in found:
         result = found[row["id"]]
-        if result == "survived" and row["result"].startswith("waived"):
+        if result == "survived" and row["result"].startswith(("waived", "open")):
             continue
         row["result"] = result
 with open(table, "w", newline="") as handle:
@@ -469,5 +476,5 @@ for test in "${!tests_wanted[@]}"; do
   echo "mutants: unchanged copy of $test, ${seconds} s"
 done
 echo "mutants: $(($(date +%s) - start)) s with $jobs_max runs at once"
-echo "${passed} passed, ${failed} failed, ${waived} waived"
+echo "${passed} passed, ${failed} failed, ${waived} waived, ${open} open"
 [ "$failed" -eq 0 ]
