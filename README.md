@@ -243,7 +243,7 @@ The verification figures are listed below.
 |---|---|---|
 | Unit benches, top-level tests | engine bench 45,589 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, 41,520 of them in the four-stream runs and 4,069 in 13 runs of 10 to 16 levels in both bit mappings; QR bench 14 runs, bit-exact for 8x4 and 8x8 and within 3 and 4 LSB of NumPy's float QR; rotation bench 9 runs; input framing bench 5 runs; K-best lane bench 26 runs of both builds against an independent fixed-point reference, every result beat and its offer cycle; 133 top-level tests, 17 of them for five to eight streams, 19 for the K-best mode and 4 for erasures at the shortest cadences | `make test` |
 | Formal | 24 proofs: the engine's stack and stop bounds at sixteen levels, its first leaf before any on-time deadline, the dispatch deadline margin, the dispatch rate of one load per 4 cycles for one to eight streams with no late vector, the input admission rule and the registered FIFO head fully proved; dispatch order (depth 25), the dispatch rate with the exact late test (40), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded | `make formal` |
-| Mutants | 69 rows (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`), 13 of them drawn from the eight-stream lines, 3 from the lines that let erasures leave one every four cycles, 2 from the channel memory's idle write sequencer and 3 from the FIFO: 62 killed, rows 41, 59 and 75 proved equivalent with eqy, rows 60 and 64 shown equivalent by identical optimized netlists, rows 61 and 66 waived with their reasons | `make mutants` |
+| Mutants | 87 rows (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`), 13 of them drawn from the eight-stream lines, 17 from the K-best mode's lane, dispatch, input, register and QR lines, 3 from the lines that let erasures leave one every four cycles, 2 from the channel memory's idle write sequencer and 3 from the FIFO: 77 killed, rows 41, 59, 75 and 89 proved equivalent with eqy, rows 60, 64 and 83 shown equivalent by identical optimized netlists, rows 61 and 66 waived with their reasons, and row 88 open without a killing test (Known issues) | `make mutants` |
 | Coverage | reduced configuration, 108 tests (commit 7e36065): 98.2 % of lines and 95.0 % of branches against 90 %, 189 of 190 cover bins, among them stream counts 1 to 8 by modulation, both byte layouts, four- and eight-column uploads, both shape-mismatch erasures, every commit code, K from 1 to 16 in five bins, both byte layouts in K-best mode and mode changes in both directions; the missed bin, an erasure with early stop, cannot occur under the interface rules and is listed with its reason (`doc/coverage.rst`) | `make ci` (its coverage build is that of `make coverage COVERAGE_CONFIG=small`) |
 | Gate level | `eight_identity_hard` (8, 5, 6 and 7 streams) passes on the netlist of the reduced configuration (2,400,819 cells, engine and QR row kept as modules), started from X, with every control output low in reset and known in each of the 5,831 cycles after it; `identity_hard`, `eight_reset_mid` and `eight_commit_errors` pass on the same netlist | `make gls` |
 
@@ -259,6 +259,12 @@ The verification figures are listed below.
   meets 1,876 ps by 43 ps in the synthesis estimate. The unit was
   synthesized as one lane, the reduced build's size, and the whole design
   was not synthesized or laid out with the lanes.
+- Mutant row 88 survives and is kept open (`dv/mutants/README.rst`). Its
+  fault loads a due K-best vector into lane 0 when no lane is free, which
+  the commit rules make unreachable by reasoning, not by proof, so no test
+  through the ports kills it. It needs a test that holds the lanes busy at a
+  due vector. The runner counts it apart and does not fail on it, as on a
+  test marked as a known failure, and the table has no waiver left for it.
 - The proofs of the dispatch and input units assume that no descriptor
   uses the K-best policy, so lane loads and the K-best order rule are
   checked only in simulation, by the bound checkers of both units in every
