@@ -122,10 +122,8 @@ module sit_kbest_child
     else start_valid <= valid_i;
   end
 
-  // The data registers load in every cycle, because every user takes the
-  // child only with valid_o
   always_ff @(posedge clk) begin
-    start_q <= start_d;
+    if (valid_i) start_q <= start_d;
   end
 
   // ==========================================================================
@@ -165,7 +163,7 @@ module sit_kbest_child
   end
 
   always_ff @(posedge clk) begin
-    diff_q <= diff_d;
+    if (start_valid) diff_q <= diff_d;
   end
 
   // ==========================================================================
@@ -227,7 +225,7 @@ module sit_kbest_child
   end
 
   always_ff @(posedge clk) begin
-    best_q <= best_d;
+    if (diff_valid) best_q <= best_d;
   end
 
   // ==========================================================================
@@ -240,9 +238,11 @@ module sit_kbest_child
   end
 
   always_ff @(posedge clk) begin
-    ped_o   <= ped_of(best_q.diff, best_q.ped);
-    order_o <= best_q.order;
-    tag_o   <= best_q.tag;
+    if (best_valid) begin
+      ped_o   <= ped_of(best_q.diff, best_q.ped);
+      order_o <= best_q.order;
+      tag_o   <= best_q.tag;
+    end
   end
 
   // ==========================================================================

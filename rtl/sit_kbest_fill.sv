@@ -31,15 +31,13 @@ module sit_kbest_fill
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Survivor of the level above, whose path is zero at this level and
-    // below, with the residual and center of this level when its parent
-    // formed them
-    input logic                      surv_valid_i,
-    input logic      [          2:0] surv_set_i,
-    input logic      [          3:0] surv_rank_i,
-    input logic      [    PED_W-1:0] surv_ped_i,
+    // below
+    input logic                  surv_valid_i,
+    input logic      [      2:0] surv_set_i,
+    input logic      [      3:0] surv_rank_i,
+    input logic      [PED_W-1:0] surv_ped_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input sit_path_t                 surv_path_i,
-    input logic      [Z_W+CTR_W-1:0] surv_below_i,
+    input sit_path_t             surv_path_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Turn constants of the stage's next vector
@@ -56,14 +54,13 @@ module sit_kbest_fill
     output logic       [PED_W-1:0] entry_ped_o,
     output sit_order_t             entry_order_o,
 
-    // Survivor record, with the residual and center of the level below
-    output logic                      record_valid_o,
-    output logic      [          2:0] record_set_o,
-    output logic      [          3:0] record_rank_o,
-    output sit_path_t                 record_path_o,
-    output logic      [    PED_W-1:0] record_ped_o,
-    output logic      [      Z_W-1:0] record_z_o,
-    output logic      [Z_W+CTR_W-1:0] record_below_o
+    // Survivor record
+    output logic                  record_valid_o,
+    output logic      [      2:0] record_set_o,
+    output logic      [      3:0] record_rank_o,
+    output sit_path_t             record_path_o,
+    output logic      [PED_W-1:0] record_ped_o,
+    output logic      [  Z_W-1:0] record_z_o
 );
 
   // ==========================================================================
@@ -77,15 +74,6 @@ module sit_kbest_fill
   localparam int unsigned PHASE_W = 12;
   localparam int unsigned SUM_W = 40;
   localparam int unsigned DELAY = 7;
-
-  // The residual and center of a level 2k depend only on the levels of the
-  // streams above k, which the parent at level 2k + 2 already has. The fill
-  // of level 2k + 1 forms them beside its own and stores them with the
-  // parent, and the fill of level 2k takes them from the survivor.
-  localparam bit FORM_BELOW = (SIDE == 1) && (UPPER > 0);
-  localparam bit TAKE_BELOW = (SIDE == 0) && (UPPER > 0);
-  localparam int unsigned BELOW_W = Z_W + CTR_W;
-  localparam int unsigned CARRY_W = TAKE_BELOW ? BELOW_W : 1;
 
   // Row reads of the two levels of a stream fall on different phases, the
   // odd stages two cycles after the even ones, so that one single-port RAM
@@ -118,47 +106,23 @@ module sit_kbest_fill
   // Row latch per slot
   // ==========================================================================
 
-  // The rows of the four slots turn in a ring by one place every cycle.
-  // Survivors follow the slots in the same rotation, so the point step
-  // always finds its survivor's row at place 1 and the product step at
-  // place 0, and a row is loaded at the place its slot takes next.
-  localparam int unsigned COEFS = (UPPER > 0) ? UPPER : 1;
-  localparam int unsigned FIRST_ABOVE = 2 * STREAM + 2;
-
   typedef struct packed {
-    logic [G_W-1:0]    g;
-    logic [2:0]        bits;
-    logic [KB_K_W-1:0] k;
-  } head_t;
+    logic [Z_W-1:0]                    resid;
+    logic [CTR_W-1:0]                  center;
+    logic [G_W-1:0]                    g;
+    logic [LEVELS-1:0][2:0]            bits;
+    logic [KB_K_W-1:0]                 k;
+    logic [STREAMS-2:0][1:0][A_W-1:0]  a;
+    logic [STREAMS-2:0][1:0][AN_W-1:0] a_norm;
+  } row_t;
 
-  typedef struct packed {
-    logic [Z_W-1:0]   resid;
-    logic [CTR_W-1:0] center;
-  } start_t;
-
-  // Sizes of the levels above and the pairs with their streams
-  typedef struct packed {
-    logic [2*COEFS-1:0][2:0]        bits;
-    logic [COEFS-1:0][1:0][A_W-1:0]  a;
-    logic [COEFS-1:0][1:0][AN_W-1:0] a_norm;
-  } coef_t;
-
-  event_t                 request_event;
-  event_t                 turn_event;
-  logic                   read_valid;
-  logic   [          1:0] read_slot;
-  logic                   latch_valid;
-  logic   [          1:0] latch_slot;
-  logic   [          1:0] load_place;
-  logic   [          1:0] param_place;
-  head_t  [KB_SLOTS-1:0]  head_q;
-  start_t                 part_start;
-  start_t                 part_below;
-  // Each step reads its own fields of the row
-  /* verilator lint_off UNUSEDSIGNAL */
-  coef_t                  point_coef;
-  coef_t                  part_coef;
-  /* verilator lint_on UNUSEDSIGNAL */
+  event_t                request_event;
+  event_t                turn_event;
+  logic                  read_valid;
+  logic   [         1:0] read_slot;
+  logic                  latch_valid;
+  logic   [         1:0] latch_slot;
+  row_t   [KB_SLOTS-1:0] row_q;
 
   assign request_event     = slot_event(cycle_i[PHASE_W-1:0], REQUEST_OFFSET);
   assign turn_event        = slot_event(cycle_i[PHASE_W-1:0], TURN_OFFSET);
@@ -175,94 +139,27 @@ module sit_kbest_fill
     end
   end
 
-  // The product step in cycle c serves slot c + 1, which place 0 holds
-  assign load_place  = latch_slot - cycle_i[1:0] - 2'd2;
-  assign param_place = turn_event.frame[1:0] - cycle_i[1:0] - 2'd1;
-
   always_ff @(posedge clk) begin
     read_slot  <= request_event.frame[1:0];
     latch_slot <= read_slot;
-    for (int place = 0; place < KB_SLOTS; place++) begin
-      if (latch_valid && load_place == 2'(place)) begin
-        head_q[place] <= '{g: row_g_i, bits: row_bits_i[LEVEL], k: row_k_i};
-      end else begin
-        head_q[place] <= head_q[(place+1)%KB_SLOTS];
-      end
+    if (latch_valid) begin
+      row_q[latch_slot].resid  <= row_resid_i[SIDE];
+      row_q[latch_slot].center <= row_center_i[SIDE];
+      row_q[latch_slot].g      <= row_g_i;
+      row_q[latch_slot].bits   <= row_bits_i;
+      row_q[latch_slot].k      <= row_k_i;
+      row_q[latch_slot].a      <= row_a_i;
+      row_q[latch_slot].a_norm <= row_a_norm_i;
     end
-  end
-
-  // Residual and center of this level and of the level below
-  if (TAKE_BELOW) begin : g_no_start
-    assign part_start = '0;
-  end else begin : g_start
-    start_t [KB_SLOTS-1:0] start_q;
-
-    always_ff @(posedge clk) begin
-      for (int place = 0; place < KB_SLOTS; place++) begin
-        if (latch_valid && load_place == 2'(place)) begin
-          start_q[place] <= '{resid: row_resid_i[SIDE], center: row_center_i[SIDE]};
-        end else begin
-          start_q[place] <= start_q[(place+1)%KB_SLOTS];
-        end
-      end
-    end
-
-    assign part_start = start_q[0];
-  end
-
-  if (FORM_BELOW) begin : g_below
-    start_t [KB_SLOTS-1:0] below_q;
-
-    always_ff @(posedge clk) begin
-      for (int place = 0; place < KB_SLOTS; place++) begin
-        if (latch_valid && load_place == 2'(place)) begin
-          below_q[place] <= '{resid: row_resid_i[0], center: row_center_i[0]};
-        end else begin
-          below_q[place] <= below_q[(place+1)%KB_SLOTS];
-        end
-      end
-    end
-
-    assign part_below = below_q[0];
-  end else begin : g_no_below
-    assign part_below = '0;
-  end
-
-  if (UPPER > 0 && !TAKE_BELOW) begin : g_coef
-    coef_t                coef_d;
-    coef_t [KB_SLOTS-1:0] coef_q;
-
-    always_comb begin
-      for (int level = 0; level < 2 * UPPER; level++) begin
-        coef_d.bits[level] = row_bits_i[FIRST_ABOVE+level];
-      end
-      for (int upper = 0; upper < int'(UPPER); upper++) begin
-        coef_d.a[upper]      = row_a_i[upper];
-        coef_d.a_norm[upper] = row_a_norm_i[upper];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      for (int place = 0; place < KB_SLOTS; place++) begin
-        if (latch_valid && load_place == 2'(place)) coef_q[place] <= coef_d;
-        else coef_q[place] <= coef_q[(place+1)%KB_SLOTS];
-      end
-    end
-
-    assign point_coef = coef_q[1];
-    assign part_coef  = coef_q[0];
-  end else begin : g_no_coef
-    assign point_coef = '0;
-    assign part_coef  = '0;
   end
 
   // The stage takes the constants of a slot's next vector at turn 0 of the
   // vector before it, when the row latch already holds the next one
   assign param_valid_o = turn_event.hit;
   assign param_set_o   = {~turn_event.frame[2], turn_event.frame[1:0]};
-  assign param_k_o     = head_q[param_place].k;
-  assign param_bits_o  = head_q[param_place].bits;
-  assign param_g_o     = head_q[param_place].g;
+  assign param_k_o     = row_q[turn_event.frame[1:0]].k;
+  assign param_bits_o  = row_q[turn_event.frame[1:0]].bits[LEVEL];
+  assign param_g_o     = row_q[turn_event.frame[1:0]].g;
 
   // ==========================================================================
   // Survivor delay, so that the row and record writes fall in the windows
@@ -275,7 +172,6 @@ module sit_kbest_fill
     logic [3:0]                      rank;
     logic [PED_W-1:0]                ped;
     logic [STAGE-1:0][PT_IDX_W-1:0] path;
-    logic [CARRY_W-1:0]              below;
   } surv_t;
 
   logic  [DELAY-1:0] delay_valid;
@@ -291,8 +187,7 @@ module sit_kbest_fill
         set: surv_set_i,
         rank: surv_rank_i,
         ped: surv_ped_i,
-        path: surv_path_i[LEVELS-1-:STAGE],
-        below: CARRY_W'(surv_below_i)
+        path: surv_path_i[LEVELS-1-:STAGE]
     };
     for (int stage = 1; stage < DELAY; stage++) delay_q[stage] <= delay_q[stage-1];
   end
@@ -309,23 +204,23 @@ module sit_kbest_fill
   } point_stage_t;
 
   surv_t        point_surv;
-  // The point step reads the scale and size, the stage the count
+  // Each step reads its own fields of the row
   /* verilator lint_off UNUSEDSIGNAL */
-  head_t        point_head;
+  row_t         point_row;
   /* verilator lint_on UNUSEDSIGNAL */
   point_stage_t point_d;
 
   assign point_surv = delay_q[DELAY-1];
-  assign point_head = head_q[1];
+  assign point_row  = row_q[point_surv.set[1:0]];
 
   always_comb begin
     point_d      = '0;
     point_d.surv = point_surv;
-    point_d.g    = point_head.g;
-    point_d.bits = point_head.bits;
-    for (int level = FIRST_ABOVE; level < LEVELS; level++) begin
+    point_d.g    = point_row.g;
+    point_d.bits = point_row.bits[LEVEL];
+    for (int level = 2 * STREAM + 2; level < LEVELS; level++) begin
       point_d.point[level] = PT_W'({1'b0, point_surv.path[level-LEVEL-1], 1'b1}) -
-          PT_W'(8'd1 << point_coef.bits[level-FIRST_ABOVE]);
+          PT_W'(8'd1 << point_row.bits[level]);
     end
   end
 
@@ -349,41 +244,28 @@ module sit_kbest_fill
     surv_t                         surv;
     logic [G_W-1:0]                g;
     logic [2:0]                    bits;
-    start_t                        start;
-    start_t                        below;
+    logic [Z_W-1:0]                resid;
+    logic [CTR_W-1:0]              center;
     logic [STREAMS-1:0][SUM_W-1:0] part_z;
     logic [STREAMS-1:0][SUM_W-1:0] part_c;
-    logic [STREAMS-1:0][SUM_W-1:0] below_z;
-    logic [STREAMS-1:0][SUM_W-1:0] below_c;
   } part_stage_t;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  row_t        part_row;
+  /* verilator lint_on UNUSEDSIGNAL */
   part_stage_t part_d;
 
+  assign part_row = row_q[point_q.surv.set[1:0]];
+
   // Coefficient of path level j for this level m: the real or imaginary
-  // part of the pair's entry, negated for an odd m under an even j. The
-  // level below takes the other part of the same pair, never negated.
+  // part of the pair's entry, negated for an odd m under an even j
   always_comb begin
-    part_d       = '0;
-    part_d.surv  = point_q.surv;
-    part_d.g     = point_q.g;
-    part_d.bits  = point_q.bits;
-    part_d.start = part_start;
-    part_d.below = part_below;
-    for (int upper = 0; upper < int'(UPPER); upper++) begin
-      sum_t sum_z;
-      sum_t sum_c;
-      sum_z = '0;
-      sum_c = '0;
-      for (int side = 0; side < 2; side++) begin
-        int level;
-        level = 2 * (STREAM + 1 + upper) + side;
-        sum_z = sum_z + SUM_W'($signed(part_coef.a[upper][side]) * $signed(point_q.point[level]));
-        sum_c = sum_c +
-            SUM_W'($signed(part_coef.a_norm[upper][side]) * $signed(point_q.point[level]));
-      end
-      part_d.below_z[upper] = sum_z;
-      part_d.below_c[upper] = sum_c;
-    end
+    part_d        = '0;
+    part_d.surv   = point_q.surv;
+    part_d.g      = point_q.g;
+    part_d.bits   = point_q.bits;
+    part_d.resid  = part_row.resid;
+    part_d.center = part_row.center;
     for (int upper = 0; upper < int'(UPPER); upper++) begin
       sum_t sum_z;
       sum_t sum_c;
@@ -397,13 +279,13 @@ module sit_kbest_fill
         part   = (side == 1) ? 1 - int'(SIDE) : int'(SIDE);
         negate = (SIDE == 1) && (side == 0);
         if (negate) begin
-          sum_z = sum_z - SUM_W'($signed(part_coef.a[upper][part]) * $signed(point_q.point[level]));
+          sum_z = sum_z - SUM_W'($signed(part_row.a[upper][part]) * $signed(point_q.point[level]));
           sum_c = sum_c -
-              SUM_W'($signed(part_coef.a_norm[upper][part]) * $signed(point_q.point[level]));
+              SUM_W'($signed(part_row.a_norm[upper][part]) * $signed(point_q.point[level]));
         end else begin
-          sum_z = sum_z + SUM_W'($signed(part_coef.a[upper][part]) * $signed(point_q.point[level]));
+          sum_z = sum_z + SUM_W'($signed(part_row.a[upper][part]) * $signed(point_q.point[level]));
           sum_c = sum_c +
-              SUM_W'($signed(part_coef.a_norm[upper][part]) * $signed(point_q.point[level]));
+              SUM_W'($signed(part_row.a_norm[upper][part]) * $signed(point_q.point[level]));
         end
       end
       part_d.part_z[upper] = sum_z;
@@ -443,45 +325,28 @@ module sit_kbest_fill
     logic [2:0]       bits;
     logic [Z_W-1:0]   z;
     logic [CTR_W-1:0] c;
-    logic [Z_W-1:0]   below_z;
-    logic [CTR_W-1:0] below_c;
   } vector_stage_t;
 
   sum_t          total_z;
   sum_t          total_c;
-  sum_t          below_z;
-  sum_t          below_c;
   vector_stage_t vector_d;
 
   always_comb begin
-    total_z = SUM_W'($signed(part_q.start.resid));
-    total_c = SUM_W'($signed(part_q.start.center));
-    below_z = SUM_W'($signed(part_q.below.resid));
-    below_c = SUM_W'($signed(part_q.below.center));
+    total_z = SUM_W'($signed(part_q.resid));
+    total_c = SUM_W'($signed(part_q.center));
     for (int upper = 0; upper < int'(UPPER); upper++) begin
       total_z = total_z - part_q.part_z[upper];
       total_c = total_c - part_q.part_c[upper];
-      below_z = below_z - part_q.below_z[upper];
-      below_c = below_c - part_q.below_c[upper];
     end
-    vector_d.surv    = part_q.surv;
-    vector_d.g       = part_q.g;
-    vector_d.bits    = part_q.bits;
-    vector_d.below_z = saturate_z(below_z);
-    vector_d.below_c = saturate_c(below_c);
-    if (TAKE_BELOW) begin
-      {vector_d.z, vector_d.c} = BELOW_W'(part_q.surv.below);
-    end else begin
-      vector_d.z = saturate_z(total_z);
-      vector_d.c = saturate_c(total_c);
-    end
+    vector_d.surv = part_q.surv;
+    vector_d.g    = part_q.g;
+    vector_d.bits = part_q.bits;
+    vector_d.z    = saturate_z(total_z);
+    vector_d.c    = saturate_c(total_c);
   end
 
   logic          vector_valid;
-  // Only the fill that forms the level below stores it
-  /* verilator lint_off UNUSEDSIGNAL */
   vector_stage_t vector_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) vector_valid <= 1'b0;
@@ -502,25 +367,12 @@ module sit_kbest_fill
     else record_valid_o <= vector_valid;
   end
 
-  // The record address is taken only with a survivor. Every fill then
-  // keeps its own address register, which synthesis would otherwise share
-  // between all fills as one net of very high fan-out.
   always_ff @(posedge clk) begin
-    if (vector_valid) begin
-      record_set_o  <= vector_q.surv.set;
-      record_rank_o <= vector_q.surv.rank;
-    end
+    record_set_o  <= vector_q.surv.set;
+    record_rank_o <= vector_q.surv.rank;
     record_path_o <= sit_path_t'(vector_q.surv.path) << (PT_IDX_W * (LEVEL + 1));
     record_ped_o  <= vector_q.surv.ped;
     record_z_o    <= vector_q.z;
-  end
-
-  if (FORM_BELOW) begin : g_record_below
-    always_ff @(posedge clk) begin
-      record_below_o <= {vector_q.below_z, vector_q.below_c};
-    end
-  end else begin : g_no_record_below
-    assign record_below_o = '0;
   end
 
   // ==========================================================================
@@ -572,13 +424,6 @@ module sit_kbest_fill
   a_row_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
                    point_valid |-> row_set_q[point_q.surv.set[1:0]] == point_q.surv.set);
-  // Survivors follow the ring of rows
-  a_point_place :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   delay_valid[DELAY-1] |-> point_surv.set[1:0] == cycle_i[1:0] + 2'd2);
-  a_part_place :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   point_valid |-> point_q.surv.set[1:0] == cycle_i[1:0] + 2'd1);
   a_points_known :
   assert property (@(posedge clk) disable iff (!rst_n) point_valid |-> !$isunknown(point_q.point));
 `endif

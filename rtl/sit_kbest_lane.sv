@@ -310,35 +310,30 @@ module sit_kbest_lane
   // Stage chain
   // ==========================================================================
 
-  logic       [KB_STAGES-1:0]                param_valid;
-  logic       [KB_STAGES-1:0][          2:0] param_set;
-  logic       [KB_STAGES-1:0][   KB_K_W-1:0] param_k;
-  logic       [KB_STAGES-1:0][          2:0] param_bits;
-  logic       [KB_STAGES-1:0][      G_W-1:0] param_g;
-  logic       [KB_STAGES-1:0]                entry_valid;
-  logic       [KB_STAGES-1:0][          2:0] entry_set;
-  logic       [KB_STAGES-1:0][          3:0] entry_rank;
-  logic       [KB_STAGES-1:0][    PED_W-1:0] entry_ped;
-  sit_order_t [KB_STAGES-1:0]                entry_order;
-  logic       [KB_STAGES-1:0]                record_valid;
-  logic       [KB_STAGES-1:0][          2:0] record_set;
-  logic       [KB_STAGES-1:0][          3:0] record_rank;
-  sit_path_t  [KB_STAGES-1:0]                record_path;
-  logic       [KB_STAGES-1:0][    PED_W-1:0] record_ped;
-  logic       [KB_STAGES-1:0][      Z_W-1:0] record_z;
-  logic       [KB_STAGES-1:0][Z_W+CTR_W-1:0] record_below;
-  logic       [KB_STAGES-1:0]                surv_valid;
-  logic       [KB_STAGES-1:0][          2:0] surv_set;
+  logic       [KB_STAGES-1:0]             param_valid;
+  logic       [KB_STAGES-1:0][       2:0] param_set;
+  logic       [KB_STAGES-1:0][KB_K_W-1:0] param_k;
+  logic       [KB_STAGES-1:0][       2:0] param_bits;
+  logic       [KB_STAGES-1:0][   G_W-1:0] param_g;
+  logic       [KB_STAGES-1:0]             entry_valid;
+  logic       [KB_STAGES-1:0][       2:0] entry_set;
+  logic       [KB_STAGES-1:0][       3:0] entry_rank;
+  logic       [KB_STAGES-1:0][ PED_W-1:0] entry_ped;
+  sit_order_t [KB_STAGES-1:0]             entry_order;
+  logic       [KB_STAGES-1:0]             record_valid;
+  logic       [KB_STAGES-1:0][       2:0] record_set;
+  logic       [KB_STAGES-1:0][       3:0] record_rank;
+  sit_path_t  [KB_STAGES-1:0]             record_path;
+  logic       [KB_STAGES-1:0][ PED_W-1:0] record_ped;
+  logic       [KB_STAGES-1:0][   Z_W-1:0] record_z;
+  logic       [KB_STAGES-1:0]             surv_valid;
+  logic       [KB_STAGES-1:0][       2:0] surv_set;
   // The ranks of the last level are not needed by the leaf unit
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [KB_STAGES-1:0][          3:0] surv_rank;
+  logic       [KB_STAGES-1:0][       3:0] surv_rank;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [KB_STAGES-1:0][    PED_W-1:0] surv_ped;
-  sit_path_t  [KB_STAGES-1:0]                surv_path;
-  // The last level has no level below
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [KB_STAGES-1:0][Z_W+CTR_W-1:0] surv_below;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [KB_STAGES-1:0][ PED_W-1:0] surv_ped;
+  sit_path_t  [KB_STAGES-1:0]             surv_path;
 
   // Root: the single survivor above the top level, with its first child
   logic       [          2:0]             root_set;
@@ -377,7 +372,6 @@ module sit_kbest_lane
   assign record_path[0]  = '0;
   assign record_ped[0]   = '0;
   assign record_z[0]     = level_resid[LEVELS-1];
-  assign record_below[0] = '0;
 
   function automatic logic [STREAMS-2:0][1:0][A_W-1:0] row_coef_a(
       input row_coef_t [STREAMS-2:0] coef);
@@ -417,7 +411,6 @@ module sit_kbest_lane
           .surv_rank_i   (surv_rank[stage-1]),
           .surv_ped_i    (surv_ped[stage-1]),
           .surv_path_i   (surv_path[stage-1]),
-          .surv_below_i  (surv_below[stage-1]),
           .param_valid_o (param_valid[stage]),
           .param_set_o   (param_set[stage]),
           .param_k_o     (param_k[stage]),
@@ -433,8 +426,7 @@ module sit_kbest_lane
           .record_rank_o (record_rank[stage]),
           .record_path_o (record_path[stage]),
           .record_ped_o  (record_ped[stage]),
-          .record_z_o    (record_z[stage]),
-          .record_below_o(record_below[stage])
+          .record_z_o    (record_z[stage])
       );
     end
 
@@ -460,13 +452,11 @@ module sit_kbest_lane
         .record_path_i (record_path[stage]),
         .record_ped_i  (record_ped[stage]),
         .record_z_i    (record_z[stage]),
-        .record_below_i(record_below[stage]),
         .surv_valid_o  (surv_valid[stage]),
         .surv_set_o    (surv_set[stage]),
         .surv_rank_o   (surv_rank[stage]),
         .surv_ped_o    (surv_ped[stage]),
-        .surv_path_o   (surv_path[stage]),
-        .surv_below_o  (surv_below[stage])
+        .surv_path_o   (surv_path[stage])
     );
   end
 

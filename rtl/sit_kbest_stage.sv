@@ -30,27 +30,22 @@ module sit_kbest_stage
     input sit_order_t             entry_order_i,
 
     // Record of that survivor. Its path levels at and below this one are
-    // zero, and stage 0 keeps only the root's residual. The residual and
-    // center of the stream's lower level are kept only at an odd level with
-    // streams above.
-    input logic                      record_valid_i,
-    input logic      [          2:0] record_set_i,
+    // zero, and stage 0 keeps only the root's residual.
+    input logic                  record_valid_i,
+    input logic      [      2:0] record_set_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic      [          3:0] record_rank_i,
-    input sit_path_t                 record_path_i,
-    input logic      [    PED_W-1:0] record_ped_i,
-    input logic      [Z_W+CTR_W-1:0] record_below_i,
+    input logic      [      3:0] record_rank_i,
+    input sit_path_t             record_path_i,
+    input logic      [PED_W-1:0] record_ped_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      [      Z_W-1:0] record_z_i,
+    input logic      [  Z_W-1:0] record_z_i,
 
-    // Survivor of this level, in the cycle after its parent record is read,
-    // with its parent's residual and center of the level below
-    output logic                      surv_valid_o,
-    output logic      [          2:0] surv_set_o,
-    output logic      [          3:0] surv_rank_o,
-    output logic      [    PED_W-1:0] surv_ped_o,
-    output sit_path_t                 surv_path_o,
-    output logic      [Z_W+CTR_W-1:0] surv_below_o
+    // Survivor of this level, in the cycle after its parent record is read
+    output logic                  surv_valid_o,
+    output logic      [      2:0] surv_set_o,
+    output logic      [      3:0] surv_rank_o,
+    output logic      [PED_W-1:0] surv_ped_o,
+    output sit_path_t             surv_path_o
 );
 
   // ==========================================================================
@@ -73,11 +68,8 @@ module sit_kbest_stage
 
   // A record holds the path levels above this one, the PED and the
   // residual, and a root record the residual alone
-  localparam bit BELOW = (STAGE % 2 == 0) && (STAGE >= 2);
-  localparam int unsigned BELOW_W = Z_W + CTR_W;
   localparam int unsigned ABOVE_W = STAGE * PT_IDX_W;
-  localparam int unsigned Z_AT = BELOW ? BELOW_W : 0;
-  localparam int unsigned RECORD_W = (STAGE == 0) ? Z_W : ABOVE_W + PED_W + Z_W + Z_AT;
+  localparam int unsigned RECORD_W = (STAGE == 0) ? Z_W : ABOVE_W + PED_W + Z_W;
   localparam int unsigned RECORDS = SETS * USED;
   localparam int unsigned ADDR_W = $clog2(RECORDS);
 
@@ -189,14 +181,10 @@ module sit_kbest_stage
   // The first children of a slot's next vector are kept apart and copied
   // into the slot's frontier in the cycle before its turn 0. A first child
   // has its lowest and highest index equal, so one index is kept.
-  typedef struct packed {
-    logic [PED_W-1:0]    ped;
-    logic [PT_IDX_W-1:0] index;
-    logic                up;
-  } first_t;
-
-  logic       [    USED-1:0]                          copy_valid;
-  first_t     [    USED-1:0]                          copy_first;
+  logic       [KB_SLOTS-1:0][   USED-1:0]               first_valid_q;
+  logic       [KB_SLOTS-1:0][   USED-1:0][   PED_W-1:0] first_ped_q;
+  logic       [KB_SLOTS-1:0][   USED-1:0][PT_IDX_W-1:0] first_index_q;
+  logic       [KB_SLOTS-1:0][   USED-1:0]               first_up_q;
   logic       [KB_SLOTS-1:0][   USED-1:0]               front_valid_q;
   logic       [KB_SLOTS-1:0][   USED-1:0][   PED_W-1:0] front_ped_q;
   sit_order_t [KB_SLOTS-1:0][   USED-1:0]               front_order_q;
@@ -262,11 +250,8 @@ module sit_kbest_stage
     else c1_active <= turn_active;
   end
 
-  // The set is taken only for an active turn. Every stage then keeps its
-  // own set register, which synthesis would otherwise share between all
-  // stages as one net of very high fan-out.
   always_ff @(posedge clk) begin
-    if (turn_active) c1_set <= turn_set;
+    c1_set   <= turn_set;
     c1_turn  <= turn_index;
     c1_group <= group_d;
   end
@@ -305,35 +290,26 @@ module sit_kbest_stage
   sit_path_t           parent_path;
   logic [   PED_W-1:0] parent_ped;
   logic [     Z_W-1:0] parent_z;
-  logic [ BELOW_W-1:0] parent_below;
 
   assign rd_en = choose;
 
   if (STAGE == 0) begin : g_root_record
-    assign rd_addr      = c1_set;
-    assign wr_addr      = record_set_i;
-    assign wr_data      = record_z_i;
-    assign parent_path  = '0;
-    assign parent_ped   = '0;
-    assign parent_z     = rd_data;
-    assign parent_below = '0;
+    assign rd_addr     = c1_set;
+    assign wr_addr     = record_set_i;
+    assign wr_data     = record_z_i;
+    assign parent_path = '0;
+    assign parent_ped  = '0;
+    assign parent_z    = rd_data;
   end else begin : g_record
     assign rd_addr    = {c1_set, winner};
     assign wr_addr    = {record_set_i, record_rank_i};
-    assign parent_ped = rd_data[Z_AT+Z_W+:PED_W];
-    assign parent_z   = rd_data[Z_AT+:Z_W];
+    assign wr_data    = {record_path_i[LEVELS-1-:STAGE], record_ped_i, record_z_i};
+    assign parent_ped = rd_data[Z_W+:PED_W];
+    assign parent_z   = rd_data[Z_W-1:0];
 
     always_comb begin
       parent_path                   = '0;
       parent_path[LEVELS-1-:STAGE] = rd_data[RECORD_W-1-:ABOVE_W];
-    end
-
-    if (BELOW) begin : g_below
-      assign wr_data      = {record_path_i[LEVELS-1-:STAGE], record_ped_i, record_z_i, record_below_i};
-      assign parent_below = rd_data[BELOW_W-1:0];
-    end else begin : g_alone
-      assign wr_data      = {record_path_i[LEVELS-1-:STAGE], record_ped_i, record_z_i};
-      assign parent_below = '0;
     end
   end
 
@@ -402,8 +378,7 @@ module sit_kbest_stage
     surv_set_o  <= c2.set;
     surv_rank_o <= c2.turn;
     surv_ped_o  <= c2.ped;
-    surv_path_o  <= surv_path_d;
-    surv_below_o <= parent_below;
+    surv_path_o <= surv_path_d;
   end
 
   typedef struct packed {
@@ -453,76 +428,19 @@ module sit_kbest_stage
     else copy_q <= (copy_index == '0) ? KB_SLOTS'(1) << copy_phase[1:0] : '0;
   end
 
-  first_t entry_first;
-
-  assign entry_first = '{ped: entry_ped_i, index: entry_order_i.hi, up: entry_order_i.last_up};
-
-  if (STAGE == 0) begin : g_root_first
-    // The root of a vector comes a fixed time after its load, so it is
-    // stored by slot
-    logic   [KB_SLOTS-1:0] first_valid_q;
-    first_t [KB_SLOTS-1:0] first_q;
-    logic   [         1:0] copy_slot;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        first_valid_q <= '0;
-      end else begin
-        for (int slot = 0; slot < KB_SLOTS; slot++) begin
-          if (copy_q[slot]) first_valid_q[slot] <= 1'b0;
-          if (entry_valid_i && entry_set_i[1:0] == 2'(slot)) first_valid_q[slot] <= 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      for (int slot = 0; slot < KB_SLOTS; slot++) begin
-        if (entry_valid_i && entry_set_i[1:0] == 2'(slot)) first_q[slot] <= entry_first;
-      end
-    end
-
-    always_comb begin
-      copy_slot = '0;
-      for (int slot = 0; slot < KB_SLOTS; slot++) begin
-        if (copy_q[slot]) copy_slot = 2'(slot);
-      end
-    end
-
-    assign copy_valid = first_valid_q[copy_slot];
-    assign copy_first = first_q[copy_slot];
-  end else begin : g_chain_first
-    // The first child of rank j comes from the fill 63 - 4j cycles before
-    // its slot's turn 0, one rank of one slot per cycle at most, so a
-    // chain that shifts every cycle holds it at place 61 - 4j when its
-    // slot is copied
-    localparam int unsigned CHAIN = 4 * (USED - 1) + 2;
-
-    logic   [CHAIN-1:0] chain_valid_q;
-    first_t [CHAIN-1:0] chain_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) chain_valid_q <= '0;
-      else chain_valid_q <= {chain_valid_q[CHAIN-2:0], entry_valid_i};
-    end
-
-    always_ff @(posedge clk) begin
-      chain_q <= {chain_q[CHAIN-2:0], entry_first};
-    end
-
-    for (genvar entry = 0; entry < USED; entry++) begin : g_tap
-      assign copy_valid[entry] = chain_valid_q[CHAIN-1-4*entry];
-      assign copy_first[entry] = chain_q[CHAIN-1-4*entry];
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      first_valid_q <= '0;
       front_valid_q <= '0;
     end else begin
       for (int slot = 0; slot < KB_SLOTS; slot++) begin
         for (int entry = 0; entry < USED; entry++) begin
+          if (copy_q[slot]) first_valid_q[slot][entry] <= 1'b0;
+          if (entry_valid_i && entry_set_i[1:0] == 2'(slot) && entry_rank_i == 4'(entry)) begin
+            first_valid_q[slot][entry] <= 1'b1;
+          end
           if (copy_q[slot]) begin
-            front_valid_q[slot][entry] <= copy_valid[entry];
+            front_valid_q[slot][entry] <= first_valid_q[slot][entry];
           end else if (c3_choose && c3.set[1:0] == 2'(slot) && c3.entry == 4'(entry)) begin
             front_valid_q[slot][entry] <= c3.next.exists;
           end
@@ -534,11 +452,16 @@ module sit_kbest_stage
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < KB_SLOTS; slot++) begin
       for (int entry = 0; entry < USED; entry++) begin
+        if (entry_valid_i && entry_set_i[1:0] == 2'(slot) && entry_rank_i == 4'(entry)) begin
+          first_ped_q[slot][entry]   <= entry_ped_i;
+          first_index_q[slot][entry] <= entry_order_i.hi;
+          first_up_q[slot][entry]    <= entry_order_i.last_up;
+        end
         if (copy_q[slot]) begin
-          front_ped_q[slot][entry]           <= copy_first[entry].ped;
-          front_order_q[slot][entry].hi      <= copy_first[entry].index;
-          front_order_q[slot][entry].lo      <= copy_first[entry].index;
-          front_order_q[slot][entry].last_up <= copy_first[entry].up;
+          front_ped_q[slot][entry]           <= first_ped_q[slot][entry];
+          front_order_q[slot][entry].hi      <= first_index_q[slot][entry];
+          front_order_q[slot][entry].lo      <= first_index_q[slot][entry];
+          front_order_q[slot][entry].last_up <= first_up_q[slot][entry];
         end else if (c3_choose && c3.set[1:0] == 2'(slot) && c3.entry == 4'(entry)) begin
           front_ped_q[slot][entry]   <= next_ped;
           front_order_q[slot][entry] <= c3.next.order;
@@ -562,7 +485,16 @@ module sit_kbest_stage
     else if (settle_q != 2'd3) settle_q <= settle_q + 1'b1;
   end
 
+  logic [KB_SLOTS-1:0][ENTRIES-1:0] first_valid;
   logic [2:0] c2_set_seen;
+
+  always_comb begin
+    first_valid = '0;
+    for (int slot = 0; slot < KB_SLOTS; slot++) begin
+      first_valid[slot][USED-1:0] = first_valid_q[slot];
+    end
+  end
+
   logic [2:0] c3_set_seen;
 
   assign c2_set_seen = c2.set;
@@ -571,10 +503,8 @@ module sit_kbest_stage
   // A slot's set in turn is never written from above or given new constants
   a_entry_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   entry_valid_i |-> entry_set_i != turn_set &&
-                   !(c1_active && entry_set_i == c1_set) &&
-                   !(c2_choose && entry_set_i == c2_set_seen) &&
-                   !(c3_choose && entry_set_i == c3_set_seen));
+                   entry_valid_i |-> entry_set_i != turn_set && entry_set_i != c1_set &&
+                   entry_set_i != c2_set_seen && entry_set_i != c3_set_seen);
   a_entry_not_copied :
   assert property (@(posedge clk) disable iff (!rst_n)
                    entry_valid_i |-> !copy_q[entry_set_i[1:0]]);
@@ -588,47 +518,13 @@ module sit_kbest_stage
   a_param_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
                    param_valid_i && settle_q == 2'd3 |->
-                   param_set_i != turn_set && !(c1_active && param_set_i == c1_set) &&
-                   !(c2_choose && param_set_i == c2_set_seen));
+                   param_set_i != turn_set && param_set_i != c1_set &&
+                   param_set_i != c2_set_seen);
   a_record_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) record_valid_i |-> record_set_i != c1_set);
+  a_entry_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   record_valid_i && c1_active |-> record_set_i != c1_set);
-  if (STAGE == 0) begin : g_root_checks
-    a_entry_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     entry_valid_i |-> entry_rank_i == '0 &&
-                     !g_root_first.first_valid_q[entry_set_i[1:0]]);
-  end else begin : g_chain_checks
-    // Slot and rank of every place of the chain
-    localparam int unsigned CHAIN = 4 * (USED - 1) + 2;
-    logic [CHAIN-1:0][5:0] chain_tag_q;
-
-    always_ff @(posedge clk) begin
-      chain_tag_q <= {chain_tag_q[CHAIN-2:0], entry_set_i[1:0], entry_rank_i};
-    end
-
-    for (genvar entry = 0; entry < USED; entry++) begin : g_tap_check
-      a_tap_of_rank :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       copy_q != '0 && copy_valid[entry] |->
-                       copy_q == KB_SLOTS'(1) << chain_tag_q[CHAIN-1-4*entry][5:4] &&
-                       chain_tag_q[CHAIN-1-4*entry][3:0] == 4'(entry));
-    end
-
-    // An entry of rank j comes 63 - 4j cycles before its slot's turn 0, so
-    // that its slot's copy reads it
-    logic [5:0] entry_phase;
-    logic [3:0] entry_turn;
-
-    always_comb begin
-      entry_phase = cycle_i[5:0] - OFFSET[5:0] + 6'(CHAIN + 1) - {entry_rank_i, 2'b00};
-      entry_turn  = entry_phase[5:2] - {entry_phase[1:0], 2'b00};
-    end
-
-    a_entry_on_tap :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     entry_valid_i |-> entry_turn == '0 && entry_phase[1:0] == entry_set_i[1:0]);
-  end
+                   entry_valid_i |-> !first_valid[entry_set_i[1:0]][entry_rank_i]);
   a_turn_in_k :
   assert property (@(posedge clk) disable iff (!rst_n) choose |-> {1'b0, c1_turn} < k_q[c1_set]);
   a_winner_valid :
