@@ -349,10 +349,10 @@ select loop     minimum of 16 frontier PEDs, next child's residual, square
 interleave      four vectors per stage, one turn every fourth cycle each, 16
                 turns per vector whatever K is
 fill path       children residual and center of each emitted survivor from
-                its path and one row of coefficients (for an odd level also
-                those of the even level below), first child and its PED
-first children  a chain that shifts every cycle, from which a slot's
-                frontier is copied in the cycle before its turn 0
+                its path and one row of coefficients, first child and its
+                PED
+first children  a store per slot, from which the slot's frontier is copied
+                in the cycle before its turn 0
 frontier        16 PEDs with their enumerator state per slot, in flops,
                 because every turn reads all of them
 boundary RAM    1R1W register file of 8 vectors by 16 survivors between two

@@ -780,8 +780,9 @@ The figures are listed in the following table.
 ==============  ==========  ========  =========  ==========================================
 Unit            Slack (ps)  Cells     Registers  Macros and latest path
 ==============  ==========  ========  =========  ==========================================
-sit_kbest_lane  +43         694,926   176,369    22 fakeram7_256x256, 40 fakeregfile_128x64;
-                                                 a stage's cycle-1 select before repair
+sit_kbest_lane  +35         806,623   187,205    22 fakeram7_256x256, 35 fakeregfile_128x64;
+                                                 a stage's cycle-1 set, shared by every
+                                                 stage, before repair
 sit_kbest_leaf  +44         87,223    17,983     none; the leaf slot to the accept decision
 sit_qrd         +8          853,967   145,125    none; a product of a row lane to its first
                                                  adder stage (area 125,557.7 um²)
@@ -791,11 +792,15 @@ The lane took two attempts at its budget of 600,000 cells. The first gave
 914,166 cells and 209,196 registers, with a path of −622 ps before repair
 from the cycle copy through a fill's address subtract to a RAM address.
 The second registered every RAM request a cycle ahead, formed the first
-child from one product and four adds, passed the first children of a slot
-through a shifting chain instead of a second frontier bank, and let the
-fill of each odd level form the residual and center of the even level
-below it. The frontier of four vectors with 40-bit PEDs, about 96,000
-registers per lane, remains, so the lane misses the budget by 16 %. The
+child from one product and four adds, and kept the first children of a
+slot in a store with one index instead of a second frontier bank, which
+gave the row above. Further changes reached 694,926 cells (a shifting
+chain for the first children, the even level's residual and center formed
+by the fill of the odd level above), but they left a set register of every
+stage unknown after reset, which failed an assertion of the stage in every
+top-level test on the simulator, so the lane was returned to the tree of
+the row above. The frontier of four vectors with 40-bit PEDs, about 96,000
+registers per lane, remains, so the lane misses the budget by 34 %. The
 QR unit's result leaves output registers with its port timing unchanged,
 and its diagonal cell holds no product wider than 16x16 bits per stage.
 The release-2.0 QR unit gave +38 ps with 825,933 cells in the same call.

@@ -189,11 +189,9 @@ takes a new one every 16. The loop of a turn (the minimum of 16 frontier
 PEDs, the next child's residual, its square and the PED add) spans those four
 cycles. A fill path between two stages forms the children residual, the
 children center and the first child of every survivor as the stage above
-emits it. The fill of an odd level also forms the residual and center of
-the even level below it, which belongs to the same stream, so the fill of an
-even level needs no product. The first children of the next vector of a slot
-move through a chain that shifts every cycle, and the slot's frontier is
-copied from fixed places of that chain in the cycle before its turn 0.
+emits it. The first children of the next vector of a slot are kept in a
+store of their own, and the slot's frontier is copied from it in the cycle
+before its turn 0.
 Vectors enter stage 0 on a 16-cycle frame of ``cycle_i``, and the stages
 follow each other at a period of 80 cycles. The results leave through the
 leaf unit of the last stage, which holds up to three of them until their
@@ -209,9 +207,7 @@ lane constants       one single-port RAM per stream row, one     one write per l
                      word per vector in flight                   per frame on fixed phases
 stage boundary       per stage, 1R1W register file, 8 vectors    one write per survivor, one
                      by 16 survivors (the path above the level,  read per turn
-                     PED, rank, children residual, and for an
-                     odd level the residual and center of the
-                     level below)
+                     PED, rank and children residual)
 ===================  ==========================================  ===============================
 
 The frontier PEDs and the enumerator state of each entry are flops, because

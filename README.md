@@ -207,7 +207,7 @@ the simulator there too.
 | Accuracy, LLRs | within 1 LSB of float max-log on 99 % of unclipped bits | 100.000 % (192,365 of 192,365), test `accuracy_qam16_4x4_soft` | `make test`, simulator, full configuration |
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test`, simulator, full configuration |
 | Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.041, 1.073 and 1.159 times the BER of the search that nothing stops, at 22, 24 and 26 dB (1.150 to 1.168 at 26 dB), default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, over 768 symbols per point of the model-only runner, whose exact stimulus the block takes and answers in every beat and cycle in test `graceful_replay_qam64_4x4` (seed 1, two symbols per point); the two-symbol test `graceful_target_qam64_4x4` gave 1.064, 1.087 and 1.119 on the simulator's stimulus and 1.038, 1.045 and 1.212 on the coverage build's, so 26 dB is missed on that sample | `make -C dv/model graceful` (model only); `make test` (simulator, full configuration) for both tests, and `make coverage` (coverage build) for the target test |
-| Clock | 533 MHz (1,876 ps) in ASAP7 | missed by 18 ps in the synthesis estimate of the whole design (9,550,813 cells, the engine kept as one block built once, commit 002490c, before the K-best mode), an artifact of the estimate's split of the period at the engine border: timed whole across the borders, the first-leaf path has +1,575.5 ps, and the paths that fail are nets that synthesis leaves unbuffered (Known issues); the sixteen-level engine alone meets it by 7 ps, every other changed unit alone by 5 ps (dispatch unit) to 8 ps (QR unit, after its result register and diagonal cell split), and one K-best lane alone by 43 ps (694,926 cells); release 1.0 met it by 34 ps flat | `make synth SYNTH_UNITS=sit_top SYNTH_KEEP=sit_tse`, `make sta-whole`, `make synth` |
+| Clock | 533 MHz (1,876 ps) in ASAP7 | missed by 18 ps in the synthesis estimate of the whole design (9,550,813 cells, the engine kept as one block built once, commit 002490c, before the K-best mode), an artifact of the estimate's split of the period at the engine border: timed whole across the borders, the first-leaf path has +1,575.5 ps, and the paths that fail are nets that synthesis leaves unbuffered (Known issues); the sixteen-level engine alone meets it by 7 ps, every other changed unit alone by 5 ps (dispatch unit) to 8 ps (QR unit, after its result register and diagonal cell split), and one K-best lane alone by 35 ps (806,623 cells); release 1.0 met it by 34 ps flat | `make synth SYNTH_UNITS=sit_top SYNTH_KEEP=sit_tse`, `make sta-whole`, `make synth` |
 | Clock after layout | 533 MHz (1,876 ps) in ASAP7 | each unit laid out alone at full size, every corner timed against its own port clock: the input, rotation, LLR, register, dispatch, engine and channel memory units pass at WC and BC with no DRC violation and an equivalence proof (worst setup +62.5 ps, engine, worst hold +8.8 ps, channel memory), the channel memory in its third layout after a change to its write sequencer; the QR unit is not laid out (two attempts, the second stopped in clock tree synthesis at −832.8 ps of WC setup slack before repair); the reorder and monitor units, unchanged, passed in release 1.0; the whole design is not laid out | `make pnr-UNIT` |
 
 The four-stream figures above were measured again on the release-2.0
@@ -243,22 +243,25 @@ The verification figures are listed below.
 |---|---|---|
 | Unit benches, top-level tests | engine bench 45,589 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, 41,520 of them in the four-stream runs and 4,069 in 13 runs of 10 to 16 levels in both bit mappings; QR bench 14 runs, bit-exact for 8x4 and 8x8 and within 3 and 4 LSB of NumPy's float QR; rotation bench 9 runs; input framing bench 5 runs; K-best lane bench 26 runs of both builds against an independent fixed-point reference, every result beat and its offer cycle; 133 top-level tests, 17 of them for five to eight streams, 19 for the K-best mode and 4 for erasures at the shortest cadences | `make test` |
 | Formal | 24 proofs: the engine's stack and stop bounds at sixteen levels, its first leaf before any on-time deadline, the dispatch deadline margin, the dispatch rate of one load per 4 cycles for one to eight streams with no late vector, the input admission rule and the registered FIFO head fully proved; dispatch order (depth 25), the dispatch rate with the exact late test (40), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded | `make formal` |
-| Mutants | 87 rows (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`), 13 of them drawn from the eight-stream lines, 17 from the K-best mode's lane, dispatch, input, register and QR lines, 3 from the lines that let erasures leave one every four cycles, 2 from the channel memory's idle write sequencer and 3 from the FIFO: 77 killed, rows 41, 59, 75 and 89 proved equivalent with eqy, rows 60, 64 and 83 shown equivalent by identical optimized netlists, rows 61 and 66 waived with their reasons, and row 88 open without a killing test (Known issues) | `make mutants` |
+| Mutants | 85 rows (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`), 13 of them drawn from the eight-stream lines, 15 from the K-best mode's lane, dispatch, input, register and QR lines, 3 from the lines that let erasures leave one every four cycles, 2 from the channel memory's idle write sequencer and 3 from the FIFO: 75 killed, rows 41, 59, 75 and 89 proved equivalent with eqy, rows 60, 64 and 83 shown equivalent by identical optimized netlists, rows 61 and 66 waived with their reasons, and row 88 open without a killing test (Known issues) | `make mutants` |
 | Coverage | reduced configuration, 108 tests (commit 7e36065): 98.2 % of lines and 95.0 % of branches against 90 %, 189 of 190 cover bins, among them stream counts 1 to 8 by modulation, both byte layouts, four- and eight-column uploads, both shape-mismatch erasures, every commit code, K from 1 to 16 in five bins, both byte layouts in K-best mode and mode changes in both directions; the missed bin, an erasure with early stop, cannot occur under the interface rules and is listed with its reason (`doc/coverage.rst`) | `make ci` (its coverage build is that of `make coverage COVERAGE_CONFIG=small`) |
 | Gate level | `eight_identity_hard` (8, 5, 6 and 7 streams) passes on the netlist of the reduced configuration (2,400,819 cells, engine and QR row kept as modules), started from X, with every control output low in reset and known in each of the 5,831 cycles after it; `identity_hard`, `eight_reset_mid` and `eight_commit_errors` pass on the same netlist | `make gls` |
 
 ## Known issues
 
 - The K-best unit misses its cell budget after two attempts: one lane
-  synthesizes to 694,926 cells and 176,369 registers with 22 single-port
-  RAMs and 40 register files (`make synth SYNTH_UNITS=sit_kbest_lane`),
-  about 2,085,000 cells for three lanes against 1,800,000. The first
-  attempt had 914,166 cells per lane. The frontier of four interleaved
-  vectors with 40-bit PEDs is most of what remains (about 96,000
-  registers per lane), and both are fixed by the specification. The lane
-  meets 1,876 ps by 43 ps in the synthesis estimate. The unit was
-  synthesized as one lane, the reduced build's size, and the whole design
-  was not synthesized or laid out with the lanes.
+  synthesizes to 806,623 cells and 187,205 registers with 22 single-port
+  RAMs and 35 register files (`make synth SYNTH_UNITS=sit_kbest_lane`),
+  about 2,420,000 cells for three lanes against 1,800,000. The first
+  attempt had 914,166 cells per lane. Later changes reached 694,926 cells,
+  but they left a set register of every stage unknown after reset, which
+  failed a stage assertion in every top-level test on the simulator, so the
+  lane files were returned to the tree of the 806,623-cell figure. The
+  frontier of four interleaved vectors with 40-bit PEDs is most of what
+  remains (about 96,000 registers per lane), and both are fixed by the
+  specification. The lane meets 1,876 ps by 35 ps in the synthesis
+  estimate. The unit was synthesized as one lane, the reduced build's size,
+  and the whole design was not synthesized or laid out with the lanes.
 - Mutant row 88 survives and is kept open (`dv/mutants/README.rst`). Its
   fault loads a due K-best vector into lane 0 when no lane is free, which
   the commit rules make unreachable by reasoning, not by proof, so no test
