@@ -155,6 +155,17 @@ were stopped unfinished on a machine shared with layouts and proofs.
 | 20b6b62 | 8 | 1,163 s (19 min) | passed, 8,572 s of processor time |
 | a29f001 | 2 | 4,233 s (71 min) | passed, 8,292 s of processor time; the machine was otherwise quiet |
 | a29f001 | 8 | 1,361 s (23 min) | passed, 9,413 s of processor time |
+| d8a2746 (22 December) | 2 | 3,279 s (55 min) | failed: the engine bench's reference took the new K field of the load for a layout error (fixed in 6a33145), and 15 mutant rows of the K-best draw had moved lines or no killing test recorded yet; a first run stopped at its start went on beside it in a removed folder |
+| bf8df58 (22 December) | 8 | 1,121 s (19 min) | passed; the mutant table gave 82 passed, 2 waived and 1 open; no other job ran on the machine |
+
+The tree with the K-best mode (bf8df58) was not run on two processors,
+because its final form was ready too late for a run of that length. Its
+all-processor run took 1,121 s. The two- and all-processor runs of a29f001
+differed by a factor of 3.1, which would give about 58 minutes on two
+processors, and the two-processor run of d8a2746, whose K-best mutant rows
+failed early and whose lane bench still made all three builds per row, took
+55 minutes with another run beside it. Both are estimates, not a
+measurement of the landed tree.
 
 The all-processor run of a29f001 took 198 s longer than that of 20b6b62,
 with 841 s more processor time. Between them only the dispatch checker's
