@@ -19,8 +19,8 @@ subcarrier order. Every output beat leaves at a time fixed by the input and
 by two programmed values, the latency D and the cadence C. Configuration,
 status and counters are on an APB4 port.
 
-This document specifies release 2.0 with the K-best mode as it is seen at
-the ports and registers. Traffic and descriptors of at most four streams
+This document specifies release 3.0, which adds the K-best mode to release
+2.0, as it is seen at the ports and registers. Traffic and descriptors of at most four streams
 keep the formats and timing of release 1.0, and depth-first traffic keeps
 those of release 2.0. A descriptor selects either the depth-first search of
 the engines or the K-best search, which keeps the K best partial paths per

@@ -12,9 +12,9 @@
  */
 
 #define SIT_ID_VALUE                0x53495453u
-#define SIT_VERSION_MAJOR           2u
+#define SIT_VERSION_MAJOR           3u
 #define SIT_VERSION_MINOR           0u
-#define SIT_VERSION_VALUE           0x00020000u  /* release 2.0 */
+#define SIT_VERSION_VALUE           0x00030000u  /* release 3.0 */
 
 /* ============================================================================
  * Register offsets, relative to the port base

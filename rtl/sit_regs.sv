@@ -78,7 +78,7 @@ module sit_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTER = 12'h200;
 
   localparam logic [31:0] ID_VALUE = 32'h5349_5453;
-  localparam logic [31:0] VERSION_VALUE = 32'h0002_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0003_0000;
 
   // Default budget, the passes of 16 engines over a symbol period of 6,400 cycles
   localparam logic [CAP_W-1:0] CAP_RESET = '1;

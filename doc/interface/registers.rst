@@ -65,7 +65,7 @@ and W1C (read, write one to clear).
 Offset   Name              Access  Reset        Description
 =======  ================  ======  ===========  ==================================
 0x000    ID                RO      0x53495453   block identifier
-0x004    VERSION           RO      0x00020000   major version [31:16], minor [15:0], release 2.0
+0x004    VERSION           RO      0x00030000   major version [31:16], minor [15:0], release 3.0
 0x008    PARAMS            RO      see below    build configuration
 0x010    STATUS            RO      0x00000000   descriptor state
 0x014    IRQ_STATUS        W1C     0x00000000   interrupt sources

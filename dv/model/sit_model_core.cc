@@ -483,7 +483,7 @@ int Model::apb_read(uint32_t cycle, uint32_t addr, uint32_t* data) {
       *data = (static_cast<uint32_t>(config_.num_lanes) & 0xFu) |
               ((kbest_cadence_min() & 0xFFu) << 8) | (kKbestLatency << 16);
       return 0;
-    case kRegVersion: *data = 0x00020000u; return 0;
+    case kRegVersion: *data = 0x00030000u; return 0;
     case kRegParams:
       *data = (config_.num_engines & 0xFF) | ((config_.num_contexts & 0xFF) << 8) |
               ((config_.num_subcarriers & 0xFFFF) << 16);

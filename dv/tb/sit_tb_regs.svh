@@ -42,7 +42,7 @@ localparam int COUNTERS = 16;
 // ============================================================================
 
 localparam int ID_VALUE = 'h53495453;
-localparam int VERSION_VALUE = 'h00020000;
+localparam int VERSION_VALUE = 'h00030000;
 
 localparam int COMMIT_OK = 0;
 localparam int COMMIT_STROBE = 1;

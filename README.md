@@ -5,10 +5,10 @@ eight spatial streams and eight receive antennas, BPSK to 4096-QAM per
 stream up to four streams and BPSK to 64-QAM beyond, and 1,024 subcarrier
 vectors per OFDM symbol. It hands out one beat of 48 max-log LLRs per
 vector at a fixed latency D and cadence C that never move with the data.
-The clock target is 533 MHz in ASAP7. This is release 2.0 (VERSION
-0x00020000), which extends release 1.0 from four to eight streams, with a
-K-best mode added for descriptors whose depth-first search runs out of
-budget. Traffic and descriptors of up to four streams keep the release-1.0
+The clock target is 533 MHz in ASAP7. This is release 3.0 (VERSION
+0x00030000). Release 2.0 extended release 1.0 from four to eight streams,
+and release 3.0 adds a K-best mode for descriptors whose depth-first search
+runs out of budget. Traffic and descriptors of up to four streams keep the release-1.0
 formats and timing, and depth-first traffic keeps those of release 2.0.
 
 ```
