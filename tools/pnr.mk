@@ -5,7 +5,8 @@
 LAYPNR       ?= laypnr
 EQCHECK      ?= eqcheck
 
-PNR_UNITS    ?= sit_tse sit_sched sit_llr sit_qrd sit_regs sit_rot sit_reorder sit_ingress sit_chmem sit_mon
+PNR_UNITS    ?= sit_tse sit_sched sit_llr sit_qrd sit_regs sit_rot sit_reorder sit_ingress sit_chmem sit_mon \
+                sit_kbest
 PNR_THREADS  ?= 4
 PNR_DIR      := $(abspath $(BUILD))/pnr
 PNR_CONFIG   := $(abspath syn/pnr/config.mk)
@@ -17,6 +18,11 @@ PNR_EQ_WALL  ?= 1800
 # of CPU time, so a loaded machine stretches them past the common budget.
 PNR_EQ_WALL_sit_tse ?= 3600
 PNR_EQ_WALL_sit_qrd ?= 3600
+
+# Top parameters of a unit laid out at a reduced size. The K-best unit is
+# laid out as the single lane of the reduced build.
+PNR_PARAMS_sit_kbest ?= CFG=sit_pkg::SIT_CFG_SMALL
+PNR_PARAMS   ?= $(PNR_PARAMS_$*)
 
 # Free memory wanted before a layout starts, in GB
 PNR_MEMORY   ?= 4
@@ -64,7 +70,8 @@ $(PNR_DIR)/%/netlist.v:
 	@while [ $$(free -g | awk '/^Mem:/ { print $$7 }') -lt $(PNR_MEMORY) ]; do \
 	  echo "$*: waiting for $(PNR_MEMORY) GB of free memory"; sleep 30; done
 	@date +%s > $(@D)/start
-	$(GATESYN) --top $* $(foreach l,$(SYNTH_LIBS) $(MACRO_LIBS),--lib $(l)) --threads $(PNR_THREADS) \
+	$(GATESYN) --top $* $(foreach p,$(PNR_PARAMS),-G $(p)) \
+	  $(foreach l,$(SYNTH_LIBS) $(MACRO_LIBS),--lib $(l)) --threads $(PNR_THREADS) \
 	  $(foreach p,$(SYNTH_DONT_USE),--dont-use '$(p)') \
 	  --sdc syn/pnr/sit_pnr.sdc --same-polarity --stages $(@D)/eq/in/stages \
 	  -o $@ $$(cat $(RTL_F)) > $(@D)/synth.log 2>&1
@@ -72,7 +79,8 @@ $(PNR_DIR)/%/netlist.v:
 # Reference of the equivalence check, the RTL with the macros as boxes
 $(PNR_DIR)/%/eq/in/ref.v:
 	@mkdir -p $(@D)
-	$(GATESYN) ref --top $* $(foreach l,$(MACRO_LIBS),--lib $(l)) --findings $(@D)/findings.txt \
+	$(GATESYN) ref --top $* $(foreach p,$(PNR_PARAMS),-G $(p)) \
+	  $(foreach l,$(MACRO_LIBS),--lib $(l)) --findings $(@D)/findings.txt \
 	  -o $@ $$(cat $(RTL_F)) > $(@D)/../ref.log 2>&1
 
 # Floorplan to GDS
