@@ -58,7 +58,7 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_PATHS   ?= 20
 SYNTH_DEFINES ?=
 SYNTH_REPORT_UNITS ?= u_regs. u_ingress. u_qrd. u_chmem. u_rot. u_sched. g_engine u_llr. \
-                      u_reorder. u_mon.
+                      u_reorder. u_mon. u_kbest
 
 # Modules kept as blocks, each built once for all its places with the ports
 # of the text (SYNTH_KEEP=sit_tse is the hierarchical run of the top)
