@@ -99,3 +99,30 @@ export GPL_TIMING_DRIVEN        = 0
 export PRE_RESIZE_TCL           =
 export PRE_DETAIL_PLACE_TCL     =
 endif
+
+# ============================================================================
+# K-best lane
+# ============================================================================
+
+# The single lane of the reduced build holds about 809,000 cells, as many as
+# the QR unit, and is laid out as that unit is. It is placed on wire length
+# alone, and every step up to and including clock tree synthesis runs in the
+# WC mode alone (kbest_cts.tcl), because in both modes the QR unit's
+# buffering and detailed placement took 9.4 to 10.0 GB and its tree repair
+# 10.5 GB. Hold at BC is first repaired in global routing, in both modes.
+#
+# The 57 macros, 22 RAMs with over 500 pins on one edge and 35 register
+# files, get a 4 um halo to leave the router room at their pins.
+ifeq ($(UNIT),sit_kbest)
+export GPL_TIMING_DRIVEN        = 0
+export MACRO_PLACE_HALO         = 4 4
+export PRE_FLOORPLAN_TCL        =
+export PRE_MACRO_PLACE_TCL      =
+export PRE_PDN_TCL              =
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL =
+export PRE_IO_PLACEMENT_TCL     =
+export PRE_GLOBAL_PLACE_TCL     =
+export PRE_RESIZE_TCL           =
+export PRE_DETAIL_PLACE_TCL     =
+export PRE_CTS_TCL              = $(abspath $(LAYOUT_DIR)/kbest_cts.tcl)
+endif
