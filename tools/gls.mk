@@ -6,10 +6,12 @@ GLS_DIR     := $(BUILD)/gls
 GLS_TEST    ?= eight_identity_hard
 GLS_THREADS ?= 3
 GLS_WALL    ?= 14400
+GLS_TIME    ?= /usr/bin/time
 
 # Modules built once, each with the ports of the text. The flat build of
-# the reduced top was killed for memory above 6 GB on a shared machine.
-GLS_KEEP    ?= sit_tse sit_qrd_row
+# the reduced top was killed for memory above 6 GB on a shared machine, and
+# the K-best lane adds about 0.8 million cells, so it is kept as well.
+GLS_KEEP    ?= sit_tse sit_qrd_row sit_kbest_lane
 
 # Configuration, seed and options of the test, from the top-level list
 GLS_LIST        := dv/tests/tests.list
@@ -43,13 +45,17 @@ gls-netlist: $(GLS_NETLIST)
 
 $(GLS_NETLIST): $(shell cat $(RTL_F)) $(RTL_F) syn/sit.sdc tools/synth.tcl
 	@mkdir -p $(GLS_DIR)
+	@echo "tree $$(git rev-parse --short HEAD), changed: $$(git status --porcelain -- rtl syn/sit.sdc tools/synth.tcl | tr '\n' ' ')" \
+	  | tee $(GLS_DIR)/synth.tree
 	@start=$$(date +%s); \
+	$(GLS_TIME) -f '%M' -o $(GLS_DIR)/synth.peak \
 	$(GATESYN) tools/synth.tcl top=sit_top netlist=$(GLS_DIR)/sit_top.v \
 	  reports=$(GLS_DIR)/synth sdc=syn/sit.sdc filelist=$(RTL_F) \
 	  threads=$(GLS_THREADS) "parameters=CFG=sit_pkg::SIT_CFG_SMALL" "keep=$(GLS_KEEP)" \
 	  "libs=$(SYNTH_LIBS) $(MACRO_LIBS)" "dont_use=$(SYNTH_DONT_USE)" \
 	  > $(GLS_DIR)/synth.log 2>&1 || { tail -20 $(GLS_DIR)/synth.log; exit 1; }; \
-	echo "synthesis run time $$(( $$(date +%s) - start )) s" | tee -a $(GLS_DIR)/synth.log; \
+	echo "synthesis run time $$(( $$(date +%s) - start )) s, peak memory $$(( $$(tail -1 $(GLS_DIR)/synth.peak) / 1024 )) MB" \
+	  | tee -a $(GLS_DIR)/synth.log; \
 	grep -E 'FLOW-04[0-2]' $(GLS_DIR)/synth.log
 	sed -E 's/^module sit_top\b/module sit_top_netlist/' $(GLS_DIR)/sit_top.v > $@.tmp
 	@test "$$(grep -c '^module sit_top_netlist\b' $@.tmp)" = 1 \
@@ -84,11 +90,12 @@ define gls_run
 	fi
 	@echo "gls: $(GLS_TEST) on the $(3), seed $(GLS_SEED), $(GLS_THREADS) threads, log $(2)"
 	@start=$$(date +%s); \
-	timeout $(GLS_WALL) $(POPPY_SIM) -nospecify -DSIT_CFG_SMALL --threads $(GLS_THREADS) \
+	$(GLS_TIME) -f '%M' -o $(2).peak timeout $(GLS_WALL) $(POPPY_SIM) -nospecify -DSIT_CFG_SMALL --threads $(GLS_THREADS) \
 	  $(1) dv/gls/sit_top_gates.sv $(MACROS) -f dv/tb/bench.f $(GLS_MODEL_SRC) \
 	  --top tb --seed $(GLS_SEED) +TEST=$(GLS_NAME) $(GLS_PLUSARGS) > $(2) 2>&1; \
 	status=$$?; \
-	echo "simulation run time $$(( $$(date +%s) - start )) s, exit $$status" | tee -a $(2); \
+	echo "simulation run time $$(( $$(date +%s) - start )) s, peak memory $$(( $$(tail -1 $(2).peak) / 1024 )) MB, exit $$status" \
+	  | tee -a $(2); \
 	[ $$status -ne 124 ] || echo "gls: wall-clock time-out after $(GLS_WALL) s"; \
 	grep -E '^gate-level control outputs' $(2); \
 	if [ $$status -eq 0 ] && grep -q '^TEST PASSED: $(GLS_NAME)$$' $(2) \
