@@ -18,6 +18,7 @@ PNR_EQ_WALL  ?= 1800
 # of CPU time, so a loaded machine stretches them past the common budget.
 PNR_EQ_WALL_sit_tse ?= 3600
 PNR_EQ_WALL_sit_qrd ?= 3600
+PNR_EQ_WALL_sit_kbest ?= 3600
 
 # Top parameters of a unit laid out at a reduced size. The K-best unit is
 # laid out as the single lane of the reduced build.
