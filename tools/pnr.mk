@@ -5,7 +5,7 @@
 LAYPNR       ?= laypnr
 EQCHECK      ?= eqcheck
 
-PNR_UNITS    ?= sit_tse sit_sched sit_llr sit_qrd sit_regs sit_rot sit_reorder sit_ingress sit_chmem sit_mon \
+PNR_UNITS    ?= sit_tse sit_sched sit_llr sit_qrd_row sit_qrd_sort sit_regs sit_rot sit_reorder sit_ingress sit_chmem sit_mon \
                 sit_kbest
 PNR_THREADS  ?= 4
 PNR_DIR      := $(abspath $(BUILD))/pnr
@@ -23,7 +23,17 @@ PNR_EQ_WALL_sit_kbest ?= 3600
 # Top parameters of a unit laid out at a reduced size. The K-best unit is
 # laid out as the single lane of the reduced build.
 PNR_PARAMS_sit_kbest ?= CFG=sit_pkg::SIT_CFG_SMALL
+
+# The QR unit is laid out by its units. Its row processor takes the
+# parameters and tag type (row_tag_t) that sit_qrd gives it, at row 0, the
+# largest of the eight rows after synthesis.
+PNR_PARAMS_sit_qrd_row ?= ROW=0 NUM_SLOTS=5 \
+  tag_t=struct@packed@{logic@wide;@logic@[2:0]@ctx;@logic@[2:0]@res;@logic@[2:0]@row;@logic@[3:0]@n_streams;@logic@[3:0]@n_antennas;}
 PNR_PARAMS   ?= $(PNR_PARAMS_$*)
+
+# A value with blanks, such as a struct type, is one word of PNR_PARAMS
+# with each blank written as @.
+PNR_PARAM_FLAGS = $(foreach p,$(PNR_PARAMS),-G '$(subst @, ,$(p))')
 
 # Free memory wanted before a layout starts, in GB
 PNR_MEMORY   ?= 4
@@ -71,7 +81,7 @@ $(PNR_DIR)/%/netlist.v:
 	@while [ $$(free -g | awk '/^Mem:/ { print $$7 }') -lt $(PNR_MEMORY) ]; do \
 	  echo "$*: waiting for $(PNR_MEMORY) GB of free memory"; sleep 30; done
 	@date +%s > $(@D)/start
-	$(GATESYN) --top $* $(foreach p,$(PNR_PARAMS),-G $(p)) \
+	$(GATESYN) --top $* $(PNR_PARAM_FLAGS) \
 	  $(foreach l,$(SYNTH_LIBS) $(MACRO_LIBS),--lib $(l)) --threads $(PNR_THREADS) \
 	  $(foreach p,$(SYNTH_DONT_USE),--dont-use '$(p)') \
 	  --sdc syn/pnr/sit_pnr.sdc --same-polarity --stages $(@D)/eq/in/stages \
@@ -80,7 +90,7 @@ $(PNR_DIR)/%/netlist.v:
 # Reference of the equivalence check, the RTL with the macros as boxes
 $(PNR_DIR)/%/eq/in/ref.v:
 	@mkdir -p $(@D)
-	$(GATESYN) ref --top $* $(foreach p,$(PNR_PARAMS),-G $(p)) \
+	$(GATESYN) ref --top $* $(PNR_PARAM_FLAGS) \
 	  $(foreach l,$(MACRO_LIBS),--lib $(l)) --findings $(@D)/findings.txt \
 	  -o $@ $$(cat $(RTL_F)) > $(@D)/../ref.log 2>&1
 
