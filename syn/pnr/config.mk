@@ -112,10 +112,11 @@ endif
 # 10.5 GB. Hold at BC is first repaired in global routing, in both modes.
 #
 # The 57 macros, 22 RAMs with over 500 pins on one edge and 35 register
-# files, get a 4 um halo to leave the router room at their pins.
+# files, get a 6 um halo. At 4 um the macro placer foresaw more wires
+# between the macros than their channels hold.
 ifeq ($(UNIT),sit_kbest)
 export GPL_TIMING_DRIVEN        = 0
-export MACRO_PLACE_HALO         = 4 4
+export MACRO_PLACE_HALO         = 6 6
 export PRE_FLOORPLAN_TCL        =
 export PRE_MACRO_PLACE_TCL      =
 export PRE_PDN_TCL              =
