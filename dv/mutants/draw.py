@@ -13,13 +13,16 @@ first operator of the fixed list below that applies to it. Rows already in
 the table are kept; a later draw only adds rows. A line is taken when a row
 names its file and line number, or its file and text, so a line that has
 moved is not drawn again. With --since REVISION, only lines whose text was
-not a candidate of the unit's files at that git revision are drawn.
+not a candidate of the unit's files at that git revision are drawn. With
+--first ID the new rows are numbered from ID, so that the ids of removed
+rows are not given again (the id also seeds the draw).
 
 A unit is named by its file name without .sv or by the prefix of its files,
 in rtl/ or in rtl/common/, so a shared module such as sit_fifo is a unit of
-its own.
+its own. A name ending in .sv takes that file alone, for a file whose name
+is the prefix of other files (sit_kbest.sv beside the lane files).
 
-Usage: draw.py TABLE [--since REVISION] UNIT=COUNT_CONTROL:COUNT_DATA ...
+Usage: draw.py TABLE [--first ID] [--since REVISION] UNIT=COUNT_CONTROL:COUNT_DATA ...
 """
 
 import csv
@@ -95,6 +98,8 @@ FOLDERS = ("rtl", "rtl/common")
 
 
 def of_unit(name, unit):
+    if unit.endswith(".sv"):
+        return name == unit
     return name.endswith(".sv") and (name == unit + ".sv" or name.startswith(unit + "_"))
 
 
@@ -171,6 +176,10 @@ def main():
     taken_text = {(row["file"], normal(row["old"])) for row in rows}
     next_id = 1 + max([int(row["id"]) for row in rows] or [0])
     requests = sys.argv[2:]
+    if requests[:1] == ["--first"]:
+        if int(requests[1]) < next_id:
+            sys.exit(f"--first {requests[1]} is below the next free id {next_id}")
+        next_id, requests = int(requests[1]), requests[2:]
     since = None
     if requests[:1] == ["--since"]:
         since, requests = requests[1], requests[2:]
@@ -192,7 +201,7 @@ def main():
                 operator, new_text = mutate(text)
                 if operator is None or new_text.strip() == text.strip():
                     sys.exit(f"{path}:{number}: no fault applies to the drawn line")
-                rows.append({"id": str(next_id), "unit": unit, "file": path, "line": str(number),
+                rows.append({"id": str(next_id), "unit": unit.removesuffix(".sv"), "file": path, "line": str(number),
                              "kind": kind, "operator": operator, "old": text.strip(),
                              "new": new_text.strip(), "test": "", "result": "not run", "reason": ""})
                 taken_text.add((path, normal(text)))
