@@ -18,6 +18,8 @@ one coverpoint into a single point (they share file, line and column).
 
 import argparse
 import collections
+import fnmatch
+import hashlib
 import os
 import re
 import sys
@@ -94,9 +96,10 @@ def merge_points(points):
 
 
 class Exclusion:
-    def __init__(self, number, path, kind, fragment, reason):
+    def __init__(self, number, path, kind, fragment, reason, instance=None):
         self.number = number
         self.path = path
+        self.instance = instance
         self.kind = kind
         self.fragment = fragment
         self.reason = reason
@@ -119,6 +122,16 @@ def read_exclusions(path, errors):
                 errors.append("exclusion line %d has %d fields, 4 expected" % (number, len(parts)))
                 continue
             file_name, kind, fragment, reason = parts
+            # A file may name the instances it is limited to, as file:pattern
+            # with a regular expression on the instance path
+            instance = None
+            if ":" in file_name:
+                file_name, pattern = file_name.split(":", 1)
+                try:
+                    instance = re.compile(pattern)
+                except re.error as problem:
+                    errors.append("exclusion line %d: bad instance pattern (%s)" % (number, problem))
+                    continue
             base, _, arm = kind.partition("/")
             if base not in ("line", "branch", "all", "cover"):
                 errors.append("exclusion line %d: kind %s is not line, branch, all or cover" % (number, kind))
@@ -126,7 +139,7 @@ def read_exclusions(path, errors):
             if not fragment or not reason:
                 errors.append("exclusion line %d has no source text or no reason" % number)
                 continue
-            exclusions.append(Exclusion(number, file_name, kind, fragment, reason))
+            exclusions.append(Exclusion(number, file_name, kind, fragment, reason, instance))
     return exclusions
 
 
@@ -158,12 +171,82 @@ def excluded_by(point, path, kind, exclusions, sources):
             continue
         if arm and arm != point.get("o", ""):
             continue
+        if exclusion.instance is not None and not exclusion.instance.search(point.get("h", "")):
+            continue
         if exclusion.fragment in text:
             exclusion.matched += 1
             if point["count"] > 0:
                 exclusion.hit += 1
             return exclusion
     return None
+
+
+# ============================================================================
+# K-best RTL map
+# ============================================================================
+
+
+class NewRtl:
+    """Lines counted as K-best RTL: whole files by pattern, and listed lines
+    of shared units whose text must still have the recorded SHA-256."""
+
+    def __init__(self):
+        self.whole = []
+        self.lines = {}
+
+    def holds(self, path, number):
+        if any(fnmatch.fnmatch(path, pattern) for pattern in self.whole):
+            return True
+        return number in self.lines.get(path, ())
+
+    def covers(self, path):
+        return path in self.lines or any(fnmatch.fnmatch(path, pattern) for pattern in self.whole)
+
+
+def read_new_rtl(path, root, errors):
+    new_rtl = NewRtl()
+    if not os.path.isfile(path):
+        errors.append("K-best line map %s is missing" % path)
+        return new_rtl
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = [part.strip() for part in text.split(" | ")]
+            if len(parts) != 3:
+                errors.append("K-best map line %d has %d fields, 3 expected" % (number, len(parts)))
+                continue
+            file_name, digest, spans = parts
+            if spans == "all":
+                new_rtl.whole.append(file_name)
+                continue
+            try:
+                with open(os.path.join(root, file_name), "rb") as source:
+                    actual = hashlib.sha256(source.read()).hexdigest()
+            except OSError:
+                errors.append("K-best map line %d: %s is missing" % (number, file_name))
+                continue
+            if actual != digest:
+                errors.append(
+                    "K-best map line %d: %s changed since the map was written, run dv/coverage/new_rtl.py"
+                    % (number, file_name)
+                )
+                continue
+            numbers = set()
+            try:
+                for part in spans.split(","):
+                    if part == "none":
+                        continue
+                    low, _, high = part.partition("-")
+                    numbers.update(range(int(low), int(high or low) + 1))
+            except ValueError:
+                errors.append("K-best map line %d: line list not understood" % number)
+                continue
+            new_rtl.lines[file_name] = numbers
+    if not new_rtl.whole and not new_rtl.lines:
+        errors.append("K-best line map %s names no line" % path)
+    return new_rtl
 
 
 # ============================================================================
@@ -183,6 +266,7 @@ def main():
     parser.add_argument("--summary", required=True)
     parser.add_argument("--misses", required=True)
     parser.add_argument("--root", default=".")
+    parser.add_argument("--new-rtl", help="line map of the K-best RTL, reported apart")
     args = parser.parse_args()
 
     out_lines = []
@@ -216,6 +300,7 @@ def main():
         points.extend(found)
     exclusions = read_exclusions(args.exclusions, errors)
     sources = Sources(args.root)
+    new_rtl = read_new_rtl(args.new_rtl, args.root, errors) if args.new_rtl else None
 
     points = merge_points(points)
 
@@ -223,6 +308,8 @@ def main():
     line_state = collections.defaultdict(dict)
     branch_total = collections.Counter()
     branch_hit = collections.Counter()
+    new_branch_total = collections.Counter()
+    new_branch_hit = collections.Counter()
     excluded = collections.Counter()
     misses = []
     cover = []
@@ -246,6 +333,10 @@ def main():
             branch_total[path] += 1
             if hit:
                 branch_hit[path] += 1
+            if new_rtl is not None and new_rtl.holds(path, int(point.get("l", "0"))):
+                new_branch_total[path] += 1
+                if hit:
+                    new_branch_hit[path] += 1
             else:
                 misses.append((path, int(point.get("l", "0")), "branch", point.get("o", "")))
         else:
@@ -269,34 +360,56 @@ def main():
     if not units:
         errors.append("no line or branch point of rtl/ in the database")
 
-    say("%-28s %8s %8s %7s   %8s %8s %7s" % ("unit", "lines", "hit", "%", "branches", "hit", "%"))
-    total_lines = total_lines_hit = total_branches = total_branches_hit = 0
-    for unit in units:
-        lines = len(line_state[unit])
-        lines_hit = sum(1 for value in line_state[unit].values() if value)
-        total_lines += lines
-        total_lines_hit += lines_hit
-        total_branches += branch_total[unit]
-        total_branches_hit += branch_hit[unit]
-        say(
-            "%-28s %8d %8d %6.1f%%   %8d %8d %6.1f%%"
-            % (
-                os.path.basename(unit),
-                lines,
-                lines_hit,
-                percent(lines_hit, lines),
-                branch_total[unit],
-                branch_hit[unit],
-                percent(branch_hit[unit], branch_total[unit]),
+    def table(rows):
+        """Prints (name, line states, branches, branches hit) rows and a
+        total, and returns the line and branch figures."""
+        say("%-34s %8s %8s %7s   %8s %8s %7s" % ("unit", "lines", "hit", "%", "branches", "hit", "%"))
+        sums = [0, 0, 0, 0]
+        for name, states, branches, branches_hit in rows:
+            lines = len(states)
+            lines_hit = sum(1 for value in states.values() if value)
+            for index, value in enumerate((lines, lines_hit, branches, branches_hit)):
+                sums[index] += value
+            say(
+                "%-34s %8d %8d %6.1f%%   %8d %8d %6.1f%%"
+                % (name, lines, lines_hit, percent(lines_hit, lines), branches, branches_hit,
+                   percent(branches_hit, branches))
             )
+        line_part = percent(sums[1], sums[0])
+        branch_part = percent(sums[3], sums[2])
+        say(
+            "%-34s %8d %8d %6.1f%%   %8d %8d %6.1f%%"
+            % ("total", sums[0], sums[1], line_part, sums[2], sums[3], branch_part)
         )
-    line_figure = percent(total_lines_hit, total_lines)
-    branch_figure = percent(total_branches_hit, total_branches)
-    say(
-        "%-28s %8d %8d %6.1f%%   %8d %8d %6.1f%%"
-        % ("total", total_lines, total_lines_hit, line_figure, total_branches, total_branches_hit, branch_figure)
+        return line_part, branch_part, sums[0]
+
+    line_figure, branch_figure, _ = table(
+        [(os.path.basename(unit), line_state[unit], branch_total[unit], branch_hit[unit]) for unit in units]
     )
     say("line coverage %.1f%%, branch coverage %.1f%%, target %.0f%%" % (line_figure, branch_figure, args.target))
+
+    # K-best RTL apart: its own units whole, the shared units by their lines
+    new_line_figure = new_branch_figure = None
+    if new_rtl is not None:
+        rows = []
+        for unit in units:
+            if not new_rtl.covers(unit):
+                continue
+            states = {number: value for number, value in line_state[unit].items() if new_rtl.holds(unit, number)}
+            name = os.path.basename(unit)
+            if unit in new_rtl.lines:
+                name += ", K-best lines"
+            if states or new_branch_total[unit]:
+                rows.append((name, states, new_branch_total[unit], new_branch_hit[unit]))
+        say()
+        say("K-best RTL (%s)" % args.new_rtl)
+        new_line_figure, new_branch_figure, new_lines = table(rows)
+        if not rows or new_lines == 0:
+            errors.append("no line point of the K-best RTL in the database")
+        say(
+            "K-best RTL line coverage %.1f%%, branch coverage %.1f%%, target %.0f%%"
+            % (new_line_figure, new_branch_figure, args.target)
+        )
 
     # Exclusions
     say()
@@ -304,9 +417,12 @@ def main():
     for exclusion in exclusions:
         if exclusion.kind == "cover":
             continue
+        where = exclusion.path
+        if exclusion.instance is not None:
+            where += " in " + exclusion.instance.pattern
         say(
             "  line %d, %s %s: %d points, %d of them hit"
-            % (exclusion.number, exclusion.path, exclusion.kind, exclusion.matched, exclusion.hit)
+            % (exclusion.number, where, exclusion.kind, exclusion.matched, exclusion.hit)
         )
         if exclusion.matched == 0:
             errors.append("exclusion on line %d matches no point (%s)" % (exclusion.number, exclusion.fragment))
@@ -366,6 +482,15 @@ def main():
         "branch coverage %.1f%% against %.0f%%" % (branch_figure, args.target),
         bool(units) and branch_figure >= args.target,
     )
+    if new_rtl is not None:
+        check(
+            "K-best RTL line coverage %.1f%% against %.0f%%" % (new_line_figure, args.target),
+            new_line_figure >= args.target,
+        )
+        check(
+            "K-best RTL branch coverage %.1f%% against %.0f%%" % (new_branch_figure, args.target),
+            new_branch_figure >= args.target,
+        )
 
     say("report: %d passed, %d failed" % (passed, failed))
     with open(args.summary, "w", encoding="utf-8") as handle:

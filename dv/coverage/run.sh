@@ -116,7 +116,8 @@ verilator_coverage --annotate "$build/annotated" --annotate-all "$merged" >"$bui
 
 # The report sums the per-test databases itself, see report.py
 python3 dv/coverage/report.py --data "${databases[@]}" --exclusions "$exclusions" \
-  --target 90 --summary "$build/summary.txt" --misses "$build/misses.txt" --root "$build/src"
+  --target 90 --summary "$build/summary.txt" --misses "$build/misses.txt" --root "$build/src" \
+  --new-rtl dv/coverage/new_rtl.txt
 status=$?
 report_line=$(grep -E '^report: [0-9]+ passed, [0-9]+ failed' "$build/summary.txt" 2>/dev/null)
 if [ -z "$report_line" ]; then
