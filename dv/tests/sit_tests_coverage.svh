@@ -247,10 +247,176 @@ class test_cov_refused_shape extends sit_test;
 endclass
 
 // ============================================================================
+// K-best start point at the top level
+// ============================================================================
+
+// The center of the top level is its residual times a rounded reciprocal of
+// the PED scale, rounded to ten fraction bits, so within that error of a
+// decision boundary the center and the residual lie on opposite sides, and
+// the root's start point takes its one-step correction. Each subcarrier has
+// a diagonal channel of its own gain, so that the reciprocals round both
+// ways, and every symbol moves the residuals of all eight streams across
+// the 16-QAM boundaries at -2 (odd vectors) and +2 (even vectors) in steps
+// of two input codes.
+class test_cov_kbest_root extends sit_test;
+  localparam int SYMBOLS = 13;
+  localparam int FIRST_OFFSET = -4;
+  localparam int OFFSET_STEP = 2;
+
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  function int gain_of(int subcarrier);
+    return 30000 + 40 * subcarrier;
+  endfunction
+
+  // Received sample code on every antenna, around b * g with g = r K
+  function int sample_of(int subcarrier, int offset);
+    int  boundary = (subcarrier % 2 == 0) ? 2 : -2;
+    real scale = real'(gain_of(subcarrier)) * scale_k(MOD_QAM16);
+    return int'($floor(real'(boundary) * scale + 0.5)) + offset;
+  endfunction
+
+  task body();
+    int        lanes = int'(env.cfg.NUM_LANES);
+    int        vectors = (int'(env.cfg.NUM_SUBCARRIERS) < 64) ? int'(env.cfg.NUM_SUBCARRIERS) : 64;
+    sit_desc   desc = plain(8, 8, MOD_QAM16, KBEST_D_MIN, (KBEST_FRAME + lanes - 1) / lanes,
+                            vectors);
+    sit_matrix matrices[$];
+    desc.budget_policy = BUDGET_POLICY_KBEST;
+    desc.kbest_k = 8;
+
+    // Diagonal channel, one gain per subcarrier
+    env.commit_ok(desc, 0, 1'b1);
+    for (int sc = 0; sc < vectors; sc++) begin
+      sit_matrix matrix = env.make_matrix(sc, 0, STREAMS);
+      for (int i = 0; i < STREAMS; i++) matrix.h_re[i][i] = gain_of(sc);
+      matrices.push_back(matrix);
+    end
+    env.upload(matrices);
+    env.use_channel(matrices);
+
+    // Residuals swept across the boundaries
+    for (int s = 0; s < SYMBOLS; s++) begin
+      int        offset = FIRST_OFFSET + OFFSET_STEP * s;
+      sit_symbol sym = env.build_symbol(desc);
+      foreach (sym.vectors[n]) begin
+        int sample = sample_of(n, offset);
+        for (int i = 0; i < ANTENNAS; i++) begin
+          sym.vectors[n].tdata[32*i+:16]    = 16'(sample);
+          sym.vectors[n].tdata[32*i+16+:16] = 16'(sample);
+        end
+      end
+      for (int n = 0; n < vectors; n++) env.push_vector(sym, n, 0, n == 0);
+    end
+    env.drain();
+    expect_counter(CNT_LATE_IDX, 0);
+  endtask
+endclass
+
+// ============================================================================
+// End token on an empty QR result queue
+// ============================================================================
+
+// An upload ends with an end token after every earlier matrix has left the
+// QR unit, first because its last matrix is discarded, then because the
+// first marker of another upload arrives while it is open. That second
+// upload finds the bank loading and is refused.
+class test_cov_token_head extends sit_test;
+  localparam int QUIET = 600;
+
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task push_open(sit_matrix matrices[$], int count);
+    for (int m = 0; m < count; m++) begin
+      for (int j = 0; j < 4; j++) env.src.push(env.column_beat(matrices[m], j, m == 0, 1'b0, 0));
+    end
+  endtask
+
+  task body();
+    sit_desc   desc = plain(2, 2, MOD_QPSK, 200, 4, 8);
+    sit_desc   kbest = plain(2, 2, MOD_QPSK, KBEST_D_MIN, KBEST_FRAME, 8);
+    sit_matrix matrices[$];
+    sit_matrix refused[$];
+    sit_symbol sym;
+
+    // Last matrix discarded after a quiet gap
+    env.commit_ok(desc, 0, 1'b1);
+    env.new_channel(8, 1, matrices);
+    env.use_channel(matrices);
+    push_open(matrices, 7);
+    env.src.push(env.column_beat(matrices[7], 0, 1'b0, 1'b1, QUIET));
+    env.src.push(env.column_beat(matrices[7], 1, 1'b0, 1'b0, 0));
+    env.src.push(env.column_beat(matrices[7], 3, 1'b0, 1'b0, 0));
+    sym = env.symbol(desc, 0.0, 0, 1'b1);
+    env.drain();
+    expect_counter(CNT_FRAMING_IDX, 1);
+    expect_counter(CNT_CNR_IDX, 1);
+
+    // Open upload ended by a new first marker after a quiet gap
+    kbest.budget_policy = BUDGET_POLICY_KBEST;
+    kbest.kbest_k = 4;
+    env.commit_ok(kbest, env.next_sym, 1'b1);
+    env.new_channel(8, 1, matrices);
+    env.new_channel(8, 2, refused);
+    push_open(matrices, 6);
+    foreach (refused[m]) begin
+      for (int j = 0; j < 4; j++)
+      env.src.push(env.column_beat(refused[m], j, m == 0, m == 7, (m == 0 && j == 0) ? QUIET : 0));
+    end
+    env.use_channel(matrices);
+    sym = env.symbol(kbest, 0.0, 0, 1'b1);
+    env.drain();
+    expect_counter(CNT_BANK_IDX, 1);
+  endtask
+endclass
+
+// ============================================================================
+// K-best lanes at the full rate
+// ============================================================================
+
+// Eight-stream 64-QAM and four-stream 16-QAM symbols at the shortest K-best
+// cadence, so that each of the build's lanes takes vectors in turn
+class test_cov_kbest_lanes extends sit_test;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    int        lanes = int'(env.cfg.NUM_LANES);
+    int        cadence = (KBEST_FRAME + lanes - 1) / lanes;
+    int        streams[2] = '{8, 4};
+    int        codes[2] = '{MOD_QAM64, MOD_QAM16};
+    sit_symbol sym;
+    for (int seg = 0; seg < 2; seg++) begin
+      sit_desc desc = plain(streams[seg], streams[seg], codes[seg], KBEST_D_MIN, cadence, 48);
+      desc.budget_policy = BUDGET_POLICY_KBEST;
+      desc.kbest_k = (seg == 0) ? 16 : 6;
+      desc.soft_en = (seg == 0);
+      desc.llr_scale = 1024;
+      if (sym != null) env.wait_started(sym);
+      $display("segment %0d from symbol %0d: %s", seg, env.next_sym, desc.describe());
+      switch_channel(desc, 2, env.next_sym);
+      for (int s = 0; s < 2; s++) sym = env.symbol(desc, 0.02, 0, 1'b0);
+    end
+    env.drain();
+    expect_counter(CNT_LATE_IDX, 0);
+    expect_counter(CNT_MISSING_IDX, 0);
+  endtask
+endclass
+
+// ============================================================================
 // Test names
 // ============================================================================
 
+// The test names of the package select this function, so the later tests
+// run as variants of a listed name with +COVER_CASE giving the case
 function automatic sit_test sit_make_coverage_test(string name, sit_env env);
+  string cover_case;
+  if ($value$plusargs("COVER_CASE=%s", cover_case)) name = cover_case;
   case (name)
     "cov_counter_clear": begin
       test_cov_counter_clear t = new(env);
@@ -270,6 +436,18 @@ function automatic sit_test sit_make_coverage_test(string name, sit_env env);
     end
     "cov_refused_shape": begin
       test_cov_refused_shape t = new(env);
+      return t;
+    end
+    "cov_kbest_root": begin
+      test_cov_kbest_root t = new(env);
+      return t;
+    end
+    "cov_token_head": begin
+      test_cov_token_head t = new(env);
+      return t;
+    end
+    "cov_kbest_lanes": begin
+      test_cov_kbest_lanes t = new(env);
       return t;
     end
     default: return null;
