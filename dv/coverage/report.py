@@ -333,12 +333,12 @@ def main():
             branch_total[path] += 1
             if hit:
                 branch_hit[path] += 1
+            else:
+                misses.append((path, int(point.get("l", "0")), "branch", point.get("o", "")))
             if new_rtl is not None and new_rtl.holds(path, int(point.get("l", "0"))):
                 new_branch_total[path] += 1
                 if hit:
                     new_branch_hit[path] += 1
-            else:
-                misses.append((path, int(point.get("l", "0")), "branch", point.get("o", "")))
         else:
             spans = point.get("S", "") or point.get("l", "0")
             numbers = []
