@@ -5,7 +5,8 @@
 bind sit_sched sit_fv_sched_sva #(
     .ENGINES    (CFG.NUM_ENGINES),
     .CONTEXTS   (CFG.NUM_CONTEXTS),
-    .QUEUE_DEPTH(CFG.QUEUE_DEPTH)
+    .QUEUE_DEPTH(CFG.QUEUE_DEPTH),
+    .LANES      (CFG.NUM_LANES)
 ) u_fv_sva (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -34,7 +35,21 @@ bind sit_sched sit_fv_sched_sva #(
     .remainder      (remainder),
     .reserve        (reserve),
     .kb_load_valid_o(kb_load_valid_o),
-    .head_kbest     (head.kbest)
+    .head_kbest     (head.kbest),
+    .kb_due         (kb_due),
+    .kb_lane_free_i (kb_lane_free_i)
+);
+
+bind sit_kbest_lane sit_fv_kbest_sva u_fv_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cycle_i     (cycle_i),
+    .load_valid_i(load_valid_i),
+    .load_tag    (load_i.tag),
+    .res_valid_o (res_valid_o),
+    .res_ready_i (res_ready_i),
+    .res_beat    (res_o.beat),
+    .res_tag     (res_o.head.tag)
 );
 
 bind sit_reorder sit_fv_reorder_sva u_fv_sva (

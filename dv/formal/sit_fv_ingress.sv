@@ -6,7 +6,8 @@ module sit_fv_ingress
   import sit_pkg::*;
 #(
     parameter int unsigned CYCLE_W = 8,
-    parameter bit          CHANNEL = 1'b0
+    parameter bit          CHANNEL = 1'b0,
+    parameter bit          KBEST   = 1'b0
 ) (
     input logic                           clk,
     input logic                           s_valid,
@@ -43,7 +44,9 @@ module sit_fv_ingress
 
   localparam int unsigned HOLD_DEPTH = CFG.DATA_FIFO_VECTORS;
   localparam int unsigned HOLD_W = $clog2(HOLD_DEPTH + 1);
-  localparam int unsigned SPAN_LIMIT = 2 ** (CYCLE_W - 1) - 1;
+  // With K-best descriptors a window plus the lane latency must fit, so
+  // that no margin of the order rule wraps in the reduced counter
+  localparam int unsigned SPAN_LIMIT = 2 ** (CYCLE_W - 1) - 1 - (KBEST ? L_KB : 0);
   localparam int unsigned WIDE_W = NVEC_W + C_W + 1;
 
   logic rst_n;
@@ -224,7 +227,7 @@ module sit_fv_ingress
       + WIDE_W'(pending.n_vec) * WIDE_W'(pending.cadence_c);
 
   always_comb begin
-    if (rst_n) assume (!pending.kbest);
+    if (rst_n && !KBEST) assume (!pending.kbest);
     if (rst_n && pending.pending) begin
       assume (pending.n_vec != '0);
       assume (span_any <= WIDE_W'(SPAN_LIMIT));
@@ -306,6 +309,16 @@ module sit_fv_ingress
   logic [CYCLE_W-1:0] to_last2;
   logic [CYCLE_W-1:0] loaded_last;
   logic [ WIDE_W-1:0] span_stored;
+  logic               c_kbest;
+  logic [STREAM_W-1:0] c_streams;
+  logic [  WIN_W-1:0] c_margin;
+  logic [CYCLE_W-1:0] c_order_gap;
+
+  // Lead of the latest dispatch time before the stop deadline
+  function automatic logic [CYCLE_W-1:0] lead_of(input logic kbest,
+                                                 input logic [STREAM_W-1:0] streams);
+    return kbest ? CYCLE_W'(L_KB) : CYCLE_W'(16 + 8 * streams);
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) path_idle_q <= 1'b1;
@@ -320,8 +333,15 @@ module sit_fv_ingress
   assign c_c = c_due ? pend_q1.cadence_c : c_q;
   assign c_n = c_due ? pend_q1.n_vec : n_q;
   assign c_gap = ref_cycle + CYCLE_W'(c_d) - last1_q - CYCLE_W'(cad1_q);
+  assign c_kbest = c_due ? pend_q1.kbest : u_ref.kb1_q;
+  assign c_streams = c_due ? pend_q1.shape.n_streams : u_ref.streams_q;
+  assign c_margin = c_due ? WIN_W'(pend_q1.latency_d) + WIN_W'(lead_of(u_ref.kb1_q, u_ref.streams_q))
+      - WIN_W'(lead_of(pend_q1.kbest, pend_q1.shape.n_streams)) : WIN_W'(d_q);
+  assign c_order_gap = ref_cycle + CYCLE_W'(c_d) - lead_of(c_kbest, c_streams)
+      - (last1_q - u_ref.lead1_q + CYCLE_W'(cad1_q));
   assign c_rules = !admit_q1 && !admit_q2 && same_before && (held_q < HOLD_W'(HOLD_DEPTH))
-      && (!c_any || ((!live1_q || !c_gap[CYCLE_W-1]) && !live2_q && (!c_flip || path_idle_q)));
+      && (!c_any || ((!live1_q || !c_gap[CYCLE_W-1]) && !live2_q && (!c_flip || path_idle_q)
+      && (!live1_q || !(c_kbest || u_ref.kb1_q) || !c_order_gap[CYCLE_W-1])));
   assign to_last1 = last1_q - ref_cycle;
   assign to_last2 = last2_q - ref_cycle;
   assign loaded_last = ref_cycle - 1'b1 + CYCLE_W'(d_q) + CYCLE_W'(WIDE_W'(n_q - 1'b1) * WIDE_W'(c_q));
@@ -344,9 +364,20 @@ module sit_fv_ingress
                        && (u_ingress.cand_flip == c_flip) && (u_ingress.cand_d == c_d)
                        && (u_ingress.cand_c == c_c) && (u_ingress.cand_n == c_n));
       l_admit : assert (u_ingress.admit == c_rules);
-      l_no_kbest :
-      assert (!u_ingress.cur_kbest && !u_ingress.cand_kbest && !u_ingress.cand_order
-              && !u_ref.kb1_q);
+      if (!KBEST) begin
+        l_no_kbest :
+        assert (!u_ingress.cur_kbest && !u_ingress.cand_kbest && !u_ingress.cand_order
+                && !u_ref.kb1_q);
+      end else begin
+        l_kbest : assert (u_ingress.cur_kbest == u_ref.kb1_q);
+        if (!applied_q) l_unapplied : assert (!live1_q && !live2_q && !u_ref.kb1_q);
+        l_streams : assert (u_ingress.cur_shape.n_streams == u_ref.streams_q);
+        if (applied_q) l_lead : assert (u_ref.lead1_q == lead_of(u_ref.kb1_q, u_ref.streams_q));
+        l_cand_kbest :
+        assert ((u_ingress.cand_kbest == c_kbest) && (u_ingress.cand_order == (c_kbest || u_ref.kb1_q))
+                && (u_ingress.cand_shape.n_streams == c_streams));
+        l_margin : assert (u_ingress.cand_margin == c_margin);
+      end
       l_first : assert (u_ingress.ctx_first == first_q);
       l_idle_path :
       assert (!path_idle_q
@@ -451,7 +482,7 @@ module sit_fv_ingress
 
   if (!CHANNEL) begin : g_admit_cover
     always_ff @(posedge clk) begin
-      if (rst_n) begin
+      if (rst_n && !KBEST) begin
         // A start held by a window whose last slot lies beyond the wrap
         c_wrap_hold :
         cover (offered_start && s_valid && !s_ready && live1_q && gap[CYCLE_W-1]
@@ -459,6 +490,14 @@ module sit_fv_ingress
         // A start admitted so long after the last slot of the symbol before
         // that a plain compare would put that slot in the future
         c_idle_admit : cover (admitted && (sym_q != '0) && !live1_q && since_last1[CYCLE_W-1]);
+      end
+      // A K-best start held by the order rule alone. After a K-best symbol
+      // the rule is never stricter than the windows rule.
+      if (rst_n && KBEST) begin
+        c_order_hold :
+        cover (offered_start && s_valid && !s_ready && !u_ref.kb1_q && u_ref.use_kb
+               && !u_ref.rule_order && u_ref.rule_windows && u_ref.rule_two && rule_spacing
+               && rule_stable && rule_room);
       end
     end
   end else begin : g_flip_cover

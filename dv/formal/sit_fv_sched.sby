@@ -15,6 +15,8 @@ deadline_cover deadline
 rate_prove rate timely prove
 rate_bmc rate exact bmc
 rate_cover rate exact cover
+spacing_prove spacing
+spacing_cover spacing
 
 [options]
 prove: mode prove
@@ -22,6 +24,10 @@ bmc: mode bmc
 bmc: depth 25
 pool_bmc: depth 24
 rate_bmc: depth 40
+spacing_prove: mode prove
+spacing_prove: depth 4
+spacing_cover: mode cover
+spacing_cover: depth 24
 cover: mode cover
 cover: depth 24
 pool_cover: depth 24
@@ -34,11 +40,13 @@ deadline_cover: depth 16
 prove: abc pdr
 deadline_prove: smtbmc bitwuzla
 deadline_cover: smtbmc yices
+spacing_prove: smtbmc bitwuzla
+spacing_cover: smtbmc yices
 bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-order: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
+order: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 -G KBEST=1 -G LANES=3 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
 progress: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
 # The late test, the slot gate and the stop-time compare are replaced by
 # free values, so ordering and ownership hold whatever the times are.
@@ -52,6 +60,10 @@ pool: cutpoint w:u_sched.late w:u_sched.stop_hit
 # leaves only the slot gate free.
 deadline: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 -G DEADLINE=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
 deadline: cutpoint w:u_sched.gate_open
+# The spacing tasks keep the late test and the t_kb compare exact and leave
+# the slot gate and the stop compare free.
+spacing: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 -G KBEST=1 -G KB_PAIR=1 -G LANES=3 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
+spacing: cutpoint w:u_sched.gate_open w:u_sched.stop_hit
 # The rate tasks take the stop compare as free, since stops reach no load.
 # The bounded and cover tasks keep the late test exact, with every vector
 # arriving in time, and the full proofs hold it low as a cut point.

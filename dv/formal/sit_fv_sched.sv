@@ -13,6 +13,10 @@ module sit_fv_sched
     parameter bit          DEADLINE    = 1'b0,
     parameter bit          RATE        = 1'b0,
     parameter bit          TIMELY      = 1'b0,
+    parameter bit          KBEST       = 1'b0,
+    parameter int unsigned LANES       = 1,
+    parameter int unsigned KB_SPACING  = kb_cadence_min(LANES),
+    parameter bit          KB_PAIR     = 1'b0,
     parameter int unsigned FLOOR       = 7 * ENGINES - 1 + ENGINES * CONTEXTS * LEVELS
 ) (
     input logic                                       clk,
@@ -46,13 +50,13 @@ module sit_fv_sched
       ROB_SLACK: 16,
       CHAN_FIFO_MATRICES: 2,
       DATA_FIFO_VECTORS: 8,
-      NUM_LANES: 1
+      NUM_LANES: LANES
   };
 
   localparam int unsigned TOTAL = ENGINES * CONTEXTS;
   localparam int unsigned ENGINE_W = $clog2(ENGINES + 1);
   localparam int unsigned PROGRESS_BOUND = 12;
-  localparam bit ORDER = !DEADLINE && !RATE;
+  localparam bit ORDER = !DEADLINE && !RATE && !KB_PAIR;
 
   logic                   rst_n;
   logic      [TIME_W-1:0] cycle_q;
@@ -87,6 +91,7 @@ module sit_fv_sched
   sit_ctx_load_t                              load;
   logic                                       kb_load_valid;
   logic          [KB_LANE_W-1:0]              kb_load_lane;
+  logic          [   LANES-1:0]               lane_free;
   sit_stop_t     [ ENGINES-1:0][CONTEXTS-1:0] stop;
   logic          [ ENGINES-1:0][CONTEXTS-1:0] ctx_free;
   logic                                       ers_valid;
@@ -133,10 +138,9 @@ module sit_fv_sched
       .load_engine_o     (load_engine),
       .load_ctx_o        (load_ctx),
       .load_o            (load),
-      // No descriptor takes the K-best policy, so no lane is ever loaded
       .kb_load_valid_o   (kb_load_valid),
       .kb_load_lane_o    (kb_load_lane),
-      .kb_lane_free_i    ('0),
+      .kb_lane_free_i    (lane_free),
       .stop_o            (stop),
       .ctx_free_i        (ctx_free),
       .pass_valid_i      (pass_valid),
@@ -201,8 +205,8 @@ module sit_fv_sched
 
   // Beat 0 of an erasure is new unless it was already offered and held
   assign ers_new    = ers_valid && (ers.beat == 2'd0) && !ers_held_q;
-  assign leave      = load_valid || ers_new;
-  assign leave_mark = load_valid ? load.tag.sym_idx[1:0] : ers.head.tag.sym_idx[1:0];
+  assign leave      = load_valid || kb_load_valid || ers_new;
+  assign leave_mark = ers_new ? ers.head.tag.sym_idx[1:0] : load.tag.sym_idx[1:0];
   assign in_mark    = vec_any.tag.sym_idx[1:0];
   assign accept     = vec_valid && vec_ready;
 
@@ -314,14 +318,16 @@ module sit_fv_sched
       end
       assume (applied_desc[0].desc.n_streams inside {[STREAM_W'(1) : STREAM_W'(STREAMS)]});
       assume (applied_desc[1].desc.n_streams inside {[STREAM_W'(1) : STREAM_W'(STREAMS)]});
-      assume (applied_desc[0].desc.budget_policy != BUDGET_KBEST);
-      assume (applied_desc[1].desc.budget_policy != BUDGET_KBEST);
+      if (!KBEST) begin
+        assume (applied_desc[0].desc.budget_policy != BUDGET_KBEST);
+        assume (applied_desc[1].desc.budget_policy != BUDGET_KBEST);
+      end
 
       // A is taken once, B once and after A
       if (accept) begin
         assume (in_mark inside {MARK_NONE, MARK_A, MARK_B});
         if (in_mark == MARK_A) assume (!a_in_q);
-        if (in_mark == MARK_B) assume (a_in_q && !b_in_q);
+        if (in_mark == MARK_B) assume ((a_in_q || KB_PAIR) && !b_in_q);
       end
 
       // Only a busy context is freed
@@ -361,7 +367,7 @@ module sit_fv_sched
         if (leave_mark == MARK_B) a_b_once : assert (b_in_q && !b_out_q);
         if (leave_mark == MARK_B) a_order : assert (a_out_q);
       end
-      a_single_leave : assert (!(load_valid && ers_new));
+      a_single_leave : assert (32'(load_valid) + 32'(kb_load_valid) + 32'(ers_new) <= 1);
       a_dec_pulse : assert (vec_dec_valid == leave);
 
       // Exclusive ownership: a load goes to a free, existing context
@@ -385,6 +391,52 @@ module sit_fv_sched
         if (stop[index/CONTEXTS][index%CONTEXTS].budget) a_budget_busy : assert (busy_q[index]);
         if (!POOL_ENV) a_no_budget_stop : assert (!stop[index/CONTEXTS][index%CONTEXTS].budget);
       end
+    end
+  end
+
+  // ==========================================================================
+  // Lanes
+  // ==========================================================================
+
+  // A lane is free in cycle d when it was not loaded in the cycles d - 14
+  // to d, as the lanes report it
+  localparam int unsigned LANE_HOLD = KB_FRAME - 2;
+
+  logic [LANES-1:0][3:0] lane_count_q;
+  logic [LANES-1:0]      lane_hot;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    assign lane_hot[lane]  = kb_load_valid && (32'(kb_load_lane) == lane);
+    assign lane_free[lane] = (lane_count_q[lane] == '0) && !lane_hot[lane];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) lane_count_q[lane] <= '0;
+      else if (lane_hot[lane]) lane_count_q[lane] <= 4'(LANE_HOLD);
+      else if (lane_count_q[lane] != '0) lane_count_q[lane] <= lane_count_q[lane] - 1'b1;
+    end
+  end
+
+  // A lane load goes to an existing lane that was free in the cycle before
+  logic [LANES-1:0] lane_free_q;
+
+  always_ff @(posedge clk) lane_free_q <= lane_free;
+
+  always_ff @(posedge clk) begin
+    if (KBEST && rst_n && kb_load_valid) begin
+      a_kb_lane_exists : assert (32'(kb_load_lane) < LANES);
+      a_kb_lane_free : assert (lane_free_q[kb_load_lane]);
+      a_kb_no_engine_load : assert (!load_valid);
+    end
+  end
+
+  logic kb_decision;
+
+  assign kb_decision = u_sched.head_valid && u_sched.head.kbest && !u_sched.head.chan_bad
+      && u_sched.kb_due;
+
+  always_ff @(posedge clk) begin
+    if (KBEST && ORDER && rst_n) begin
+      c_kb_b_after_a : cover (kb_load_valid && (leave_mark == MARK_B) && a_out_q);
     end
   end
 
@@ -549,6 +601,172 @@ module sit_fv_sched
     always_ff @(posedge clk) begin
       if (DEADLINE && rst_n && (2'(entry - u_sched.u_head.read_ptr) < u_sched.u_head.count)) begin
         l_head : assert (head_times(stored));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lane load spacing
+  // ==========================================================================
+
+  // A and B are any two vectors, accepted in either order, whose t_kb lie at
+  // least KB_SPACING apart, as they do for any two K-best vectors under the
+  // admission rules. In the decision cycle of B, a lane load of A lies at
+  // least KB_SPACING cycles before or after the load that B would make.
+  // With the lane rule this leaves a lane free at every decision, which the
+  // lane task shows.
+  localparam int unsigned KB_LOAD_LEAD = L_TAIL + L_KB;
+  localparam logic [TIME_W-1:0] PAIR_RANGE = TIME_W'(1 << 30);
+
+  logic [TIME_W-1:0] a_slot_q;
+  logic [TIME_W-1:0] b_slot_q;
+  logic              a_lane_q;
+  logic [TIME_W-1:0] a_lane_time_q;
+  logic [TIME_W-1:0] pair_gap;
+  logic [TIME_W-1:0] pair_gap_abs;
+  logic [TIME_W-1:0] load_gap;
+  logic [TIME_W-1:0] load_gap_abs;
+  logic [       1:0] head_mark;
+  logic [TIME_W-1:0] slot_gap;
+  logic [TIME_W-1:0] slot_gap_abs;
+
+  assign pair_gap     = (in_mark == MARK_A) ? vec_any.tag.t_slot - b_slot_q : vec_any.tag.t_slot - a_slot_q;
+  assign pair_gap_abs = pair_gap[TIME_W-1] ? -pair_gap : pair_gap;
+  assign head_mark    = u_sched.head.load.tag.sym_idx[1:0];
+  assign slot_gap     = a_slot_q - b_slot_q;
+  assign slot_gap_abs = slot_gap[TIME_W-1] ? -slot_gap : slot_gap;
+  assign load_gap     = cycle_q + 1'b1 - a_lane_time_q;
+  assign load_gap_abs = load_gap[TIME_W-1] ? -load_gap : load_gap;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_lane_q <= 1'b0;
+    end else begin
+      if (accept && (in_mark == MARK_A)) a_slot_q <= vec_any.tag.t_slot;
+      if (accept && (in_mark == MARK_B)) b_slot_q <= vec_any.tag.t_slot;
+      if (kb_load_valid && (leave_mark == MARK_A)) begin
+        a_lane_q      <= 1'b1;
+        a_lane_time_q <= cycle_q;
+      end
+    end
+  end
+
+  always_comb begin
+    if (KB_PAIR && rst_n && vec_valid) begin
+      if ((in_mark == MARK_A) && b_in_q) begin
+        assume (pair_gap_abs >= TIME_W'(KB_SPACING) && pair_gap_abs < PAIR_RANGE);
+      end
+      if ((in_mark == MARK_B) && a_in_q) begin
+        assume (pair_gap_abs >= TIME_W'(KB_SPACING) && pair_gap_abs < PAIR_RANGE);
+      end
+    end
+  end
+
+  // A lane load follows a decision with a free lane, to the lowest free lane
+  logic                 decided_q;
+  logic [KB_LANE_W-1:0] lowest_q;
+
+  always_ff @(posedge clk) begin
+    decided_q <= rst_n && kb_decision && (lane_free != '0);
+    lowest_q  <= '0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (lane_free[lane]) lowest_q <= KB_LANE_W'(lane);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (KB_PAIR && rst_n) begin
+      a_kb_load_after_decision : assert (kb_load_valid == decided_q);
+      if (kb_load_valid) a_kb_lowest_lane : assert (kb_load_lane == lowest_q);
+      if (kb_load_valid) a_kb_load_at_t_kb : assert (cycle_q == load.tag.t_slot - TIME_W'(KB_LOAD_LEAD));
+      if (kb_decision && (head_mark == MARK_B) && a_lane_q) begin
+        a_kb_spacing : assert (load_gap_abs >= TIME_W'(KB_SPACING));
+        c_kb_spacing_tight : cover (load_gap == TIME_W'(KB_SPACING));
+      end
+    end
+  end
+
+  // Lemmas for the induction: the marks of A and B travel with their own
+  // slot times, and every stage and head entry holds the times of its slot
+  function automatic logic mark_slot(input sit_tag_t tag);
+    return ((tag.sym_idx[1:0] != MARK_A) || (a_in_q && (tag.t_slot == a_slot_q)))
+        && ((tag.sym_idx[1:0] != MARK_B) || (b_in_q && (tag.t_slot == b_slot_q)))
+        && (tag.sym_idx[1:0] inside {MARK_NONE, MARK_A, MARK_B});
+  endfunction
+
+  function automatic logic side_times(input sit_tag_t tag, input logic kbest,
+                                      input logic [TIME_W-1:0] t_disp,
+                                      input logic [TIME_W-1:0] t_kb_early,
+                                      input logic [TIME_W-1:0] t_stop_early);
+    return (t_kb_early == tag.t_slot - TIME_W'(KB_LOAD_LEAD + 1))
+        && (t_stop_early == tag.t_slot - TIME_W'(L_TAIL + 1))
+        && (!kbest || (t_disp == tag.t_slot - TIME_W'(KB_LOAD_LEAD)));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (KB_PAIR && rst_n) begin
+      if (a_in_q && b_in_q) l_pair_gap : assert (slot_gap_abs >= TIME_W'(KB_SPACING) && slot_gap_abs < PAIR_RANGE);
+      if (a_lane_q) l_a_lane : assert (a_in_q && (a_lane_time_q == a_slot_q - TIME_W'(KB_LOAD_LEAD)));
+      if (u_sched.queue_read_q) l_pair_read : assert (mark_slot(u_sched.queue_data.tag));
+      if (u_sched.u_prepare.s1_valid) l_pair_s1 : assert (mark_slot(u_sched.u_prepare.s1_vec.tag));
+      if (u_sched.u_prepare.s2_valid) begin
+        l_pair_s2 :
+        assert (mark_slot(u_sched.u_prepare.s2.vec.tag) && (u_sched.u_prepare.s2.t_stop_early
+                == u_sched.u_prepare.s2.vec.tag.t_slot - TIME_W'(L_TAIL + 1)));
+      end
+      if (u_sched.u_prepare.s3_valid) begin
+        l_pair_s3 :
+        assert (mark_slot(u_sched.u_prepare.s3_side.tag) && side_times(
+            u_sched.u_prepare.s3_side.tag, u_sched.u_prepare.s3_side.kbest,
+            u_sched.u_prepare.s3_side.t_disp, u_sched.u_prepare.s3_side.t_kb_early,
+            u_sched.u_prepare.s3_side.t_stop_early));
+      end
+      if (u_sched.u_prepare.s4_valid) begin
+        l_pair_s4 :
+        assert (mark_slot(u_sched.u_prepare.s4_side.tag) && side_times(
+            u_sched.u_prepare.s4_side.tag, u_sched.u_prepare.s4_side.kbest,
+            u_sched.u_prepare.s4_side.t_disp, u_sched.u_prepare.s4_side.t_kb_early,
+            u_sched.u_prepare.s4_side.t_stop_early));
+      end
+      if (u_sched.u_prepare.s5_valid) begin
+        l_pair_s5 :
+        assert (mark_slot(u_sched.u_prepare.s5_side.tag) && side_times(
+            u_sched.u_prepare.s5_side.tag, u_sched.u_prepare.s5_side.kbest,
+            u_sched.u_prepare.s5_side.t_disp, u_sched.u_prepare.s5_side.t_kb_early,
+            u_sched.u_prepare.s5_side.t_stop_early));
+      end
+      if (u_sched.u_prepare.s6_valid) begin
+        l_pair_s6 :
+        assert (mark_slot(u_sched.u_prepare.s6_side.tag) && side_times(
+            u_sched.u_prepare.s6_side.tag, u_sched.u_prepare.s6_side.kbest,
+            u_sched.u_prepare.s6_side.t_disp, u_sched.u_prepare.s6_side.t_kb_early,
+            u_sched.u_prepare.s6_side.t_stop_early));
+      end
+      if (kb_load_valid) l_lane_load : assert (mark_slot(load.tag));
+      l_pair_head_ptr :
+      assert ((u_sched.u_head.count <= 3'd4)
+              && (u_sched.u_head.write_ptr == 2'(u_sched.u_head.read_ptr + u_sched.u_head.count)));
+      l_queue_ptr :
+      assert ((u_sched.queue_count <= 3'(QUEUE_DEPTH))
+              && (u_sched.queue_write_ptr == 2'(u_sched.queue_read_ptr + u_sched.queue_count)));
+    end
+  end
+
+  for (genvar entry = 0; entry < 4; entry++) begin : g_pair_lemma
+    head_t            stored;
+    sit_rvec_t        word;
+    assign stored = head_t'(u_sched.u_head.entries[entry]);
+    assign word   = u_sched.u_queue.g_flops.words[entry];
+
+    always_ff @(posedge clk) begin
+      if (KB_PAIR && rst_n && (2'(entry - u_sched.u_head.read_ptr) < u_sched.u_head.count)) begin
+        l_pair_head :
+        assert (mark_slot(stored.load.tag)
+                && side_times(stored.load.tag, stored.kbest, stored.t_disp, stored.t_kb_early,
+                              stored.t_stop_early));
+      end
+      if (KB_PAIR && rst_n && (3'(2'(entry - u_sched.queue_read_ptr)) < u_sched.queue_count)) begin
+        l_pair_word : assert (mark_slot(word.tag));
       end
     end
   end

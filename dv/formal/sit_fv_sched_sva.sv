@@ -7,7 +7,8 @@ module sit_fv_sched_sva
 #(
     parameter int unsigned ENGINES     = 16,
     parameter int unsigned CONTEXTS    = 4,
-    parameter int unsigned QUEUE_DEPTH = 1024
+    parameter int unsigned QUEUE_DEPTH = 1024,
+    parameter int unsigned LANES       = 1
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
@@ -37,7 +38,10 @@ module sit_fv_sched_sva
     input logic      [                  1:0][        14:0] reserve,
     // Lane loads and the K-best flag of the head, low where not bound
     input logic                                            kb_load_valid_o = 1'b0,
-    input logic                                            head_kbest = 1'b0
+    input logic                                            head_kbest = 1'b0,
+    // The t_kb compare of the head and the lanes that are free
+    input logic                                            kb_due = 1'b0,
+    input logic      [                LANES-1:0]             kb_lane_free_i = '1
 );
 
   localparam int unsigned TOTAL = ENGINES * CONTEXTS;
@@ -228,6 +232,46 @@ module sit_fv_sched_sva
   a_sched_lane_at_t_kb :
   assert property (@(posedge clk) disable iff (!rst_n)
                    kb_load_valid_o |-> cycle_i == load_tag.t_slot - TIME_W'(L_TAIL + L_KB));
+
+  // ==========================================================================
+  // Lanes
+  // ==========================================================================
+
+  // In the decision cycle of a K-best head (the cycle before its t_kb), the
+  // last lane load lies at least the shortest K-best cadence before the
+  // load that the head makes, and a lane is free. Both hold while the
+  // admission rules hold and every K-best descriptor keeps that cadence.
+  localparam int unsigned KB_SPACING = kb_cadence_min(LANES);
+
+  logic              kb_decision;
+  logic              lane_loaded_q;
+  logic [TIME_W-1:0] lane_load_q;
+  // Counts run across resets
+  int unsigned       kb_decisions = 0;
+
+  assign kb_decision = head_valid && head_kbest && !head_chan_bad && kb_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_loaded_q <= 1'b0;
+    end else if (kb_load_valid_o) begin
+      lane_loaded_q <= 1'b1;
+      lane_load_q   <= cycle_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && kb_decision) kb_decisions <= kb_decisions + 1;
+  end
+
+  a_sched_lane_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   kb_decision && lane_loaded_q |->
+                   cycle_i + 1'b1 - lane_load_q >= TIME_W'(KB_SPACING));
+  a_sched_lane_at_due :
+  assert property (@(posedge clk) disable iff (!rst_n) kb_decision |-> kb_lane_free_i != '0);
+
+  final $display("sit_fv_sched_sva: %0d K-best decisions", kb_decisions);
 
   for (genvar index = 0; index < TOTAL; index++) begin : g_stop
     logic              loaded_q;
