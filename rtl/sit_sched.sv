@@ -31,6 +31,8 @@ module sit_sched
     output logic           [$clog2(CFG.NUM_ENGINES+1)-1:0]                       load_engine_o,
     output logic           [                          1:0]                       load_ctx_o,
     output load_t                                                                load_o,
+    output logic           [          CFG.NUM_ENGINES-1:0][         LEVEL_W-1:0] load_levels_o,
+    output logic           [          CFG.NUM_ENGINES-1:0][          SLOT_W-1:0] load_slot_o,
     output logic                                                                 kb_load_valid_o,
     output logic           [                KB_LANE_W-1:0]                       kb_load_lane_o,
     input  logic           [            CFG.NUM_LANES-1:0]                       kb_lane_free_i,
@@ -276,6 +278,12 @@ module sit_sched
   logic  [         TIME_W-1:0] stop_early_q;
   logic  [CONTEXT_INDEX_W-1:0] load_index;
 
+  // One kept copy of the level count and slot for each engine. Each engine
+  // decodes both in its load cycle, and a single register drove all sixteen
+  // places through one weak inverter.
+  (* keep *)logic [ENGINES-1:0][LEVEL_W-1:0] levels_copy_q;
+  (* keep *)logic [ENGINES-1:0][ SLOT_W-1:0] slot_copy_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_valid_o    <= 1'b0;
@@ -303,12 +311,16 @@ module sit_sched
   // The head is copied whenever present so that only the valid bit waits on the decision
   always_ff @(posedge clk) begin
     if (head_valid) begin
-      load_q       <= head.load;
-      stop_early_q <= head.t_stop_early;
+      load_q        <= head.load;
+      stop_early_q  <= head.t_stop_early;
+      levels_copy_q <= {ENGINES{head.load.n_levels}};
+      slot_copy_q   <= {ENGINES{head.load.tag.slot}};
     end
   end
 
-  assign load_o = load_q;
+  assign load_o        = load_q;
+  assign load_levels_o = levels_copy_q;
+  assign load_slot_o   = slot_copy_q;
 
   // ==========================================================================
   // Erasure port

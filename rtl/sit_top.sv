@@ -136,6 +136,8 @@ module sit_top
   logic            [$clog2(ENGINES+1)-1:0]               load_engine;
   logic            [                  1:0]               load_ctx;
   sit_ctx_load_t                                         load;
+  logic            [          ENGINES-1:0][ LEVEL_W-1:0] load_levels;
+  logic            [          ENGINES-1:0][  SLOT_W-1:0] load_slot;
   sit_stop_t       [          ENGINES-1:0][CONTEXTS-1:0] stop;
   logic            [          ENGINES-1:0][CONTEXTS-1:0] ctx_free;
   logic            [          ENGINES-1:0]               pass_valid;
@@ -343,6 +345,8 @@ module sit_top
       .load_engine_o     (load_engine),
       .load_ctx_o        (load_ctx),
       .load_o            (load),
+      .load_levels_o     (load_levels),
+      .load_slot_o       (load_slot),
       .kb_load_valid_o   (kb_load_valid),
       .kb_load_lane_o    (kb_load_lane),
       .kb_lane_free_i    (kb_lane_free),
@@ -372,6 +376,15 @@ module sit_top
   end
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+    sit_ctx_load_t engine_load;
+
+    // Level count and slot from the engine's own copy
+    always_comb begin
+      engine_load          = load;
+      engine_load.n_levels = load_levels[engine];
+      engine_load.tag.slot = load_slot[engine];
+    end
+
     sit_tse #(
         .CFG   (CFG),
         .load_t(sit_ctx_load_t),
@@ -382,7 +395,7 @@ module sit_top
         .cycle_i      (cycle),
         .load_valid_i (load_valid && (load_engine == engine)),
         .load_ctx_i   (load_ctx),
-        .load_i       (load),
+        .load_i       (engine_load),
         .labels_i     (labels),
         .stop_i       (stop[engine]),
         .ctx_free_o   (ctx_free[engine]),
