@@ -5,12 +5,12 @@
 """Writes dv/coverage/new_rtl.txt, the lines that the coverage report counts
 as K-best RTL.
 
-Every line of the K-best units counts. In the shared units, the lines that
-were added or changed since the base commit count, found by a diff that
-ignores white space, so that realigned port lists stay out. Each mapped
-file carries the SHA-256 of its text, and the report refuses a map whose
-file has changed since, so the map must be written again after an edit of
-a mapped unit.
+Every line of the K-best units counts. In the shared units, a line counts
+when the commit that last changed it, white space aside, came after the
+base commit and is not one of the later commits outside the K-best mode.
+The committed text of each unit is mapped, and each mapped file carries
+its SHA-256, so the report refuses a map whose file has changed since,
+and the map must be written again after an edit of a mapped unit.
 """
 
 import argparse
@@ -24,6 +24,11 @@ import sys
 # Last commit before the K-best mode
 BASE = "002490c"
 
+# Later commits of the shared units outside the K-best mode: the release
+# number of the version register, and the per-engine copies of the load's
+# level count and slot
+OUTSIDE = ["3152523", "244e518"]
+
 WHOLE = "rtl/sit_kbest*.sv"
 SHARED = [
     "rtl/sit_sched.sv",
@@ -33,24 +38,27 @@ SHARED = [
     "rtl/sit_regs.sv",
 ]
 
-HUNK_RE = re.compile(r"^@@ -\d+(?:,\d+)? \+(\d+)(?:,(\d+))? @@")
+def commits_since(base):
+    listing = subprocess.run(
+        ["git", "rev-list", "%s..HEAD" % base], check=True, capture_output=True, text=True
+    ).stdout
+    return {commit for commit in listing.split() if not any(commit.startswith(o) for o in OUTSIDE)}
 
 
-def changed_lines(base, path):
-    diff = subprocess.run(
-        ["git", "diff", "--no-color", "-w", "-U0", base, "--", path],
+def changed_lines(path, commits):
+    blame = subprocess.run(
+        ["git", "blame", "-w", "--porcelain", "HEAD", "--", path],
         check=True,
         capture_output=True,
         text=True,
     ).stdout
     numbers = []
-    for text in diff.splitlines():
-        match = HUNK_RE.match(text)
-        if not match:
-            continue
-        first = int(match.group(1))
-        count = 1 if match.group(2) is None else int(match.group(2))
-        numbers.extend(range(first, first + count))
+    for text in blame.splitlines():
+        fields = text.split()
+        # Header of a line: commit, original line, final line[, group size]
+        if len(fields) >= 3 and len(fields[0]) == 40 and fields[1].isdigit() and fields[2].isdigit():
+            if fields[0] in commits:
+                numbers.append(int(fields[2]))
     return numbers
 
 
@@ -81,21 +89,20 @@ def main():
         rule,
         "# new_rtl.txt : Lines of the K-best RTL for the coverage report",
         rule,
-        "# Written by dv/coverage/new_rtl.py from the difference to commit %s," % args.base,
-        "# the last before the K-best mode. Write it again with that script after",
-        "# any edit of a mapped unit, because the report refuses a changed file.",
+        "# Written by dv/coverage/new_rtl.py from the commits after %s, the last" % args.base,
+        "# before the K-best mode, without %s. Write it again with that" % ", ".join(OUTSIDE),
+        "# script after any edit of a mapped unit, because the report refuses a",
+        "# changed file.",
         "#",
         "# file | SHA-256 of the file, or * | lines, or all",
         "",
         "%s | * | all" % WHOLE,
     ]
+    commits = commits_since(args.base)
     for path in SHARED:
-        if not os.path.isfile(path):
-            print("new_rtl: %s is missing" % path, file=sys.stderr)
-            return 1
-        with open(path, "rb") as handle:
-            digest = hashlib.sha256(handle.read()).hexdigest()
-        lines.append("%s | %s | %s" % (path, digest, ranges(changed_lines(args.base, path))))
+        text = subprocess.run(["git", "show", "HEAD:" + path], check=True, capture_output=True).stdout
+        digest = hashlib.sha256(text).hexdigest()
+        lines.append("%s | %s | %s" % (path, digest, ranges(changed_lines(path, commits))))
     if not glob.glob(WHOLE):
         print("new_rtl: no file matches %s" % WHOLE, file=sys.stderr)
         return 1
