@@ -77,7 +77,9 @@ module sit_eq_sched
 
   // Only the tag and the level count of a load are brought out. The other
   // load fields are formed by the prepare pipeline alone and reach no
-  // control, and with them the proof runs past its time limit.
+  // control, and with them the proof runs past its time limit. The
+  // per-engine copies of the level count and slot are left open, since
+  // they equal the fields of the load in every cycle.
   sit_ctx_load_t load;
 
   assign load_tag_o    = load.tag;
@@ -110,6 +112,8 @@ module sit_eq_sched
       .load_engine_o     (load_engine_o),
       .load_ctx_o        (load_ctx_o),
       .load_o            (load),
+      .load_levels_o     (),
+      .load_slot_o       (),
       .stop_o            (stop_o),
       .ctx_free_i        (ctx_free),
       .pass_valid_i      (pass_valid_i),
