@@ -105,17 +105,19 @@ endif
 # ============================================================================
 
 # The single lane of the reduced build holds about 809,000 cells, as many as
-# the QR unit, and is laid out as that unit is. It is placed on wire length
-# alone, and every step up to and including clock tree synthesis runs in the
-# WC mode alone (kbest_cts.tcl), because in both modes the QR unit's
-# buffering and detailed placement took 9.4 to 10.0 GB and its tree repair
-# 10.5 GB. Hold at BC is first repaired in global routing, in both modes.
+# the QR unit. Every step up to and including clock tree synthesis runs in
+# the WC mode alone (kbest_cts.tcl), as for the QR unit, whose buffering and
+# detailed placement took 9.4 to 10.0 GB in both modes. Global routing
+# runs in the WC mode alone too, because in both modes it grew past 12 GB
+# in its setup repair, and hold at BC is repaired after it in a BC scene
+# (kbest_grt_hold.tcl). The placement is timing-driven, since on wire length
+# alone the lane missed WC setup by 297 ps after clock tree synthesis, on
+# the load enable from load_valid_i and the slot select of the leaf unit.
 #
 # The 57 macros, 22 RAMs with over 500 pins on one edge and 35 register
 # files, get a 6 um halo. At 4 um the macro placer foresaw more wires
 # between the macros than their channels hold.
 ifeq ($(UNIT),sit_kbest)
-export GPL_TIMING_DRIVEN        = 0
 export MACRO_PLACE_HALO         = 6 6
 export PRE_FLOORPLAN_TCL        =
 export PRE_MACRO_PLACE_TCL      =
@@ -126,4 +128,7 @@ export PRE_GLOBAL_PLACE_TCL     =
 export PRE_RESIZE_TCL           =
 export PRE_DETAIL_PLACE_TCL     =
 export PRE_CTS_TCL              = $(abspath $(LAYOUT_DIR)/kbest_cts.tcl)
+export PRE_GLOBAL_ROUTE_TCL     =
+export POST_GLOBAL_ROUTE_TCL    = $(abspath $(LAYOUT_DIR)/kbest_grt_hold.tcl)
+export PRE_DETAIL_ROUTE_TCL     =
 endif
