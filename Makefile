@@ -91,30 +91,57 @@ coverage:
 	@bash dv/coverage/run.sh
 
 # ============================================================================
-# Whole-netlist timing across the engine borders
+# Whole-netlist timing across the kept block borders
 # ============================================================================
 
-# Times the netlist of make synth SYNTH_UNITS=sit_top SYNTH_KEEP=sit_tse:
-# the engine alone first, whose timing model then stands in every engine
-# place of the top. A flat link of sixteen engines needs more memory than
-# the machine has. The top step needs about 10 GB.
+# Times the netlist of make synth SYNTH_UNITS=sit_top "SYNTH_KEEP=sit_tse
+# sit_kbest". The engine is timed alone first, and its timing model then
+# stands in every engine place of the top. A flat link of sixteen engines
+# needs more memory than the machine has. The model of the K-best unit grew
+# past 14 GB twice, so the top links its border logic instead, the cells from
+# its ports to the first and last registers with every load of their nets.
+# STA_STEPS can run a part of the steps. Each step reads only the modules it
+# links, from the netlist split by module.
 STA               ?= sta
 STA_DIR           := $(BUILD)/sta_whole
 STA_WIRE_PER_SINK ?= 0.177
+STA_BLOCKS        ?= sit_tse sit_kbest
+STA_MODELS        ?= sit_tse
+STA_STEPS         ?= $(addprefix block-,$(STA_MODELS)) top
 
 .PHONY: sta-whole
 sta-whole:
-	@mkdir -p $(STA_DIR)
-	@for step in block top; do \
+	@mkdir -p $(STA_DIR)/modules
+	@if [ ! $(STA_DIR)/modules/.split -nt $(BUILD)/synth/sit_top.v ]; then \
+	  rm -f $(STA_DIR)/modules/*.v; \
+	  awk -v dir=$(STA_DIR)/modules '/^module /{name=$$2; sub(/\(.*/, "", name); \
+	    out=dir "/" name ".v"} out!=""{print > out} /^endmodule/{close(out); out=""}' \
+	    $(BUILD)/synth/sit_top.v && touch $(STA_DIR)/modules/.split; \
+	fi
+	@for step in $(STA_STEPS); do \
 	  echo "timing step $$step"; \
-	  STA_STEP=$$step STA_LIBS="$(SYNTH_LIBS) $(MACRO_LIBS)" \
-	  STA_NETLISTS=$(BUILD)/synth/sit_top.v STA_SDC=syn/sit.sdc \
+	  if [ "$$step" = top ]; then \
+	    netlists=$$(ls $(STA_DIR)/modules/*.v | grep -v $(foreach b,$(STA_BLOCKS),-e /$(b).v)); \
+	    for block in $(filter-out $(STA_MODELS),$(STA_BLOCKS)); do \
+	      python3 syn/interface_netlist.py $(STA_DIR)/modules/$$block.v \
+	        $(STA_DIR)/$${block}_interface.v $(SYNTH_LIBS) $(MACRO_LIBS) \
+	        > $(STA_DIR)/interface-$$block.log 2>&1 \
+	        || { echo "sta-whole: border logic of $$block failed"; exit 1; }; \
+	      netlists="$$netlists $(STA_DIR)/$${block}_interface.v"; \
+	    done; \
+	  else \
+	    netlists=$(STA_DIR)/modules/$${step#block-}.v; \
+	  fi; \
+	  STA_STEP=$${step%%-*} STA_BLOCK=$${step#block-} STA_BLOCKS="$(STA_BLOCKS)" \
+	  STA_MODELS="$(STA_MODELS)" \
+	  STA_LIBS="$(SYNTH_LIBS) $(MACRO_LIBS)" \
+	  STA_NETLISTS="$$netlists" STA_SDC=syn/sit.sdc \
 	  STA_WIRE_RC_FILE=$(FLOW_HOME)/platforms/asap7/setRC.tcl \
 	  STA_WIRE_PER_SINK=$(STA_WIRE_PER_SINK) STA_REPORTS=$(STA_DIR) \
 	  $(STA) -no_init -exit syn/sta_whole.tcl > $(STA_DIR)/$$step.log 2>&1 \
 	    || { echo "sta-whole: step $$step failed, see $(STA_DIR)/$$step.log"; exit 1; }; \
 	done
-	@cat $(STA_DIR)/summary.txt $(STA_DIR)/border_shared.txt
+	@if [ -f $(STA_DIR)/summary.txt ]; then cat $(STA_DIR)/summary.txt $(STA_DIR)/border_shared.txt; fi
 
 # ============================================================================
 # Continuous integration

@@ -1,5 +1,5 @@
 # ============================================================================
-# sta_whole.tcl : Whole-netlist timing across the kept engine borders
+# sta_whole.tcl : Whole-netlist timing across the kept block borders
 # ============================================================================
 
 # Settings
@@ -20,7 +20,12 @@ set sdc_file   [setting STA_SDC]
 set rc_file    [setting STA_WIRE_RC_FILE]
 set reports    [setting STA_REPORTS]
 set top        [setting STA_TOP sit_top]
-set block      [setting STA_BLOCK sit_tse]
+set blocks     [setting STA_BLOCKS sit_tse]
+set block      [setting STA_BLOCK [lindex $blocks 0]]
+
+# Kept blocks timed through a model; the others are linked from the
+# netlists, whole or as their border logic
+set models     [setting STA_MODELS $blocks]
 set path_count [setting STA_PATHS 20]
 set threads    [setting STA_THREADS 2]
 
@@ -34,10 +39,12 @@ set wire_per_sink [setting STA_WIRE_PER_SINK 0]
 if {$step ni {block top}} {
   error "sta_whole.tcl: STA_STEP must be block or top, not $step"
 }
-set block_model $reports/$block.lib
+# Each kept block writes its own model and tables, read by the top step
 set inputs [concat $libraries $netlists [list $sdc_file $rc_file]]
 if {$step eq "top"} {
-  lappend inputs $block_model $reports/block.txt
+  foreach kept $models {
+    lappend inputs $reports/$kept.lib $reports/${kept}_inner.txt
+  }
 }
 foreach file $inputs {
   if {![file readable $file]} {
@@ -64,7 +71,11 @@ if {![regexp {set_wire_rc\s+-signal\s+-resistance\s+(\S+)\s+-capacitance\s+(\S+)
 # wire length that this capacitance stands for, in the units of the cell
 # libraries (kohm, fF).
 set sink_length  [expr {$wire_per_sink / $wire_capacitance}]
-set wire_library $reports/wire_estimate_$step.lib
+if {$step eq "block"} {
+  set wire_library $reports/wire_estimate_$block.lib
+} else {
+  set wire_library $reports/wire_estimate_top.lib
+}
 set wire_out [open $wire_library w]
 puts $wire_out "library (sit_wire_estimate) {"
 puts $wire_out "  delay_model : table_lookup;"
@@ -88,7 +99,7 @@ close $wire_out
 # Libraries, netlist and constraints
 # ----------------------------------------------------------------------------
 
-# The timing model of the kept block is read ahead of the netlist, so that
+# The timing model of each kept block is read ahead of the netlist, so that
 # it stands in for the netlist module of the same name. The whole netlist
 # linked flat took more than 18 GB.
 sta::set_thread_count $threads
@@ -98,7 +109,9 @@ foreach library $libraries {
 }
 read_liberty $wire_library
 if {$step eq "top"} {
-  read_liberty $block_model
+  foreach kept $models {
+    read_liberty $reports/$kept.lib
+  }
 }
 
 foreach netlist $netlists {
@@ -219,29 +232,36 @@ foreach clock [all_clocks] {
 # port paths are reported here for the cells inside the border, and are
 # timed across the border in the top step, through the model.
 if {$step eq "block"} {
-  set registers [all_registers]
-  set inner [worst_paths -from $registers -to $registers -path_group $data_groups]
-  write_rows $reports/block.txt "Latest paths inside $block" $inner
-  report_checks -path_delay max -from $registers -to $registers -path_group $data_groups \
-    -group_path_count $path_count -endpoint_path_count 1 -fields $fields -digits 1 \
-    > $reports/block_paths.txt
+  # The model leaves out port delays, so the changes below do not touch it.
+  # It is written first, so that a report that outgrows the memory cannot
+  # take it along.
+  write_timing_model -library_name ${block}_model $reports/$block.lib
 
-  # Output port delays of the constraints are dropped, so that the tables
-  # give the time from the clock to each output pin.
+  # The port delays are taken off for the paths between registers, so that
+  # no filter of all registers is needed. Such a filter over the half million
+  # registers of the K-best unit took more than 14 GB.
+  unset_input_delay [all_inputs]
+  unset_output_delay [all_outputs]
+  set inner [worst_paths -path_group $data_groups]
+  write_rows $reports/${block}_inner.txt "Latest paths inside $block" $inner
+  report_checks -path_delay max -path_group $data_groups \
+    -group_path_count $path_count -endpoint_path_count 1 -fields $fields -digits 1 \
+    > $reports/${block}_inner_paths.txt
+
+  # Input delays as constrained, output delays dropped, so that the tables
+  # give the time from the clock to each output pin
+  read_sdc $sdc_file
   set_output_delay 0 -clock [lindex $data_groups 0] [all_outputs]
   set ports_out [worst_paths -to [all_outputs] -path_group $data_groups]
   set ports_in  [worst_paths -from [all_inputs] -path_group $data_groups]
-  write_rows $reports/block_ports.txt "Latest port paths of $block" \
+  write_rows $reports/${block}_ports.txt "Latest port paths of $block" \
     [concat $ports_out $ports_in]
   report_checks -path_delay max -to [all_outputs] -path_group $data_groups \
     -group_path_count $path_count -endpoint_path_count 1 -fields $fields -digits 1 \
-    > $reports/block_port_paths.txt
+    > $reports/${block}_port_paths.txt
   report_checks -path_delay max -from [all_inputs] -path_group $data_groups \
     -group_path_count $path_count -endpoint_path_count 1 -fields $fields -digits 1 \
-    >> $reports/block_port_paths.txt
-
-  # The model leaves out port delays, so those above do not change it
-  write_timing_model -library_name ${block}_model $block_model
+    >> $reports/${block}_port_paths.txt
   exit 0
 }
 
@@ -249,19 +269,48 @@ if {$step eq "block"} {
 # Whole design
 # ----------------------------------------------------------------------------
 
-set blocks [get_cells -filter "ref_name == $block"]
-if {[llength $blocks] == 0} {
-  error "sta_whole.tcl: no instance of $block in $top"
+set kept_cells {}
+set summary_blocks {}
+foreach kept $blocks {
+  set places [get_cells -filter "ref_name == $kept"]
+  if {[llength $places] == 0} {
+    error "sta_whole.tcl: no instance of $kept in $top"
+  }
+  dict set kept_cells $kept $places
+  foreach cell $places {
+    lappend block_names [get_full_name $cell]
+  }
+  if {$kept in $models} {
+    set form "timing model"
+  } else {
+    set form "netlist"
+  }
+  lappend summary_blocks [format "%-19s %s, %d places, %s" "kept block" $kept \
+    [llength $places] $form]
 }
-foreach cell $blocks {
-  lappend block_names [get_full_name $cell]
+
+# Border pins of a block, by direction
+proc border_pins {kept direction} {
+  get_pins -of_objects [dict get $::kept_cells $kept] -filter "direction == $direction"
 }
-set border_out [get_pins -of_objects $blocks -filter "direction == output"]
-set border_in  [get_pins -of_objects $blocks -filter "direction == input"]
+set border_out {}
+set border_in  {}
+set model_in   {}
+set netlist_in {}
+foreach kept $blocks {
+  set pins_in [border_pins $kept input]
+  lappend border_out {*}[border_pins $kept output]
+  lappend border_in {*}$pins_in
+  if {$kept in $models} {
+    lappend model_in {*}$pins_in
+  } else {
+    lappend netlist_in {*}$pins_in
+  }
+}
 
 set summary [open $reports/summary.txt w]
 puts $summary "top                 $top"
-puts $summary "kept block          $block, [llength $blocks] places, timing model"
+puts $summary [join $summary_blocks "\n"]
 puts $summary "border pins         [llength $border_out] out, [llength $border_in] in"
 puts $summary "wire per sink       $wire_per_sink fF, [format %.3f $sink_length] um"
 puts $summary "wire capacitance    $wire_capacitance fF/um"
@@ -270,66 +319,94 @@ close $summary
 report_worst_slack -max -digits 1 >> $reports/summary.txt
 report_tns -digits 1 >> $reports/summary.txt
 
-# Worst slack at each port of the block, over its bits and places
+# Paths that leave a block place or end at one. A path that ends at a
+# model ends at its input pin, so those inputs are taken as ends. A path
+# into a linked netlist is taken through its input pin to its register.
+proc crossing_rows {pins_out pins_model pins_netlist count} {
+  set rows {}
+  foreach {filter pins} [list -through $pins_out -to $pins_model -through $pins_netlist] {
+    if {[llength $pins] > 0} {
+      lappend rows {*}[worst_paths $filter $pins -path_group $::data_groups \
+        -group_path_count $count]
+    }
+  }
+  return [lsort -real -index 0 $rows]
+}
+
+# Worst slack at each port of each block, over its bits and places
 set clock_ports {}
 foreach clock [all_clocks] {
   foreach source [get_property $clock sources] {
     lappend clock_ports [get_full_name $source]
   }
 }
-set port_worst [dict create]
+set port_pins [dict create]
 foreach pin [concat $border_out $border_in] {
-  set port [regsub {\[[0-9]+\]$} [get_property $pin lib_pin_name] ""]
-  set slack [get_property $pin slack_max]
-  if {$port in $clock_ports || $slack eq "INF"} {
+  set port [regsub {\[[0-9]+\]$} [regsub {^.*/} [get_full_name $pin] ""] ""]
+  if {$port in $clock_ports || $port eq $reset_port} {
     continue
   }
-  if {![dict exists $port_worst $port] || $slack < [lindex [dict get $port_worst $port] 0]} {
-    dict set port_worst $port [list $slack $pin [get_property $pin direction]]
-  }
+  set kept [get_property [get_cells -of_objects $pin] ref_name]
+  dict lappend port_pins [list $kept $port [get_property $pin direction]] $pin
 }
 set ports_out [open $reports/border_ports.txt w]
-puts $ports_out "Worst slack at each port of $block"
-puts $ports_out [format "%-16s %-9s %10s  %s" Port Direction "Slack (ps)" Pin]
-foreach port [lsort [dict keys $port_worst]] {
-  lassign [dict get $port_worst $port] slack pin direction
-  puts $ports_out [format "%-16s %-9s %10.1f  %s" $port $direction $slack [get_full_name $pin]]
+puts $ports_out "Worst slack at each port of the kept blocks"
+puts $ports_out [format "%-10s %-16s %-9s %10s  %s" Block Port Direction "Slack (ps)" "Start / end"]
+set port_paths [open $reports/border_port_paths.txt w]
+close $port_paths
+foreach key [lsort [dict keys $port_pins]] {
+  lassign $key kept port direction
+  set pins [dict get $port_pins $key]
+  if {$direction eq "output"} {
+    set filter -through
+  } elseif {$kept in $models} {
+    set filter -to
+  } else {
+    set filter -through
+  }
+  set rows [worst_paths $filter $pins -path_group $data_groups -group_path_count 1]
+  if {[llength $rows] == 0} {
+    puts $ports_out [format "%-10s %-16s %-9s %10s" $kept $port $direction "no path"]
+    continue
+  }
+  lassign [lindex $rows 0] slack cells from to start end
+  puts $ports_out [format "%-10s %-16s %-9s %10.1f  %s" $kept $port $direction $slack $start]
+  puts $ports_out [format "%-10s %-16s %-9s %10s  %s" "" "" "" "" $end]
+  report_checks -path_delay max $filter $pins -path_group $data_groups -fields $fields \
+    -digits 1 >> $reports/border_port_paths.txt
 }
 close $ports_out
-foreach port [lsort [dict keys $port_worst]] {
-  lassign [dict get $port_worst $port] slack pin direction
-  if {$direction eq "output"} {
-    report_checks -path_delay max -through $pin -fields $fields -digits 1 \
-      >> $reports/border_port_paths.txt
-  } else {
-    report_checks -path_delay max -to $pin -fields $fields -digits 1 \
-      >> $reports/border_port_paths.txt
-  }
-}
 
-# Paths that leave a block place or end at one. A path that ends at the
-# model ends at its input pin, so the inputs are taken as ends.
-set leaving  [worst_paths -through $border_out -path_group $data_groups]
-set entering [worst_paths -to $border_in -path_group $data_groups]
-set crossing [lrange [lsort -real -index 0 [concat $leaving $entering]] \
+set crossing [lrange [crossing_rows $border_out $model_in $netlist_in $path_count] \
   0 [expr {$path_count - 1}]]
-write_rows $reports/border.txt "Latest paths across the border of $block" $crossing
+write_rows $reports/border.txt "Latest paths across the borders of [join $blocks {, }]" $crossing
+
+# The same for each block apart
+foreach kept $blocks {
+  set kept_in [border_pins $kept input]
+  if {$kept in $models} {
+    set rows [crossing_rows [border_pins $kept output] $kept_in {} $path_count]
+  } else {
+    set rows [crossing_rows [border_pins $kept output] {} $kept_in $path_count]
+  }
+  write_rows $reports/border_$kept.txt "Latest paths across the border of $kept" \
+    [lrange $rows 0 [expr {$path_count - 1}]]
+}
 
 # The same, one row for each pair of start and end that the places share
 proc place_free {name} {
   foreach block_name $::block_names {
     if {[string first "$block_name/" $name] == 0} {
-      return "*/[string range $name [expr {[string length $block_name] + 1}] end]"
+      set kept [get_property [get_cells $block_name] ref_name]
+      return "$kept*/[string range $name [expr {[string length $block_name] + 1}] end]"
     }
   }
   return $name
 }
-set place_count [expr {$path_count * [llength $blocks]}]
+set place_count [expr {$path_count * [llength $block_names]}]
 set shared {}
 set seen   [dict create]
-foreach row [lsort -real -index 0 [concat \
-    [worst_paths -through $border_out -path_group $data_groups -group_path_count $place_count] \
-    [worst_paths -to $border_in -path_group $data_groups -group_path_count $place_count]]] {
+foreach row [crossing_rows $border_out $model_in $netlist_in $place_count] {
   lassign $row slack cells from to start end
   set key "[place_free $start] [place_free $end]"
   if {![dict exists $seen $key] && [dict size $seen] < $path_count} {
@@ -338,20 +415,26 @@ foreach row [lsort -real -index 0 [concat \
   }
 }
 write_rows $reports/border_shared.txt \
-  "Latest paths across the border of $block, one place of each" $shared
+  "Latest paths across the borders, one place of each" $shared
 report_checks -path_delay max -through $border_out -path_group $data_groups \
   -group_path_count $path_count -endpoint_path_count 1 -fields $fields -digits 1 \
   > $reports/border_paths.txt
-report_checks -path_delay max -to $border_in -path_group $data_groups \
-  -group_path_count $path_count -endpoint_path_count 1 -fields $fields -digits 1 \
-  >> $reports/border_paths.txt
+foreach {filter pins} [list -to $model_in -through $netlist_in] {
+  if {[llength $pins] > 0} {
+    report_checks -path_delay max $filter $pins -path_group $data_groups \
+      -group_path_count $path_count -endpoint_path_count 1 -fields $fields -digits 1 \
+      >> $reports/border_paths.txt
+  }
+}
 
-# Latest paths of the whole design, with those inside the block, which
-# every place holds
+# Latest paths of the whole design, with those inside each block, which
+# every place of it holds
 set whole [worst_paths -path_group $data_groups]
-foreach row [read_rows $reports/block.txt] {
-  lassign $row slack cells from to start end
-  lappend whole [list $slack $cells "${block}*" "${block}*" $start $end]
+foreach kept $models {
+  foreach row [read_rows $reports/${kept}_inner.txt] {
+    lassign $row slack cells from to start end
+    lappend whole [list $slack $cells "${kept}*" "${kept}*" $start $end]
+  }
 }
 write_rows $reports/whole.txt "Latest paths of $top" \
   [lrange [lsort -real -index 0 $whole] 0 [expr {$path_count - 1}]]
