@@ -108,6 +108,7 @@ STA_WIRE_PER_SINK ?= 0.177
 STA_BLOCKS        ?= sit_tse sit_kbest
 STA_MODELS        ?= sit_tse
 STA_STEPS         ?= $(addprefix block-,$(STA_MODELS)) top
+STA_RESIZE        ?= 0
 
 .PHONY: sta-whole
 sta-whole:
@@ -133,7 +134,7 @@ sta-whole:
 	    netlists=$(STA_DIR)/modules/$${step#block-}.v; \
 	  fi; \
 	  STA_STEP=$${step%%-*} STA_BLOCK=$${step#block-} STA_BLOCKS="$(STA_BLOCKS)" \
-	  STA_MODELS="$(STA_MODELS)" \
+	  STA_MODELS="$(STA_MODELS)" STA_RESIZE=$(STA_RESIZE) \
 	  STA_LIBS="$(SYNTH_LIBS) $(MACRO_LIBS)" \
 	  STA_NETLISTS="$$netlists" STA_SDC=syn/sit.sdc \
 	  STA_WIRE_RC_FILE=$(FLOW_HOME)/platforms/asap7/setRC.tcl \

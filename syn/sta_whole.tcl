@@ -454,3 +454,69 @@ puts $rules [format "%-18s %10d" "max slew" [sta::max_slew_violation_count]]
 puts $rules [format "%-18s %10d" "max capacitance" [sta::max_capacitance_violation_count]]
 puts $rules [format "%-18s %10d" "max fanout" [sta::max_fanout_violation_count]]
 close $rules
+
+# ----------------------------------------------------------------------------
+# Driver sizing of the latest paths
+# ----------------------------------------------------------------------------
+
+# With STA_RESIZE set, every inverter or buffer on the latest paths that
+# drives more than STA_RESIZE_FANOUT pins takes the strongest cell of its
+# kind, in a few rounds, and the tables are written again. This is only an
+# estimate of the buffering that layout does, not a repair.
+set resize_rounds [setting STA_RESIZE 0]
+set resize_fanout [setting STA_RESIZE_FANOUT 16]
+if {$resize_rounds > 0} {
+  set resize_out [open $reports/resize.txt w]
+  puts $resize_out [format "%-6s %-40s %-26s %-26s %6s" Round Instance From To Pins]
+  for {set round 1} {$round <= $resize_rounds} {incr round} {
+    set changes {}
+    foreach path_end [find_timing_paths -path_delay max -group_path_count $path_count \
+        -endpoint_path_count 1 -sort_by_slack -path_group $data_groups] {
+      foreach point [get_property $path_end points] {
+        set pin [get_property $point pin]
+        if {[get_property $pin is_port] || [get_property $pin direction] ne "output"} {
+          continue
+        }
+        set cell [get_cells -of_objects $pin]
+        set ref [get_property $cell ref_name]
+        if {[regexp {^INVx} $ref]} {
+          set strong INVx13_ASAP7_75t_R
+        } elseif {[regexp {^BUFx} $ref]} {
+          set strong BUFx24_ASAP7_75t_R
+        } else {
+          continue
+        }
+        set loads [llength [get_pins -quiet -of_objects [get_nets -of_objects $pin] \
+          -filter "direction == input"]]
+        if {$ref ne $strong && $loads > $resize_fanout} {
+          dict set changes [get_full_name $cell] [list $ref $strong $loads]
+        }
+      }
+    }
+    if {[dict size $changes] == 0} {
+      break
+    }
+    dict for {name change} $changes {
+      lassign $change ref strong loads
+      replace_cell [get_cells $name] $strong
+      puts $resize_out [format "%-6d %-40s %-26s %-26s %6d" $round $name $ref $strong $loads]
+    }
+  }
+  close $resize_out
+  report_worst_slack -max -digits 1 >> $reports/resize.txt
+  report_tns -digits 1 >> $reports/resize.txt
+  write_rows $reports/resize_border.txt "Latest paths across the borders after driver sizing" \
+    [lrange [crossing_rows $border_out $model_in $netlist_in $path_count] \
+      0 [expr {$path_count - 1}]]
+  set whole [worst_paths -path_group $data_groups]
+  foreach kept $models {
+    foreach row [read_rows $reports/${kept}_inner.txt] {
+      lassign $row slack cells from to start end
+      lappend whole [list $slack $cells "${kept}*" "${kept}*" $start $end]
+    }
+  }
+  write_rows $reports/resize_whole.txt "Latest paths of $top after driver sizing" \
+    [lrange [lsort -real -index 0 $whole] 0 [expr {$path_count - 1}]]
+  report_checks -path_delay max -path_group $data_groups -group_path_count $path_count \
+    -endpoint_path_count 1 -fields $fields -digits 1 > $reports/resize_paths.txt
+}
