@@ -40,8 +40,11 @@ endif
 ifeq ($(UNIT),sit_reorder)
 export CORE_UTILIZATION         = 30
 endif
+
+# The lane ports of the K-best mode give the LLR unit 20,214 port pins,
+# which need a die perimeter of 1,941 um. At 4 % the die gave 1,795 um.
 ifeq ($(UNIT),sit_llr)
-export CORE_UTILIZATION         = 4
+export CORE_UTILIZATION         = 3
 endif
 
 # RAM macros in one aligned array, pins clear of M5 tracks
