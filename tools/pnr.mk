@@ -25,9 +25,12 @@ PNR_EQ_WALL_sit_kbest ?= 3600
 PNR_PARAMS_sit_kbest ?= CFG=sit_pkg::SIT_CFG_SMALL
 
 # The QR unit is laid out by its units. Its row processor takes the
-# parameters and tag type (row_tag_t) that sit_qrd gives it, at row 0, the
-# largest of the eight rows after synthesis.
-PNR_PARAMS_sit_qrd_row ?= ROW=0 NUM_SLOTS=5 \
+# parameters and tag type (row_tag_t) that sit_qrd gives it, by default at
+# row 0, the largest of the eight rows after synthesis. Another row is
+# chosen by PNR_QRD_ROW, because a tag type given on the command line
+# reaches the flow's own make, whose shell cannot take its braces.
+PNR_QRD_ROW  ?= 0
+PNR_PARAMS_sit_qrd_row ?= ROW=$(PNR_QRD_ROW) NUM_SLOTS=5 \
   tag_t=struct@packed@{logic@wide;@logic@[2:0]@ctx;@logic@[2:0]@res;@logic@[2:0]@row;@logic@[3:0]@n_streams;@logic@[3:0]@n_antennas;}
 PNR_PARAMS   ?= $(PNR_PARAMS_$*)
 
