@@ -182,6 +182,51 @@ def excluded_by(point, path, kind, exclusions, sources):
 
 
 # ============================================================================
+# Cover bins from simulator logs
+# ============================================================================
+
+GROUP_RE = re.compile(r"^cover group: (\w+)\.(\w+), lanes 0 to (\d+)\s*$")
+BIN_RE = re.compile(r"^cover bin: (\w+)\.(\w+)\.(\w+\[\d+\]) first hit\s*$")
+
+
+def read_bench_logs(paths, errors):
+    """Lane bins that the bench prints on a simulator build without a
+    coverage database: a group line declares the bins, a bin line counts
+    one test that hit the bin."""
+    bins = collections.OrderedDict()
+    for path in paths:
+        declared = 0
+        try:
+            with open(path, encoding="utf-8", errors="replace") as handle:
+                for text in handle:
+                    match = GROUP_RE.match(text)
+                    if match:
+                        group, point, top = match.group(1), match.group(2), int(match.group(3))
+                        for lane in range(top + 1):
+                            bins.setdefault((group, "%s.%s.lane[%d]" % (group, point, lane)), 0)
+                        declared += 1
+                        continue
+                    match = BIN_RE.match(text)
+                    if match:
+                        key = (match.group(1), "%s.%s.%s" % match.groups())
+                        if key not in bins:
+                            errors.append("bench log %s hits a bin it did not declare (%s)" % (path, key[1]))
+                            continue
+                        bins[key] += 1
+        except OSError:
+            errors.append("bench log %s is missing" % path)
+            continue
+        if declared == 0:
+            errors.append("bench log %s declares no cover group" % path)
+    points = []
+    for (group, label), count in bins.items():
+        points.append(
+            {"page": "v_covergroup/__vlAnonCG_" + group, "h": "__vlAnonCG_" + label, "count": count, "t": "bench log"}
+        )
+    return points
+
+
+# ============================================================================
 # K-best RTL map
 # ============================================================================
 
@@ -267,6 +312,7 @@ def main():
     parser.add_argument("--misses", required=True)
     parser.add_argument("--root", default=".")
     parser.add_argument("--new-rtl", help="line map of the K-best RTL, reported apart")
+    parser.add_argument("--bench-log", nargs="*", default=[], help="simulator logs with lane bins")
     args = parser.parse_args()
 
     out_lines = []
@@ -355,6 +401,16 @@ def main():
                 line_state[path][number] = line_state[path].get(number, True) and hit
             if not hit:
                 misses.append((path, int(point.get("l", "0")), "line", point.get("o", "")))
+
+    if args.bench_log:
+        by_label = {(point.get("page", ""), point.get("h", "")): point for point in cover}
+        for point in read_bench_logs(args.bench_log, errors):
+            key = (point["page"], point["h"])
+            if key in by_label:
+                by_label[key]["count"] += point["count"]
+            else:
+                cover.append(point)
+                by_label[key] = point
 
     units = sorted(set(line_state) | set(branch_total))
     if not units:

@@ -10,6 +10,8 @@
 #   COVERAGE_CONFIG=small (or full) keeps only the listed tests of that
 #   configuration when no test is named, as continuous integration does
 #   for the reduced one. COVERAGE_BUILD sets the folder (build/coverage).
+#   The tests of dv/coverage/full.list are added on the simulator of make
+#   test, for their cover bins, unless COVERAGE_FULL=0.
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -94,6 +96,53 @@ while read -r name; do
 done <"$build/passed.list"
 
 # ============================================================================
+# Cover bins of the full configuration
+# ============================================================================
+
+# The instrumented full configuration takes far longer to build than its
+# tests run, and even without the design's coverage its build generates
+# about three times the C++ of the reduced one. The tests of the full list
+# therefore run on the simulator of make test, and the report takes the
+# lane bins that the bench prints into their logs. They add no line or
+# branch point.
+full_build="$build/full_bench"
+full_names=()
+bench_logs=()
+if [ "${COVERAGE_FULL:-1}" != "0" ]; then
+  while read -r name _; do
+    case "$name" in '' | \#*) continue ;; esac
+    keep=1
+    for o in "${only[@]}"; do [ "$o" = "$name" ] && keep=0; done
+    [ "$keep" -eq 1 ] && full_names+=("$name")
+  done <dv/coverage/full.list
+fi
+if [ "${#full_names[@]}" -gt 0 ]; then
+  full_start=$SECONDS
+  mkdir -p "$full_build"
+  probe="$full_build/print_var.mk"
+  printf 'print-var:\n\t@echo $(SIM)\n' >"$probe"
+  sim="${SIM:-$(make -s --no-print-directory -f Makefile -f "$probe" print-var 2>/dev/null)}"
+  TB_BUILD="$full_build" MODEL_BUILD="$build/model" \
+    bash dv/run_tests.sh "$sim" "${full_names[@]}" | tee "$build/full_bench.log"
+  status=${PIPESTATUS[0]}
+  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed(, [0-9]+ known failures)?$' "$build/full_bench.log" | tail -n 1)
+  if [ -z "$line" ]; then
+    check "full-configuration run on the simulator, no result line" 1
+  else
+    passed=$((passed + $(echo "$line" | grep -oE '^[0-9]+')))
+    test_fail=$(echo "$line" | grep -oE '[0-9]+ failed' | grep -oE '[0-9]+')
+    [ "$status" -ne 0 ] && [ "$test_fail" -eq 0 ] && test_fail=1
+    failed=$((failed + test_fail))
+  fi
+  if [ -f "$full_build/passed.list" ]; then
+    while read -r name; do
+      bench_logs+=("$full_build/${name}.log")
+    done <"$full_build/passed.list"
+  fi
+  echo "full-configuration run on the simulator: $((SECONDS - full_start)) s"
+fi
+
+# ============================================================================
 # Merge and report
 # ============================================================================
 
@@ -117,7 +166,7 @@ verilator_coverage --annotate "$build/annotated" --annotate-all "$merged" >"$bui
 # The report sums the per-test databases itself, see report.py
 python3 dv/coverage/report.py --data "${databases[@]}" --exclusions "$exclusions" \
   --target 90 --summary "$build/summary.txt" --misses "$build/misses.txt" --root "$build/src" \
-  --new-rtl dv/coverage/new_rtl.txt
+  --new-rtl dv/coverage/new_rtl.txt --bench-log "${bench_logs[@]}"
 status=$?
 report_line=$(grep -E '^report: [0-9]+ passed, [0-9]+ failed' "$build/summary.txt" 2>/dev/null)
 if [ -z "$report_line" ]; then

@@ -203,6 +203,11 @@ class sit_coverage;
   bit lane_used[3];
   int unsigned lane_load[3];
 
+  // The lane bins also go to the log, because the full configuration runs
+  // on a simulator build that writes no coverage database
+  string lane_group;
+  int unsigned lane_hits[3];
+
   // Channel framing
   bit upload_open;
   int upload_columns;
@@ -221,6 +226,9 @@ class sit_coverage;
     if (lane_count == 1) cg_lane_one = new();
     else cg_lane_three = new();
     lanes = lane_count;
+    lane_group = (lane_count == 1) ? "cg_lane_one" : "cg_lane_three";
+    lane_hits = '{0, 0, 0};
+    $display("cover group: %s.cp_lane, lanes 0 to %0d", lane_group, lane_count - 1);
     on_reset();
   endfunction
 
@@ -405,6 +413,9 @@ class sit_coverage;
     lane_load[kbest_lane] = t_kb;
     if (lanes == 1) cg_lane_one.sample();
     else cg_lane_three.sample();
+    if (lane_hits[kbest_lane] == 0)
+      $display("cover bin: %s.cp_lane.lane[%0d] first hit", lane_group, kbest_lane);
+    lane_hits[kbest_lane]++;
   endfunction
 
   // One sample per used stream of a detected symbol
