@@ -7,9 +7,10 @@ Situla-SD Formal Proofs
 Method
 ======
 
-The dispatch unit with its node pools, the tree search engine, the reorder
-buffer, the admission rule of the input and the registered head of the
-shared FIFO are proved with SymbiYosys on reduced configurations. Each unit is instantiated in a
+The dispatch unit with its node pools and its lane loads, the lane rule of
+the K-best search, the tree search engine, the reorder buffer, the
+admission rule of the input and the registered head of the shared FIFO are
+proved with SymbiYosys on reduced configurations. Each unit is instantiated in a
 small wrapper under ``dv/formal`` that drives its inputs from free values,
 restricts them to the behaviour that the interface specification allows of
 the neighbouring units, and holds the properties as immediate assertions.
@@ -61,7 +62,11 @@ under proof reads them.
 Proof            Configuration
 ===============  ============================================================
 Dispatch         2 engines of 2 contexts, QUEUE_DEPTH 4, ROB_DEPTH 64,
-                 ROB_SLACK 16, in every task including the pools
+                 ROB_SLACK 16, in every task including the pools. Three
+                 lanes in the order and spacing tasks, one elsewhere
+Lane rule        1, 2, 3 and 4 lanes
+K-best lane      one ``sit_kbest_lane`` of the product, leaves of the last
+                 stage cut
 Search engine    one engine of 2 contexts (the four pass slots are kept)
 Reorder buffer   ROB_DEPTH 4, ROB_SLACK 2, symbols of 1 to 3 vectors,
                  cadence 4 to 7, first slot 12 to 15 cycles after the symbol
@@ -69,8 +74,8 @@ Reorder buffer   ROB_DEPTH 4, ROB_SLACK 2, symbols of 1 to 3 vectors,
 Reorder drop     ROB_DEPTH 4, ROB_SLACK 1, symbols of 1 to 3 vectors,
                  cadence 4, first slot 12 cycles after the symbol pulse,
                  results for W only
-Input admission  DATA_FIFO_VECTORS 4, cycle counter of 8 bits (5 bits in
-                 the cover tasks)
+Input admission  DATA_FIFO_VECTORS 4, cycle counter of 12 bits (5 bits in
+                 the wrap cover tasks)
 FIFO head        4-bit words, depth 4 and depth 3
 ===============  ============================================================
 
@@ -80,7 +85,11 @@ Dispatch
 The wrapper feeds arbitrary rotated vectors, R records, valid bits,
 descriptors and slot pointers, and models the engine contexts as busy from
 the cycle after their load until a free choice of the environment releases
-them. Two vectors, A and B, are chosen freely among the accepted vectors
+them. In the order, cover and spacing tasks every applied descriptor may
+take the K-best policy in any cycle, and three lanes follow the lane rule
+of the K-best search section: lane i is free in cycle d exactly when it was
+not loaded in the cycles d − 14 to d. A lane load counts as a vector
+leaving the queue, as a context load and an erasure do. Two vectors, A and B, are chosen freely among the accepted vectors
 and marked in the low bits of their symbol index. Because A and B can be any
 two vectors, a property stated for them holds for every pair.
 
@@ -90,7 +99,9 @@ can leave as a load or as an erasure. The products of
 the prepare pipeline are cut points in both proofs, because they decide
 nothing that is checked here. The progress proof keeps the slot gate open
 (every slot 0, slot pointer 0), holds ``ers_ready_i`` high and keeps at
-least one context free. A full proof of these properties did not finish
+least one context free. It keeps the K-best policy out, because a K-best
+head waits at the head for its t_kb by rule. A full proof of these
+properties did not finish
 (section Limitations), so both are bounded at depth 25. That depth lets A
 enter behind a full queue, pass the six prepare stages and the head buffer
 and leave as a load or an erasure, with B following, and lets the queue
@@ -111,6 +122,9 @@ a_dec_pulse            ``vec_dec_valid_o`` pulses exactly when a         depth 2
 a_load_engine,         a load names an existing engine and context       depth 25    pass
 a_load_ctx
 a_load_free            no load goes to a busy context                    depth 25    pass
+a_kb_lane_exists,      a lane load names an existing lane that was       depth 25    pass
+a_kb_lane_free         free in the cycle before
+a_kb_no_engine_load    no context load comes with a lane load            depth 25    pass
 a_stop_busy            a deadline stop reaches only a busy context       depth 25    pass
 a_no_budget_stop       without the pool environment,                     depth 25    pass
                        ``stop_o.budget`` is never raised
@@ -120,9 +134,10 @@ a_progress             while A waits, some vector leaves at least        depth 2
 =====================  ================================================  ==========  ======
 
 Together, these properties mean that every accepted vector leaves the queue
-exactly once, in order, as a load or an erasure. The cover task reaches an
-erasure of A, a load of B after A has left, a full queue while A waits,
-and two sixteen-level loads two cycles apart.
+exactly once, in order, as a context load, a lane load or an erasure,
+across both modes. The cover task reaches an erasure of A, a load of B
+after A has left, a lane load of B after A has left (step 13), a full queue
+while A waits, and two sixteen-level loads two cycles apart.
 
 Deadline margin
 ---------------
@@ -229,6 +244,71 @@ acceptance or four cycles after the load before it, whichever is later
 (``a_sched_rate_latency``). No top-level test holds a backlog with a free
 context for nine cycles, so the first form has not fired in simulation.
 
+Lane loads
+----------
+
+A K-best head is decided in the cycle before its t_kb and loads the lowest
+free lane. That a lane is then free rests on the admission rules: the t_kb
+of any two K-best vectors lie at least the shortest K-best cadence apart
+(``kb_cadence_min``, 16 cycles for one lane, 8 for two, 6 for three and 4
+for four). Two proofs show it, one on the dispatch unit and one on the lane
+rule.
+
+The spacing task (``KB_PAIR``) runs the wrapper with three lanes, free
+descriptors and the late test and the t_kb compare exact. The slot gate
+and the stop-time compare are cut points. A and B are marked as in the
+order task but may be accepted in either order, and their t_kb are assumed
+at least ``kb_cadence_min`` apart (and less than :math:`2^{30}`). Because A
+and B can be any two vectors, the properties below hold for every pair.
+
+======================  ================================================  ==========  ======
+Property                Statement                                         Kind        Result
+======================  ================================================  ==========  ======
+a_kb_load_at_t_kb       a lane load comes in the cycle in which           full        pass
+                        ``cycle`` equals t_kb of its vector
+a_kb_load_after_        a lane load comes exactly in the cycle after a    full        pass
+decision,               K-best decision (head valid, K-best, no channel
+a_kb_lowest_lane        erasure, ``cycle`` equal to t_kb − 1) that found
+                        a free lane, to the lowest lane free then
+a_kb_spacing            in the decision cycle d of B, a lane load of A    full        pass
+                        in an earlier cycle L has
+                        :math:`|d + 1 - L| \ge` ``kb_cadence_min``
+======================  ================================================  ==========  ======
+
+The proof is a k-induction of depth 4. Its lemmas state that every prepare
+stage, the queue read, every valid queue word and every occupied head
+buffer entry that carries the mark of A or B holds the slot time recorded
+for it, that the stored t_kb − 1, stop time and latest dispatch time of
+every stage and head entry follow from its own slot time, and that a lane
+load of A came at t_kb of A. The cover task reaches a decision of B with a
+lane load of A exactly ``kb_cadence_min`` cycles before its own load (step
+17).
+
+The lane task (``sit_fv_lanes``) models the lanes by the lane rule, a free
+choice of decisions, and a load of the lowest free lane in the cycle after
+each decision that finds one, as the dispatch unit makes it. A decision is
+assumed only where no lane load lies in the ``kb_cadence_min`` − 1 cycles
+before its own load, which is what a_kb_spacing gives.
+
+======================  ================================================  ==========  ======
+Property                Statement                                         Kind        Result
+======================  ================================================  ==========  ======
+a_lane_at_decision      every decision finds a free lane, for 1, 2, 3     full        pass
+                        and 4 lanes
+======================  ================================================  ==========  ======
+
+The four tasks are full proofs by ``abc pdr``. The cover task reaches, with
+three lanes, a decision with two lanes taken (step 14). A run by hand of
+the three-lane task with the spacing assumption lowered to 5 cycles, a
+deliberate fault of the assumption and not part of ``make formal``, failed
+a_lane_at_decision at step 17.
+
+Together, the two proofs show that every K-best decision finds a free lane
+while the admission rules hold. The step between them is not checked by a
+tool: each lane load of the dispatch unit follows a decision
+(a_kb_load_after_decision), so a_kb_spacing gives the assumption of the
+lane task at every decision of the unit.
+
 Node pools
 ----------
 
@@ -268,6 +348,54 @@ second symbol on the other pool. Longer runs, for example several
 exhaustions of one pool, are not covered. A full proof needs invariants of
 the three-stage charge pipeline and of every context's pass count and was
 not attempted.
+
+K-best lane
+===========
+
+The wrapper ``sit_fv_kbest`` holds one ``sit_kbest_lane`` of the product.
+It loads the lane only in a cycle after one in which ``free_o`` was high, as
+the dispatch unit does, and takes every result beat at the latest in the
+third cycle of its offer, so a result has left before the next one of the
+lane falls due. Two loads, A and then B, are marked in the low bits of
+their symbol index as in the dispatch proofs.
+
+The leaves that the last stage hands to the leaf unit (``surv_valid``,
+``surv_set``, ``surv_rank``, ``surv_ped`` and ``surv_path``) are cut points.
+The stage chain, the fill paths, the root child and the stream-constant
+RAMs then leave the model, and the properties hold for any leaves the
+search gives. The vector RAM, the live bits, the frame schedule, the leaf
+slots and the result queue stay exact.
+
+The properties are listed in the following table.
+
+======================  ================================================  ==========  ======
+Property                Statement                                         Kind        Result
+======================  ================================================  ==========  ======
+a_kb_a_on_time,         beat 0 of the result of A (of B) is offered only  none        ---
+a_kb_b_on_time          in the cycle :math:`t_L + L_{KB}` of its load,
+                        and only once
+a_kb_a_offered,         in that cycle the result of A (of B) is on the    none        ---
+a_kb_b_offered          port as a new beat 0
+a_kb_order              the result of B never comes before that of A      none        ---
+a_kb_mark_legal         no result carries a mark that no load carried     none        ---
+======================  ================================================  ==========  ======
+
+No proof of these properties was reached, and the task is not part of
+``make formal``. A bounded proof must reach beyond 1,345 cycles to say
+anything, and neither engine came near that depth. With the vector RAM
+mapped to flip-flops (about 4,900 of them), ``abc bmc3`` had reached step
+44 after about 20 s, with each step taking longer than the one before.
+With the RAM kept as an array, ``smtbmc`` with yices took about 2 s per step
+at step 13. The wrapper also states lemmas for a k-induction: the schedule
+registers as functions of the cycle, the pending load and its write, the
+load time and mark of every live frame of the RAM, the vector held by each
+of the four leaf slots, the order, release times and due flags of the three
+queue entries, the result port, and the way of A and B through the lane.
+Its base case passes at depth 2. Every induction run found a
+counterexample to a lemma within about a minute, until the last run of the
+step at depth 2 (yices), which had not ended after the time stated in the
+Results section. The bench checker ``sit_fv_kbest_sva.sv`` holds the same
+properties for every lane result of the top-level tests.
 
 Search engine
 =============
@@ -432,13 +560,15 @@ Input admission
 ===============
 
 The admission rule of ``sit_ingress`` is proved with its cycle counter
-reduced to 8 bits (``CYCLE_W`` 8), so the counter wraps every 256 cycles and
-the proof covers the states after any number of wraps. The wrapper drives
-data beats, the pending descriptor, ``vec_ready_i`` and the busy inputs
-freely and limits every descriptor to :math:`D + N C \le 127` with
-:math:`N \ge 1`, so that a window fits in half of the reduced range, as
-every window of the product fits in half of the 32-bit range. The
-configuration is the small one with a data FIFO of 4 vectors.
+reduced to 12 bits (``CYCLE_W`` 12), so the counter wraps every 4,096 cycles
+and the proof covers the states after any number of wraps. The wrapper
+drives data beats, the pending descriptor, ``vec_ready_i`` and the busy
+inputs freely, every descriptor may take the K-best policy, and every
+descriptor is limited to :math:`D + N C + L_{KB} \le 2{,}047` with
+:math:`N \ge 1`. A window and the K-best lead then fit in half of the
+reduced range, as they do in half of the 32-bit range of the product, so
+no margin of the K-best order rule wraps. The configuration is the small
+one with a data FIFO of 4 vectors.
 
 A reference module, ``sit_fv_ingress_ref``, follows the timing model, not
 the unit, and is used by both the proof wrapper and the bench checker. It
@@ -463,7 +593,11 @@ bitwuzla, induction depth 4). An ``abc pdr`` run of the admission task had
 not finished after about four minutes and was stopped. The induction needs lemmas that tie the
 counters of the unit to the reference, for example that a window counter
 holds the last slot minus the cycle minus one while its slot lies ahead.
-Every lemma is proved together with the properties.
+Every lemma is proved together with the properties. For the K-best order
+rule the lemmas state that the unit's K-best flag and stream count of the
+current symbol equal the reference's, that the candidate's K-best flag,
+order flag and stream count follow the pending or current descriptor, and
+that the candidate margin equals :math:`D(k) + X(k-1) - X(k)`.
 
 The properties are listed in the following table.
 
@@ -473,7 +607,8 @@ Property               Statement                                         Kind   
 a_admit_rules          for every offered start beat, ``s_axis_tready``   full        pass
                        equals the conjunction of the admission rules
                        (spacing, stable descriptor, room, windows in
-                       order, two symbols, channel written)
+                       order, K-best order, two symbols, channel
+                       written)
 a_t_first              every admitted symbol carries :math:`t + D`       full        pass
                        modulo :math:`2^{CYCLE\_W}`
 a_flip_idle            a flip finds the channel FIFO, ``sit_qrd`` and    full        pass
@@ -484,8 +619,18 @@ a_no_stale             no matrix or end token of the bank that started   full   
                        an upload starts on that bank
 =====================  ================================================  ==========  ======
 
-The cover tasks use ``CYCLE_W`` 5, so that the counter wraps every 32
-cycles within their depth of 48. They reach a start held by a window whose
+The K-best order rule is held in the reference as the interface
+specification writes it, :math:`T_0(k) + D(k) - X(k) \ge t_{last}(k-1) -
+X(k-1) + C(k-1)` with :math:`X = L_{KB}` for a K-best symbol and
+:math:`X = 16 + 8 N_s` otherwise, applied while the last slot of symbol
+:math:`k-1` has not passed and either symbol is K-best. The K-best cover
+task runs at ``CYCLE_W`` 12 to depth 20 and reaches a K-best start after a
+depth-first symbol that only the order rule holds (step 7). After a K-best
+symbol the rule is never stricter than the windows rule, so no cover is
+set there.
+
+The wrap cover tasks use ``CYCLE_W`` 5 and no K-best descriptor, so that the
+counter wraps every 32 cycles within their depth of 48. They reach a start held by a window whose
 last slot lies beyond the wrap (step 22), a start admitted so long after
 the last slot of the symbol before that a plain compare would place that
 slot in the future (step 20), a flip that discards the upload open on the
@@ -644,6 +789,43 @@ dispatch unit's erasure condition was written once and before the RAM
 wrappers lost their single-row read select, also passed all 24 proofs,
 with 3,591 seconds of processor time in the solvers and Yosys.
 
+New and changed proofs
+----------------------
+
+The proofs that were added or changed for the K-best mode were run
+together once with ``FORMAL_JOBS=2 taskset -c 0,1 bash dv/formal/run.sh``
+and their names, on commit 244e518 of the dispatch unit, while other jobs
+loaded the machine. All 12 passed in 391 seconds of wall time on the two
+processors, model builds included, within the 10 minutes that continuous
+integration allows them. The ingress proofs now run at ``CYCLE_W`` 12 and
+the order tasks with K-best descriptors and three lanes, so their times
+differ from those of the table above (41, 38, 23 and 17 s there). The
+wall times are listed in the following table. The 32 proofs of ``make
+formal`` have not been run together since.
+
+================  ============  =====  ==========  ======
+Proof             Kind          Depth  Wall (s)    Result
+================  ============  =====  ==========  ======
+sched_spacing     full proof    ---    19          pass
+ingress_admit     full proof    ---    60          pass
+ingress_flip      full proof    ---    58          pass
+sched_order       bounded       25     83          pass
+sched_cover       covers (5)    24     42          pass
+spacing_cover     covers (1)    24     35          pass
+ingress_kb_cov    covers (1)    20     10          pass
+lanes_4           full proof    ---    39          pass
+lanes_3           full proof    ---    8           pass
+lanes_2           full proof    ---    4           pass
+lanes_1           full proof    ---    1           pass
+lanes_cover       covers (1)    40     2           pass
+================  ============  =====  ==========  ======
+
+The models of the same run took 47 s (sched_spacing and spacing_cover),
+85 s (sched_order and sched_cover), 11 s (ingress_flip), 2 s (ingress_admit
+and ingress_kb_cov) and at most 1 s for each lane rule model. The other
+dispatch tasks (progress, pool, deadline and rate), which read the changed
+wrapper, were run once more on one processor and all passed.
+
 Search engine model build
 -------------------------
 
@@ -723,31 +905,38 @@ file ``dv/formal/sit_fv_bind.sv`` binds them into the units, and
 ``dv/formal/sva.f`` lists the files for the bench. The ingress checker binds
 itself.
 
-=========================  =================  ===============================================
-File                       Bound into         Properties
-=========================  =================  ===============================================
-sit_fv_sched_sva.sv        ``sit_sched``      order against a list of accepted tags, single
-                                              leave, ownership, stops, progress while the
-                                              gate is open, the erasure port ready and a
-                                              context free, load by :math:`t_{disp}`,
-                                              deadline pulse at :math:`t_{stop}` and at
-                                              least 16 + 4L cycles after the load, pool
-                                              floor, dispatch rate with a backlog and load
-                                              latency while a context is free and the
-                                              head can be dispatched
-sit_fv_tse_sva.sv          ``sit_tse``        stack bounds, no pass after a stop, result
-                                              within five cycles, one pass per slot cycle
-                                              down the forwarded path before the first
-                                              leaf, first leaf 4L + 4 cycles after the
-                                              load without an early pulse, no no-leaf
-                                              result without one, soft bound at PED_MAX
-                                              before the first leaf
-sit_fv_reorder_sva.sv      ``sit_reorder``    hold, order, one whole symbol per drop,
-                                              content of every slot, missing beats,
-                                              ``tlast``, timing with the port ready
-sit_fv_ingress_sva.sv      ``sit_ingress``    admission rules, idle channel path at a flip,
-                                              no stale matrix after a flip
-=========================  =================  ===============================================
+=========================  ===================  ===============================================
+File                       Bound into           Properties
+=========================  ===================  ===============================================
+sit_fv_sched_sva.sv        ``sit_sched``        order against a list of accepted tags, single
+                                                leave, ownership, stops, progress while the
+                                                gate is open, the erasure port ready and a
+                                                context free, load by :math:`t_{disp}`,
+                                                deadline pulse at :math:`t_{stop}` and at
+                                                least 16 + 4L cycles after the load, pool
+                                                floor, dispatch rate with a backlog and load
+                                                latency while a context is free and the
+                                                head can be dispatched, lane load at t_kb,
+                                                a free lane and the shortest K-best
+                                                cadence to the last lane load at every
+                                                K-best decision
+sit_fv_kbest_sva.sv        ``sit_kbest_lane``   every result in load order, beat 0 offered
+                                                exactly :math:`L_{KB}` cycles after its
+                                                load, no load left without its result
+sit_fv_tse_sva.sv          ``sit_tse``          stack bounds, no pass after a stop, result
+                                                within five cycles, one pass per slot cycle
+                                                down the forwarded path before the first
+                                                leaf, first leaf 4L + 4 cycles after the
+                                                load without an early pulse, no no-leaf
+                                                result without one, soft bound at PED_MAX
+                                                before the first leaf
+sit_fv_reorder_sva.sv      ``sit_reorder``      hold, order, one whole symbol per drop,
+                                                content of every slot, missing beats,
+                                                ``tlast``, timing with the port ready
+sit_fv_ingress_sva.sv      ``sit_ingress``      admission rules with the K-best order, idle
+                                                channel path at a flip, no stale matrix
+                                                after a flip
+=========================  ===================  ===============================================
 
 The bench file list includes ``dv/formal/sva.f``, so every top-level test
 runs the checkers. The tests identity_hard, random_basic, err_deadline,
@@ -760,6 +949,32 @@ one deliberately wrong assertion each (the drop count, the cycle of the
 deadline pulse and the soft bound). All three fired in err_deadline, and
 the first and the last also in err_drop. The copy is a test bug outside
 the repository and not part of any target.
+
+The K-best checks were run with the tests kbest_equiv_depth_first,
+kbest_two_modes, kbest_late, random_kbest and identity_hard on the reduced
+build and kbest_qam64_8x8, kbest_mode_change and identity_hard@full on the
+full build, in the simulator of the make include (``dv/run_tests.sh`` with
+these names), and all passed. kbest_two_modes and kbest_mode_change are the
+tests that change between the depth-first and the K-best mode. The
+checkers counted 96 K-best decisions and 96 lane results in
+kbest_equiv_depth_first, 96 and 96 in kbest_two_modes, 56 and 56 in
+kbest_late, 72 and 72 in random_kbest, and 3,072 and 3,072 over the three
+lanes in kbest_qam64_8x8.
+
+To show that the new checks fire, three copies of the RTL were built once
+by hand with one deliberate fault each and run with
+kbest_equiv_depth_first. They are test bugs outside the repository and not
+part of any target.
+
+=======================================  ===============================================
+Fault in the copy                        Checks that fired
+=======================================  ===============================================
+lane release time one cycle late         a_kb_result_time, a_kb_result_due
+lane busy for 30 cycles after a load     a_sched_lane_at_due
+dispatch unit decides a K-best head in   a_sched_lane_spacing, a_sched_lane_at_due, and
+any cycle of the 32-cycle block of its   the existing a_sched_lane_at_t_kb
+t_kb − 1
+=======================================  ===============================================
 
 Limitations
 ===========
@@ -797,3 +1012,17 @@ The limits of these results are listed below.
 * The first-leaf proof assumes the soft bound at PED_MAX before the first
   leaf, because the threshold unit is a cut point. The bench assertion
   a_tse_leaf_bound checks it in every test, which is not a proof.
+* The delivery of a K-best lane (every result exactly :math:`L_{KB}`
+  cycles after its load, once, in order) is not proved, neither fully nor
+  to a bounded depth (section K-best lane). It is checked by the bench
+  checker in the tests only.
+* The dispatch order across context loads, lane loads and erasures is
+  bounded at depth 25, like the order of the depth-first traffic. A free
+  lane at every K-best decision is shown by two full proofs, the spacing
+  task and the lane rule, joined by the step given in section Lane loads,
+  which no tool checks. The spacing task runs with three lanes, and the
+  lane rule for one to four.
+* The input admission proofs run at ``CYCLE_W`` 12 with windows and the
+  K-best lead in half of the reduced range. The wrap covers run at
+  ``CYCLE_W`` 5 without K-best descriptors, because the K-best lead does not
+  fit that range.
