@@ -261,19 +261,19 @@ order task but may be accepted in either order, and their t_kb are assumed
 at least ``kb_cadence_min`` apart (and less than :math:`2^{30}`). Because A
 and B can be any two vectors, the properties below hold for every pair.
 
-======================  ================================================  ==========  ======
-Property                Statement                                         Kind        Result
-======================  ================================================  ==========  ======
-a_kb_load_at_t_kb       a lane load comes in the cycle in which           full        pass
-                        ``cycle`` equals t_kb of its vector
-a_kb_load_after_        a lane load comes exactly in the cycle after a    full        pass
-decision,               K-best decision (head valid, K-best, no channel
-a_kb_lowest_lane        erasure, ``cycle`` equal to t_kb − 1) that found
-                        a free lane, to the lowest lane free then
-a_kb_spacing            in the decision cycle d of B, a lane load of A    full        pass
-                        in an earlier cycle L has
-                        :math:`|d + 1 - L| \ge` ``kb_cadence_min``
-======================  ================================================  ==========  ======
+==========================  ================================================  ==========  ======
+Property                    Statement                                         Kind        Result
+==========================  ================================================  ==========  ======
+a_kb_load_at_t_kb           a lane load comes in the cycle in which           full        pass
+                            ``cycle`` equals t_kb of its vector
+a_kb_load_after_decision,   a lane load comes exactly in the cycle after a    full        pass
+a_kb_lowest_lane            K-best decision (head valid, K-best, no channel
+                            erasure, ``cycle`` equal to t_kb − 1) that found
+                            a free lane, to the lowest lane free then
+a_kb_spacing                in the decision cycle d of B, a lane load of A    full        pass
+                            in an earlier cycle L has
+                            :math:`|d + 1 - L| \ge` ``kb_cadence_min``
+==========================  ================================================  ==========  ======
 
 The proof is a k-induction of depth 4. Its lemmas state that every prepare
 stage, the queue read, every valid queue word and every occupied head
