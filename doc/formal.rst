@@ -916,10 +916,11 @@ sit_fv_sched_sva.sv        ``sit_sched``        order against a list of accepted
                                                 least 16 + 4L cycles after the load, pool
                                                 floor, dispatch rate with a backlog and load
                                                 latency while a context is free and the
-                                                head can be dispatched, lane load at t_kb,
-                                                a free lane and the shortest K-best
-                                                cadence to the last lane load at every
-                                                K-best decision
+                                                head can be dispatched, lane load at t_kb
+                                                and only after a K-best decision, to the
+                                                lowest free lane, a free lane and the
+                                                shortest K-best cadence to the last lane
+                                                load at every K-best decision
 sit_fv_kbest_sva.sv        ``sit_kbest_lane``   every result in load order, beat 0 offered
                                                 exactly :math:`L_{KB}` cycles after its
                                                 load, no load left without its result
@@ -959,9 +960,12 @@ tests that change between the depth-first and the K-best mode. The
 checkers counted 96 K-best decisions and 96 lane results in
 kbest_equiv_depth_first, 96 and 96 in kbest_two_modes, 56 and 56 in
 kbest_late, 72 and 72 in random_kbest, and 3,072 and 3,072 over the three
-lanes in kbest_qam64_8x8.
+lanes in kbest_qam64_8x8. The last two checks of the lane load (after a
+decision, to the lowest free lane) were added after these runs, and
+kbest_two_modes, kbest_late, kbest_equiv_depth_first and kbest_qam64_8x8
+passed again with them.
 
-To show that the new checks fire, three copies of the RTL were built once
+To show that the new checks fire, four copies of the RTL were built once
 by hand with one deliberate fault each and run with
 kbest_equiv_depth_first. They are test bugs outside the repository and not
 part of any target.
@@ -971,6 +975,9 @@ Fault in the copy                        Checks that fired
 =======================================  ===============================================
 lane release time one cycle late         a_kb_result_time, a_kb_result_due
 lane busy for 30 cycles after a load     a_sched_lane_at_due
+dispatch unit loads a K-best head as     a_sched_lane_after_decision, and the existing
+soon as a lane is free, without waiting  a_sched_lane_at_t_kb
+for t_kb − 1
 dispatch unit decides a K-best head in   a_sched_lane_spacing, a_sched_lane_at_due, and
 any cycle of the 32-cycle block of its   the existing a_sched_lane_at_t_kb
 t_kb − 1

@@ -37,7 +37,8 @@ bind sit_sched sit_fv_sched_sva #(
     .kb_load_valid_o(kb_load_valid_o),
     .head_kbest     (head.kbest),
     .kb_due         (kb_due),
-    .kb_lane_free_i (kb_lane_free_i)
+    .kb_lane_free_i (kb_lane_free_i),
+    .kb_load_lane_o (kb_load_lane_o)
 );
 
 bind sit_kbest_lane sit_fv_kbest_sva u_fv_sva (

@@ -41,7 +41,8 @@ module sit_fv_sched_sva
     input logic                                            head_kbest = 1'b0,
     // The t_kb compare of the head and the lanes that are free
     input logic                                            kb_due = 1'b0,
-    input logic      [                LANES-1:0]             kb_lane_free_i = '1
+    input logic      [                LANES-1:0]             kb_lane_free_i = '1,
+    input logic      [            KB_LANE_W-1:0]             kb_load_lane_o = '0
 );
 
   localparam int unsigned TOTAL = ENGINES * CONTEXTS;
@@ -270,6 +271,23 @@ module sit_fv_sched_sva
                    cycle_i + 1'b1 - lane_load_q >= TIME_W'(KB_SPACING));
   a_sched_lane_at_due :
   assert property (@(posedge clk) disable iff (!rst_n) kb_decision |-> kb_lane_free_i != '0);
+
+  // A lane load follows a decision that found a free lane, to the lowest one
+  logic [KB_LANE_W-1:0] lowest_lane;
+
+  always_comb begin
+    lowest_lane = '0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (kb_lane_free_i[lane]) lowest_lane = KB_LANE_W'(lane);
+    end
+  end
+
+  a_sched_lane_after_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   kb_load_valid_o |-> $past(kb_decision && (kb_lane_free_i != '0)));
+  a_sched_lane_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   kb_load_valid_o |-> kb_load_lane_o == $past(lowest_lane));
 
   final $display("sit_fv_sched_sva: %0d K-best decisions", kb_decisions);
 
