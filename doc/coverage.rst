@@ -22,6 +22,17 @@ about eight million cycles. All four run on the simulator in ``make test``.
 Only the databases of passing tests are summed, so a failing test adds
 nothing to the figures.
 
+The tests of ``dv/coverage/full.list`` are added to every run, for the
+cover bins that only the full configuration holds. They run on the
+simulator of ``make test``, which writes no coverage database, so the
+testbench prints the bins of its lane group into the log (a ``cover
+group`` line at the start and a ``cover bin`` line at the first hit of
+each bin), and the report counts one hit per test that printed it. These
+tests add no line or branch point. The lanes test of that list
+(``cov_noisy@kbest_lanes``) sends 8x8 64-QAM and 4x4 16-QAM K-best symbols
+at the shortest cadence of three lanes (6 cycles), so that every lane takes
+loads in turn.
+
 ``make coverage`` runs ``dv/coverage/run.sh``. It runs the tests through the
 same runner as ``make test`` (``dv/run_tests.sh``) in its coverage mode,
 counts every build as one check, sums the databases of the passing tests and
@@ -37,17 +48,23 @@ Variable             Effect
 ``COVERAGE_CONFIG``  small or full keeps only the listed tests of that
                      configuration when no test is named
 ``COVERAGE_BUILD``   build folder, ``build/coverage`` by default
+``COVERAGE_FULL``    0 leaves out the tests of the full list
 ===================  ==========================================================
 
 Named tests can be run alone, as in
-``bash dv/coverage/run.sh identity_hard random_basic``.
+``COVERAGE_FULL=0 bash dv/coverage/run.sh identity_hard random_basic``.
 
 Continuous integration runs the coverage build of the reduced configuration
-only, with every reduced-configuration test but the skipped ones, and its
-report decides the coverage checks. The full-configuration tests run there
-on the simulator. The instrumented full configuration of the eight-stream
-build (sixteen engines of sixteen levels) was still compiling after 45
-minutes on six processors, longer than all the tests it would run. On
+with every reduced-configuration test but the skipped ones, together with
+the simulator run of the full list, and its report decides the coverage
+checks. The other full-configuration tests run there on the simulator. The
+instrumented full configuration of the eight-stream build (sixteen engines
+of sixteen levels) was still compiling after 45 minutes on six processors,
+longer than all the tests it would run. A Verilator build of the full
+configuration whose design carried no line coverage was tried for the lane
+bins on two processors. It wrote 349 MB of C++, three times the reduced
+build, and had run for 233 s when its compile stopped on a full disk, so
+it was not finished and was left out for the simulator run. On
 release 1.0 the reduced configuration alone gave the same line and branch
 figures within 0.1 % and the same missed bins as both configurations
 together.
@@ -70,10 +87,22 @@ A unit is one file under ``rtl/``. Points of one source location are summed
 over every instance of one parameter set, so a line of the tree search
 engine counts once, not once per engine. A module built with several
 parameter sets (the K-best stages and fill units, the QR rows) counts each
-set apart, because the coverage tool gives each set a page of its own. The memory macro models and the testbench are not counted.
-Cover point bins are read from the per-test databases and summed by the
-report, because the merge of the coverage tool folds every bin of one
-coverpoint into a single point.
+set apart, because the coverage tool gives each set a page of its own. The
+memory macro models and the testbench are not counted. Cover point bins are
+read from the per-test databases and summed by the report, because the
+merge of the coverage tool folds every bin of one coverpoint into a single
+point.
+
+The K-best RTL is reported apart as well as in the whole. It holds every
+line of the K-best units (``sit_kbest*.sv``) and the lines of the dispatch,
+input, LLR and register units (``sit_sched``, ``sit_sched_prepare``,
+``sit_ingress``, ``sit_llr`` and ``sit_regs``) that were added or changed
+since commit 002490c, the last before the K-best mode, with changes of
+white space alone left out. A branch point belongs to it when its decision
+line does. The line map (``dv/coverage/new_rtl.txt``) is written by
+``dv/coverage/new_rtl.py`` and holds the SHA-256 of each mapped shared
+unit. The report fails when a mapped unit has changed since, so the map
+must be written again after every edit of those units.
 
 Cover points
 ============
@@ -145,6 +174,23 @@ Verilator names the bins of an array bin by position, so ``count[0]``
 of ``cp_streams`` is one stream and ``count[0]`` of ``cp_wide_streams`` is
 five streams.
 
+The cover points required of the K-best mode are the bins in the following
+table.
+
+==============================  ==============================================
+Requirement                     Bins
+==============================  ==============================================
+K from 1 to 16                  ``cg_kbest_symbol.cp_k``, five bins
+every lane                      ``cg_lane_one`` lane 0 (reduced build) and
+                                ``cg_lane_three`` lanes 0 to 2 (full build)
+both byte layouts               ``cg_kbest_beat.cp_layout`` narrow and wide
+mode changes, both directions   ``cg_mode_change`` to_kbest and
+                                to_depth_first
+K-best erasures                 ``cg_kbest_beat.cp_outcome`` erased,
+                                erased_shape and missing
+commit codes 11 and 12          ``cg_commit.cp_code`` kbest_k and kbest_rate
+==============================  ==============================================
+
 The bank state tells why a beat was or was not erased. Its bins are
 defined in the following table.
 
@@ -178,17 +224,19 @@ rebuilds it from the dispatch rule. A vector is loaded at its K-best
 dispatch time into the lowest lane that took no load in the 15 cycles
 before, and every beat shown without an erasure was loaded. Only the group
 of the build's lane count is constructed, so the reduced build holds no
-bin of lanes 1 and 2 and needs no exclusion entry for them.
+bin of lanes 1 and 2, and those bins come from the simulator run of the
+full list.
 
 Pass rule
 =========
 
 ``make coverage`` passes when every test and every build passes, the line
-and branch figures of the RTL are each at least 90 % after the exclusions,
-and every cover point bin is hit or listed as missed with its reason. The
-exclusion file (``dv/coverage/exclusions.txt``) holds both kinds of entry,
-each with its reason. An exclusion that no longer matches a point fails the
-run.
+and branch figures of the whole RTL and of the K-best RTL are each at least
+90 % after the exclusions, and every cover point bin is hit or listed as
+missed with its reason. The exclusion file (``dv/coverage/exclusions.txt``)
+holds both kinds of entry, each with its reason. An exclusion that no
+longer matches a point fails the run, and so does a K-best line map that no
+longer matches its units.
 
 Builds
 ======
@@ -196,13 +244,18 @@ Builds
 Functions are split at 300 statements (``--output-split-cfuncs``), because
 the settle function takes over half an hour to compile in one piece. The
 constructors and the coverage set-up run once and are compiled without
-optimization (``OPT_SLOW=-O0``), and the evaluation code with ``-O1``. The
-instrumented reduced configuration of commit 4225277 holds 117.4 MB of
-generated C++ in 759 files. With two build threads on a loaded machine,
-generation and compilation took 191 s of wall time, and the whole run of
-the coverage suite (model library, build, 108 tests two at a time, merge
-and report) took 401 s. The same runs on commits 851b14e and 142257b took
-174 s and 350 s, and 197 s and 437 s.
+optimization (``OPT_SLOW=-O0``), and the evaluation code with ``-O1``.
+
+The instrumented reduced configuration of commit 876aa9a holds 121.0 MB
+of generated C++ in 784 files. The run of the Results section was pinned
+to two processors (``taskset -c 0,1``) on a machine loaded by other jobs,
+with a load average of about 20 on eight processors. Generation and
+compilation took 409 s of wall time with two build threads, and the whole
+run (model library, build, 110 tests two at a time, the full list on the
+simulator, merge and report) took 886 s. The simulator run of the full
+list took 26 s, and the two new tests of the reduced configuration took 3
+and 15 s. The same run with one job and one build thread on commit
+a35d6d3, without the full list, took 817 s.
 
 Earlier builds of release 1.0 compiled every file with ``-O2``, and every
 test of the full configuration then ended in a crash of the simulation
@@ -214,23 +267,21 @@ later change removed it is not known.
 Results
 =======
 
-The figures below were measured on commit 4225277 by the coverage suite
-of ``make ci``, which runs ``dv/coverage/run.sh`` with the 108 tests of the
-reduced configuration outside the skip list, the selection that
-``COVERAGE_CONFIG=small make coverage`` makes. The run used ``JOBS=2`` and
-``BUILD_JOBS=2``. All 108 tests passed and were counted, and the report
-passed its 11 checks. The tests of the full configuration were not run in
-this build. The same run on commit 851b14e, before the K-best child and
-stage were reworked and before the exclusion of the leaf unit's helper
-(Exclusions), gave 98.7 % of 2,564 lines and 95.7 % of 3,069 branch
-points. On commit 142257b it gave 98.7 % of 2,586 lines and 95.7 % of
-3,072 branch points, and it missed the same points as on 4225277 at the
-same lines. All three runs hit the same cover bins.
+The figures below were measured on commit 876aa9a by
+``COVERAGE_CONFIG=small make coverage``, the selection that the coverage
+suite of ``make ci`` makes, with ``JOBS=2`` and ``BUILD_JOBS=2``. The run
+held the 110 tests of the reduced configuration outside the skip list and
+the test of the full list (``cov_noisy@kbest_lanes``) on the simulator.
+All 111 tests passed and were counted, and the report passed its 14
+checks. A run on commit a35d6d3 with ``COVERAGE_FULL=0``, one job and one
+build thread gave the same line, branch and reduced-build bin figures.
 
 The line and branch figures per unit are given in the following table.
 The one-read one-write RAM wrapper has a row for its register-file form,
 which the record store of K-best stage 0 takes. The single-port wrapper
-has no line or branch of its own.
+and the K-best top unit (``sit_kbest``) have no line or branch point of
+their own, and the top (``sit_top``) has the lines of its per-engine load
+copies.
 
 ======================  =====  =====  ======  ========  =====  ========
 Unit                    Lines  Hit    Line %  Branches  Hit    Branch %
@@ -241,14 +292,14 @@ sit_rst_sync            1      1      100.0   2         2      100.0
 sit_chmem               26     26     100.0   36        36     100.0
 sit_ingress             89     89     100.0   72        72     100.0
 sit_ingress_chan        36     36     100.0   50        50     100.0
-sit_kbest_child         68     62     91.2    44        42     95.5
-sit_kbest_fill          82     62     75.6    420       373    88.8
+sit_kbest_child         68     68     100.0   44        42     95.5
+sit_kbest_fill          82     82     100.0   403       373    92.6
 sit_kbest_lane          71     71     100.0   48        47     97.9
-sit_kbest_leaf          89     89     100.0   63        63     100.0
+sit_kbest_leaf          94     94     100.0   67        67     100.0
 sit_kbest_stage         133    133    100.0   608       592    97.4
 sit_llr                 180    180    100.0   68        68     100.0
 sit_mon                 29     29     100.0   6         6      100.0
-sit_qrd                 113    113    100.0   128       121    94.5
+sit_qrd                 113    113    100.0   128       122    95.3
 sit_qrd_row             126    124    98.4    576       531    92.2
 sit_qrd_rsqrt_rom       387    387    100.0   0         0      100.0
 sit_qrd_sort            32     32     100.0   24        24     100.0
@@ -260,25 +311,44 @@ sit_reorder             81     81     100.0   58        58     100.0
 sit_rot                 66     66     100.0   24        20     83.3
 sit_sched               115    115    100.0   82        82     100.0
 sit_sched_prepare       85     85     100.0   48        46     95.8
+sit_top                 5      5      100.0   0         0      100.0
 sit_tse                 149    149    100.0   55        55     100.0
 sit_tse_ctrl            46     46     100.0   38        37     97.4
 sit_tse_expand          246    241    98.0    76        72     94.7
 sit_tse_store           37     37     100.0   410       408    99.5
 sit_tse_thresh          83     83     100.0   52        52     100.0
-total                   2601   2568   98.7    3136      3005   95.8
+total                   2611   2604   99.7    3123      3010   96.4
 ======================  =====  =====  ======  ========  =====  ========
 
-Both totals are above the 90 % target. The run missed 131 branch points
-and 33 source lines, and the miss list (``misses.txt`` in the build
-folder) of this run was read in full for the tables below. The line
-numbers are those of commit 4225277.
+Both totals are above the 90 % target. The figures of the K-best RTL are
+given in the following table, with the shared units reduced to their
+K-best lines. The K-best lines of the LLR unit hold no point.
 
-The generated model of the build was searched for the increment of each
-missed point, and 113 branch points and 9 line points have none. These
-are the arms of an if that returns from a function, the items of a small
-case statement in a function, and code that a stage's parameters remove
-(third table), so they read zero whatever the stimulus. The first two
-kinds are listed in the following table.
+====================================  =====  =====  ======  ========  =====  ========
+Unit                                  Lines  Hit    Line %  Branches  Hit    Branch %
+====================================  =====  =====  ======  ========  =====  ========
+sit_ingress, K-best lines             9      9      100.0   8         8      100.0
+sit_kbest_child                       68     68     100.0   44        42     95.5
+sit_kbest_fill                        82     82     100.0   403       373    92.6
+sit_kbest_lane                        71     71     100.0   48        47     97.9
+sit_kbest_leaf                        94     94     100.0   67        67     100.0
+sit_kbest_stage                       133    133    100.0   608       592    97.4
+sit_regs, K-best lines                11     11     100.0   0         0      100.0
+sit_sched, K-best lines               6      6      100.0   6         6      100.0
+sit_sched_prepare, K-best lines       1      1      100.0   2         2      100.0
+total                                 475    475    100.0   1186      1137   95.9
+====================================  =====  =====  ======  ========  =====  ========
+
+Both K-best totals are above the 90 % target. The run missed 113 branch
+points and 7 source lines, and the miss list (``misses.txt`` in the build
+folder) of this run was read in full for the tables below. The line
+numbers are those of commit 876aa9a.
+
+The generated model of this build was searched for the increment of every
+missed point, and 102 branch points and 5 line points have none in any
+instance. They are the arms of an if that returns from a function and the
+items of a small case statement in a function, so they read zero whatever
+the stimulus. They are listed in the following table.
 
 ===================================  ======  =============================
 Location                             Points  Function
@@ -313,19 +383,16 @@ of the rotation, of saturate_z and saturate_c in the engine and in the
 fill units, are taken by every detection of their kind, which the
 reference model checks, so their zero is the missing counter alone.
 Whether the saturation arms of this table are reached is not measured.
+These points stay in the figures as missed and have no exclusion, because
+they are not known to be unreachable. The 49 points of the K-best units
+are all of the K-best RTL's missed points.
 
-Twelve branch points and 8 source lines have counters that no test
-reached, besides those of the fill units in the third table. They are
-listed in the following table.
+Eleven branch points and 2 source lines have counters that no test
+reached. They are listed in the following table.
 
 ===================================  ======  =============================
 Location                             Points  Arm
 ===================================  ======  =============================
-sit_kbest_child, lines 203 to 208    6       move up and move down of the
-                                     lines   start point, root copy only
-sit_qrd, line 618                    1       then arm of the output
-                                             register's load of an end
-                                             token as a new head
 sit_qrd_row, line 275                5       else arm of a negative
                                              normalizing shift
 sit_qrd_row, lines 361 and 364       2       lines of the saturated root
@@ -339,56 +406,62 @@ sit_tse_store, line 189              1       then arm of the own-row read
                                              of the leaf store
 ===================================  ======  =============================
 
-The points of the K-best root and of the QR unit's output register can
-be reached by a test, and the reach of the others was not worked out. The
-QR row's points are those of earlier runs at their new lines, since the
-diagonal cell was split.
-
-The start point of the root is corrected only when the rounded center of
-the top level and its residual lie on opposite sides of a decision
-boundary. That needs a top-level residual within the center's rounding
-error of the boundary, and no test sends one. The child copies in the fill
-units moved the start point in 24,671 evaluations. An end token becomes
-the head of the QR unit's empty result queue only when an upload ends
-without its last matrix after every earlier result has left that queue.
-In ``upload_bad_last`` and ``mut_end_token`` the token follows a matrix
-still in the queue.
-
-The lowest fill unit (stage 1, the lower level of stream 7) has no stream
-above it, and in the fill units of odd stages the level is the I axis of
-its stream, so no coefficient is negated. The points that these constants
-fix are listed in the following table. Their code is not reached, and
-where it has no increment it was removed by the coverage tool. The
-exclusion file selects points by file and source text, so an entry would
-also remove the same line of the other fill units, where it is reached.
-They are therefore counted as missed.
-
-==================================  =======  =============================
-Location                            Points   Fixed by
-==================================  =======  =============================
-sit_kbest_fill, lines 221 to 339    20       stage 1, bodies of the loops
-                                    lines    over the streams above, which
-                                             run no iteration (lines 221
-                                             to 223, 269 to 280, 291, 292
-                                             and 337 to 339)
-sit_kbest_fill, lines 279 and 281   3        stage 1, arms inside those
-                                             loops
-sit_kbest_fill, line 281            8        stage 1 and the seven odd
-                                             stages, negation of the
-                                             coefficient
-sit_kbest_fill, lines 313 to 319    6        stage 1, saturation of a sum
-                                             that holds the residual and
-                                             the center alone
-==================================  =======  =============================
-
-The own-row read of the leaf store (line 189) was reached in the run on
+None of them is in the K-best RTL, and their reach was not worked out. The
+own-row read of the leaf store (line 189) was reached in the run on
 dfe96ad only by ``random_init``, from its random start state before the
 first reset. That state is drawn for every register of the bench in turn,
 so the change of the reorder checker's registers in 20b6b62 gave another
 draw, which no longer reaches it.
 
-Of the 190 cover point bins, 189 were hit. The bins per covergroup are
-given in the following table.
+Two points of the new RTL that earlier runs left unreached are hit by
+tests of their own, each run as a variant of a listed coverage test with
+``+COVER_CASE`` naming the case. Their stimulus is derived in the
+following table from the interface specification, and every beat is
+checked against the reference model.
+
+===========================  =================================  ===========================
+Point                        Test                               Stimulus
+===========================  =================================  ===========================
+sit_kbest_child, lines 203   ``cov_degenerate@kbest_root``      8x8 16-QAM K-best symbols
+to 208, move up and move                                        on diagonal channels of 64
+down of the start point,                                        gains, every received
+root copy                                                       sample swept in 13 steps
+                                                                of two codes across ±2 g,
+                                                                the decision boundaries
+                                                                of the top level
+sit_qrd, line 618, then arm  ``cov_upload_drained@token_head``  uploads ended by a
+of an end token loaded as                                       discarded last matrix and
+the new head                                                    by a new first marker,
+                                                                each 600 cycles after the
+                                                                upload's last complete
+                                                                matrix
+===========================  =================================  ===========================
+
+The center of the top level is its residual times the rounded reciprocal of
+the PED scale, rounded to ten fraction bits (Dispatch, section Prepare
+arithmetic). Within that error of a decision boundary the start point of
+the center lies across the boundary from the residual, and the one-step
+correction (Tree search, section Enumeration, step 2) moves it. The root
+copy moved the start point up 1,184 times and down 2,049 times in this
+test. An end token becomes the head of the QR unit's result queue when
+every earlier result has left it (Sorted MMSE QR decomposition, section
+Timing), which the quiet gap ensures. The test hit the then arm twice.
+
+The lowest fill unit (stage 1, the lower level of stream 7) has no stream
+above it, and in the fill units of odd stages the level is the I axis of
+its stream, so no coefficient is negated. The points that these constants
+fix have no increment in the generated model of those units, and they
+are excluded for those instances alone (Exclusions).
+
+In the other fill units, the loop bodies of lines 221 to 223, 269 to 280,
+291 and 292 and the arms at lines 279 and 281 have their increments in
+the settle code of the generated model only, so they count one hit per
+loop iteration at the start of every test, whatever its traffic. The outputs of those loops are the children residuals and
+centers, which every K-best detection feeds into the results that the
+reference model checks.
+
+Of the 193 cover point bins, 192 were hit. The bins per covergroup
+are given in the following table.
 
 ===================  =====  ====
 Covergroup           Bins   Hit
@@ -402,7 +475,8 @@ Covergroup           Bins   Hit
 ``cg_kbest_beat``    6      6
 ``cg_mode_change``   2      2
 ``cg_lane_one``      1      1
-total                190    189
+``cg_lane_three``    3      3
+total                193    192
 ===================  =====  ====
 
 The missed bin is ``x_flags`` 1 and 1, a beat with both erasure and
@@ -412,37 +486,21 @@ gives. It keeps its entry in the exclusion file.
 The K-best bins were hit by the tests in the following table, with the
 number of samples.
 
-=============================  =====  =========================================
-Bin                            Hits   Tests
-=============================  =====  =========================================
-K of 1                         4      ``kbest_k_values``, ``kbest_k_change``,
-                                      ``kbest_ties``
-K of 2 to 4                    12     six tests, among them ``kbest_mixed``
-                                      and ``random_kbest``
-K of 5 to 8                    14     seven tests, among them
-                                      ``kbest_equiv_depth_first``
-K of 9 to 15                   14     ``kbest_k_change``,
-                                      ``kbest_near_singular``, ``kbest_shape``,
-                                      ``kbest_reset_mid``, ``random_kbest``
-K of 16                        41     ten tests, 16 of them in
-                                      ``kbest_ber_qam64_8x8``
-narrow layout                  824    eight tests
-wide layout                    1,628  eight tests, 1,024 of them in
-                                      ``kbest_ber_qam64_8x8``
-erased                         11     ``kbest_late``
-erased after a shape change    48     ``kbest_shape``
-erased as missing              29     ``kbest_late``
-lane 0                         2,452  every detected K-best beat
-to K-best                      4      ``kbest_two_modes``, ``kbest_shape``,
-                                      ``random_kbest``
-to depth-first                 5      the same three tests
-code 11 (KBEST_K)              5      ``kbest_commit_errors``
-code 12 (KBEST_RATE)           6      ``kbest_commit_errors``, ``err_commit``
-=============================  =====  =========================================
-
-``kbest_mode_change`` runs in the full configuration only, so it adds
-nothing here. The bins of lanes 1 and 2 exist only in the build of the
-full configuration, which was not run, so they are not measured.
+KBEST_===================  =====  ====
+Covergroup           Bins   Hit
+===================  =====  ====
+``cg_beat``          16     15
+``cg_symbol``        119    119
+``cg_output``        12     12
+``cg_upload``        10     10
+``cg_commit``        19     19
+``cg_kbest_symbol``  5      5
+``cg_kbest_beat``    6      6
+``cg_mode_change``   2      2
+``cg_lane_one``      1      1
+``cg_lane_three``    3      3
+total                193    192
+===================  =====  ====
 
 The bank-state bins were hit as listed in the following table. The
 shape-mismatch bins come from the tests that expect those erasures.
@@ -450,8 +508,8 @@ shape-mismatch bins come from the tests that expect those erasures.
 =========================  ======  ============================================
 Bin                        Hits    Tests
 =========================  ======  ============================================
-detected                   12,063  102 tests
-erased                     934     27 tests with incomplete banks, invalid
+detected                   12,908  104 tests
+erased                     937     28 tests with incomplete banks, invalid
                                    subcarriers, late vectors or deadlines
 erased_other_streams       840     ``cov_refused_shape``,
                                    ``eight_shape_mismatch``,
@@ -461,18 +519,18 @@ erased_other_antennas      40      ``cov_refused_shape``,
                                    ``eight_shape_mismatch``, ``kbest_shape``
 =========================  ======  ============================================
 
-
-Every bin of the reduced build is hit or listed, so continuous
-integration misses no bin of that build. Whether the full configuration
-adds line or branch points was not measured on the eight-stream tree or
-with the K-best lanes. On release 1.0 it added eight branch points, every
-one hit.
+Every bin of both configurations is hit or listed, so continuous
+integration misses no bin. ``kbest_mode_change`` runs in the full
+configuration on the simulator only and adds no bin.
 
 Exclusions
 ==========
 
-Every exclusion is listed with its reason in the exclusion file. The line
-and branch exclusions are summarized in the following table.
+Every exclusion is listed with its reason in the exclusion file. An entry
+whose file is written as file:PATTERN takes the points of the instances
+whose path matches the regular expression alone, for a module whose
+parameters fix a point in some of its instances. The line and branch
+exclusions are summarized in the following table.
 
 ================================  =======  ===================================
 Location                          Points   Reason
@@ -493,45 +551,49 @@ sit_kbest_leaf, path_within       1        false return of the helper of the
                                            leaf level assertion, not built for
                                            synthesis, which only a failing
                                            assertion takes
+sit_kbest_fill, stage 1,          4 lines  stage 1 has no stream above its
+lines 221 to 223, 269 to 280,              level, so these loops run no
+291, 292 and 337 to 339                    iteration
+sit_kbest_fill, stage 1,          9        arms inside those loops, and the
+lines 279 to 319                           saturation of a sum that holds
+                                           the residual or the center alone
+sit_kbest_fill, stage 1 and the   8        an odd stage works on the I axis
+other odd stages, line 281                 of its stream, so no coefficient
+                                           is negated
 ================================  =======  ===================================
 
 For the pair_index row the generated model of the small configuration of
 release 1.0 was searched for the counters of these items, and none is
-incremented. The models of commits 142257b and 4225277 have none either,
-and the path_within arm has no counter there.
+incremented. The models of commits 142257b, 4225277 and of this run have
+none either, and the path_within arm has no counter there. The fill points
+of stage 1 and the negation of the odd stages have no increment in the
+model of this run.
 
-Lanes 1 and 2 need no entry, because the reduced build has neither their
-cover bins nor branches of their own. The lanes are built by a generate
-loop from one module, and the lane select of the dispatch unit is a loop
-whose points are summed over the lanes.
+Lanes 1 and 2 of the reduced build need no entry, because that build has
+neither their cover bins nor branches of their own. The lanes are built by
+a generate loop from one module, and the lane select of the dispatch unit
+is a loop whose points are summed over the lanes.
 
 Known issues
 ============
 
 The following issues were open when the figures were measured.
 
-* The coverage build of the full configuration has not been run to its
-  end on the eight-stream tree or with the K-best lanes, so its figures
-  and the cover bins of lanes 1 and 2 are not measured. Its 23 tests run
-  on the simulator only.
+* The instrumented build of the full configuration has not been run to its
+  end on the eight-stream tree or with the K-best lanes, so its line and
+  branch figures are not measured. Its tests run on the simulator, and the
+  tests of the full list add their cover bins from a build whose design is
+  not instrumented.
 * The four tests of the skip list do not count towards the figures.
-* 113 branch points and 9 line points of the RTL have no increment in the
-  generated model (Results). They count as missed, and whether their
-  saturation arms are reached is not measured.
-* 17 branch points and 20 source lines of the lowest and the odd fill
-  units of the K-best lanes cannot be reached, because the stage's
-  parameters fix them (Results). The exclusion file cannot name one
-  parameter set of a module, so they count as missed.
-* No test moves the start point of a K-best root (the top level of a
-  lane), and no test lets an end token become the head of the QR unit's
-  empty result queue (Results).
-* The K-best fill unit was reworked after commit 4225277. The same run on
-  commit 7e36065 passed with 98.2 % of 2,635 lines and 95.0 % of 3,210
-  branch points, and the fill unit missed 35 of its 115 lines and 76 of
-  its 494 branch points there. Those misses, among them branches on the
-  stage constant TAKE_BELOW and saturation arms of further fill units,
-  were not sorted into the tables of Results.
-* The unit benches of the search engine, the QR decomposition and the
-  K-best lanes are not part of the measurement. The exclusion of the else
-  arm of the context slot select rests on the top-level configurations
-  only.
+* 102 branch points and 5 line points of the RTL, 49 branch points of them
+  in the K-best units, have no increment in the generated model (Results).
+  They count as missed, and whether their saturation arms are reached is
+  not measured.
+* Some loop bodies of the K-best fill units count hits from the settle
+  code alone (Results), so their line figures do not show that traffic
+  reached them.
+* The new coverage tests run as variants of listed coverage tests
+  (``+COVER_CASE``), because the test names of the test package select
+  only the earlier coverage tests by name.
+* The K-best line map must be written again after every edit of a mapped
+  shared unit, or the report fails.
