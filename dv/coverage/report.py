@@ -14,6 +14,10 @@ points are the covergroup bins and cover properties of the bench.
 The per-test databases are read and summed here rather than through the
 merged database, because the merge of verilator_coverage folds every bin of
 one coverpoint into a single point (they share file, line and column).
+
+With a line map (--new-rtl) the K-best RTL is reported apart and checked
+against the same target. Lane bins that the bench prints into the logs of
+simulator runs (--bench-log) join the cover points, one hit per test.
 """
 
 import argparse
