@@ -119,11 +119,14 @@ endif
 #
 # The 57 macros, 22 RAMs with over 500 pins on one edge and 35 register
 # files, get a 6 um halo. At 4 um the macro placer foresaw more wires
-# between the macros than their channels hold.
+# between the macros than their channels hold. After placement each macro
+# is moved onto the track grid (kbest_macro_align.tcl), because without it
+# the router left 4,488 violations, the worst at the register file pins.
 ifeq ($(UNIT),sit_kbest)
 export MACRO_PLACE_HALO         = 6 6
 export PRE_FLOORPLAN_TCL        =
 export PRE_MACRO_PLACE_TCL      =
+export POST_MACRO_PLACE_TCL     = $(abspath $(LAYOUT_DIR)/kbest_macro_align.tcl)
 export PRE_PDN_TCL              =
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL =
 export PRE_IO_PLACEMENT_TCL     =
