@@ -53,7 +53,11 @@ PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_DIR)/$* UNIT=$* \
   OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) \
   POST_FLOORPLAN_TCL=$(abspath tools/pnr_align.tcl) \
-  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/netlist.v
+  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/netlist.v $(PNR_FLOW_ARGS_$*)
+
+# The K-best lane's macros keep their whole halo on every side, so that the
+# layout can move each one onto the track grid without touching another.
+PNR_FLOW_ARGS_sit_kbest = RTLMP_ARGS="-halo_width 6 -halo_height 6 -use_full_halo -target_util 0.522"
 
 # ============================================================================
 # All units, one after the other
