@@ -391,10 +391,13 @@ registers as functions of the cycle, the pending load and its write, the
 load time and mark of every live frame of the RAM, the vector held by each
 of the four leaf slots, the order, release times and due flags of the three
 queue entries, the result port, and the way of A and B through the lane.
-Its base case passes at depth 2. Every induction run found a
-counterexample to a lemma within about a minute, until the last run of the
-step at depth 2 (yices), which had not ended after the time stated in the
-Results section. The bench checker ``sit_fv_kbest_sva.sv`` holds the same
+Its base case passes at depth 2. Every run of the induction step found a
+counterexample to a lemma, after 1 to 15 minutes with yices at depth 2,
+and the lemmas were made stronger after each. The last run ended after 6
+minutes with a counterexample to the lemma that places B in its live frame
+once its constants are written (l_watch_live), which was not resolved.
+Even a passing step would not fit the time of ``make formal`` at that
+speed. The bench checker ``sit_fv_kbest_sva.sv`` holds the same
 properties for every lane result of the top-level tests.
 
 Search engine

@@ -9,7 +9,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 3
+prove: depth 2
 bmc: mode bmc
 bmc: depth 1380
 cover: mode cover

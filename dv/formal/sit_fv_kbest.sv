@@ -272,6 +272,13 @@ module sit_fv_kbest
     end
   end
 
+  // The second cycle after the reset finds no live frame yet
+  always_ff @(posedge clk) begin
+    if (rst_n && settled_q && !ready_q) begin
+      l_fresh_live : assert ((u_lane.live_q == '0) && !u_lane.start_valid && !u_lane.end_valid);
+    end
+  end
+
   // Schedule, load and write
   always_ff @(posedge clk) begin
     if (rst_n && settled_q) begin
