@@ -3,7 +3,7 @@
 # ============================================================================
 
 GLS_DIR     := $(BUILD)/gls
-GLS_TEST    ?= eight_identity_hard
+GLS_TEST    ?= kbest_equiv_depth_first
 GLS_THREADS ?= 3
 GLS_WALL    ?= 14400
 GLS_TIME    ?= /usr/bin/time
