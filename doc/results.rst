@@ -1142,43 +1142,80 @@ Gate-level run
 --------------
 
 ``make gls`` synthesizes the top in the reduced configuration (two engines,
-64 subcarriers) and runs one top-level test on the netlist in the
-simulator, in four states from an unknown start state, with the ASAP7 cell
-models and without their timing. The engine and the QR row processor are
-kept as modules, because the flat netlist did not fit beside the other
-jobs of the machine. The gate-level bench asserts that every control
-output of the top (``s_axis_tready``, ``m_axis_tvalid``, ``pready``,
-``pslverr``, ``irq``) is low in reset and known in every cycle after it,
-and that the framing of a valid output beat and the data of a completed
-read are known. The bench's bound property checkers reach into the units
-and are left out of this run. The results on the eight-stream tree are
-listed in the following table.
+one K-best lane, 64 subcarriers) and runs one top-level test on the netlist
+in the simulator, in four states from an unknown start state, with the
+ASAP7 cell models and without their timing. The engine, the QR row
+processor and the K-best lane are kept as modules, because the flat netlist
+did not fit beside the other jobs of the machine. The gate-level bench
+asserts that every control output of the top (``s_axis_tready``,
+``m_axis_tvalid``, ``pready``, ``pslverr``, ``irq``) is low in reset and
+known in every cycle after it, and that the framing of a valid output beat
+and the data of a completed read are known. The bench's bound property
+checkers reach into the units and are left out of this run. The netlist was
+built from the RTL of commit 876aa9a, and the synthesis and the runs were
+measured on a machine shared with layout and proof jobs, with
+``GLS_THREADS=2``. The results are listed in the following table.
 
 =====================================  =============================================
 Quantity                               Value
 =====================================  =============================================
-Netlist                                2,400,819 cells, 422,713 registers, 32 RAM
-                                       macros
-Synthesis time                         607 s (2 threads, shared machine), peak
-                                       memory 2.3 GB
-Test (default ``GLS_TEST``)            ``eight_identity_hard`` passed, 192 beats of
-                                       8, 5, 6 and 7 streams equal to the model,
-                                       D and C variation 0, 138 s
-Control outputs after reset            5,831 cycles checked, none unknown
-Other tests on the same netlist        ``identity_hard`` (1,421 cycles),
-                                       ``eight_reset_mid`` (7,984 cycles) and
-                                       ``eight_commit_errors`` (1,564 cycles)
-                                       passed, none unknown
+Netlist                                3,248,740 cells, 617,383 registers, 89 RAM
+                                       macros (26 fakeram7_256x256, 12
+                                       fakeram7_64x256, 35 fakeregfile_128x64, 16
+                                       fakeregfile_64x64)
+Cells by module                        K-best lane 808,261, engine 511,009 (two
+                                       places), QR rows 90,752 to 91,528 (eight
+                                       builds), rest of the top 689,928
+Synthesis time                         516 s, peak memory 3,352 MB
+K-best test                            ``kbest_equiv_depth_first`` passed, 192
+                                       beats equal to the model, 96 compared
+                                       between K-best and depth-first with none
+                                       different, D and C deviation 0, 464 s,
+                                       peak memory 6,323 MB
+Control outputs after reset            13,410 cycles checked, none unknown
+Earlier test on the same netlist       ``eight_identity_hard`` passed, 192 beats
+                                       equal to the model, 5,831 cycles checked,
+                                       none unknown, 205 s, peak memory 6,527 MB
+Other tests on the same netlist        ``random_kbest`` passed, 132 beats equal
+                                       to the model, 13,106 cycles checked, none
+                                       unknown, 187 s, peak memory 6,568 MB;
+                                       ``identity_hard`` (1,421 cycles, 73 s),
+                                       ``eight_reset_mid`` (7,984 cycles, 256 s)
+                                       and ``eight_commit_errors`` (1,564
+                                       cycles, 45 s) passed, none unknown, peak
+                                       memory 5,865 to 6,134 MB
 =====================================  =============================================
 
-Synthesis turned 469 register bits without reset into constants and takes
-them to power up at that value (``d4_q[0]`` is one), so these bits do not
-start unknown in the netlist. The netlist was built from the RTL of commit
-6bdba77, in which the RAM wrappers have no read row select for a single
-macro row, and the tests ran with the bench and model of commit ec2648c.
-The other three tests were run on the same netlist with
-``make gls GLS_TEST=NAME``. Release 1.0 ran
-``identity_hard`` on a flat netlist of 1,063,143 cells.
+The K-best test loads three channels and runs two symbols on each, hard and
+soft, with K at least the leaf count, then resets the design in the middle
+of the run and sends the same vectors under the unlimited depth-first
+search. Every beat of both passes was checked against the reference model
+(data, ``tuser``, ``tlast`` and the cycle shown), and the beats of the two
+passes were compared with each other. The run times are those that the
+recipe prints and include the simulator's compile of the netlist. They
+vary with the load of the machine (the K-best test took 464 s for 13,410
+cycles, ``random_kbest`` 187 s for 13,106). The peak
+memory is the resident size of the simulator by ``/usr/bin/time``, as the
+recipe prints it. The same bench on the RTL top (``make gls-rtl``) ran
+``kbest_equiv_depth_first`` in 15 s at 743 MB and ``eight_identity_hard``
+in 14 s at 705 MB, with the same cycle counts. The commands were:
+
+``make gls GLS_THREADS=2`` (the K-best test is the default ``GLS_TEST``)
+
+``make gls GLS_TEST=eight_identity_hard GLS_THREADS=2``
+
+``make gls GLS_TEST=NAME GLS_THREADS=2`` for ``random_kbest``,
+``identity_hard``, ``eight_reset_mid`` and ``eight_commit_errors``
+
+The gate-level simulation peaks at 5.9 to 6.6 GB, nearly twice the
+synthesis, so a run needs about 7 GB of free memory beside other jobs. Synthesis also
+estimates that the reduced top misses the clock of 1,876 ps by 263 ps after
+layout (latest path inside a QR row, ``u_qrd.g_row[1].u_row``). This run
+checks function only and does not time the netlist.
+
+The tests ran with the bench, tests and model of the same commit. The
+register bits that synthesis turns into constants were not counted again
+on this netlist.
 
 Layout
 ======
