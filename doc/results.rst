@@ -1048,6 +1048,348 @@ about 74,900 cells, so these figures are an artifact of timing before
 repair, within the limit that the unit was laid out alone at 51.1 %
 utilization and not in a whole-die floorplan.
 
+Whole design with the K-best unit
+---------------------------------
+
+The whole design was synthesized on commit 789a4e0 (the RTL of 707b793,
+before the load copies below) with both kept blocks, ``make synth
+BUILD=build/w SYNTH_UNITS=sit_top "SYNTH_KEEP=sit_tse sit_kbest"
+SYNTH_THREADS=4``. The engine is built once for its sixteen places and the
+K-best unit once with its three lanes, each with the ports of the text.
+The call took 1,239 s (20 min 40 s wall, 1,007 s of processor time in
+synthesis) and peaked at 14,325,976 kB resident (13.7 GiB, measured with
+``/usr/bin/time -v`` around the make call), of which synthesis itself
+reports 9,240 MB. The estimate of synthesis misses the clock by 27 ps, on
+the path from the cycle counter of the input unit to the ``cycle_i`` port of
+the K-best unit, which is the estimate's split of the period at a kept
+border (see the timing below, where the same port has +868.4 ps).
+
+The totals of the run (``results.txt`` and ``cells.txt`` of the report
+folder) are listed in the following table.
+
+==============================  ==============
+Quantity                        Value
+==============================  ==============
+Cells, macros included          12,070,010
+Flip-flops                      2,389,339
+RAM and register file macros    369
+Area                            2,268,659.7 um²
+Slack of the estimate           −27 ps
+Worst slack before repair       −1,556.8 ps
+==============================  ==============
+
+Synthesis names every cell of the kept blocks after their place, but of the
+flat units only the registers and macros keep their unit's name, so the
+area by unit is complete for the engines and the K-best unit and covers the
+registers and macros of the other units. The figures (``areas.txt`` with
+the macros counted from the netlist) are listed in the following table.
+
+==================================  ==========  ==========  ======  ============
+Part                                Cells       Flip-flops  Macros  Area (um²)
+==================================  ==========  ==========  ======  ============
+Engines, 16 places of one build     8,192,288   1,594,048   0       1,157,844.0
+sit_kbest, 3 lanes of one build     2,458,914   561,423     171     570,250.5
+sit_chmem, registers and macros     5,792       5,680       112     310,051.8
+sit_qrd, registers                  144,672     144,672     0       42,226.0
+sit_sched, registers and macros     44,279      44,207      72      32,803.3
+sit_reorder, registers and macros   6,302       6,288       14      5,902.8
+sit_regs, registers                 9,617       9,617       0       3,645.6
+sit_ingress, registers              8,877       8,877       0       2,633.1
+sit_rot, registers                  8,606       8,606       0       2,516.6
+sit_llr, registers                  5,407       5,407       0       1,615.9
+sit_mon, registers                  512         512         0       194.1
+Logic and reset synchronizer        1,184,744   2           0       138,976.1
+Whole design                        12,070,010  2,389,339   369     2,268,659.7
+==================================  ==========  ==========  ======  ============
+
+The K-best unit holds 66 single-port RAMs (fakeram7_256x256, 181,624.3 um²)
+and 105 register files (fakeregfile_128x64, 28,894.7 um²), 22 and 35 per
+lane. One lane holds about 819,638 cells and 187,141 flip-flops, 1.6 % more
+cells than the lane synthesized alone (806,623), and the unit holds 20.4 %
+of the cells and 25.1 % of the area of the design. One engine place holds
+512,018 cells and 72,365.2 um² with 99,628 flip-flops.
+
+Before repair, the worst endpoint of each unit in the unit reports
+(``units.txt``) lies in the K-best unit (−1,556.8 ps), the channel memory
+(−904.3 ps), the QR row unit (−357.7 ps), the prepare products of the
+dispatch unit (−284.4 ps), the stage 4 register of an engine's expand
+pipeline (−209.0 ps), the rotation unit's products (−167.8 ps), the LLR unit
+(−149.7 ps), the register unit (−126.9 ps), the reorder unit (−68.2 ps) and
+the input unit (−13.7 ps). The monitor has +209.0 ps. The K-best figure is
+one register of the fill stage (``record_rank_o[2]`` of stage 15 in lane 1),
+which synthesis joined with its equal registers in lanes 1 and 2 and in
+stage 13, driving 38 register file write addresses through one INVx1
+(206.8 fF). It is a net that synthesis leaves to layout to buffer.
+
+The K-best unit alone
+---------------------
+
+``make synth SYNTH_UNITS=sit_kbest`` with three lanes was not run. The
+whole-design synthesis and the top timing step took the memory until the
+other layouts were released, and no step above 5 GB was planned after them.
+The kept K-best block of the whole-design run above is the same build with
+the same ports, and its figures stand for it: 2,458,914 cells, 561,423
+flip-flops, 171 macros and 570,250.5 um². Its latest path before repair is
+the joined fill register above (−1,556.8 ps). Its paths inside the unit
+were not timed by the static timer, because the timing model of the unit
+outgrew the 14 GB limit twice (below). The lane alone met 1,876 ps by 35 ps
+in the estimate of synthesis in an earlier run (``make synth
+SYNTH_UNITS=sit_kbest_lane``). Whether the three-lane unit meets 1,876 ps
+alone is therefore not measured.
+
+Timing across the engine and K-best borders
+-------------------------------------------
+
+``make sta-whole BUILD=build/w`` (script and recipe of commit 41a169a,
+the driver sizing of ca9f873 left off) times the netlist above with the static timer of
+the layout flow, with the WC libraries of synthesis, the project's
+constraints, ideal clocks and 0.177 fF of wire per sink with the platform's
+wire resistance, but no placement. Reset paths are disabled, as before. The
+engine is timed alone first, and its timing model stands in its sixteen
+places. The timing model of the K-best unit grew past 14 GB twice (stopped
+at 14.5 GB and at 14.3 GB), so the top step links the unit's border logic
+instead, written by ``syn/interface_netlist.py``: the cells from its input
+ports to the first registers, from the last registers to its output ports,
+and every other load of the nets that these cells drive (135,844 of its
+2,458,914 cells). Each step reads only the modules that it links. The engine step of this
+run used the script just before that commit, which selected the paths
+between registers by a list of all registers and wrote the model last. The
+engine step of the second run below used the committed script.
+
+The runs are listed in the following table.
+
+=====================================  ===========  ============
+Step                                   Wall time    Peak memory
+=====================================  ===========  ============
+Engine alone and its model             14 min 27 s  3.4 GiB
+K-best model, first try                stopped      14.5 GB
+K-best model, second try               stopped      14.3 GB
+K-best border logic (Python)           96 s         5.2 GiB
+Top, engine model and K-best border    17 min 10 s  10.7 GiB
+=====================================  ===========  ============
+
+The results of the top step are listed in the following table.
+
+=======================================  ==============================================
+Quantity                                 Value
+=======================================  ==============================================
+worst path inside the engine             +19.4 ps, stage 3 to stage 4 of the expand
+                                         pipeline
+first-leaf flags to the dispatch unit    +1,568.8 ps
+worst path leaving an engine             +433.6 ps, a result valid to the LLR unit
+worst paths entering an engine           −78.2 ps (16 places), the load's level count
+                                         bit 1 on one INVx1 with 19 pins (197.5 fF),
+                                         then −59.9 ps (slot bit 2), −27.2 ps (level
+                                         count bit 3) and −23.4 ps (bit 2), the next
+                                         +63.0 ps
+worst path entering the K-best unit      +96.5 ps, the same level count bit to the load
+                                         register of each lane
+worst path leaving the K-best unit       +375.7 ps, a result beat to the LLR unit
+worst path of the design                 −1,859.0 ps, the queue write pointer bit 0 of
+                                         the dispatch unit to the head register of the
+                                         rotation unit's output FIFO, through one INVx1
+                                         with 75 pins (374.8 fF)
+total negative slack                     −2,140,641.0 ps
+pins over the slew and capacitance       77,431 and 1,423
+limits
+=======================================  ==============================================
+
+The 20 latest paths that cross a border, one row for each pair of start and
+end that the places share (``border_shared.txt``), are listed in the
+following table. Every engine row holds in all sixteen places, and every
+K-best row in all three lanes.
+
+===  ========================================  ==========================================  ==========
+No.  From                                      To                                          Slack (ps)
+===  ========================================  ==========================================  ==========
+1    ``u_sched.load_q[4126]``                  ``g_engine[*].u_tse/load_i[4126]``          −78.2
+2    ``u_sched.load_q[64]``                    ``g_engine[*].u_tse/load_i[64]``            −59.9
+3    ``u_sched.load_q[4128]``                  ``g_engine[*].u_tse/load_i[4128]``          −27.2
+4    ``u_sched.load_q[4127]``                  ``g_engine[*].u_tse/load_i[4127]``          −23.4
+5    ``u_sched.load_q[66]``                    ``g_engine[*].u_tse/load_i[66]``            +63.0
+6    ``u_sched.load_q[62]``                    ``g_engine[*].u_tse/load_i[62]``            +68.5
+7    ``u_sched.load_q[63]``                    ``g_engine[*].u_tse/load_i[63]``            +90.4
+8    ``u_sched.load_q[4126]``                  ``u_kbest/g_lane[0].u_lane.load_q[4126]``   +96.5
+9    ``u_sched.load_q[4126]``                  ``u_kbest/g_lane[1].u_lane.load_q[4126]``   +96.5
+10   ``u_sched.load_q[4126]``                  ``u_kbest/g_lane[2].u_lane.load_q[4126]``   +96.5
+11   ``u_sched.load_q[4128]``                  ``u_kbest/g_lane[0].u_lane.load_q[4128]``   +102.9
+12   ``u_sched.load_q[4128]``                  ``u_kbest/g_lane[1].u_lane.load_q[4128]``   +102.9
+13   ``u_sched.load_q[4128]``                  ``u_kbest/g_lane[2].u_lane.load_q[4128]``   +102.9
+14   ``u_sched.load_q[4127]``                  ``u_kbest/g_lane[0].u_lane.load_q[4127]``   +112.2
+15   ``u_sched.load_q[4127]``                  ``u_kbest/g_lane[1].u_lane.load_q[4127]``   +112.2
+16   ``u_sched.load_q[4127]``                  ``u_kbest/g_lane[2].u_lane.load_q[4127]``   +112.2
+17   ``u_sched.load_q[68]``                    ``g_engine[*].u_tse/load_i[68]``            +174.2
+18   ``u_sched.load_q[65]``                    ``g_engine[*].u_tse/load_i[65]``            +184.6
+19   ``u_sched.load_q[67]``                    ``g_engine[*].u_tse/load_i[67]``            +296.0
+20   ``u_sched.load_q[72]``                    ``g_engine[*].u_tse/load_i[72]``            +348.5
+===  ========================================  ==========================================  ==========
+
+Bits 4125 to 4129 of the load are the level count and bits 62 to 77 the
+slot of its tag. The table with every place (``border.txt``) holds the
+first row in all sixteen engines and then the second row in four of them.
+
+The 20 latest paths of the whole design (``whole.txt``, the paths inside
+the engine model merged in) all start at the same register and are listed
+in the following table. Each passes 10 cells, and 2,412.8 ps of the
+3,675.2 ps arrival is the one overloaded inverter.
+
+===  ===================================  ===========================================================  ==========
+No.  From                                 To                                                           Slack (ps)
+===  ===================================  ===========================================================  ==========
+1    ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[193]``               −1,859.0
+2    ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[196]``               −1,859.0
+3    ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[199]``               −1,859.0
+4    ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[203]``               −1,859.0
+5    ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[204]``               −1,859.0
+6    ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[209]``               −1,859.0
+7    ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[211]``               −1,859.0
+8    ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[212]``               −1,859.0
+9    ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[214]``               −1,859.0
+10   ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[215]``               −1,859.0
+11   ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[216]``               −1,859.0
+12   ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[221]``               −1,859.0
+13   ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[225]``               −1,859.0
+14   ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[307]``               −1,859.0
+15   ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[308]``               −1,859.0
+16   ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[309]``               −1,859.0
+17   ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[315]``               −1,859.0
+18   ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[321]``               −1,859.0
+19   ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[322]``               −1,859.0
+20   ``u_sched.queue_write_ptr[0]``       ``u_rot.u_out_fifo.g_head_register.head[324]``               −1,859.0
+===  ===================================  ===========================================================  ==========
+
+Synthesis joined bit 0 of the rotation unit's FIFO read pointer with the
+equal bit of the dispatch unit's queue write pointer, because both count
+the same handshake from reset. Of the 75 pins on that inverter, 72 are the
+write address inputs of the dispatch unit's queue register files
+(fakeregfile_128x64) and 3 are gates of the FIFO's next-head select. The
+path therefore runs through a net that synthesis leaves to layout to
+buffer (the 72 macro pins alone take 374.8 fF against the inverter's
+46.08 fF limit), and the dispatch unit laid out alone meets WC setup with
+the same net.
+
+Load copies for the engines
+---------------------------
+
+Each engine decodes the load's level count and slot in its load cycle (the
+start point of its root and the slot order of its contexts), so these bits
+reach registers inside the engine through logic. A single load register
+bit drove the port of all sixteen engines and the three lanes of the
+K-best unit. Since commit 244e518 the dispatch unit holds one registered
+copy of the level count and slot for each engine (336 flip-flops, marked
+to be kept so that synthesis does not join them), loaded in the same cycle
+and under the same enable as the shared load register. The top feeds
+engine *e* with the shared load whose level count and slot are replaced by
+copy *e*. The cycle behaviour at every port is unchanged, and the K-best
+unit keeps the shared register. The dispatch unit has two new output
+ports, which are listed in the following table.
+
+=================  =========  ======================  ==============================================
+Port               Direction  Width                   Description
+=================  =========  ======================  ==============================================
+``load_levels_o``  output     NUM_ENGINES x LEVEL_W   level count of the load, one copy per engine
+``load_slot_o``    output     NUM_ENGINES x SLOT_W    slot of the load's tag, one copy per engine
+=================  =========  ======================  ==============================================
+
+After the change, ``make lint`` and ``make elab`` passed, and so did six
+top-level tests on the simulator (``identity_hard``,
+``eight_identity_hard``, ``random_backpressure``, ``backpressure``,
+``random_full`` and ``kbest_qam64_8x8``) and the twelve formal proofs of
+the dispatch unit (``sched_rate``, ``sched_rate_cov``, ``sched_rate_bmc``,
+``sched_pool_cov``, ``sched_pool``, ``sched_deadline``, ``sched_spacing``,
+``sched_progress``, ``sched_dl_cover``, ``sched_order``, ``sched_cover`` and
+``spacing_cover``, 461 s on two processors). The full list of ``make test``
+was not run.
+
+The path from the dispatch unit's queue write pointer to the rotation
+unit's FIFO head was not changed in the RTL. Its delay is the one
+inverter that drives the 72 write address pins of the queue register
+files, which is the dispatch unit's own net and remains when the rotation
+unit's pointer is kept apart, so a change of the FIFO alone would not
+remove it. The net is left by synthesis to layout to buffer.
+
+Second synthesis after the load copies
+--------------------------------------
+
+The whole design was synthesized again on commit 9de6bcc (the RTL of
+244e518, with the load copies) with the same command and
+``BUILD=build/w/a2``, started when 18 GB of memory were free. The
+netlist and the summary were written, and the report step then stopped on
+a full disk, so this run has no area by unit and no unit reports. Its
+figures (``results.txt`` and the log) are listed in the following table
+beside those of the first run.
+
+==============================  ===============  ===============
+Quantity                        First run        Second run
+==============================  ===============  ===============
+Commit                          789a4e0          9de6bcc
+Cells, macros included          12,070,010       12,052,162
+Flip-flops                      2,389,339        2,389,671
+Area (um²)                      2,268,659.7      2,267,774.2
+Slack of the estimate           −27 ps           −17 ps
+Worst slack before repair       −1,556.8 ps      −1,556.8 ps
+Run time of the call            1,239 s          550 s [#r]_
+Peak memory of synthesis        9,240 MB         9,783 MB
+==============================  ===============  ===============
+
+.. [#r] To the netlist and summary. The unit reports, which took most of
+   the first run's time, were not written.
+
+The 336 copy registers are present under their own names
+(``u_sched.levels_copy_q`` and ``u_sched.slot_copy_q``). The estimate of the
+second run places its latest path on the first-leaf flag at the output of
+an engine (−17 ps), again a split of the period at a kept border, which the
+first run timed across the border at +1,568.8 ps. The engine alone, timed by
+``make sta-whole BUILD=build/w/a2`` in its block step, has +36.3 ps inside
+(+19.4 ps in the first run, a different netlist of the same RTL).
+
+The top step of that timing was not run, because less than 4 GB of memory
+were free at the time after the other layouts had started. The effect of
+the copies was therefore timed on the second netlist in a reduced netlist:
+every copy register, every cell on the way from it to an engine, every
+other load of those nets and the sixteen engine models, with the same
+libraries, constraints and wire estimate (``build/w/mini``, 1,024 cells).
+The same reduction of the first netlist gives −68.8 ps for the level count
+bit 1, against −78.2 ps in the full top step, because the K-best unit is an
+empty box there. The results are listed in the following table.
+
+========================================  ==============  ==============
+Path into every engine place              First netlist   Second netlist
+========================================  ==============  ==============
+Level count bit 1 (``load_i[4126]``)      −78.2 ps        +1,040.3 ps
+Slot bit 2 (``load_i[64]``)               −59.9 ps        +735.0 ps
+Level count bit 3 (``load_i[4128]``)      −27.2 ps        +1,155.4 ps
+Level count bit 2 (``load_i[4127]``)      −23.4 ps        +1,083.8 ps
+Worst of the 21 bits in 16 places         −78.2 ps        +652.8 ps
+========================================  ==============  ==============
+
+The first column is the full top step of the first run. The second is the
+reduced netlist, in which each copy drives its engine through one inverter
+(INVx4 in the worst case, 2 pins, 8.5 fF), and the latest of the 336 paths
+is the slot bit 0, whose required time inside the engine is the shortest.
+The paths into the K-best unit keep the shared register and were not timed
+again.
+
+Status at 1,876 ps
+------------------
+
+Neither the whole design nor the K-best unit is shown to meet 1,876 ps.
+
+* Whole design: the estimate of synthesis misses by 17 ps (second run) at
+  a kept border, and timed across the borders before repair the first
+  netlist misses by 1,859.0 ps on the queue write address net of the
+  dispatch unit (an INVx1 with 75 pins). Without that net and the reset
+  net, the latest paths of the first netlist were the load bits into the
+  engines (−78.2 ps), which the load copies turn to +652.8 ps or more. The
+  design rule report still counts 77,431 pins over the slew limit and
+  1,423 over the capacitance limit, which layout buffers. The whole design
+  is not laid out, so its clock after layout is not measured.
+* K-best unit: every path that crosses its border meets the clock (worst
+  +96.5 ps into it, +375.7 ps out of it). Inside it, the synthesis report
+  gives −1,556.8 ps before repair on the joined fill register, a net left
+  to layout, and the unit alone was neither synthesized nor timed by the
+  static timer, whose model of it outgrew 14 GB.
+
 Paths of the whole design
 -------------------------
 
