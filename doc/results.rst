@@ -1612,26 +1612,28 @@ run time in minutes covers synthesis, layout and the proof of the unit.
 The reorder and monitor units did not change for eight streams and keep
 their rows of release 1.0, which was timed with both corners in one mode.
 
-===========  =======  ===========  =====  ========  =======  ========  =======  ===  ===========  =====  =====  ============
-Unit         Cells    Area (um2)   Util.  WC setup  WC hold  BC setup  BC hold  DRC  Equivalence  Proof  Min.   Result
-===========  =======  ===========  =====  ========  =======  ========  =======  ===  ===========  =====  =====  ============
-sit_qrd      -        -            -      -         -        -         -        -    -            -      -      not finished
-sit_tse      618,978  80,766.7     55.6   +62.5     +40.6    +668.5    +17.1    0    equal        54.8   233.5  pass
-sit_sched    378,777  70,927.8     53.7   +74.0     +36.9    +410.4    +14.3    0    equal        13.2   102.2  pass
-sit_llr      84,644   9,723.8      5.2    +69.3     +51.3    +652.0    +13.2    0    equal        1.5    27.6   pass
-sit_chmem    114,565  325,059.1    51.1   +136.9    +24.6    +450.8    +8.8     0    equal        0.5    17.8   pass
-sit_regs     46,630   7,033.8      33.7   +154.8    +33.7    +798.9    +22.8    0    equal        0.9    29.6   pass
-sit_ingress  35,684   5,089.2      54.3   +131.6    +31.6    +420.9    +17.7    0    equal        2.2    29.4   pass
-sit_rot      57,154   8,353.0      53.6   +115.9    +42.8    +891.1    +12.9    0    equal        2.1    22.7   pass
-sit_reorder  31,387   8,211.7      33.1   +128.4    +43.2    +611.0    +12.1    0    equal        -      4.4    release 1.0
-sit_mon      3,183    408.2        58.8   +335.4    +18.5    +777.2    +28.8    0    equal        -      1.2    release 1.0
-===========  =======  ===========  =====  ========  =======  ========  =======  ===  ===========  =====  =====  ============
+============  =======  ===========  =====  ========  =======  ========  =======  ===  ===========  =====  =====  ============
+Unit          Cells    Area (um2)   Util.  WC setup  WC hold  BC setup  BC hold  DRC  Equivalence  Proof  Min.   Result
+============  =======  ===========  =====  ========  =======  ========  =======  ===  ===========  =====  =====  ============
+sit_qrd_row   96,974   13,380.2     52.5   +131.4    +55.6    +714.2    +19.2    0    equal        2.0    9.0    pass, row 0
+sit_qrd_sort  17,980   2,453.4      52.5   +110.2    +66.3    +699.5    +24.7    0    equal        0.1    1.6    pass
+sit_tse       618,978  80,766.7     55.6   +62.5     +40.6    +668.5    +17.1    0    equal        54.8   233.5  pass
+sit_sched     378,777  70,927.8     53.7   +74.0     +36.9    +410.4    +14.3    0    equal        13.2   102.2  pass
+sit_llr       84,644   9,723.8      5.2    +69.3     +51.3    +652.0    +13.2    0    equal        1.5    27.6   pass
+sit_chmem     114,565  325,059.1    51.1   +136.9    +24.6    +450.8    +8.8     0    equal        0.5    17.8   pass
+sit_regs      46,630   7,033.8      33.7   +154.8    +33.7    +798.9    +22.8    0    equal        0.9    29.6   pass
+sit_ingress   35,684   5,089.2      54.3   +131.6    +31.6    +420.9    +17.7    0    equal        2.2    29.4   pass
+sit_rot       57,154   8,353.0      53.6   +115.9    +42.8    +891.1    +12.9    0    equal        2.1    22.7   pass
+sit_reorder   31,387   8,211.7      33.1   +128.4    +43.2    +611.0    +12.1    0    equal        -      4.4    release 1.0
+sit_mon       3,183    408.2        58.8   +335.4    +18.5    +777.2    +28.8    0    equal        -      1.2    release 1.0
+============  =======  ===========  =====  ========  =======  ========  =======  ===  ===========  =====  =====  ============
 
-Seven of the eight changed units pass, the LLR, register, input,
-rotation, dispatch, engine and channel memory units. The channel memory
-passes in its third layout, after the change to its write sequencer, and
-the QR unit was stopped in clock tree synthesis. The attempts below give
-the reasons.
+Seven of the eight units changed for eight streams passed in release
+2.0, the LLR, register, input, rotation, dispatch, engine and channel
+memory units. The channel memory passes in its third layout, after the
+change to its write sequencer. The QR unit at full size was stopped in
+clock tree synthesis in its second attempt (section Attempts), and release
+3.0 lays it out by its units.
 
 The units were laid out by separate calls of ``make pnr-UNIT`` with the
 same build folder, up to five at once, on a machine of 8 cores and 23 GB
@@ -1639,6 +1641,109 @@ that other jobs loaded to a load average of up to 39, whose memory ran out
 for a while and whose disk filled once, so the run times are upper
 figures. ``make pnr`` takes the
 units one after another.
+
+QR unit by its units
+--------------------
+
+The QR unit is laid out by its units, because the full-size unit needs
+about 10.5 GB and several hours with the machine to itself. Its units are
+the row processor ``sit_qrd_row`` and the sort unit ``sit_qrd_sort``. The row
+processor is built with the parameters that ``sit_qrd`` gives it
+(``NUM_SLOTS`` 5 and the row tag type ``row_tag_t`` of 18 bits), and
+``make pnr-sit_qrd_row`` lays out row 0, the largest of the eight rows after
+synthesis. Another row is laid out with `make pnr-sit_qrd_row
+PNR_QRD_ROW=N` in a build folder of its own. Both units pass. The row
+processor was laid out once for each of the eight rows, and the sort unit
+once, so every part of the QR unit but its top has been laid out at full
+size.
+
+The eight rows differ only in the lane and beat of their diagonal entry and
+in the lanes that they set to zero, so their synthesis gave 87,854 to
+89,143 cells with 11,852 registers each. Synthesis of each row alone
+(the first step of ``make pnr-sit_qrd_row PNR_QRD_ROW=N``, with the layout
+constraints) gave the figures of the following table, with the estimate's
+slack at the end of the log. The sort unit gave 16,984 cells, 2,992
+registers, 2,349.3 um² and +11 ps in the same step.
+
+=====  ======  =========  ==========  ==========
+Row    Cells   Registers  Area (um²)  Slack (ps)
+=====  ======  =========  ==========  ==========
+0      89,143  11,852     12,764.4    +41
+1      88,644  11,852     12,749.9    +13
+2      88,718  11,852     12,743.2    +12
+3      88,762  11,852     12,713.7    +45
+4      88,102  11,852     12,723.9    +13
+5      88,347  11,852     12,719.2    +14
+6      87,854  11,852     12,670.3    +8
+7      88,141  11,852     12,680.3    +11
+=====  ======  =========  ==========  ==========
+
+Every row was then laid out with `make pnr-sit_qrd_row BUILD=build/pnr_qrd/rowN
+PNR_QRD_ROW=N PNR_THREADS=3`` (row 0 in ``build/pnr_qrd`). The routed
+figures are listed in the following table, with slacks in ps and times in
+minutes.
+
+===  =======  ==========  =====  ========  =======  ========  =======  ===  ===========  =====  ====  ================================
+Row  Cells    Area (um²)  Util.  WC setup  WC hold  BC setup  BC hold  DRC  Equivalence  Proof  Min.  Latest path at WC
+===  =======  ==========  =====  ========  =======  ========  =======  ===  ===========  =====  ====  ================================
+0    96,974   13,380.2    52.5   +131.4    +55.6    +714.2    +19.2    0    equal        2.0    9.0   ``in_x_i[14]`` to ``d1_xx_mid``
+1    97,905   13,394.1    52.7   +101.2    +50.5    +693.0    +17.4    0    equal        1.5    10.7  ``in_x_i[91]`` to ``d1_xx_mid``
+2    97,164   13,345.3    52.5   +108.5    +55.8    +698.1    +18.4    0    equal        1.3    9.7   ``in_x_i[109]`` to ``d1_xx_mid``
+3    96,819   13,308.9    52.5   +123.5    +57.5    +708.4    +19.6    0    equal        1.1    7.5   ``in_tag_i[16]`` to ``d1_rr_mid``
+4    97,744   13,367.0    52.6   +115.3    +56.1    +700.4    +19.6    0    equal        1.0    6.8   ``x_data[10]`` to ``l1_high``
+5    96,891   13,337.3    52.5   +121.8    +53.5    +706.7    +18.0    0    equal        1.4    6.5   ``in_x_i[51]`` to ``d1_xx_low``
+6    96,067   13,293.4    52.6   +108.3    +50.3    +700.1    +18.5    0    equal        2.1    10.9  ``in_x_i[135]`` to ``d1_xx_mid``
+7    96,220   13,271.3    52.4   +111.1    +50.7    +700.6    +17.1    0    equal        1.1    6.6   ``in_tag_i[8]`` to ``d1_rr_mid``
+===  =======  ==========  =====  ========  =======  ========  =======  ===  ===========  =====  ====  ================================
+
+Every row passes. The worst figures over the eight rows are +101.2 ps of
+WC setup (row 1), +50.3 ps of WC hold (row 6), +693.0 ps of BC setup
+(row 1) and +17.1 ps of BC hold (row 7). Row 0, the largest after
+synthesis, is the row of the unit table. The rows ran two at a time, each
+with three threads, on a machine that other jobs loaded to a load average
+of about 23, and each peaked at 2.13 to 2.17 GB of memory (detailed
+routing, by ``/usr/bin/time -v`` around the make call), so the run times
+are upper figures.
+
+In seven rows the latest path at WC starts at an input port and ends on a
+square piece of the diagonal cell: the diagonal lane's sample
+(``in_x_i``) into ``d1_xx_mid`` or ``d1_xx_low``, or the row and slot of
+the tag (``in_tag_i``), which select the diagonal entry ``in_r``, into
+``d1_rr_mid``. These paths have 70 % of the period after the port delay.
+Inside the unit ``in_x_i`` comes straight from an output register of the
+row before (of the feeder for row 0), so the port budget is the tighter
+case. In row 4 the latest path runs between registers, from the input
+delay line ``x_data[10]`` to the upper half of a lane product
+(``l1_high``), with +115.3 ps.
+
+The QR unit's top, which holds the matrix buffers and sample stores, the
+row feeder and slot frames, the result stores, the output registers with
+their read select, and the control, is not a module of its own, so it was
+not laid out. By difference of the synthesis counts (the whole unit
+853,967 cells and 145,125 registers, the eight rows, the sort unit and the
+order queue), it holds about 128,800 cells and 47,200 registers. The
+figure is approximate, because synthesis of the whole unit optimizes across
+the borders of its units. The two late paths of the earlier attempts lay in
+this top (the result read pointer to ``rsp_o``) and in a row (a chain of full
+adders inside row 2, from ``d_root`` to ``d11_si``). The first is not covered
+by these layouts. The second is no longer among the latest paths of any
+row, whose latest paths all meet setup by +101.2 ps or more.
+
+Two sub-units were not laid out on their own. The reciprocal square-root
+seed table ``sit_qrd_rsqrt_rom`` is combinational, holds no clock, and is
+part of every row processor (631 cells and 57.7 um² alone). The order queue
+of the top (``sit_fifo``, 16 bits wide and 8 deep) holds 517 cells and 138
+registers. Both counts come from synthesis of the module alone with the
+layout constraints (``make build/.../pnr/UNIT/netlist.v``, the queue with
+``PNR_PARAMS_sit_fifo='WIDTH=16 DEPTH=8'``).
+
+Each row passes the layout checks at the size of the row in the full unit.
+The layouts do not show how the rows and the top fit into one floorplan
+with the top's wide result buses. The row's ports are timed against 30 %
+of the period for the logic of the neighbouring row or of the top, and the
+input ``init_r_i`` reaches the squares of the diagonal cell through a select
+in the row, behind a select of the top's slot store, which this budget
+stands for.
 
 Port clock
 ----------
