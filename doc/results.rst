@@ -1678,8 +1678,9 @@ Row    Cells   Registers  Area (um²)  Slack (ps)
 7      88,141  11,852     12,680.3    +11
 =====  ======  =========  ==========  ==========
 
-Every row was then laid out with `make pnr-sit_qrd_row BUILD=build/pnr_qrd/rowN
-PNR_QRD_ROW=N PNR_THREADS=3`` (row 0 in ``build/pnr_qrd`). The routed
+Every row was then laid out with ``make pnr-sit_qrd_row
+BUILD=build/pnr_qrd/rowN PNR_QRD_ROW=N PNR_THREADS=3`` (row 0 in
+``build/pnr_qrd``). The routed
 figures are listed in the following table, with slacks in ps and times in
 minutes.
 
