@@ -1589,9 +1589,9 @@ Macros              the queue macros of the dispatch unit and the buffer
                     macros of the reorder unit in an aligned array
                     (``syn/pnr/macro_array.tcl``), those of the other units
                     placed by the flow with a 2 um halo
-Placement           routability-driven mode off, and for the QR unit the
-                    timing-driven mode off too, with the steps up to clock
-                    tree synthesis in the WC mode alone
+Placement           routability-driven mode off, and for the full-size QR
+                    unit the timing-driven mode off too, with the steps up
+                    to clock tree synthesis in the WC mode alone
 Hold repair         after clock tree synthesis and global routing, and for
                     the dispatch unit once more on extracted wires after
                     detailed routing (``syn/pnr/route_hold.tcl``)
