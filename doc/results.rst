@@ -1584,7 +1584,7 @@ Corners             WC (slow libraries) and BC (fast libraries), regular
                     (``syn/pnr/scenes.tcl``), with the one macro library in
                     both
 Floorplan           50 % initial utilization (register unit 30 %, reorder
-                    unit 30 %, LLR unit 4 %), square core
+                    unit 30 %, LLR unit 3 %), square core
 Macros              the queue macros of the dispatch unit and the buffer
                     macros of the reorder unit in an aligned array
                     (``syn/pnr/macro_array.tcl``), those of the other units
@@ -1604,7 +1604,11 @@ violation, the setup and hold slacks at WC and at BC are not negative and
 the equivalence checker proves the routed netlist equal to the RTL. A
 proof that runs out of its budget fails the unit.
 
-The results of the eight-stream tree are listed in the following table.
+The results are listed in the following table. The rows marked 3.0 were
+laid out on the release-3.0 RTL (the dispatch and LLR units from commit
+244e518, the register and input units from commit 3152523, the QR row
+processor and sort unit from commit 85e9103). The rows marked 2.0 and 1.0
+are those of the earlier releases' layouts, which were not run again.
 Slacks are in ps, the area is that of the cells without fillers and taps in
 square microns, the utilization is that share of the core in percent, the
 proof time is the wall time of the equivalence check in minutes, and the
@@ -1615,15 +1619,15 @@ their rows of release 1.0, which was timed with both corners in one mode.
 ============  =======  ===========  =====  ========  =======  ========  =======  ===  ===========  =====  =====  ============
 Unit          Cells    Area (um2)   Util.  WC setup  WC hold  BC setup  BC hold  DRC  Equivalence  Proof  Min.   Result
 ============  =======  ===========  =====  ========  =======  ========  =======  ===  ===========  =====  =====  ============
-sit_qrd_row   96,974   13,380.2     52.5   +131.4    +55.6    +714.2    +19.2    0    equal        2.0    9.0    pass, row 0
-sit_qrd_sort  17,980   2,453.4      52.5   +110.2    +66.3    +699.5    +24.7    0    equal        0.1    1.6    pass
-sit_tse       618,978  80,766.7     55.6   +62.5     +40.6    +668.5    +17.1    0    equal        54.8   233.5  pass
-sit_sched     378,777  70,927.8     53.7   +74.0     +36.9    +410.4    +14.3    0    equal        13.2   102.2  pass
-sit_llr       84,644   9,723.8      5.2    +69.3     +51.3    +652.0    +13.2    0    equal        1.5    27.6   pass
-sit_chmem     114,565  325,059.1    51.1   +136.9    +24.6    +450.8    +8.8     0    equal        0.5    17.8   pass
-sit_regs      46,630   7,033.8      33.7   +154.8    +33.7    +798.9    +22.8    0    equal        0.9    29.6   pass
-sit_ingress   35,684   5,089.2      54.3   +131.6    +31.6    +420.9    +17.7    0    equal        2.2    29.4   pass
-sit_rot       57,154   8,353.0      53.6   +115.9    +42.8    +891.1    +12.9    0    equal        2.1    22.7   pass
+sit_qrd_row   96,974   13,380.2     52.5   +131.4    +55.6    +714.2    +19.2    0    equal        2.0    9.0    pass, 3.0, row 0
+sit_qrd_sort  17,980   2,453.4      52.5   +110.2    +66.3    +699.5    +24.7    0    equal        0.1    1.6    pass, 3.0
+sit_tse       618,978  80,766.7     55.6   +62.5     +40.6    +668.5    +17.1    0    equal        54.8   233.5  pass, 2.0
+sit_sched     374,711  70,705.3     53.2   +77.4     +32.2    +417.2    +14.8    0    equal        3.4    50.7   pass, 3.0
+sit_llr       92,161   10,603.5     4.0    +78.0     +53.7    +664.8    +23.1    0    equal        0.5    56.9   pass, 3.0
+sit_chmem     114,565  325,059.1    51.1   +136.9    +24.6    +450.8    +8.8     0    equal        0.5    17.8   pass, 2.0
+sit_regs      46,520   7,046.6      33.7   +150.9    +64.4    +798.8    +25.4    0    equal        0.2    3.0    pass, 3.0
+sit_ingress   35,680   5,108.3      54.2   +209.0    +27.4    +451.2    +13.7    0    equal        0.3    2.7    pass, 3.0
+sit_rot       57,154   8,353.0      53.6   +115.9    +42.8    +891.1    +12.9    0    equal        2.1    22.7   pass, 2.0
 sit_reorder   31,387   8,211.7      33.1   +128.4    +43.2    +611.0    +12.1    0    equal        -      4.4    release 1.0
 sit_mon       3,183    408.2        58.8   +335.4    +18.5    +777.2    +28.8    0    equal        -      1.2    release 1.0
 ============  =======  ===========  =====  ========  =======  ========  =======  ===  ===========  =====  =====  ============
@@ -1759,19 +1763,23 @@ mode, and ``syn/pnr/scenes.tcl`` then reads the BC libraries and gives each
 corner a mode, with a copy of the constraints, and a scene with its own
 libraries. The port clock of each corner thus takes the early and late
 arrival of the tree of that corner. The routed figures of
-``6_signoff.rpt`` are listed in the following table, in ps.
+``6_signoff.rpt`` are listed in the following table, in ps, those of the
+input, register, LLR, dispatch and QR units from their release-3.0
+layouts.
 
 =====================  ========  ========  ========  ========
 Unit                   WC early  WC late   BC early  BC late
 =====================  ========  ========  ========  ========
 sit_mon, one mode      49.9      97.0      49.9      97.0
 sit_mon                89.6      92.7      47.7      51.0
-sit_ingress            182.6     189.6     101.5     108.1
+sit_ingress            190.4     197.1     108.0     115.5
 sit_rot                188.0     195.5     107.1     114.6
-sit_regs               229.9     244.4     129.4     144.1
-sit_llr                331.0     371.9     190.2     224.7
-sit_sched              412.5     488.8     242.9     296.3
+sit_regs               218.4     228.3     128.2     135.8
+sit_llr                447.2     475.8     273.1     300.6
+sit_sched              347.2     424.3     216.8     262.8
 sit_chmem              637.7     716.0     380.2     430.6
+sit_qrd_sort           145.5     150.0     76.0      81.1
+sit_qrd_row            225.7     238.6     125.1     136.8
 =====================  ========  ========  ========  ========
 
 With the two corners in one mode, the monitor unit's port clock took
@@ -1780,14 +1788,14 @@ every path from an input port to an output port lost 47 ps at BC hold and
 at WC setup. That run met the same checks with WC hold +18.5 ps and BC
 setup +777.2 ps, against +33.0 ps and +804.3 ps with a mode per corner. A
 path between ports now loses only the spread of the tree of its own
-corner, 3 ps on the monitor unit and 76 ps at WC on the dispatch unit,
-whose two corners would have spanned 243 to 489 ps in one mode.
+corner, 3 ps on the monitor unit and 77 ps at WC on the dispatch unit,
+whose two corners would have spanned 217 to 424 ps in one mode.
 
 Attempts
 --------
 
-The QR unit (823,070 cells, 120,708 um2 after synthesis) has not been laid
-out. Its first attempt was stopped after 47 minutes of timing-driven
+The QR unit at full size (823,070 cells, 120,708 um2 after synthesis in
+release 2.0) has not been laid out. Its first attempt was stopped after 47 minutes of timing-driven
 global placement, at its 160th iteration, when it held 4.8 GB of memory
 and 5.1 GB of swap and the machine had no memory left.
 
