@@ -1639,6 +1639,15 @@ change to its write sequencer. The QR unit at full size was stopped in
 clock tree synthesis in its second attempt (section Attempts), and release
 3.0 lays it out by its units.
 
+The four units that changed for the K-best mode (dispatch, LLR, register
+and input) pass at full size on their release-3.0 RTL. The LLR unit's lane
+ports bring it to 20,214 port pins, for which 4 % utilization gave 18,640
+pin positions, so the pin placer stopped and the unit is now laid out at
+3 % (21,508 positions). The first two runs of the dispatch unit were
+stopped by a full disk and by memory on the shared machine, and the third
+passed, 24.5 minutes from the floorplan to the end of the layout and 3.4
+minutes of proof.
+
 The units were laid out by separate calls of ``make pnr-UNIT`` with the
 same build folder, up to five at once, on a machine of 8 cores and 23 GB
 that other jobs loaded to a load average of up to 39, whose memory ran out
