@@ -1587,11 +1587,18 @@ Floorplan           50 % initial utilization (register unit 30 %, reorder
                     unit 30 %, LLR unit 3 %), square core
 Macros              the queue macros of the dispatch unit and the buffer
                     macros of the reorder unit in an aligned array
-                    (``syn/pnr/macro_array.tcl``), those of the other units
-                    placed by the flow with a 2 um halo
+                    (``syn/pnr/macro_array.tcl``), the 57 macros of the
+                    K-best lane placed by the flow with a whole 6 um halo
+                    and then moved onto the track grid
+                    (``syn/pnr/kbest_macro_align.tcl``), those of the other
+                    units placed by the flow with a 2 um halo
 Placement           routability-driven mode off, and for the full-size QR
                     unit the timing-driven mode off too, with the steps up
-                    to clock tree synthesis in the WC mode alone
+                    to clock tree synthesis in the WC mode alone, and for
+                    the K-best lane the steps up to global routing in the
+                    WC mode alone, with BC hold repaired after global
+                    routing in a BC scene of its own
+                    (``syn/pnr/kbest_grt_hold.tcl``)
 Hold repair         after clock tree synthesis and global routing, and for
                     the dispatch unit once more on extracted wires after
                     detailed routing (``syn/pnr/route_hold.tcl``)
@@ -1605,7 +1612,8 @@ the equivalence checker proves the routed netlist equal to the RTL. A
 proof that runs out of its budget fails the unit.
 
 The results are listed in the following table. The rows marked 3.0 were
-laid out on the release-3.0 RTL (the dispatch and LLR units from commit
+laid out on the release-3.0 RTL (the K-best unit as the single lane of the
+reduced configuration from commit 3152523, the dispatch and LLR units from commit
 244e518, the register and input units from commit 3152523, the QR row
 processor and sort unit from commit 85e9103). The rows marked 2.0 and 1.0
 are those of the earlier releases' layouts, which were not run again.
@@ -1619,6 +1627,7 @@ their rows of release 1.0, which was timed with both corners in one mode.
 ============  =======  ===========  =====  ========  =======  ========  =======  ===  ===========  =====  =====  ============
 Unit          Cells    Area (um2)   Util.  WC setup  WC hold  BC setup  BC hold  DRC  Equivalence  Proof  Min.   Result
 ============  =======  ===========  =====  ========  =======  ========  =======  ===  ===========  =====  =====  ============
+sit_kbest     900,185  198,807.3    52.3   +84.5     +16.7    +403.7    +3.5     0    equal        16.5   148.2  pass, 3.0, one lane
 sit_qrd_row   96,974   13,380.2     52.5   +131.4    +55.6    +714.2    +19.2    0    equal        2.0    9.0    pass, 3.0, row 0
 sit_qrd_sort  17,980   2,453.4      52.5   +110.2    +66.3    +699.5    +24.7    0    equal        0.1    1.6    pass, 3.0
 sit_tse       618,978  80,766.7     55.6   +62.5     +40.6    +668.5    +17.1    0    equal        54.8   233.5  pass, 2.0
@@ -1654,6 +1663,117 @@ that other jobs loaded to a load average of up to 39, whose memory ran out
 for a while and whose disk filled once, so the run times are upper
 figures. ``make pnr`` takes the
 units one after another.
+
+K-best lane
+-----------
+
+The K-best unit is laid out as the single lane of the reduced build
+(top parameter ``CFG=sit_pkg::SIT_CFG_SMALL``, given to synthesis and to the
+equivalence reference alike). Synthesis gave 809,325 cells, 187,205 of them
+registers, and 189,210 um2 with the 22 RAM and 35 register file macros, in
+about 1.5 minutes. The floorplan gives a square die of 620.95 um and a core
+of 380,427 um2 at 50 % utilization, of which the macros with their whole
+halos leave 251,025 um2 of rows for 118,793 um2 of cells. The steps up to and
+including clock tree synthesis and global routing run in the WC mode alone
+(``syn/pnr/config.mk``, K-best lane), and hold at BC is repaired after global
+routing in a BC scene of its own.
+
+The macro placer, with whole halos, left 251,025 um2 of rows for 118,793
+um2 of cells, and the alignment hook moved all 57 macros. The clock tree
+has 7,270 buffers to 187,297 sinks, with a latency of 718.5 to 734.4 ps
+and a skew of 16.0 ps at WC. Before its repair the worst setup slack was
+-187.6 ps over 173 endpoints. Global routing left one track of overflow on
+one gcell edge against the adjusted capacity, with 7.83 m of wire. The BC
+hold repair inserted 16,912 hold buffers for 3,750 endpoints. It timed the
+BC scene alone, and the sign-off at both corners, on extracted wires, is
+the check of WC setup after it. Detailed routing laid 6.30 m of wire with
+8.25 million vias and ended with no violation.
+
+The routed netlist was proved equal to the RTL in 16.5 minutes, with the 57 macros compared at their pins, and the proof held 13.3 to 14.4 GB. The unit took 148.2 minutes from synthesis to the proof, most of it in waits for memory and in the attempts below, and its third attempt took 18.2 minutes from macro placement to the end of the layout.
+
+The attempts are listed below.
+
+1. Flow with the default settings of every unit (both corner modes from
+   the floorplan on, 2 um halo): the floorplan's setup repair held
+   7.6 to 8.5 GB and the step was stopped to leave memory to
+   the whole-design synthesis. No figure beyond that.
+
+2. Attempt 1 proper (placement on wire length alone, the steps up to and
+   including clock tree synthesis in the WC mode alone, global routing in
+   both modes, 6 um halo). At a 4 um halo the macro placer warned that about
+   5 more wires than the channels hold must pass between the macros, with
+   the same count at three seeds, and at 6 um it gave no warning.
+   Floorplan 35 s and 3.9 GB, global placement 28 s and 3.1 GB, buffering
+   24 s and 3.4 GB (34,097 buffers, 894,836 instances, worst setup
+   -974.8 ps, TNS -4,632 ns), detailed placement 37 s and 3.5 GB (-958.7 ps,
+   TNS -3,935 ns). A first clock tree run was stopped at 5.8 GB, when the
+   machine had 3.1 GB left beside the whole-design timing (13 GB). The
+   second took 213 s and 6.0 GB. Its tree had 6,553 buffers, latency 670.1
+   to 692.5 ps, skew 22.4 ps. The worst setup slack went from -957.0 ps
+   (TNS -4,358 ns, 25,720 endpoints) to -297.1 ps (TNS -131.2 ns, 3,156
+   endpoints), the worst at ``u_leaf.accept1_q`` (slot select of the leaf
+   unit through the radius and best-metric compare) and, before repair,
+   at ``load_q`` (enable from ``load_valid_i``). WC hold ended at +23.8 ps.
+   Global routing in both modes took 9.2 GB in the router, 10.8 GB after
+   its design repair, and 12.4 GB in its setup repair (which started from
+   -198.8 ps, TNS -4.2 ns, 271 endpoints), when the
+   step was stopped with 0.9 GB left on the machine.
+   Cause: both corner modes in global routing (memory), and wire-length
+   placement (setup). Change: timing-driven placement, global routing in
+   the WC mode alone, BC hold repaired in a BC scene after it.
+
+3. Attempt 2 (timing-driven placement, global routing in the WC mode with
+   the BC hold repair after it). Global placement took 119 s and 5.1 GB
+   (-285.2 ps before buffering), buffering -197.3 ps, detailed placement
+   -143.5 ps (TNS -14.0 ns). Clock tree synthesis took 157 s and 8.0 GB
+   and ended at +64.2 ps (WC hold +21.4 ps), global routing in the WC mode
+   101 s and 6.6 GB at +56.8 ps (WC hold +37.2 ps), and the BC hold repair
+   took BC hold from -18.8 ps to +11.5 ps with 16,813 hold buffers. Detailed
+   routing reached 9.3 GB and 3,506 violations after its fourth iteration
+   (67 % of its passes, 4 minutes), when it was stopped because another
+   job's synthesis (8.2 GB and growing) left the machine with 1.5 GB.
+
+4. Detailed routing again from the global routing result of attempt 2,
+   beside other jobs, reached 9.0 GB and was stopped when 0.75 GB were left
+   on the machine.
+
+Note on restarts: the flow's synthesis stage with a given netlist never
+writes ``1_1_yosys_canonicalize.rtlil``, so every later call of
+``make pnr-UNIT`` finds that file missing and runs the whole layout again
+from the floorplan, whatever results exist. To take up a stopped K-best run
+at detailed routing, the results were given one common time stamp and an
+empty stamp file of that name.
+
+5. Detailed routing of attempt 2, run by itself (three threads), completed its passes in 494 s at 9.4 GB (step 512 s, 9.6 GB)
+   and stopped the flow with unrouted nets. The violation count went from
+   69,819 after the first routing to 3,506 after the fourth optimization
+   iteration, and the last check counted 4,488, nearly all on M4: 1,995
+   metal spacing, 1,113 end-of-line spacing, 558
+   end-of-line keep-out, 418 corner spacing and 226 shorts, with 68 cut
+   spacing on V4, 60 keep-out on M5 and 6 opens (M1, M3, M4). The wire
+   length was 6.19 m with 8.30 million vias. The router named 373 places,
+   the five worst (26 to 29 violations each) at x = 198.26 um (three
+   places), 168.01 um and 182.46 um, as pins or wires hemmed in by
+   obstructions or supply wires. Each of the five lies on the pin edge of a
+   register file macro (fakeregfile_128x64), placed by the flow in R180,
+   0.1 um inside the macro edge. This is the hazard that
+   ``syn/pnr/macro_array.tcl`` avoids for the dispatch and reorder units
+   (a pin under an M5 track, padded into the macro next to its supply
+   rails). The DRC report itself was overwritten by a later start, so only
+   the log's summary is left.
+
+6. Attempt 3 (the row of the table): the macros keep
+   their whole 6 um halo on every side (``-use_full_halo`` of the macro
+   placer, in ``tools/pnr.mk``), and a hook after macro placement
+   (``syn/pnr/kbest_macro_align.tcl``) moves each macro by at most half a
+   strap pitch across and a few rows, so that its pin column lies between
+   strap pairs, its pins between M5 tracks and its lowest pin on an M4
+   track, by the rules of ``syn/pnr/macro_array.tcl``. A first try of the
+   hook with the placer's default halos stopped on the first macro, which
+   the move pushed into another macro. With whole halos the placer left
+   251,025 um2 of rows for the cells, and the hook moved all 57 macros.
+   The rest of the flow is unchanged from attempt 2. Detailed routing
+   ended with no violation, and the unit met every layout check.
 
 QR unit by its units
 --------------------
@@ -1787,6 +1907,7 @@ sit_regs               218.4     228.3     128.2     135.8
 sit_llr                447.2     475.8     273.1     300.6
 sit_sched              347.2     424.3     216.8     262.8
 sit_chmem              637.7     716.0     380.2     430.6
+sit_kbest              588.6     617.5     356.5     379.3
 sit_qrd_sort           145.5     150.0     76.0      81.1
 sit_qrd_row            225.7     238.6     125.1     136.8
 =====================  ========  ========  ========  ========
