@@ -251,8 +251,10 @@ A K-best head is decided in the cycle before its t_kb and loads the lowest
 free lane. That a lane is then free rests on the admission rules: the t_kb
 of any two K-best vectors lie at least the shortest K-best cadence apart
 (``kb_cadence_min``, 16 cycles for one lane, 8 for two, 6 for three and 4
-for four). Two proofs show it, one on the dispatch unit and one on the lane
-rule.
+for four). The free-lane task shows it in one full proof on the dispatch
+unit with three lanes. The spacing task and the lane rule tasks, which
+showed it before in two parts, are kept, and the lane rule tasks also cover
+one, two and four lanes.
 
 The spacing task (``KB_PAIR``) runs the wrapper with three lanes, free
 descriptors and the late test and the t_kb compare exact. The slot gate
@@ -303,11 +305,72 @@ the three-lane task with the spacing assumption lowered to 5 cycles, a
 deliberate fault of the assumption and not part of ``make formal``, failed
 a_lane_at_decision at step 17.
 
-Together, the two proofs show that every K-best decision finds a free lane
-while the admission rules hold. The step between them is not checked by a
-tool: each lane load of the dispatch unit follows a decision
-(a_kb_load_after_decision), so a_kb_spacing gives the assumption of the
-lane task at every decision of the unit.
+Free lane at every decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The free-lane task (``KB_FREE``) runs the wrapper as the spacing task does,
+with three lanes that follow the lane rule, free descriptors, the late test
+and the t_kb compare exact, and the slot gate and the stop-time compare as
+cut points. No vector is watched. A vector is known to be a K-best vector
+only once it has sampled its descriptor, and a channel erasure only once its
+R record is back, so the wrapper states the spacing in stage 3 of the
+prepare pipeline. Every vector that reaches stage 3 as a K-best vector
+without a channel erasure is assumed to have a t_kb at least
+``kb_cadence_min`` after that of the last such vector before it, as a
+signed difference modulo :math:`2^{32}`. The queue and the pipeline keep
+the arrival order, so the assumption holds every pair of these vectors
+apart.
+
+The assumption is what the interface specification guarantees for two
+K-best vectors u and v, v arriving later. In one symbol their slots lie a
+multiple of the cadence C apart, and the commit check keeps C at or above
+the shortest cadence (Registers, section Commit, code 12). If v belongs to
+the next symbol, the K-best order rule (Input, section Admission) places
+the t_kb of its first vector at least C after that of the last vector of
+u's symbol. If the last slot of u's symbol came before the admission of
+v's symbol, which the two symbols rule ensures whenever the symbols lie two
+or more apart, the delay D of at least 1,504 cycles (code 12) places t_kb
+of v more than 1,504 cycles after t_kb of u. A channel erasure never
+reaches a lane, so leaving it out keeps the spacing of the other vectors.
+
+The properties are listed in the following table.
+
+==========================  ================================================  ==========  ======
+Property                    Statement                                         Kind        Result
+==========================  ================================================  ==========  ======
+a_kb_lane_at_decision       in every K-best decision cycle (head valid,       full        pass
+                            K-best, no channel erasure, ``cycle`` equal to
+                            t_kb − 1), ``kb_lane_free_i`` is not zero
+a_kb_free_after_decision,   a lane load comes exactly in the cycle after a    full        pass
+a_kb_free_lowest            decision that found a free lane, to the lowest
+                            lane free then
+==========================  ================================================  ==========  ======
+
+The proof is a k-induction of depth 4 (engine ``smtbmc`` with bitwuzla).
+Its lemmas state the following:
+
+* the K-best entries without a channel erasure in the head buffer and in
+  stages 4 to 6, oldest first, each lie ``kb_cadence_min`` after the one
+  before, the first of them after the last such entry that left the head,
+  and the t_kb recorded for the spacing assumption is that of the youngest,
+* while the last lane load was decided less than 16 cycles ago, the t_kb
+  of the last such entry that left the head lies between that decision and
+  the current cycle, since a later one can only leave as a late erasure,
+* the lane loaded last has 15 cycles less the cycles since its decision
+  left of its busy time, no lane has more, and two busy lanes differ by at
+  least ``kb_cadence_min``,
+* the occupancy counts the queue read, the six stages and the head buffer,
+  and every K-best entry holds t_disp equal to t_kb.
+
+The cover task (``lanefree_cover``) asks for a decision with exactly one
+free lane. It has not been reached (section Results), so that case of the
+proof is not yet shown to be reachable.
+
+Because the free-lane task checks the free lane on the dispatch unit
+itself, the step that joined the spacing task and the lane rule tasks, that
+each lane load follows a decision (a_kb_load_after_decision) so that
+a_kb_spacing gives the assumption of the lane task at every decision, is no
+longer needed for three lanes.
 
 Node pools
 ----------
@@ -803,8 +866,8 @@ processors, model builds included, within the 10 minutes that continuous
 integration allows them. The ingress proofs now run at ``CYCLE_W`` 12 and
 the order tasks with K-best descriptors and three lanes, so their times
 differ from those of the table above (41, 38, 23 and 17 s there). The
-wall times are listed in the following table. The 32 proofs of ``make
-formal`` have not been run together since.
+wall times are listed in the following table. The 33 proofs of ``make
+formal``, the free-lane proof included, have not been run together since.
 
 ================  ============  =====  ==========  ======
 Proof             Kind          Depth  Wall (s)    Result
@@ -828,6 +891,30 @@ The models of the same run took 47 s (sched_spacing and spacing_cover),
 and ingress_kb_cov) and at most 1 s for each lane rule model. The other
 dispatch tasks (progress, pool, deadline and rate), which read the changed
 wrapper, were run once more on one processor and all passed.
+
+The free-lane proof (``sched_lanefree``) was added later and measured
+alone with ``FORMAL_JOBS=2 taskset -c 0,1 bash dv/formal/run.sh
+sched_lanefree`` on the same commit of the dispatch unit, while other jobs
+loaded the machine. It passed in 86 seconds of wall time, 55 s of them in
+the build of its model and 31 s in the proof. Its cover task is not in the
+list of ``make formal`` and was run by hand with SymbiYosys
+(``sby sit_fv_sched.sby lanefree_cover``) under a wall-clock limit of
+1,500 s, of which it spent about 13 minutes stopped while the other
+dispatch tasks ran. It had checked steps 0 to 17 without reaching the cover
+and was still on step 18 at the limit, so its result is undecided. The
+results are listed in the following table.
+
+================  ============  =====  ==========  ======
+Proof             Kind          Depth  Wall (s)    Result
+================  ============  =====  ==========  ======
+sched_lanefree    full proof    ---    31          pass
+lanefree_cover    covers (1)    28     1,500       undecided
+================  ============  =====  ==========  ======
+
+The twelve other tasks of ``sit_fv_sched.sby`` in ``make formal`` read the
+changed wrapper and were run once after the change with ``FORMAL_JOBS=2
+taskset -c 2-7 bash dv/formal/run.sh`` and their names. All 12 passed in
+531 seconds of wall time.
 
 Search engine model build
 -------------------------
@@ -1028,10 +1115,19 @@ The limits of these results are listed below.
   checker in the tests only.
 * The dispatch order across context loads, lane loads and erasures is
   bounded at depth 25, like the order of the depth-first traffic. A free
-  lane at every K-best decision is shown by two full proofs, the spacing
-  task and the lane rule, joined by the step given in section Lane loads,
-  which no tool checks. The spacing task runs with three lanes, and the
-  lane rule for one to four.
+  lane at every K-best decision is a full proof on the dispatch unit for
+  three lanes only (free-lane task). For one, two and four lanes it rests
+  on the lane rule tasks and the step given in section Lane loads, which no
+  tool checks.
+* The free-lane task holds every vector that reaches stage 3 as a K-best
+  vector without a channel erasure to the spacing. A vector that samples a
+  rewritten descriptor slot is late by the descriptor rule and would leave
+  as an erasure, but the proof holds it to the spacing as well. The signed
+  difference also reads two consecutive K-best vectors whose t_kb lie
+  :math:`2^{31}` cycles or more apart, after a long idle input, as out of
+  order, so such traffic is outside the proof.
+* The cover of the free-lane task, a decision with exactly one free lane,
+  has not been reached (section New and changed proofs).
 * The input admission proofs run at ``CYCLE_W`` 12 with windows and the
   K-best lead in half of the reduced range. The wrap covers run at
   ``CYCLE_W`` 5 without K-best descriptors, because the K-best lead does not

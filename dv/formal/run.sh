@@ -40,6 +40,7 @@ proofs=(
   "drop_cover      sit_fv_reorder.sby  drop_cover      cover    1"
   "sched_deadline  sit_fv_sched.sby    deadline_prove  full     2"
   "sched_spacing   sit_fv_sched.sby    spacing_prove   full     2"
+  "sched_lanefree  sit_fv_sched.sby    lanefree_prove  full     2"
   "reorder         sit_fv_reorder.sby  bmc             bounded  1"
   "sched_progress  sit_fv_sched.sby    progress_bmc    bounded  1"
   "ingress_admit   sit_fv_ingress.sby  admit_prove     full     2"

@@ -17,6 +17,8 @@ rate_bmc rate exact bmc
 rate_cover rate exact cover
 spacing_prove spacing
 spacing_cover spacing
+lanefree_prove lanefree
+lanefree_cover lanefree
 
 [options]
 prove: mode prove
@@ -28,6 +30,10 @@ spacing_prove: mode prove
 spacing_prove: depth 4
 spacing_cover: mode cover
 spacing_cover: depth 24
+lanefree_prove: mode prove
+lanefree_prove: depth 4
+lanefree_cover: mode cover
+lanefree_cover: depth 28
 cover: mode cover
 cover: depth 24
 pool_cover: depth 24
@@ -42,6 +48,8 @@ deadline_prove: smtbmc bitwuzla
 deadline_cover: smtbmc yices
 spacing_prove: smtbmc bitwuzla
 spacing_cover: smtbmc yices
+lanefree_prove: smtbmc bitwuzla
+lanefree_cover: smtbmc yices
 bmc: abc bmc3
 cover: smtbmc yices
 
@@ -64,6 +72,10 @@ deadline: cutpoint w:u_sched.gate_open
 # the slot gate and the stop compare free.
 spacing: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 -G KBEST=1 -G KB_PAIR=1 -G LANES=3 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
 spacing: cutpoint w:u_sched.gate_open w:u_sched.stop_hit
+# The free-lane tasks hold every K-best vector to the spacing and keep the
+# same compares exact as the spacing tasks.
+lanefree: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 -G KBEST=1 -G KB_FREE=1 -G LANES=3 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
+lanefree: cutpoint w:u_sched.gate_open w:u_sched.stop_hit
 # The rate tasks take the stop compare as free, since stops reach no load.
 # The bounded and cover tasks keep the late test exact, with every vector
 # arriving in time, and the full proofs hold it low as a cut point.

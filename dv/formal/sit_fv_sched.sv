@@ -17,6 +17,7 @@ module sit_fv_sched
     parameter int unsigned LANES       = 1,
     parameter int unsigned KB_SPACING  = kb_cadence_min(LANES),
     parameter bit          KB_PAIR     = 1'b0,
+    parameter bit          KB_FREE     = 1'b0,
     parameter int unsigned FLOOR       = 7 * ENGINES - 1 + ENGINES * CONTEXTS * LEVELS
 ) (
     input logic                                       clk,
@@ -56,7 +57,7 @@ module sit_fv_sched
   localparam int unsigned TOTAL = ENGINES * CONTEXTS;
   localparam int unsigned ENGINE_W = $clog2(ENGINES + 1);
   localparam int unsigned PROGRESS_BOUND = 12;
-  localparam bit ORDER = !DEADLINE && !RATE && !KB_PAIR;
+  localparam bit ORDER = !DEADLINE && !RATE && !KB_PAIR && !KB_FREE;
 
   logic                   rst_n;
   logic      [TIME_W-1:0] cycle_q;
@@ -767,6 +768,188 @@ module sit_fv_sched
       end
       if (KB_PAIR && rst_n && (3'(2'(entry - u_sched.queue_read_ptr)) < u_sched.queue_count)) begin
         l_pair_word : assert (mark_slot(word.tag));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Free lane at every K-best decision
+  // ==========================================================================
+
+  // Every K-best vector that is not a channel erasure is assumed where its
+  // policy becomes known, in stage 3, to have a t_kb at least KB_SPACING
+  // after that of the one before it, as a signed difference. Times are kept
+  // as t_kb - 1, the value that the unit compares with the cycle.
+  localparam int unsigned LANE_SPAN = KB_FRAME - 1;
+  localparam int unsigned GAP_MAX = KB_FRAME;
+
+  function automatic logic kb_counted(input logic kbest, input logic chan_bad);
+    return kbest && !chan_bad;
+  endfunction
+
+  function automatic logic kb_after(input logic [TIME_W-1:0] later, input logic [TIME_W-1:0] earlier);
+    return $signed(later - earlier) >= $signed(TIME_W'(KB_SPACING));
+  endfunction
+
+  logic              kb_known_q;
+  logic [TIME_W-1:0] kb_last_q;
+  logic              kb_done_valid_q;
+  logic [TIME_W-1:0] kb_done_q;
+  logic [       4:0] kb_gap_q;
+  logic              kb_s3;
+
+  assign kb_s3 = u_sched.u_prepare.s3_valid
+      && kb_counted(u_sched.u_prepare.s3_side.kbest, u_sched.u_prepare.s3_side.chan_bad);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kb_known_q      <= 1'b0;
+      kb_done_valid_q <= 1'b0;
+      kb_gap_q        <= 5'(GAP_MAX);
+    end else begin
+      if (kb_s3) begin
+        kb_known_q <= 1'b1;
+        kb_last_q  <= u_sched.u_prepare.s3_side.t_kb_early;
+      end
+      if (u_sched.head_leave && kb_counted(u_sched.head.kbest, u_sched.head.chan_bad)) begin
+        kb_done_valid_q <= 1'b1;
+        kb_done_q       <= u_sched.head.t_kb_early;
+      end
+      if (u_sched.kb_dispatch) kb_gap_q <= '0;
+      else if (kb_gap_q != 5'(GAP_MAX)) kb_gap_q <= kb_gap_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (KB_FREE && rst_n && kb_s3 && kb_known_q) begin
+      assume (kb_after(u_sched.u_prepare.s3_side.t_kb_early, kb_last_q));
+    end
+  end
+
+  // Property and cover
+  logic [2:0] free_count;
+
+  always_comb begin
+    free_count = '0;
+    for (int lane = 0; lane < LANES; lane++) free_count += 3'(lane_free[lane]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (KB_FREE && rst_n) begin
+      if (kb_decision) a_kb_lane_at_decision : assert (lane_free != '0);
+      c_kb_one_free : cover (kb_decision && (free_count == 3'd1));
+      a_kb_free_after_decision : assert (kb_load_valid == decided_q);
+      if (kb_load_valid) a_kb_free_lowest : assert (kb_load_lane == lowest_q);
+    end
+  end
+
+  // Lemmas for the induction. The counted entries behind the last one that
+  // left, oldest first, are each KB_SPACING after the one before.
+  logic              walk_ok;
+  logic              walk_any;
+  logic [TIME_W-1:0] walk_last;
+  head_t             walk_entry;
+
+  always_comb begin
+    walk_ok   = 1'b1;
+    walk_any  = kb_done_valid_q;
+    walk_last = kb_done_q;
+    for (int index = 0; index < 4; index++) begin
+      walk_entry = head_t'(u_sched.u_head.entries[2'(u_sched.u_head.read_ptr + 2'(index))]);
+      if ((3'(index) < u_sched.u_head.count) && kb_counted(walk_entry.kbest, walk_entry.chan_bad)) begin
+        if (walk_any && !kb_after(walk_entry.t_kb_early, walk_last)) walk_ok = 1'b0;
+        walk_any  = 1'b1;
+        walk_last = walk_entry.t_kb_early;
+      end
+    end
+    if (u_sched.u_prepare.s6_valid
+        && kb_counted(u_sched.u_prepare.s6_side.kbest, u_sched.u_prepare.s6_side.chan_bad)) begin
+      if (walk_any && !kb_after(u_sched.u_prepare.s6_side.t_kb_early, walk_last)) walk_ok = 1'b0;
+      walk_any  = 1'b1;
+      walk_last = u_sched.u_prepare.s6_side.t_kb_early;
+    end
+    if (u_sched.u_prepare.s5_valid
+        && kb_counted(u_sched.u_prepare.s5_side.kbest, u_sched.u_prepare.s5_side.chan_bad)) begin
+      if (walk_any && !kb_after(u_sched.u_prepare.s5_side.t_kb_early, walk_last)) walk_ok = 1'b0;
+      walk_any  = 1'b1;
+      walk_last = u_sched.u_prepare.s5_side.t_kb_early;
+    end
+    if (u_sched.u_prepare.s4_valid
+        && kb_counted(u_sched.u_prepare.s4_side.kbest, u_sched.u_prepare.s4_side.chan_bad)) begin
+      if (walk_any && !kb_after(u_sched.u_prepare.s4_side.t_kb_early, walk_last)) walk_ok = 1'b0;
+      walk_any  = 1'b1;
+      walk_last = u_sched.u_prepare.s4_side.t_kb_early;
+    end
+  end
+
+  // A lane counts 15 in the cycle of its load and then runs down to 0
+  logic [LANES-1:0][3:0] lane_left;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_left
+    assign lane_left[lane] = lane_hot[lane] ? 4'(LANE_SPAN) : lane_count_q[lane];
+  end
+
+  logic [4:0] gap_left;
+  assign gap_left = (kb_gap_q < 5'(LANE_SPAN)) ? 5'(LANE_SPAN) - kb_gap_q : '0;
+
+  always_ff @(posedge clk) begin
+    if (KB_FREE && rst_n) begin
+      l_free_walk : assert (walk_ok);
+      l_free_last : assert ((kb_known_q == walk_any) && (!walk_any || (kb_last_q == walk_last)));
+      l_free_gap :
+      assert ((kb_gap_q <= 5'(GAP_MAX)) && ((kb_gap_q == 5'(GAP_MAX)) || (kb_done_valid_q
+              && ((kb_done_q - (cycle_q - TIME_W'(kb_gap_q) - 1'b1)) <= TIME_W'(kb_gap_q)))));
+      l_free_load : assert (kb_load_valid == (kb_gap_q == '0));
+      if (kb_gap_q < 5'(LANE_SPAN)) begin
+        l_free_recent : assert ((32'(kb_load_lane) < LANES) && (5'(lane_left[kb_load_lane]) == gap_left));
+      end
+      l_free_head_ptr :
+      assert ((u_sched.u_head.count <= 3'd4)
+              && (u_sched.u_head.write_ptr == 2'(u_sched.u_head.read_ptr + u_sched.u_head.count)));
+      l_free_occupancy :
+      assert (32'(u_sched.occupancy) == (32'(u_sched.queue_read_q) + 32'(u_sched.u_prepare.s1_valid)
+              + 32'(u_sched.u_prepare.s2_valid) + 32'(u_sched.u_prepare.s3_valid)
+              + 32'(u_sched.u_prepare.s4_valid) + 32'(u_sched.u_prepare.s5_valid)
+              + 32'(u_sched.u_prepare.s6_valid) + 32'(u_sched.u_head.count)));
+      l_free_occupancy_max : assert (u_sched.occupancy <= 3'd4);
+      if (u_sched.u_prepare.s3_valid && u_sched.u_prepare.s3_side.kbest) begin
+        l_free_s3 : assert (u_sched.u_prepare.s3_side.t_disp == u_sched.u_prepare.s3_side.t_kb_early + 1'b1);
+      end
+      if (u_sched.u_prepare.s4_valid && u_sched.u_prepare.s4_side.kbest) begin
+        l_free_s4 : assert (u_sched.u_prepare.s4_side.t_disp == u_sched.u_prepare.s4_side.t_kb_early + 1'b1);
+      end
+      if (u_sched.u_prepare.s5_valid && u_sched.u_prepare.s5_side.kbest) begin
+        l_free_s5 : assert (u_sched.u_prepare.s5_side.t_disp == u_sched.u_prepare.s5_side.t_kb_early + 1'b1);
+      end
+      if (u_sched.u_prepare.s6_valid && u_sched.u_prepare.s6_side.kbest) begin
+        l_free_s6 : assert (u_sched.u_prepare.s6_side.t_disp == u_sched.u_prepare.s6_side.t_kb_early + 1'b1);
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_free_lemma
+    always_ff @(posedge clk) begin
+      if (KB_FREE && rst_n) l_free_left : assert (5'(lane_left[lane]) <= gap_left);
+    end
+
+    for (genvar other = lane + 1; other < LANES; other++) begin : g_pair
+      always_ff @(posedge clk) begin
+        if (KB_FREE && rst_n && (lane_left[lane] != '0) && (lane_left[other] != '0)) begin
+          l_free_apart :
+          assert ((5'(lane_left[lane]) >= 5'(lane_left[other]) + 5'(KB_SPACING))
+                  || (5'(lane_left[other]) >= 5'(lane_left[lane]) + 5'(KB_SPACING)));
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < 4; entry++) begin : g_free_head_lemma
+    head_t stored;
+    assign stored = head_t'(u_sched.u_head.entries[entry]);
+
+    always_ff @(posedge clk) begin
+      if (KB_FREE && rst_n && (2'(entry - u_sched.u_head.read_ptr) < u_sched.u_head.count) && stored.kbest) begin
+        l_free_head : assert (stored.t_disp == stored.t_kb_early + 1'b1);
       end
     end
   end
