@@ -443,8 +443,8 @@ a_kb_order              the result of B never comes before that of A      none  
 a_kb_mark_legal         no result carries a mark that no load carried     none        ---
 ======================  ================================================  ==========  ======
 
-No proof of these properties was reached, and the task is not part of
-``make formal``. A bounded proof must reach beyond 1,345 cycles to say
+No proof of these properties was reached, and no K-best lane task is part
+of ``make formal``. A bounded proof must reach beyond 1,345 cycles to say
 anything, and neither engine came near that depth. With the vector RAM
 mapped to flip-flops (about 4,900 of them), ``abc bmc3`` had reached step
 44 after about 20 s, with each step taking longer than the one before.
@@ -459,9 +459,81 @@ counterexample to a lemma, after 1 to 15 minutes with yices at depth 2,
 and the lemmas were made stronger after each. The last run ended after 6
 minutes with a counterexample to the lemma that places B in its live frame
 once its constants are written (l_watch_live), which was not resolved.
-Even a passing step would not fit the time of ``make formal`` at that
-speed. The bench checker ``sit_fv_kbest_sva.sv`` holds the same
-properties for every lane result of the top-level tests.
+The bench checker ``sit_fv_kbest_sva.sv`` holds the same properties for
+every lane result of the top-level tests.
+
+Split proof
+-----------
+
+A second attempt splits the lane at the start of a vector in the leaf unit,
+so that neither part holds more than two frames of the vector RAM. Both
+parts are written as tasks of ``sit_fv_kbest.sby``, and neither has passed.
+
+The frame store task (``front_prove``, wrapper ``sit_fv_kbest_front``) holds
+the whole lane with the same leaf cut points and, in addition, the output of
+the vector RAM as a cut point. Frame F is chosen freely at reset and G is the
+frame before it. After a read of F or G the RAM output is assumed to hold the
+release time and mark last written to that frame, which the wrapper keeps,
+and it is free after every other read. One load, A, is marked and goes to
+frame F. The slot event of a frame f is the cycle 16f + 1202 + (f mod 4),
+taken modulo 2,048, and slot f mod 4 has its event every 16 cycles of the
+frame count.
+
+The leaf task (``leaf_prove``, wrapper ``sit_fv_kbest_leaf``) holds one
+``sit_kbest_leaf`` without the lane. Its environment raises the end of a slot
+at every event of that slot that follows a start, and may start a vector at
+any event. A started vector carries a release time 75 to 90 cycles after
+its frame cycle 16f + 1202, and at least 16 cycles after the release time
+of the vector started at the event before, if that event lies at most 17
+cycles back. One started vector, A, is marked.
+
+The properties of the two parts are listed in the following table.
+
+======================  ================================================  ==========  ======
+Property                Statement                                         Kind        Result
+======================  ================================================  ==========  ======
+a_front_start_event,    a start and an end of the lane come only at a     none        ---
+a_front_end_event       slot event, with the slot of that event
+a_front_window          a start of F carries a release time 75 to 90      none        ---
+                        cycles after the frame cycle of F
+a_front_spacing         a start of F that follows a start of G carries    none        ---
+                        a release time at least 16 cycles after that of
+                        G
+a_front_end             the end of F comes exactly when F was started     none        ---
+                        64 cycles before
+a_front_watched,        the first start of F after the load of A comes,   none        ---
+a_front_mark            carries the mark of A and the release time
+                        :math:`t_L + L_{KB}`, and no other start of F
+                        carries the mark
+a_leaf_on_time,         beat 0 of the result of A is offered exactly in   none        ---
+a_leaf_offered,         the cycle of its release time, once, and no
+a_leaf_other            other result is offered then
+======================  ================================================  ==========  ======
+
+The two parts compose as follows. Because F and A are free, the frame store
+properties give, at every event, the environment that the leaf task
+assumes: starts and ends only at events, the window and the spacing of
+the release times, and an end for every start 64 cycles later. The leaf
+task then places every started result at its release time, and the frame
+store task gives every load a start with the release time
+:math:`t_L + L_{KB}` and its own tag. Because the release times of the
+started vectors are at least 16 cycles apart and increase in start order,
+the results leave in the order of their loads. No tool checks this step.
+
+Both tasks build in under a minute, and their base cases pass at depth 2.
+The frame store induction at depth 2 ended in a counterexample after about
+40 s in each of eleven runs, and a lemma was added or corrected after each
+run. The last run ended in a counterexample to a_front_mark itself, which
+was not examined. For the leaf task, the induction with yices ended in
+counterexamples to a slot lemma and a slot order lemma at depth 4 and to a
+queue lemma at depth 2. After the lemmas were corrected, one run at each
+depth was stopped after 10 minutes without a result. With bitwuzla the run
+at depth 2 was stopped after about 3 minutes, and one at depth 1 with
+boolector failed on 6 lemmas at once. An ``abc pdr`` run of the
+leaf task was stopped at frame 78 after 388 s. The RAM assumption of the
+frame store task states the behaviour of the RAM model and is not proved
+there. The cover tasks of both parts (``leaf_cover`` and ``front_cover``)
+have not been run.
 
 Search engine
 =============
@@ -1111,8 +1183,8 @@ The limits of these results are listed below.
   a_tse_leaf_bound checks it in every test, which is not a proof.
 * The delivery of a K-best lane (every result exactly :math:`L_{KB}`
   cycles after its load, once, in order) is not proved, neither fully nor
-  to a bounded depth (section K-best lane). It is checked by the bench
-  checker in the tests only.
+  to a bounded depth, in one part or in the two parts of section Split
+  proof. It is checked by the bench checker in the tests only.
 * The dispatch order across context loads, lane loads and erasures is
   bounded at depth 25, like the order of the depth-first traffic. A free
   lane at every K-best decision is a full proof on the dispatch unit for

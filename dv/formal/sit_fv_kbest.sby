@@ -3,9 +3,14 @@
 # ============================================================================
 
 [tasks]
-prove
-bmc
-cover
+prove lane
+bmc lane
+cover lane
+leaf_prove leaf
+leaf_pdr leaf
+leaf_cover leaf
+front_prove front
+front_cover front
 
 [options]
 prove: mode prove
@@ -15,19 +20,38 @@ bmc: depth 1380
 cover: mode cover
 cover: depth 1380
 cover: vcd off
+leaf_prove: mode prove
+leaf_prove: depth 2
+leaf_pdr: mode prove
+leaf_cover: mode cover
+leaf_cover: depth 120
+front_prove: mode prove
+front_prove: depth 2
+front_cover: mode cover
+front_cover: depth 1300
+front_cover: vcd off
 
 [engines]
-prove: smtbmc yices
-bmc: smtbmc yices
-cover: smtbmc yices
+lane: smtbmc yices
+leaf_prove: smtbmc yices
+leaf_pdr: abc pdr
+leaf_cover: smtbmc yices
+front: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top sit_fv_kbest sit_pkg.sv sit_ram_sp.sv sit_ram_1r1w.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeregfile_128x64.sv fakeregfile_64x64.sv sit_kbest_child.sv sit_kbest_fill.sv sit_kbest_stage.sv sit_kbest_leaf.sv sit_kbest_lane.sv sit_fv_start.sv sit_fv_kbest.sv
+lane: read_slang -D FORMAL --top sit_fv_kbest sit_pkg.sv sit_ram_sp.sv sit_ram_1r1w.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeregfile_128x64.sv fakeregfile_64x64.sv sit_kbest_child.sv sit_kbest_fill.sv sit_kbest_stage.sv sit_kbest_leaf.sv sit_kbest_lane.sv sit_fv_start.sv sit_fv_kbest.sv
 # The leaves of the last stage are replaced by free values, so the stage
 # chain, the fill paths and the stream constants leave the model, and the
 # result holds whatever leaves, PEDs and paths the search gives.
-cutpoint w:u_lane.surv_valid w:u_lane.surv_set w:u_lane.surv_rank w:u_lane.surv_ped w:u_lane.surv_path
-prep -top sit_fv_kbest
+lane: cutpoint w:u_lane.surv_valid w:u_lane.surv_set w:u_lane.surv_rank w:u_lane.surv_ped w:u_lane.surv_path
+lane: prep -top sit_fv_kbest
+leaf: read_slang -D FORMAL --top sit_fv_kbest_leaf sit_pkg.sv sit_kbest_leaf.sv sit_fv_start.sv sit_fv_kbest_leaf.sv
+leaf: prep -top sit_fv_kbest_leaf
+front: read_slang -D FORMAL --top sit_fv_kbest_front sit_pkg.sv sit_ram_sp.sv sit_ram_1r1w.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeregfile_128x64.sv fakeregfile_64x64.sv sit_kbest_child.sv sit_kbest_fill.sv sit_kbest_stage.sv sit_kbest_leaf.sv sit_kbest_lane.sv sit_fv_start.sv sit_fv_kbest_front.sv
+# The leaves and the vector RAM output are replaced by free values, so only
+# the load, the schedule and the live bits stay in the model.
+front: cutpoint w:u_lane.surv_valid w:u_lane.surv_set w:u_lane.surv_rank w:u_lane.surv_ped w:u_lane.surv_path w:u_lane.vec_rdata
+front: prep -top sit_fv_kbest_front
 flatten
 opt -fast -full
 opt -fast
@@ -49,3 +73,5 @@ stat
 ../../rtl/sit_kbest_lane.sv
 sit_fv_start.sv
 sit_fv_kbest.sv
+sit_fv_kbest_leaf.sv
+sit_fv_kbest_front.sv
