@@ -363,8 +363,10 @@ Its lemmas state the following:
   and every K-best entry holds t_disp equal to t_kb.
 
 The cover task (``lanefree_cover``) asks for a decision with exactly one
-free lane. It has not been reached (section Results), so that case of the
-proof is not yet shown to be reachable.
+free lane. Its own run did not decide it (section New and changed proofs).
+A run by hand of ``abc bmc3`` on a copy of the wrapper in which the cover
+is an assertion of its negation found such a decision at step 23. The copy
+is not part of ``make formal``.
 
 Because the free-lane task checks the free lane on the dispatch unit
 itself, the step that joined the spacing task and the lane rule tasks, that
@@ -974,7 +976,8 @@ list of ``make formal`` and was run by hand with SymbiYosys
 1,500 s, of which it spent about 13 minutes stopped while the other
 dispatch tasks ran. It had checked steps 0 to 17 without reaching the cover
 and was still on step 18 at the limit, so its result is undecided. The
-results are listed in the following table.
+hand run of the negated cover (section Lane loads) took about 6 minutes on
+one processor. The results are listed in the following table.
 
 ================  ============  =====  ==========  ======
 Proof             Kind          Depth  Wall (s)    Result
@@ -1198,8 +1201,9 @@ The limits of these results are listed below.
   difference also reads two consecutive K-best vectors whose t_kb lie
   :math:`2^{31}` cycles or more apart, after a long idle input, as out of
   order, so such traffic is outside the proof.
-* The cover of the free-lane task, a decision with exactly one free lane,
-  has not been reached (section New and changed proofs).
+* The cover task of the free-lane proof, a decision with exactly one free
+  lane, is undecided. The case is shown reachable only by the hand run of
+  a copy with the negated cover, which is not part of any target.
 * The input admission proofs run at ``CYCLE_W`` 12 with windows and the
   K-best lead in half of the reduced range. The wrap covers run at
   ``CYCLE_W`` 5 without K-best descriptors, because the K-best lead does not
