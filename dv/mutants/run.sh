@@ -27,7 +27,10 @@
 #   completes. A row whose test is same:NAME is a fault that synthesis folds
 #   away: dv/mutants/NAME.ys writes the optimized netlist of the unchanged
 #   RTL and of the copy, under the same limit, and the row passes when the
-#   two netlists are identical.
+#   two netlists are identical. A row whose test is formal:NAME is a fault
+#   that acts only in a state which the proof NAME of dv/formal/run.sh shows
+#   unreachable in the unchanged RTL under the interface rules; the proof
+#   runs under the same limit, and the row passes when it holds.
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -194,6 +197,19 @@ run_one() {
         outcome="not equivalent"
       fi
       ;;
+    formal:*)
+      log="$dir/formal.log"
+      FORMAL_BUILD="$dir/formal" FORMAL_JOBS=1 LIMIT="$eqy_time_limit" \
+        bash dv/formal/run.sh "${test#formal:}" >"$log" 2>&1
+      status=$?
+      if grep -Eq "^${test#formal:} .* PASS$" "$log" && [ "$status" -eq 0 ]; then
+        outcome="unreachable"
+      elif grep -q "time-out" "$log"; then
+        outcome="time-out"
+      else
+        outcome="not proved unreachable"
+      fi
+      ;;
     same:*)
       log="$dir/same.log"
       : >"$log"
@@ -312,13 +328,13 @@ base_logs="${MUTANT_BASE_LOGS:-}"
 order=()
 for pass in tse same eqy kbest qrd short; do
   for test in "${!tests_wanted[@]}"; do
-    case "$test" in eqy:* | same:*) continue ;; tse | qrd | kbest) kind="$test" ;; *) kind=short ;; esac
+    case "$test" in eqy:* | same:* | formal:*) continue ;; tse | qrd | kbest) kind="$test" ;; *) kind=short ;; esac
     [ -n "$base_logs" ] && [ "$kind" != "short" ] && continue
     [ "$kind" = "$pass" ] && order+=("base:$test")
   done
   for id in "${ids[@]}"; do
     case "${test_of[$id]}" in
-      eqy:*) kind=eqy ;;
+      eqy:* | formal:*) kind=eqy ;;
       same:*) kind=same ;;
       tse | qrd | kbest) kind="${test_of[$id]}" ;;
       *) kind=short ;;
@@ -344,11 +360,12 @@ else
   echo failed >"$model_build/built"
 fi
 
-# A same:NAME row runs its two syntheses at once, so it asks for two slots
+# A same:NAME row runs its two syntheses at once, and a formal:NAME row the
+# base case and induction step of its proof, so each asks for two slots
 for item in "${order[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do wait -n; done
   slots=1
-  case "$item" in row:*) case "${test_of[${item#row:}]}" in same:*) slots=2 ;; esac ;; esac
+  case "$item" in row:*) case "${test_of[${item#row:}]}" in same:* | formal:*) slots=2 ;; esac ;; esac
   take_slots "$slots"
   case "$item" in
     base:*) (unset CI_SLOTS && run_base "${item#base:}") & ;;
@@ -412,6 +429,7 @@ for id in "${ids[@]}"; do
       ;;
     pass) result="survived" ;;
     equivalent) result="equivalent, proved by eqy" ;;
+    unreachable) result="equivalent, its fault condition unreachable by proof ${test#formal:}" ;;
     "same netlist") result="equivalent, same optimized netlist" ;;
     "not equivalent") result="not proved equivalent by eqy" ;;
     "") result="no result" ;;
