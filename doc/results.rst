@@ -2080,3 +2080,65 @@ every macro in R0, its columns four M5 strap pitches apart and its rows on
 cell-row boundaries, so every pin lies on an M4 track midway between two
 M5 tracks. The same array shifted by 24 nm, so that an M5 track crosses
 each pin, left 5,204 violations on the reorder unit.
+
+Continuous integration
+======================
+
+A run of ``.ci/run`` must end within 90 minutes on a machine of two
+processors and 24 GiB. ``make ci`` starts lint with the elaboration check,
+the unit benches, the top-level tests, the proofs and the mutant rows at
+once. They share one lock file per processor (``dv/ci_slots.sh``), served
+in the order they are asked for, and each suite starts its longest runs
+first, so the processor count changes only the order and overlap of runs.
+A job that asks for two slots (a k-induction, or an identical-netlist
+mutant row) starts on the first free one. Each top-level test runs once,
+in the instrumented build of the reduced configuration or on the
+simulator, the mutant rows of the engine and QR benches take the unchanged
+bench's outcome from the same run, and proofs of one design share one
+model build. No check depends on the number of processors.
+
+The runs that ended are listed in the following table. Each was made in a
+clean clone with an empty HOME, the two-processor runs under ``taskset -c
+0,1``. Runs before these, on release 1.0 and the early eight-stream trees,
+were stopped unfinished on a machine shared with layouts and proofs.
+
+=========================  ==========  =================  ==========================================================
+Tree (December 2026)       Processors  Wall time          Result
+=========================  ==========  =================  ==========================================================
+550ed27 (21st)             not known   2,291 s            passed (CI machine)
+1b5f848 (21st)             not known   1,522 s            failed on mutant row 50, whose old text stood on two lines
+                                                          after a change of the dispatch unit; since d2b0291 every
+                                                          row names the line its text stands on
+d2b0291 (21st)             2           5,896 s (98 min)   passed; other jobs ran on the other six processors for its
+                                                          first 75 minutes
+dfe96ad (21st)             8           1,314 s (22 min)   passed
+dfe96ad (21st)             2           5,667 s (94 min)   passed, 267 s over the limit of 5,400 s; the machine was
+                                                          otherwise quiet
+20b6b62 (21st)             8           1,163 s (19 min)   passed, 8,572 s of processor time
+a29f001 (21st)             2           4,233 s (71 min)   passed, 8,292 s of processor time; the machine was
+                                                          otherwise quiet
+a29f001 (21st)             8           1,361 s (23 min)   passed, 9,413 s of processor time
+d8a2746 (22nd)             2           3,279 s (55 min)   failed: the engine bench's reference took the new K field
+                                                          of the load for a layout error (fixed in 6a33145), and 15
+                                                          mutant rows of the K-best draw had moved lines or no
+                                                          killing test recorded yet
+bf8df58 (22nd)             8           1,121 s (19 min)   passed; the mutant table gave 82 passed, 2 waived and 1
+                                                          open
+374ebbd (22nd)             2           3,741 s (62 min)   passed, release 3.0; the mutant table gave 98 passed,
+                                                          2 waived and 1 open (row 88, before its proof runner)
+=========================  ==========  =================  ==========================================================
+
+The all-processor run of a29f001 took 198 s longer than that of 20b6b62,
+with 841 s more processor time. Between them only the dispatch checker's
+record and the start of two-slot jobs on one slot changed, and which of
+them caused the difference was not examined. Nothing else ran on the
+machine during either run.
+
+Three changes took the two-processor run under the limit. The reorder
+checker of the bench kept its written flags in 4,096 processes, which took
+most of the simulator's time in the tests of many cycles
+(``throughput_qam4096_4x4`` took 66 s before the change and 18 s after it,
+each on two processors of its own). The proofs build each distinct model
+once, which saves 8 of 24 builds, one of them of the engine model (about
+125 s of processor time) and four of dispatch models (63 to 93 s). A job
+of two slots no longer holds one slot while it waits for the second.

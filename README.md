@@ -98,109 +98,30 @@ make ci
 
 This is the command that continuous integration runs (`.ci/run`, which
 first installs its distribution packages and checks every tool). It runs
-lint, the elaboration check, the unit benches, the top-level tests, `make
-formal` and `make mutants` side by side (see [Continuous integration
-time](#continuous-integration-time)). Every top-level test runs once. The
-coverage build (Verilator, instrumented) of the reduced configuration runs
-every reduced-configuration test but those of `dv/coverage/skipped.list`,
-decides whether it passes and gives the coverage. The full-configuration
-tests and the skipped ones run on the simulator, because the instrumented
-full configuration (sixteen engines of sixteen levels) takes longer to
-build than all the tests it would run. No check depends on the number of
-processors.
+lint, the elaboration check, the unit benches, the top-level tests, the
+proofs and the mutant table side by side, each top-level test once: the
+reduced-configuration tests in the instrumented coverage build (Verilator),
+which also gives the coverage, and the full-configuration tests and those
+of `dv/coverage/skipped.list` on the simulator. A run must end within 90
+minutes on two processors. A run of the release-3.0 tree (commit
+374ebbd) took 62 minutes on two processors, and the runs and their times are listed in `doc/results.rst`
+(Continuous integration).
 
-`make lint` runs Verilator with `-Wall` and slang on the RTL. `make test`
-runs the unit benches beside the top-level tests on the simulator
-(`dv/tests/tests.list`, longest first after `dv/tests/tests.seconds`),
-which check every output beat, its cycle and every APB response against the reference model in `dv/model`. `make elab`
-checks the elaborated design for latches, combinational loops and undriven
-or multiply driven nets. `make formal` runs the SymbiYosys proofs, `make
-mutants` the mutant table (deliberate one-line faults, each applied to a
-copy of the RTL) and `make coverage` the line, branch and cover point
-coverage, which fails below 90 % or on a missed cover bin without a reason.
-Outside continuous integration, `make synth` synthesizes each unit or the
-whole design, `make gls` runs one top-level test on the synthesized netlist
-of the reduced configuration, and `make pnr` lays out every unit. The
-commands of the team's simulator, synthesis, layout and equivalence tools
-are kept in `tools/`, whose README names their versions and the step each
-one runs.
-
-### Continuous integration time
-
-A run of `.ci/run` must end within 90 minutes on a machine of two
-processors and 24 GiB, and should take about half an hour on eight. `make
-ci` starts lint with the elaboration check, the unit benches, the
-top-level tests, the proofs and the mutant rows at once. They share one
-lock file per processor (`dv/ci_slots.sh`), served in the order they are
-asked for, and each suite starts its longest runs first, so the processor
-count changes only the order and overlap of runs. A job that asks for two
-slots (a k-induction, or an identical-netlist mutant row) starts on the
-first free one. Each top-level test runs once, in the instrumented build
-of the reduced configuration or on the simulator, the mutant rows of the
-engine and QR benches take the unchanged bench's outcome from the same
-run, and proofs of one design share one model build.
-
-The runs that ended are listed in the following table. Each was made in a
-clean clone with an empty HOME, the two-processor runs under `taskset -c
-0,1`. Runs before these, on release 1.0 and the early eight-stream trees,
-were stopped unfinished on a machine shared with layouts and proofs.
-
-| Tree (21 December 2026) | Processors | Wall time | Result |
-|---|---|---|---|
-| 550ed27 | those of the CI machine, not known | 2,291 s | passed |
-| 1b5f848 | those of the CI machine, not known | 1,522 s | failed on mutant row 50, whose old text stood on two lines after a change of the dispatch unit; since d2b0291 every row names the line its text stands on |
-| d2b0291 | 2 | 5,896 s (98 min) | passed; other jobs ran on the other six processors for its first 75 minutes |
-| dfe96ad | 8 | 1,314 s (22 min) | passed |
-| dfe96ad | 2 | 5,667 s (94 min) | passed, 267 s over the limit of 5,400 s; the machine was otherwise quiet |
-| 20b6b62 | 8 | 1,163 s (19 min) | passed, 8,572 s of processor time |
-| a29f001 | 2 | 4,233 s (71 min) | passed, 8,292 s of processor time; the machine was otherwise quiet |
-| a29f001 | 8 | 1,361 s (23 min) | passed, 9,413 s of processor time |
-| d8a2746 (22 December) | 2 | 3,279 s (55 min) | failed: the engine bench's reference took the new K field of the load for a layout error (fixed in 6a33145), and 15 mutant rows of the K-best draw had moved lines or no killing test recorded yet; a first run stopped at its start went on beside it in a removed folder |
-| bf8df58 (22 December) | 8 | 1,121 s (19 min) | passed; the mutant table gave 82 passed, 2 waived and 1 open; no other job ran on the machine |
-
-The tree with the K-best mode (bf8df58) was not run on two processors,
-because its final form was ready too late for a run of that length. Its
-all-processor run took 1,121 s. The two- and all-processor runs of a29f001
-differed by a factor of 3.1, which would give about 58 minutes on two
-processors, and the two-processor run of d8a2746, whose K-best mutant rows
-failed early and whose lane bench still made all three builds per row, took
-55 minutes with another run beside it. Both are estimates, not a
-measurement of the landed tree.
-
-The all-processor run of a29f001 took 198 s longer than that of 20b6b62,
-with 841 s more processor time. Between them only the dispatch checker's
-record and the start of two-slot jobs on one slot changed, and which of
-them caused the difference was not examined. Nothing else ran on the
-machine during either run.
-
-Three changes took the two-processor run under the limit. The reorder
-checker of the bench kept its written flags in 4,096 processes, which took
-most of the simulator's time in the tests of many cycles
-(`throughput_qam4096_4x4` took 66 s before the change and 18 s after it,
-each on two processors of its own). The proofs now build each distinct
-model once, which saves 8 of 24 builds, one of them of the engine model
-(about 125 s of processor time) and four of dispatch models (63 to 93 s).
-A job of two slots no longer holds one slot while it waits for the
-second. In a two-processor run on 20b6b62, stopped after 30 minutes for
-this reason, a mutant row of two slots held one processor idle, with
-every job queued behind it, while it waited for the slot of a running
-top-level test.
-
-The time each piece held its processor slot in the two-processor run of
-a29f001 is listed in the following table. The slots were shared by more
-processes than processors at times (the instrumented build runs beside the
-slots, and the simulator and some proofs run two threads), so these are
-upper figures for the processor time.
-
-| Piece | Time in its slot |
+| Target | What it runs |
 |---|---|
-| 24 proofs and their 16 models | 2,487 s, of which the proofs 1,563 s and the model builds 924 s; the three engine proofs 478 s and the ten dispatch proofs 689 s |
-| 20 simulator tests | 2,214 s, of which `accuracy_qam16_4x4_soft` 814 s and `graceful_qam64_4x4` 439 s |
-| Instrumented build of the reduced configuration | 645 s of wall time, 79 s of it in Verilator's conversion |
-| 94 coverage tests | 315 s |
-| Unit benches | 1,164 s, of which the engine bench 914 s |
-| 69 mutant rows and the 21 unchanged copies they need | 1,787 s, of which row 41 (equivalence proof) 344 s, row 64 (identical netlist) 185 s and row 35 (engine bench) 126 s |
-| Lint and elaboration check | 325 s of wall time for Verilator's lint (203 s of processor time); slang and the elaboration check were not timed |
+| `make lint` | Verilator with `-Wall` and slang on the RTL |
+| `make elab` | the elaboration check for latches, combinational loops and undriven or multiply driven nets |
+| `make test` | the unit benches and every top-level test of `dv/tests/tests.list` on the simulator, each output beat, its cycle and every APB response checked against the reference model in `dv/model` |
+| `make formal` | the SymbiYosys proofs (`doc/formal.rst`) |
+| `make mutants` | the mutant table, deliberate one-line faults each applied to a copy of the RTL (`dv/mutants/README.rst`) |
+| `make coverage` | line, branch and cover point coverage, which fails below 90 % or on a missed bin without a reason (`doc/coverage.rst`) |
+| `make synth`, `make sta-whole` | synthesis of each unit or of the whole design, and the timing of the whole netlist across the borders of its kept blocks |
+| `make gls` | one top-level test on the netlist of the reduced configuration, started from X |
+| `make pnr`, `make pnr-UNIT` | layout of every unit, or of one, with its equivalence proof |
+
+The last three are not part of continuous integration. The commands of the
+team's simulator, synthesis, layout and equivalence tools are kept in
+`tools/`, whose README names their versions and the step each one runs.
 
 ## Measured results
 
@@ -218,14 +139,17 @@ the simulator there too.
 | Accuracy, LLRs | within 1 LSB of float max-log on 99 % of unclipped bits | 100.000 % (192,365 of 192,365), test `accuracy_qam16_4x4_soft` | `make test`, simulator, full configuration |
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test`, simulator, full configuration |
 | Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.041, 1.073 and 1.159 times the BER of the search that nothing stops, at 22, 24 and 26 dB (1.150 to 1.168 at 26 dB), default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, over 768 symbols per point of the model-only runner, whose exact stimulus the block takes and answers in every beat and cycle in test `graceful_replay_qam64_4x4` (seed 1, two symbols per point); the two-symbol test `graceful_target_qam64_4x4` gave 1.064, 1.087 and 1.119 on the simulator's stimulus and 1.038, 1.045 and 1.212 on the coverage build's, so 26 dB is missed on that sample | `make -C dv/model graceful` (model only); `make test` (simulator, full configuration) for both tests, and `make coverage` (coverage build) for the target test |
-| Clock | 533 MHz (1,876 ps) in ASAP7 | missed by 18 ps in the synthesis estimate of the whole design (9,550,813 cells, the engine kept as one block built once, commit 002490c, before the K-best mode), an artifact of the estimate's split of the period at the engine border: timed whole across the borders, the first-leaf path has +1,575.5 ps, and the paths that fail are nets that synthesis leaves unbuffered (Known issues); the sixteen-level engine alone meets it by 7 ps, every other changed unit alone by 5 ps (dispatch unit) to 8 ps (QR unit, after its result register and diagonal cell split), and one K-best lane alone by 35 ps (806,623 cells); release 1.0 met it by 34 ps flat | `make synth SYNTH_UNITS=sit_top SYNTH_KEEP=sit_tse`, `make sta-whole`, `make synth` |
-| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | each unit laid out alone at full size, every corner timed against its own port clock: the input, rotation, LLR, register, dispatch, engine and channel memory units pass at WC and BC with no DRC violation and an equivalence proof (worst setup +62.5 ps, engine, worst hold +8.8 ps, channel memory), the channel memory in its third layout after a change to its write sequencer; the QR unit is not laid out (two attempts, the second stopped in clock tree synthesis at −832.8 ps of WC setup slack before repair); the reorder and monitor units, unchanged, passed in release 1.0; the whole design is not laid out | `make pnr-UNIT` |
+| Clock | 533 MHz (1,876 ps) in ASAP7 | missed (Known issues): the whole design with the engine and the K-best unit kept as blocks misses by 17 ps in the synthesis estimate, at a kept border (12,052,162 cells, commit 9de6bcc); timed across both borders before repair, its worst path is −1,859.0 ps on a queue write address net that synthesis leaves to layout to buffer, every path across the K-best border meets the clock (+96.5 ps in, +375.7 ps out), and the load bits into the engines, now from per-engine copies, have +652.8 ps; alone, the engine meets it by 7 ps, one K-best lane by 35 ps and every other changed unit by 5 to 8 ps; the three-lane K-best unit was not synthesized alone | `make synth SYNTH_UNITS=sit_top "SYNTH_KEEP=sit_tse sit_kbest"`, `make sta-whole`, `make synth` |
+| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | each unit laid out alone, every corner timed against its own port clock: the K-best unit as the reduced build's single lane (900,185 cells, 57 macros), the dispatch, LLR, register and input units on the release-3.0 RTL, and the QR unit by its units (each of its eight row processors and its sort unit) pass at WC and BC with no DRC violation and an equivalence proof, as do the engine, rotation and channel memory units of release 2.0 and the reorder and monitor units of release 1.0 (worst setup +62.5 ps, engine; worst hold +3.5 ps, K-best lane at BC); the QR unit's top (about 128,800 cells) is no module of its own and is not laid out, the full-size QR unit was not laid out in two attempts, and the whole design is not laid out (Known issues) | `make pnr-UNIT` |
 
-The four-stream figures above were measured again on the release-2.0
-tree in the two-processor run of continuous integration (commit a2b8241,
-[Continuous integration time](#continuous-integration-time)), and gave the
-same beats, cycles and figures as release 1.0, because four-stream traffic
-keeps its 1.0 behaviour.
+The four-stream targets above, the eight-stream checks and the K-best
+checks below were measured again on the release-3.0 tree in the
+two-processor run of continuous integration (commit 374ebbd,
+`doc/results.rst`, Continuous integration) and gave the same figures. The
+one exception is the K-best bit error rate of the reduced build, which
+runs in the coverage build there and gave 2.14e-3 (105 of 49,152 bits) for
+K-best and 3.03e-2 for the depth-first search, against 0 for the search
+that nothing stops, on that build's stimulus.
 
 The eight-stream build has no customer figure, so it is measured by its
 own acceptance checks, listed below (`doc/results.rst`, Eight streams).
@@ -252,248 +176,139 @@ The verification figures are listed below.
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit benches, top-level tests | engine bench 45,589 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, 41,520 of them in the four-stream runs and 4,069 in 13 runs of 10 to 16 levels in both bit mappings; QR bench 14 runs, bit-exact for 8x4 and 8x8 and within 3 and 4 LSB of NumPy's float QR; rotation bench 9 runs; input framing bench 5 runs; K-best lane bench 26 runs of both builds against an independent fixed-point reference, every result beat and its offer cycle; 133 top-level tests, 17 of them for five to eight streams, 19 for the K-best mode and 4 for erasures at the shortest cadences | `make test` |
-| Formal | 24 proofs: the engine's stack and stop bounds at sixteen levels, its first leaf before any on-time deadline, the dispatch deadline margin, the dispatch rate of one load per 4 cycles for one to eight streams with no late vector, the input admission rule and the registered FIFO head fully proved; dispatch order (depth 25), the dispatch rate with the exact late test (40), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded | `make formal` |
-| Mutants | 85 rows (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`), 13 of them drawn from the eight-stream lines, 15 from the K-best mode's lane, dispatch, input, register and QR lines, 3 from the lines that let erasures leave one every four cycles, 2 from the channel memory's idle write sequencer and 3 from the FIFO: 75 killed, rows 41, 59, 75 and 89 proved equivalent with eqy, rows 60, 64 and 83 shown equivalent by identical optimized netlists, rows 61 and 66 waived with their reasons, and row 88 open without a killing test (Known issues) | `make mutants` |
-| Coverage | reduced configuration, 108 tests (commit 7e36065): 98.2 % of lines and 95.0 % of branches against 90 %, 189 of 190 cover bins, among them stream counts 1 to 8 by modulation, both byte layouts, four- and eight-column uploads, both shape-mismatch erasures, every commit code, K from 1 to 16 in five bins, both byte layouts in K-best mode and mode changes in both directions; the missed bin, an erasure with early stop, cannot occur under the interface rules and is listed with its reason (`doc/coverage.rst`) | `make ci` (its coverage build is that of `make coverage COVERAGE_CONFIG=small`) |
-| Gate level | `eight_identity_hard` (8, 5, 6 and 7 streams) passes on the netlist of the reduced configuration (2,400,819 cells, engine and QR row kept as modules), started from X, with every control output low in reset and known in each of the 5,831 cycles after it; `identity_hard`, `eight_reset_mid` and `eight_commit_errors` pass on the same netlist | `make gls` |
+| Unit benches, top-level tests | engine bench 45,589 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, 41,520 of them in the four-stream runs and 4,069 in 13 runs of 10 to 16 levels in both bit mappings; QR bench 14 runs, bit-exact for 8x4 and 8x8 and within 3 and 4 LSB of NumPy's float QR; rotation bench 9 runs; input framing bench 5 runs; K-best lane bench 26 runs of both builds against an independent fixed-point reference, every result beat and its offer cycle; 136 top-level tests (110 in the coverage build of the reduced configuration and 26 on the simulator in continuous integration), 21 of them for the K-best mode, with the bench's bound checkers of lane delivery, lane loads and dispatch order | `make test` |
+| Formal | 33 proofs: the engine's stack and stop bounds at sixteen levels, its first leaf before any on-time deadline, the dispatch deadline margin, the dispatch rate of one load per 4 cycles for one to eight streams with no late vector, the input admission rule with the K-best order row (12-bit counter), lane loads at t_kb spaced by the shortest K-best cadence, a free lane at every K-best decision under the lane rule for one to four lanes and in the dispatch unit with three lanes, and the registered FIFO head fully proved; dispatch order across context loads, lane loads and erasures (depth 25), the dispatch rate with the exact late test (40), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded; K-best lane delivery at L_KB not proved (bench checker only) | `make formal` |
+| Mutants | 101 rows (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`), 13 of them drawn from the eight-stream lines, 32 from the K-best mode's lane, wrapper, dispatch, input, register and QR lines (16 of them from the third K-best draw, rows 100 to 115), 3 from the lines that let erasures leave one every four cycles, 2 from the channel memory's idle write sequencer and 3 from the FIFO: 91 killed, rows 41, 59, 75 and 89 proved equivalent with eqy, rows 60, 64 and 83 shown equivalent by identical optimized netlists, row 88 shown equivalent by the proof `sched_lanefree` that its fault condition cannot occur, and rows 61 and 66 waived with their reasons | `make mutants` |
+| Coverage | reduced configuration, 110 tests, and the full configuration's lane test `cov_noisy@kbest_lanes` on the simulator for its cover bins (commit 876aa9a): 99.7 % of 2,611 lines and 96.4 % of 3,123 branches against 90 %; K-best RTL (the K-best units and the K-best lines of the dispatch, input, LLR and register units) 100.0 % of 475 lines and 95.9 % of 1,186 branches against 90 %, per K-best unit from 92.6 % (`sit_kbest_fill`) to 100 % of branches and 100 % of lines; 192 of 193 cover bins, among them K from 1 to 16 in five bins, lanes 0 to 2 of the default build and lane 0 of the reduced one, both byte layouts in K-best mode, mode changes in both directions, the three K-best erasure kinds (erased, erased after a shape change, missing) and commit codes 11 (KBEST_K) and 12 (KBEST_RATE); the missed bin, an erasure with early stop, cannot occur under the interface rules and is listed with its reason (`doc/coverage.rst`) | `make ci` (its coverage build is that of `make coverage COVERAGE_CONFIG=small`) |
+| Gate level | `kbest_equiv_depth_first` (K-best with K = 16 and 8 on 2x2 QPSK, 1x2 16-QAM and 3x4 BPSK, hard and soft, then the same vectors after a reset under the unlimited depth-first search, 192 beats equal to the model) and `eight_identity_hard` (8, 5, 6 and 7 streams) pass on the netlist of the reduced configuration (3,248,740 cells, 89 RAM macros, engine, QR row and K-best lane kept as modules, RTL of commit 876aa9a), started from X, with every control output low in reset and known in each of the 13,410 and 5,831 cycles after it; `random_kbest` (eight segments of drawn shapes, four of them K-best), `identity_hard`, `eight_reset_mid` and `eight_commit_errors` pass on the same netlist | `make gls` |
 
 ## Known issues
 
-- The K-best unit misses its cell budget after two attempts: one lane
-  synthesizes to 806,623 cells and 187,205 registers with 22 single-port
-  RAMs and 35 register files (`make synth SYNTH_UNITS=sit_kbest_lane`),
-  about 2,420,000 cells for three lanes against 1,800,000. The first
-  attempt had 914,166 cells per lane. Later changes reached 694,926 cells,
-  but they left a set register of every stage unknown after reset, which
-  failed a stage assertion in every top-level test on the simulator, so the
-  lane files were returned to the tree of the 806,623-cell figure. The
-  frontier of four interleaved vectors with 40-bit PEDs is most of what
-  remains (about 96,000 registers per lane), and both are fixed by the
-  specification. The lane meets 1,876 ps by 35 ps in the synthesis
-  estimate. The unit was synthesized as one lane, the reduced build's size,
-  and the whole design was not synthesized or laid out with the lanes.
-- Mutant row 88 survives and is kept open (`dv/mutants/README.rst`). Its
-  fault loads a due K-best vector into lane 0 when no lane is free, which
-  the commit rules make unreachable by reasoning, not by proof, so no test
-  through the ports kills it. It needs a test that holds the lanes busy at a
-  due vector. The runner counts it apart and does not fail on it, as on a
-  test marked as a known failure, and the table has no waiver left for it.
-- The proofs of the dispatch and input units assume that no descriptor
-  uses the K-best policy, so lane loads and the K-best order rule are
-  checked only in simulation, by the bound checkers of both units in every
-  top-level test and by the unit's own assertions. No proof covers a lane.
-- `kbest_ber_qam64_8x8` runs on the reduced build, so its depth-first
-  figure is that of two engines at C = 16 under the reset budget, not that
-  of the default build at the product rate.
-- A late K-best head waits while the slot gate is closed, as any late head
-  does, because the K-best dispatch row alone needs no gate. A K-best symbol
-  also loads a first-leaf reserve into its inactive pool, which nothing
-  reads.
-- The coverage run leaves two reachable points of the new RTL unreached:
-  the one-step correction of the start point at the top level of an
-  eight-stream K-best tree, and an end token that becomes the head of the
-  QR unit's empty result queue. Lines of the K-best fill that a stage's
-  parameters make unreachable (stage 1 has no stream above it) are counted
-  as missed, because an exclusion by source text would also drop them in
-  the other stages (`doc/coverage.rst`). The coverage figures were taken
-  on commit 7e36065, before the last area changes of the K-best lane.
-- The whole design misses 533 MHz by 18 ps in the synthesis estimate
-  (`make synth SYNTH_UNITS=sit_top SYNTH_KEEP=sit_tse`, commit 002490c,
-  before the K-best mode; −20 and −21 ps in the two runs before). The
-  estimate splits every path that crosses the border of the kept engine
-  and gives the engine's side of the first-leaf flags less than a reset
-  flop's clock-to-output. Timed whole across the borders (`make
-  sta-whole`, the engine's timing model in all 16 places, WC libraries,
-  wires per sink as in synthesis), that path has +1,575.5 ps. The paths
-  that fail in that run are nets that synthesis leaves unbuffered: the
-  load's level count and slot bits cross into 16 engines through one INVx1
-  each (−292.6 ps at worst), and the worst path of the design (−1,937.2
-  ps) runs through an INVx1 with 78 pins. Swapping the first of these
-  inverters for an INVx13 alone gave +970.9 ps, so layout repair is
-  expected to close them, but the whole design is not laid out, so its
-  clock after layout is not measured. Reset recovery is not timed in that
-  run. The whole design was not synthesized again with the K-best lanes.
-- Layout (`make pnr-UNIT`, not in continuous integration) lays out each
-  unit alone at full size, with its port delays standing for the
-  neighbouring units, each corner timed in a mode of its own so that the
-  port clock follows that corner's tree. Of the eight units changed for
-  eight streams, the input, rotation, LLR, register, dispatch, engine and
-  channel memory units pass at WC and BC with no DRC violation and an equivalence proof
-  (`doc/results.rst`, Layout). The QR unit is not laid out. Its result now
-  leaves output registers and its diagonal cell holds no product wider than
-  16x16 bits per stage, the changes aimed at the two late paths of the
-  earlier attempts (alone +8 ps in synthesis, 853,967 cells), but the
-  layout was not run again, because it needs the machine to itself. Before
-  these changes it was not laid out after two attempts. The first was stopped in global placement when
-  the machine ran out of memory. The second placed it on wire length
-  alone, with the steps before the clock tree timed at WC alone to keep
-  its memory near 3.4 GB, and was stopped in clock tree synthesis at
-  10.5 GB, where setup missed by 832.8 ps at WC before any repair, mostly
-  on the paths from the result read pointer to `rsp_o`. The channel memory
-  missed setup at WC by 80.2 ps in its first layout, on the paths from
-  the write inputs and the reset to the write pair count, and its second
-  attempt with layout settings alone was not routed. Its write sequencer
-  now clears the pair count and loads the write result in every idle
-  cycle, and its third layout passes (WC setup +136.9 ps).
-  The whole design is not laid out.
-- The dispatch unit keeps a second hold repair after detailed routing.
-  With a port clock per corner the release-1.0 reason for it, the path
-  from `ctx_free_i` to `events_o[7]`, meets hold at BC by 23.1 ps without
-  it, but the input `vec_i[211]` then misses hold at BC by 1.55 ps at the
-  write data of a queue macro, whose clock pin lies 59 ps behind the
-  earliest register.
-- The dispatch and reorder units route only with their macros in the
-  aligned array of `syn/pnr/macro_array.tcl`. The macros' M4 pins lie
-  closer to their own supply rails than the spacing rule allows, and the
-  same array shifted by 24 nm left 5,204 router violations.
-- The routed proofs of the engine and the QR unit took 840 s and 800 to
-  900 s of processor time in release 1.0, and both units now hold about
-  twice those cells, so their wall-clock budgets are 3,600 s. A proof that
-  runs out of its budget fails the unit.
-- The LLR unit is pin-bound alone (15,921 port bits) and is laid out at 4 %
-  utilization. The macro libraries have a single corner, which both layout
-  corners use.
-- Mutant row 75, which swaps the two head forms of the FIFO, is proved
-  equivalent with eqy for the FIFO alone at depths 3 and 4, with the head
-  word compared only after the first write since reset. Before that write
-  a swapped FIFO shows another stale word while its valid output is low,
-  and its consumers were read, not proved, for that window. The dropped
-  read row select of the RAM wrappers has no mutant row, because its
-  changed lines hold no candidate line.
-- `graceful_target_qam64_4x4` runs two symbols per point, and at 26 dB
-  such a sample misses the limit of 1.2 about one time in four (91 of 384
-  two-symbol batches of the model-only run). It gave 1.119 on the
-  simulator's stimulus and 1.212 on the stimulus that the Verilator build
-  draws from the same seed, so it stays marked `known_failure` and a miss
-  is counted apart. On the model alone (`make -C dv/model graceful`, 768
-  symbols per point over 96 channels) the ratio is 1.041, 1.073 and 1.159
-  at 22, 24 and 26 dB, with a 95 % interval of 1.150 to 1.168 at 26 dB,
-  while 20 of the 96 channels exceed 1.2 on their own. The extra errors
-  come from vectors whose hard-mode search needs more passes than the
-  dispatch window gives (mostly near-singular channels). No run of the
-  block used more than two symbols per point. The model-only runner
-  decides when input beats transfer by the model's reading of the input
-  rules, and `graceful_replay_qam64_4x4` compares that reading with the
-  block on one seed with two symbols per point only.
-- In continuous integration the reduced-configuration tests run only in
-  the coverage build and the full-configuration tests only on the
-  simulator, so the coverage of continuous integration comes from the
-  reduced configuration alone. `make coverage` still builds and runs both
-  configurations, and `make test` runs the whole list on the simulator.
-- Most soft searches of the graceful-limits test are stopped in their second
-  phase by yields (4,104 of 6,144), so their LLR magnitudes are those found
-  by then. Every soft search of the 4096-QAM throughput test ends at its
-  deadline, 197 of 4,096 still in the hard-mode phase.
-- A soft search repeats the passes of its hard-mode search before it looks
-  for the counter-hypotheses (72,221 of 344,456 passes on the unlimited
-  soft loads of the engine bench).
-- Yield stops end with `budget_stop`, so under the default budget the
-  BUDGET counter and interrupt bit 8 also count them. POOL_EXHAUSTED tells
-  that a pool was too small.
-- The soft accuracy figure holds at 20 dB with a clip of 32 and C = 64,
-  chosen so that no search reaches its deadline.
-- Exact metric ties keep every tied node, because the tie rule needs them,
-  so a vector whose axes all lie halfway between points searches the whole
-  tied subtree (`soft_ties` uses up to 256 passes per vector at QPSK).
-- The formal proofs of dispatch order, reorder delivery with and without a
-  drop, and the pool floor are bounded (depths 25, 22, 27 and 24). The drop
-  proof holds for a slack of 1, the shortest cadence and lead, and results
-  of the watched slot only. The dispatch proofs do not drive yield offers.
-  The first-leaf proof of the engine assumes the soft bound at its maximum
-  before the first leaf, which a bench assertion checks in every test.
-- The row "deadline reached before any leaf" of the error table cannot
-  occur (`doc/formal.rst`, Deadline margin). `err_no_leaf_bound` checks
-  that no search ends without a leaf while searches end at their deadlines.
-- Mutant row 41 is proved equivalent with eqy only at a reduced size (2
-  engines of 2 contexts, a queue of 4), with the engines' free flags taken
-  as registers that reset to free. Row 3 (σ one LSB high for seven noise
-  variance codes) is killed by `mut_sigma_scale`, in which 10 of 512 beats
-  differ. Row 38 repeats the line and fault of row 27. Rows 30 and 49 left
-  the table because the timing changes rewrote their lines. Rows 52 to 56
-  were drawn from the lines those changes added, and all five are killed.
-  Row 70, the reset value of the next-erasure flag, changes no output and
-  is killed only by the dispatch unit's assertion `a_next_erasure_shown`.
-  Rows 70 to 72 hold two control rows and one data row, because the
-  next-erasure lines held a single data line.
-- The coverage run leaves out the two accuracy targets, the index wrap
-  test and the eight-stream accuracy check (`dv/coverage/skipped.list`),
-  which run on the simulator in `make test` and in continuous integration.
-  The cover bin "erasure with early stop" cannot be hit under the
-  interface rules. The coverage tool counts no hit on 53 branch points
-  and 5 lines of functions in its generated model, so they read as missed
-  whatever the stimulus (`doc/coverage.rst`). The full configuration's
-  coverage build was not run on the eight-stream tree. The testbench sorts
-  an erased beat by the shape of the upload that last started on its
-  symbol's bank, and an upload refused with a bank error leaves that shape
-  unchanged (`cov_refused_shape`).
-- The counter wrap after 2^31 idle cycles is proved for the admission rule
-  at an 8-bit counter (`make formal`, `ingress_admit`) and not simulated at
-  32 bits.
-- `make gls` runs one test of the reduced configuration on a netlist in
-  which the engine and the QR row are kept as modules, without cell timing
-  and without the bench's bound property checkers. Synthesis takes 469
-  register bits without reset to power up at their constant values.
-- At 8x8 64-QAM under the default budget every search of
-  `eight_qam64_throughput` is stopped early, and `eight_ber_qam64` gives a
-  BER of 1.758e-2 against 0 for the search that nothing stops, on one
-  symbol. Sixteen-level 64-QAM trees need far more passes than the dispatch
-  window of the product rate gives.
-- `eight_qpsk_accuracy` runs on the reduced configuration (2 engines) with
-  D = 30,000 and C = 255, so that no search is stopped. It checks the
-  unlimited-budget decision and LLRs, not the product rate.
-- In `eight_mixed_mod`, `eight_near_singular` and `eight_reset_mid` some
-  searches reach their deadlines (18, 16 and 44 by the counters). Their
-  beats are checked against the model only, not against exhaustive ML.
-  `eight_ties` ties an axis with a probability of 1/8, because every tied
-  axis doubles the tied leaves that a search must visit.
-- The engine bench checks soft 8x8 QPSK against exhaustive max-log on only
-  27 metric sets, and its deep loads are run without a limit only when the
-  reference finishes them within 2,000 passes (6,000 for 8x8 QPSK).
-- The diagonal cell of the QR unit keeps the squares (up to 24x24 bits) and
-  products (24x26 and 24x20 bits) of release 1.0, one multiply deep per
-  stage but wider than 16x16. The unit meets the clock alone (+38 ps).
-- The dispatch rate of one load per 4 cycles is proved for one to eight
-  streams with no late vector (`sched_rate`), and with the exact late test
-  only to a depth of 40 cycles (`sched_rate_bmc`), and the proofs say
-  nothing of whether the engines free their contexts that fast. The bound
-  checker of the dispatch unit watches the rate in every top-level test
-  while a context is free and the head is searchable, in time and inside
-  the slot gate. After nine such cycles with vectors waiting in the queue
-  a load must leave at least once every 4 cycles (`a_sched_rate`), and
-  every load must leave 10 cycles after its vector was accepted or 4
-  cycles after the load before it, whichever is later, when these
-  conditions held since the acceptance (`a_sched_rate_latency`). Both held
-  in 113 top-level tests on the simulator. No test keeps vectors waiting
-  with a context free for nine cycles, because the contexts are the limit
-  and a freed context is loaded at once, so `a_sched_rate` checked none of
-  the 150,642 loads and is checked by its proofs alone;
-  `a_sched_rate_latency` checked 72,647 of them (65,538 in
-  `rev4_index_wrap`). The equivalence proof of mutant row 41 leaves out the
-  coefficient fields of a load, because with them it did not finish in
-  2,400 s (`doc/formal.rst`, Mutant row 41).
+Clock and layout:
+
+- The whole design misses 533 MHz. With the engine and the K-best unit
+  kept as blocks, the synthesis estimate misses by 17 ps at a kept border
+  (`make synth SYNTH_UNITS=sit_top "SYNTH_KEEP=sit_tse sit_kbest"`, commit
+  9de6bcc, 12,052,162 cells). Timed across the borders before repair
+  (`make sta-whole`, commit 789a4e0), the latest path is −1,859.0 ps: the
+  dispatch unit's queue write pointer, which synthesis joined with the
+  rotation unit's FIFO read pointer, drives the write addresses of the 72
+  queue register files through one INVx1. This net and 77,431 pins over
+  the slew limit are left to layout to buffer, and the whole design is not
+  laid out. The load bits into the engines, which failed by up to 78.2 ps,
+  now leave per-engine register copies (+652.8 ps in a timing reduced to
+  those paths). The release-2.0 run (commit 002490c) gave −18 ps and
+  −1,937.2 ps, so this figure is missed after two attempts.
+- The K-best unit's inside paths are not timed by the static timer, whose
+  model of the unit outgrew 14 GB twice, and the three-lane unit was not
+  synthesized alone. In the whole-design run it gives −1,556.8 ps before
+  repair on a fill register that synthesis joined across lanes and stages
+  and that drives 38 register file addresses through one INVx1. One lane
+  alone meets 1,876 ps by 35 ps in the estimate. Every path across its
+  border meets the clock (+96.5 ps in, +375.7 ps out).
+- The K-best unit misses its cell budget: 2,458,914 cells for three lanes
+  against 1,800,000 (806,623 for one lane alone). The frontier of four
+  interleaved vectors with 40-bit PEDs is most of the registers, and both
+  are fixed by the specification. A smaller lane of an earlier attempt
+  left a set register unknown after reset and was withdrawn.
+- The QR unit is laid out by its units: each of its eight row processors
+  (`make pnr-sit_qrd_row PNR_QRD_ROW=N`) and its sort unit pass at full
+  size. Its top (result stores, output registers with their read select,
+  feeder and control, about 128,800 cells) is not a module of its own and
+  is not laid out, so the late path of the earlier attempts from the result
+  read pointer to `rsp_o` has no layout. The full-size unit was not laid
+  out after two attempts in release 2.0 (the second stopped in clock tree
+  synthesis at 10.5 GB, −832.8 ps before repair), and was not tried again
+  because it needs the machine to itself for several hours.
+- The K-best unit is laid out as one lane, the reduced build's size. The
+  lane routes only with its 57 macros moved onto the track grid
+  (`syn/pnr/kbest_macro_align.tcl`); placed by the flow alone, the register
+  file pins left 4,488 router violations. Its detailed routing needs about
+  9.6 GB and its proof 14 GB.
+- A stopped layout cannot be taken up where it stopped: every call of
+  `make pnr-UNIT` with a netlist starts again from the floorplan, because
+  the flow's synthesis stage then leaves one of its stamp files unwritten.
+- The dispatch unit keeps a second hold repair after detailed routing for
+  the input `vec_i[211]`, which otherwise misses hold at BC by 1.55 ps at a
+  queue macro. The dispatch and reorder units route only with their macros
+  in the aligned array of `syn/pnr/macro_array.tcl`, because the macros'
+  M4 pins lie closer to their supply rails than the spacing rule allows.
+- The LLR unit is pin-bound and is laid out at 3 % utilization. The macro
+  libraries have a single corner, which both layout corners use.
 - The dispatch, register and channel memory units meet the clock alone by
-  only 5, 6 and 7 ps in the synthesis estimate (`make synth`, commit
-  d2b0291), and the unchanged reorder unit by 5 ps. Naming the dispatch
-  unit's erasure condition once kept its function but moved its estimate
-  from +10 to +5 ps, on a latest path in the prepare pipeline that the
-  change does not touch. The channel memory's latest path now runs from
-  its read bank register to the Q^H read data outputs.
-- `soft_ties` drew every negative constellation point as the largest sample
-  before the eight-stream work (an unsigned draw). The draw is mended, and
-  the earlier figures of that test rested on the saturated stimulus.
+  only 5, 6 and 7 ps in the synthesis estimate, and the reorder unit by
+  5 ps.
+
+Verification:
+
+- The K-best lane's delivery (every accepted vector once, in order, exactly
+  L_KB = 1,344 cycles after its load) has no proof after two attempts: a
+  k-induction over the lane's control and a proof split at the leaf unit
+  (`dv/formal/sit_fv_kbest*.sv`) both ended in counterexamples to their
+  lemmas or undecided, and a bounded proof would need a depth above 1,345.
+  The bench checker `sit_fv_kbest_sva.sv` checks it in every top-level
+  test.
+- A free lane at every K-best decision is fully proved for the dispatch
+  unit with three lanes (`sched_lanefree`), with every pair of K-best t_kb
+  assumed at least the shortest K-best cadence apart, as the admission and
+  commit rules give. For one, two and four lanes it rests on two proofs
+  joined by a step argued in `doc/formal.rst` (Lane loads). The cover of a
+  decision with a single free lane ended undecided in its own task. Mutant
+  row 88 passes by this proof, whose runner runs it on the unchanged RTL.
+- The proofs of dispatch order, reorder delivery with and without a drop,
+  the pool floor and dispatch progress are bounded (depths 25, 22, 27, 24
+  and 25). The drop proof holds for a slack of 1. The dispatch proofs do
+  not drive yield offers. The dispatch rate is proved with the exact late
+  test only to a depth of 40.
+- The counter wrap after 2^31 idle cycles is proved for the admission rule
+  at a 12-bit counter and not simulated at 32 bits.
+- Mutant row 41 is proved equivalent only at a reduced size and without
+  the coefficient fields of a load, and row 75 only for the FIFO alone at
+  depths 3 and 4.
+- `graceful_target_qam64_4x4` runs two symbols per point and stays marked
+  `known_failure`: at 26 dB such a sample misses the limit of 1.2 about one
+  time in four. On the model alone (768 symbols per point) the ratio is
+  1.159 at 26 dB. The extra errors come from near-singular channels whose
+  hard-mode search needs more passes than the dispatch window gives.
+- The coverage of continuous integration comes from the reduced
+  configuration, and the full configuration's instrumented build is not
+  run. The lane bins of the default build come from a simulator run of
+  `cov_noisy@kbest_lanes`. The coverage tool generates no counter for 49
+  branch points of K-best functions (PED saturation and in-range returns),
+  which read as missed. The new coverage tests run as variants of the
+  earlier coverage test names (`+COVER_CASE`).
+- `make gls` runs without cell timing and without the bench's bound
+  property checkers, and its simulation needs about 6.5 GB.
+- `kbest_ber_qam64_8x8` and `eight_qpsk_accuracy` run on the reduced build,
+  so their depth-first figures are those of two engines, not of the product
+  rate.
+- The engine bench checks soft 8x8 QPSK against exhaustive max-log on only
+  27 metric sets.
+
+Behaviour:
+
+- At 8x8 64-QAM under the default budget every depth-first search of
+  `eight_qam64_throughput` is stopped early, and `eight_ber_qam64` gives a
+  BER of 1.758e-2 against 0 for the search that nothing stops. The K-best
+  mode is the answer for such traffic (3.46e-4 in `kbest_ber_qam64_8x8`).
+- Most soft searches of the graceful-limits test are stopped in their
+  second phase by yields, so their LLR magnitudes are those found by then.
+  A soft search repeats the passes of its hard-mode search before it looks
+  for the counter-hypotheses.
+- Yield stops end with `budget_stop`, so the BUDGET counter and interrupt
+  bit 8 count them too.
+- Exact metric ties keep every tied node, so a vector whose axes all lie
+  halfway between points searches the whole tied subtree.
+- A late K-best head waits while the slot gate is closed, as any late head
+  does. A K-best symbol also loads a first-leaf reserve into its inactive
+  pool, which nothing reads.
+
+Code:
+
+- The K-best units repeat a few helper functions of the engine (the PED
+  step, the label lookup and the tree-bit mapping), which belong in the
+  package as one function each.
 - `rtl/sit_tse.sv` holds about 600 lines of logic, at the limit for one
   file.
-- Release 1.0 issued at most one erasure result every 6 cycles, so at a
-  cadence of 4 or 5 a run of erased vectors left as missing beats. The LLR
-  unit now grants the erasure waiting behind the current one with its last
-  beat, so erasures leave one every 4 cycles, and `err_late_dispatch`,
-  `err_no_leaf` and `err_no_leaf_bound` give flagged erasures where they
-  gave missing beats.
-- The run times in the documents were measured while the machine was
-  loaded by other jobs, so they are upper figures.
-- Long simulator runs of the accuracy tests on a loaded machine printed a
-  note that the simulator had started a run anew after an internal fault
-  of its own. The tests passed, but such a restart may repeat processor
-  time. It was not seen on short tests and not examined further
-  (`tools/README.rst` names the simulator).
+- The run times in the documents were measured on a shared machine, so
+  they are upper figures.
