@@ -1598,7 +1598,7 @@ Placement           routability-driven mode off, and for the full-size QR
                     the K-best lane the steps up to global routing in the
                     WC mode alone, with BC hold repaired after global
                     routing in a BC scene of its own
-                    (``syn/pnr/kbest_grt_hold.tcl``)
+                    (``syn/pnr/grt_bc_hold.tcl``)
 Hold repair         after clock tree synthesis and global routing, and for
                     the dispatch unit once more on extracted wires after
                     detailed routing (``syn/pnr/route_hold.tcl``)

@@ -84,23 +84,28 @@ export POST_FINAL_REPORT_TCL    = $(abspath $(LAYOUT_DIR)/signoff.tcl)
 # QR unit
 # ============================================================================
 
-# The first global placement held 4.8 GB and 5.1 GB of swap at its 160th
-# iteration when the machine ran out of memory. The unit is placed on wire
-# length alone, without the timing-driven passes that repair and time its
-# 823,070 cells in both corner modes, and setup is left to the repairs
-# of clock tree synthesis and global routing.
-#
-# The buffering and the detailed placement took 10.0 GB and 9.4 GB with
-# both corner modes and were killed when the machine ran out of memory. In
-# the WC mode alone they took 3.3 GB and 3.4 GB. The steps up to the clock
-# tree therefore run in the WC mode alone, because before the tree both
-# modes hold the same constraints and the slow libraries give the larger
-# slews, loads and delays. Hold is repaired in both modes from clock tree
-# synthesis on.
+# The QR unit (about 854,000 cells) is laid out with the recipe of the
+# K-best lane, which holds as many cells. In release 2.0 the buffering and
+# the detailed placement took 10.0 GB and 9.4 GB with both corner modes, and
+# clock tree synthesis stopped at 10.5 GB, each while other jobs filled the
+# machine. Every step up to and including global routing therefore runs in
+# the WC mode alone (wc_cts.tcl), because before the tree both modes hold
+# the same constraints and the slow libraries give the larger slews, loads
+# and delays, and hold at BC is repaired after global routing in a BC scene
+# (grt_bc_hold.tcl). Placement is timing-driven in the WC mode.
 ifeq ($(UNIT),sit_qrd)
-export GPL_TIMING_DRIVEN        = 0
+export PRE_FLOORPLAN_TCL        =
+export PRE_MACRO_PLACE_TCL      =
+export PRE_PDN_TCL              =
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL =
+export PRE_IO_PLACEMENT_TCL     =
+export PRE_GLOBAL_PLACE_TCL     =
 export PRE_RESIZE_TCL           =
 export PRE_DETAIL_PLACE_TCL     =
+export PRE_CTS_TCL              = $(abspath $(LAYOUT_DIR)/wc_cts.tcl)
+export PRE_GLOBAL_ROUTE_TCL     =
+export POST_GLOBAL_ROUTE_TCL    = $(abspath $(LAYOUT_DIR)/grt_bc_hold.tcl)
+export PRE_DETAIL_ROUTE_TCL     =
 endif
 
 # ============================================================================
@@ -109,11 +114,11 @@ endif
 
 # The single lane of the reduced build holds about 809,000 cells, as many as
 # the QR unit. Every step up to and including clock tree synthesis runs in
-# the WC mode alone (kbest_cts.tcl), as for the QR unit, whose buffering and
+# the WC mode alone (wc_cts.tcl), as for the QR unit, whose buffering and
 # detailed placement took 9.4 to 10.0 GB in both modes. Global routing
 # runs in the WC mode alone too, because in both modes it grew past 12 GB
 # in its setup repair, and hold at BC is repaired after it in a BC scene
-# (kbest_grt_hold.tcl). The placement is timing-driven, since on wire length
+# (grt_bc_hold.tcl). The placement is timing-driven, since on wire length
 # alone the lane missed WC setup by 297 ps after clock tree synthesis, on
 # the load enable from load_valid_i and the slot select of the leaf unit.
 #
@@ -133,8 +138,8 @@ export PRE_IO_PLACEMENT_TCL     =
 export PRE_GLOBAL_PLACE_TCL     =
 export PRE_RESIZE_TCL           =
 export PRE_DETAIL_PLACE_TCL     =
-export PRE_CTS_TCL              = $(abspath $(LAYOUT_DIR)/kbest_cts.tcl)
+export PRE_CTS_TCL              = $(abspath $(LAYOUT_DIR)/wc_cts.tcl)
 export PRE_GLOBAL_ROUTE_TCL     =
-export POST_GLOBAL_ROUTE_TCL    = $(abspath $(LAYOUT_DIR)/kbest_grt_hold.tcl)
+export POST_GLOBAL_ROUTE_TCL    = $(abspath $(LAYOUT_DIR)/grt_bc_hold.tcl)
 export PRE_DETAIL_ROUTE_TCL     =
 endif

@@ -1,9 +1,9 @@
 # ============================================================================
-# kbest_grt_hold.tcl : BC hold repair of the K-best lane after global routing
+# grt_bc_hold.tcl : BC hold repair after global routing in the WC mode alone
 # ============================================================================
 
-# Global routing of the lane in both corner modes grew past 12 GB, so it is
-# routed and repaired in the WC mode alone. Hold is then repaired in a
+# Global routing of the largest units in both corner modes grew past
+# 12 GB, so they are routed and repaired in the WC mode alone. Hold is then repaired in a
 # single BC scene, which takes the place of the WC scene for the rest of
 # the step. That repair sees setup at BC only, which is why WC setup is
 # reported again before and after it.

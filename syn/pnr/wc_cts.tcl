@@ -1,10 +1,11 @@
 # ============================================================================
-# kbest_cts.tcl : Reset delays of the K-best lane, WC mode alone
+# wc_cts.tcl : Reset delays for a clock tree timed in the WC mode alone
 # ============================================================================
 
-# The lane's tree and its repair are timed in the WC mode alone to keep the
-# step within memory, so the reset delays are set here without the corner
-# modes of scenes.tcl. Hold at BC is repaired in global routing.
+# The clock tree of the largest units (the K-best lane and the QR unit)
+# and its repair are timed in the WC mode alone to keep the step within
+# memory, so the reset delays are set here without the corner modes of
+# scenes.tcl. Hold at BC is repaired after global routing.
 set reset_clock  [get_clocks clk_io]
 set reset_period [get_property $reset_clock period]
 
