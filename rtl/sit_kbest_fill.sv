@@ -196,15 +196,20 @@ module sit_kbest_fill
   // Lattice points of the levels above the stream
   // ==========================================================================
 
+  // The row fields of the products are registered here with the points, so
+  // that the slot select of the row latch does not reach the multipliers.
   typedef struct packed {
-    surv_t                       surv;
-    logic [LEVELS-1:0][PT_W-1:0] point;
-    logic [G_W-1:0]              g;
-    logic [2:0]                  bits;
+    surv_t                             surv;
+    logic [LEVELS-1:0][PT_W-1:0]       point;
+    logic [G_W-1:0]                    g;
+    logic [2:0]                        bits;
+    logic [Z_W-1:0]                    resid;
+    logic [CTR_W-1:0]                  center;
+    logic [STREAMS-2:0][1:0][A_W-1:0]  a;
+    logic [STREAMS-2:0][1:0][AN_W-1:0] a_norm;
   } point_stage_t;
 
   surv_t        point_surv;
-  // Each step reads its own fields of the row
   /* verilator lint_off UNUSEDSIGNAL */
   row_t         point_row;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -218,6 +223,12 @@ module sit_kbest_fill
     point_d.surv = point_surv;
     point_d.g    = point_row.g;
     point_d.bits = point_row.bits[LEVEL];
+    point_d.resid  = point_row.resid;
+    point_d.center = point_row.center;
+    for (int upper = 0; upper < int'(UPPER); upper++) begin
+      point_d.a[upper]      = point_row.a[upper];
+      point_d.a_norm[upper] = point_row.a_norm[upper];
+    end
     for (int level = 2 * STREAM + 2; level < LEVELS; level++) begin
       point_d.point[level] = PT_W'({1'b0, point_surv.path[level-LEVEL-1], 1'b1}) -
           PT_W'(8'd1 << point_row.bits[level]);
@@ -250,12 +261,7 @@ module sit_kbest_fill
     logic [STREAMS-1:0][SUM_W-1:0] part_c;
   } part_stage_t;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  row_t        part_row;
-  /* verilator lint_on UNUSEDSIGNAL */
   part_stage_t part_d;
-
-  assign part_row = row_q[point_q.surv.set[1:0]];
 
   // Coefficient of path level j for this level m: the real or imaginary
   // part of the pair's entry, negated for an odd m under an even j
@@ -264,8 +270,8 @@ module sit_kbest_fill
     part_d.surv   = point_q.surv;
     part_d.g      = point_q.g;
     part_d.bits   = point_q.bits;
-    part_d.resid  = part_row.resid;
-    part_d.center = part_row.center;
+    part_d.resid  = point_q.resid;
+    part_d.center = point_q.center;
     for (int upper = 0; upper < int'(UPPER); upper++) begin
       sum_t sum_z;
       sum_t sum_c;
@@ -279,13 +285,13 @@ module sit_kbest_fill
         part   = (side == 1) ? 1 - int'(SIDE) : int'(SIDE);
         negate = (SIDE == 1) && (side == 0);
         if (negate) begin
-          sum_z = sum_z - SUM_W'($signed(part_row.a[upper][part]) * $signed(point_q.point[level]));
+          sum_z = sum_z - SUM_W'($signed(point_q.a[upper][part]) * $signed(point_q.point[level]));
           sum_c = sum_c -
-              SUM_W'($signed(part_row.a_norm[upper][part]) * $signed(point_q.point[level]));
+              SUM_W'($signed(point_q.a_norm[upper][part]) * $signed(point_q.point[level]));
         end else begin
-          sum_z = sum_z + SUM_W'($signed(part_row.a[upper][part]) * $signed(point_q.point[level]));
+          sum_z = sum_z + SUM_W'($signed(point_q.a[upper][part]) * $signed(point_q.point[level]));
           sum_c = sum_c +
-              SUM_W'($signed(part_row.a_norm[upper][part]) * $signed(point_q.point[level]));
+              SUM_W'($signed(point_q.a_norm[upper][part]) * $signed(point_q.point[level]));
         end
       end
       part_d.part_z[upper] = sum_z;
@@ -421,9 +427,6 @@ module sit_kbest_fill
   a_row_of_vector :
   assert property (@(posedge clk) disable iff (!rst_n)
                    delay_valid[DELAY-1] |-> row_set_q[point_surv.set[1:0]] == point_surv.set);
-  a_row_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   point_valid |-> row_set_q[point_q.surv.set[1:0]] == point_q.surv.set);
   a_points_known :
   assert property (@(posedge clk) disable iff (!rst_n) point_valid |-> !$isunknown(point_q.point));
 `endif

@@ -114,9 +114,16 @@ module sit_kbest_leaf
   // Stage 0: leaf register
   // ==========================================================================
 
-  logic         leaf0_valid_q;
-  logic [1:0]   leaf0_slot_q;
-  sit_kb_leaf_t leaf0_q;
+  // The slot's leaf state for the leaf rule is taken with the leaf, so that
+  // the slot select does not reach the compares. Leaves of one slot come
+  // four cycles apart, and a leaf updates its slot two cycles after it
+  // arrives, so the copy equals the state of the next cycle.
+  logic                   leaf0_valid_q;
+  logic       [      1:0] leaf0_slot_q;
+  sit_kb_leaf_t           leaf0_q;
+  logic                   leaf0_seen_q;
+  logic       [PED_W-1:0] leaf0_radius_q;
+  sit_path_t              leaf0_best_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) leaf0_valid_q <= 1'b0;
@@ -125,8 +132,11 @@ module sit_kbest_leaf
 
   always_ff @(posedge clk) begin
     if (leaf_valid_i) begin
-      leaf0_slot_q <= leaf_slot_i;
-      leaf0_q      <= leaf_i;
+      leaf0_slot_q   <= leaf_slot_i;
+      leaf0_q        <= leaf_i;
+      leaf0_seen_q   <= leaf_seen_q[leaf_slot_i];
+      leaf0_radius_q <= radius_q[leaf_slot_i];
+      leaf0_best_q   <= best_q[leaf_slot_i];
     end
   end
 
@@ -164,8 +174,8 @@ module sit_kbest_leaf
   end
 
   // The PED and index vector compares run side by side
-  assign accept1 = !leaf_seen_q[leaf0_slot_q] || (leaf0_q.ped < radius_q[leaf0_slot_q]) ||
-      ((leaf0_q.ped == radius_q[leaf0_slot_q]) && (leaf0_q.path < best_q[leaf0_slot_q]));
+  assign accept1 = !leaf0_seen_q || (leaf0_q.ped < leaf0_radius_q) ||
+      ((leaf0_q.ped == leaf0_radius_q) && (leaf0_q.path < leaf0_best_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) leaf1_valid_q <= 1'b0;
@@ -441,6 +451,10 @@ module sit_kbest_leaf
                    (end_valid_i && (end_slot_i == start_slot_i)));
   a_leaf_open :
   assert property (@(posedge clk) disable iff (!rst_n) leaf_valid_i |-> open_q[leaf_slot_i]);
+  // The leaf state copy at the leaf register misses a start of its own cycle
+  a_leaf_not_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   leaf_valid_i |-> !(start_valid_i && (start_slot_i == leaf_slot_i)));
   a_leaf_count :
   assert property (@(posedge clk) disable iff (!rst_n)
                    leaf_valid_i |-> 32'(leaf_count_q[leaf_slot_i]) < KB_TURNS);
