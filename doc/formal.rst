@@ -537,6 +537,24 @@ frame store task states the behaviour of the RAM model and is not proved
 there. The cover tasks of both parts (``leaf_cover`` and ``front_cover``)
 have not been run.
 
+Third attempt
+-------------
+
+A third attempt, to be split into smaller parts each closed by ``abc pdr``,
+did not get past its first steps, and nothing in this section is proved.
+Two runs were made. A bounded run of the whole lane with ``abc bmc3`` at
+depth 1,400, with the lemmas left out and the vector RAM kept, did not
+build its model: the AIG of the vector RAM macros exceeded the memory
+limit of 5 GB while the design was mapped, so no step was checked. The
+task ``queue_pdr`` runs ``abc pdr`` on the leaf task with its induction
+lemmas removed, so that only a_leaf_on_time, a_leaf_offered and
+a_leaf_other are checked. It was stopped undecided at frame 79 after
+about 1,950 s of the solver (73 minutes wall clock, 0.7 GB peak), on the
+leaf unit of revision f872829, before the leaf state was registered one
+stage ahead. The further parts (load and write of a frame, the contract
+of the vector RAM, the start and end events of a watched frame) were not
+written.
+
 Search engine
 =============
 
