@@ -805,6 +805,38 @@ QR unit's result leaves output registers with its port timing unchanged,
 and its diagonal cell holds no product wider than 16x16 bits per stage.
 The release-2.0 QR unit gave +38 ps with 825,933 cells in the same call.
 
+The three-lane K-best unit of the default build was synthesized alone with
+``make synth SYNTH_UNITS=sit_kbest``, first on the landed RTL and then
+after two retimings. The leaf unit takes the slot's radius, best path and
+leaf flag into registers with the leaf, and each fill registers the row
+fields of its products with the lattice points, so that no slot select
+reaches the leaf compares or the fill multipliers. The K-best lane bench
+(26 runs) and nine K-best top-level tests pass after the change. The runs
+are listed in the following table. The slack is that of the estimate in
+the log, and the worst path before repair is that of ``results.txt``.
+
+=========================  ==========  =========  =========  ===========  ========  ======  ==========================================
+Run                        Slack (ps)  Cells      Registers  Area (um²)   Peak      Time    Latest path of the estimate
+=========================  ==========  =========  =========  ===========  ========  ======  ==========================================
+landed RTL, flat           −160        2,476,587  561,660    572,649.5    6.5 GB    141 s   leaf slot to the accept decision
+retimed, flat              −161        2,444,447  580,326    571,943.0    5.6 GB    239 s   a child unit's start to its difference
+retimed, lanes kept        −144        2,422,510  580,281    570,285.3    2.6 GB    92 s    a fill's points to its products
+=========================  ==========  =========  =========  ===========  ========  ======  ==========================================
+
+Every run holds 66 ``fakeram7_256x256`` and 105 ``fakeregfile_128x64``
+macros, 22 and 35 per lane, and the lanes are alike, so each holds a third
+of the cells and area. The kept run used ``SYNTH_KEEP=sit_kbest_lane``. The
+paths that the estimate lists in the module timing meet by −13 ps or more
+in the retimed flat run and by +32 ps or more inside the kept lane, but the
+estimate's timing of the whole unit, with the longer wires of its die,
+misses by 144 to 161 ps on the product and child-difference paths of the
+fills. The same lane alone meets by 35 ps. Splitting each fill's two
+products and their sum over two stages is the next step, so the unit
+misses 1,876 ps after two attempts (Known issues). The 20 worst paths
+before repair (``results.txt``) are all unbuffered nets of 39 to 63 pins,
+the worst −1,334.8 ps from a stage's cycle-1 set register, which synthesis
+shares among the stages, through one INVx1.
+
 Whole design
 ------------
 
@@ -1593,11 +1625,9 @@ Macros              the queue macros of the dispatch unit and the buffer
                     (``syn/pnr/kbest_macro_align.tcl``), those of the other
                     units placed by the flow with a 2 um halo
 Placement           routability-driven mode off, and for the full-size QR
-                    unit the timing-driven mode off too, with the steps up
-                    to clock tree synthesis in the WC mode alone, and for
-                    the K-best lane the steps up to global routing in the
-                    WC mode alone, with BC hold repaired after global
-                    routing in a BC scene of its own
+                    unit and the K-best lane the steps up to global
+                    routing in the WC mode alone, with BC hold repaired
+                    after global routing in a BC scene of its own
                     (``syn/pnr/grt_bc_hold.tcl``)
 Hold repair         after clock tree synthesis and global routing, and for
                     the dispatch unit once more on extracted wires after
@@ -1613,9 +1643,9 @@ proof that runs out of its budget fails the unit.
 
 The results are listed in the following table. The rows marked 3.0 were
 laid out on the release-3.0 RTL (the K-best unit as the single lane of the
-reduced configuration from commit 3152523, the dispatch and LLR units from commit
-244e518, the register and input units from commit 3152523, the QR row
-processor and sort unit from commit 85e9103). The rows marked 2.0 and 1.0
+reduced configuration from commit 3152523, the QR unit at full size from
+commit 9a3b221, its row processor and sort unit from commit 85e9103, the dispatch and LLR units from commit
+244e518, the register and input units from commit 3152523). The rows marked 2.0 and 1.0
 are those of the earlier releases' layouts, which were not run again.
 Slacks are in ps, the area is that of the cells without fillers and taps in
 square microns, the utilization is that share of the core in percent, the
@@ -1628,6 +1658,7 @@ their rows of release 1.0, which was timed with both corners in one mode.
 Unit          Cells    Area (um2)   Util.  WC setup  WC hold  BC setup  BC hold  DRC  Equivalence  Proof  Min.   Result
 ============  =======  ===========  =====  ========  =======  ========  =======  ===  ===========  =====  =====  ============
 sit_kbest     900,185  198,807.3    52.3   +84.5     +16.7    +403.7    +3.5     0    equal        16.5   148.2  pass, 3.0, one lane
+sit_qrd       911,220  130,147.4    52.0   +58.0     +47.5     +490.1    +15.1    0    equal        11.1   31.2   pass, 3.0
 sit_qrd_row   96,974   13,380.2     52.5   +131.4    +55.6    +714.2    +19.2    0    equal        2.0    9.0    pass, 3.0, row 0
 sit_qrd_sort  17,980   2,453.4      52.5   +110.2    +66.3    +699.5    +24.7    0    equal        0.1    1.6    pass, 3.0
 sit_tse       618,978  80,766.7     55.6   +62.5     +40.6    +668.5    +17.1    0    equal        54.8   233.5  pass, 2.0
@@ -1645,8 +1676,9 @@ Seven of the eight units changed for eight streams passed in release
 2.0, the LLR, register, input, rotation, dispatch, engine and channel
 memory units. The channel memory passes in its third layout, after the
 change to its write sequencer. The QR unit at full size was stopped in
-clock tree synthesis in its second attempt (section Attempts), and release
-3.0 lays it out by its units.
+clock tree synthesis in its second attempt (section Attempts). In release
+3.0 it passes at full size, after its result registers and the split of
+its diagonal products, and its units were also laid out alone.
 
 The four units that changed for the K-best mode (dispatch, LLR, register
 and input) pass at full size on their release-3.0 RTL. The LLR unit's lane
@@ -1775,11 +1807,48 @@ empty stamp file of that name.
    The rest of the flow is unchanged from attempt 2. Detailed routing
    ended with no violation, and the unit met every layout check.
 
+QR unit at full size
+--------------------
+
+The QR unit was laid out whole with ``make pnr-sit_qrd BUILD=build/pnr_qrd
+PNR_THREADS=6``, on the RTL of commit 9a3b221 (registered result, diagonal
+products of at most 16x16 bits per stage), with the recipe of the K-best
+lane: timing-driven placement, and every step up to and including global
+routing in the WC mode alone, with hold at BC repaired after global routing
+(``syn/pnr/wc_cts.tcl`` and ``syn/pnr/grt_bc_hold.tcl``). It passes.
+Synthesis gave 850,920 cells and 145,125 registers with 9 ps to spare in
+its estimate, and the layout holds 911,220 cells at 52.0 % utilization.
+Every net is routed, the router reports no DRC violation and no antenna
+violation, and the routed netlist was proved equal to the RTL in 11.1
+minutes. The run took 31.2 minutes from synthesis to the end of the proof.
+The figures are listed in the following table.
+
+==========================  ==================================================
+Quantity                    Value
+==========================  ==================================================
+WC setup, latest path       +58.0 ps, from the input ``req_i[325]`` to the
+                            sort unit's ``norm1_square[309]``
+WC hold                     +47.5 ps
+BC setup                    +490.1 ps
+BC hold                     +15.1 ps
+Port clock                  445.6 to 472.6 ps at WC, 271.5 to 289.9 ps at BC
+Peak memory, by step        7.5 GB in clock tree synthesis, 6.5 GB in global
+                            routing, 9.2 GB in detailed routing, 10.5 GB in
+                            the final report
+==========================  ==================================================
+
+The latest path at WC starts at an input port, so every register path of
+the unit, the result read select to ``rsp_o`` among them, meets setup by
+more than 58.0 ps. The layout ran on processors 2 to 7 of the 8-core,
+23 GB machine, beside a two-processor run of continuous integration on
+processors 0 and 1, three syntheses of the K-best unit and a few K-best
+simulations and proofs, so the run time is an upper figure.
+
 QR unit by its units
 --------------------
 
-The QR unit is laid out by its units, because the full-size unit needs
-about 10.5 GB and several hours with the machine to itself. Its units are
+Before the full-size layout passed, the QR unit was laid out by its
+units. Its units are
 the row processor ``sit_qrd_row`` and the sort unit ``sit_qrd_sort``. The row
 processor is built with the parameters that ``sit_qrd`` gives it
 (``NUM_SLOTS`` 5 and the row tag type ``row_tag_t`` of 18 bits), and
@@ -1852,15 +1921,15 @@ delay line ``x_data[10]`` to the upper half of a lane product
 
 The QR unit's top, which holds the matrix buffers and sample stores, the
 row feeder and slot frames, the result stores, the output registers with
-their read select, and the control, is not a module of its own, so it was
-not laid out. By difference of the synthesis counts (the whole unit
+their read select, and the control, is not a module of its own, so it is
+laid out only within the full-size unit above. By difference of the synthesis counts (the whole unit
 853,967 cells and 145,125 registers, the eight rows, the sort unit and the
 order queue), it holds about 128,800 cells and 47,200 registers. The
 figure is approximate, because synthesis of the whole unit optimizes across
 the borders of its units. The two late paths of the earlier attempts lay in
 this top (the result read pointer to ``rsp_o``) and in a row (a chain of full
-adders inside row 2, from ``d_root`` to ``d11_si``). The first is not covered
-by these layouts. The second is no longer among the latest paths of any
+adders inside row 2, from ``d_root`` to ``d11_si``). The first meets setup in
+the full-size layout. The second is no longer among the latest paths of any
 row, whose latest paths all meet setup by +101.2 ps or more.
 
 Two sub-units were not laid out on their own. The reciprocal square-root
@@ -1925,7 +1994,7 @@ Attempts
 --------
 
 The QR unit at full size (823,070 cells, 120,708 um2 after synthesis in
-release 2.0) has not been laid out. Its first attempt was stopped after 47 minutes of timing-driven
+release 2.0) was not laid out in release 2.0. Its first attempt was stopped after 47 minutes of timing-driven
 global placement, at its 160th iteration, when it held 4.8 GB of memory
 and 5.1 GB of swap and the machine had no memory left.
 
@@ -2126,6 +2195,10 @@ bf8df58 (22nd)             8           1,121 s (19 min)   passed; the mutant tab
                                                           open
 374ebbd (22nd)             2           3,741 s (62 min)   passed, release 3.0; the mutant table gave 98 passed,
                                                           2 waived and 1 open (row 88, before its proof runner)
+bebfa2b (22nd)             2           7,298 s (122 min)  passed, 33 proofs and 99 mutant rows passed, 2 waived;
+                                                          over the limit, because the other six processors ran the
+                                                          QR layout, three syntheses, simulations and proofs
+                                                          throughout
 =========================  ==========  =================  ==========================================================
 
 The all-processor run of a29f001 took 198 s longer than that of 20b6b62,
