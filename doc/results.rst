@@ -826,8 +826,8 @@ retimed, lanes kept        −144        2,422,510  580,281    570,285.3    2.6 
 Every run holds 66 ``fakeram7_256x256`` and 105 ``fakeregfile_128x64``
 macros, 22 and 35 per lane, and the lanes are alike, so each holds a third
 of the cells and area. The kept run used ``SYNTH_KEEP=sit_kbest_lane``. The
-paths that the estimate lists in the module timing meet by −13 ps or more
-in the retimed flat run and by +32 ps or more inside the kept lane, but the
+latest path of the module timing is −13 ps in the retimed flat run and
++32 ps inside the kept lane, but the
 estimate's timing of the whole unit, with the longer wires of its die,
 misses by 144 to 161 ps on the product and child-difference paths of the
 fills. The same lane alone meets by 35 ps. Splitting each fill's two

@@ -104,7 +104,8 @@ reduced-configuration tests in the instrumented coverage build (Verilator),
 which also gives the coverage, and the full-configuration tests and those
 of `dv/coverage/skipped.list` on the simulator. A run must end within 90
 minutes on two processors. A run of the release-3.0 tree (commit
-374ebbd) took 62 minutes on two processors, and the runs and their times are listed in `doc/results.rst`
+374ebbd) took 62 minutes on two processors on an otherwise quiet machine,
+and the runs and their times are listed in `doc/results.rst`
 (Continuous integration).
 
 | Target | What it runs |
@@ -139,8 +140,8 @@ the simulator there too.
 | Accuracy, LLRs | within 1 LSB of float max-log on 99 % of unclipped bits | 100.000 % (192,365 of 192,365), test `accuracy_qam16_4x4_soft` | `make test`, simulator, full configuration |
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test`, simulator, full configuration |
 | Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.041, 1.073 and 1.159 times the BER of the search that nothing stops, at 22, 24 and 26 dB (1.150 to 1.168 at 26 dB), default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, over 768 symbols per point of the model-only runner, whose exact stimulus the block takes and answers in every beat and cycle in test `graceful_replay_qam64_4x4` (seed 1, two symbols per point); the two-symbol test `graceful_target_qam64_4x4` gave 1.064, 1.087 and 1.119 on the simulator's stimulus and 1.038, 1.045 and 1.212 on the coverage build's, so 26 dB is missed on that sample | `make -C dv/model graceful` (model only); `make test` (simulator, full configuration) for both tests, and `make coverage` (coverage build) for the target test |
-| Clock | 533 MHz (1,876 ps) in ASAP7 | missed (Known issues): the whole design with the engine and the K-best unit kept as blocks misses by 17 ps in the synthesis estimate, at a kept border (12,052,162 cells, commit 9de6bcc); timed across both borders before repair, its worst path is −1,859.0 ps on a queue write address net that synthesis leaves to layout to buffer, every path across the K-best border meets the clock (+96.5 ps in, +375.7 ps out), and the load bits into the engines, now from per-engine copies, have +652.8 ps; alone, the engine meets it by 7 ps, one K-best lane by 35 ps and every other changed unit by 5 to 8 ps; the three-lane K-best unit was not synthesized alone | `make synth SYNTH_UNITS=sit_top "SYNTH_KEEP=sit_tse sit_kbest"`, `make sta-whole`, `make synth` |
-| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | each unit laid out alone, every corner timed against its own port clock: the K-best unit as the reduced build's single lane (900,185 cells, 57 macros), the dispatch, LLR, register and input units on the release-3.0 RTL, and the QR unit by its units (each of its eight row processors and its sort unit) pass at WC and BC with no DRC violation and an equivalence proof, as do the engine, rotation and channel memory units of release 2.0 and the reorder and monitor units of release 1.0 (worst setup +62.5 ps, engine; worst hold +3.5 ps, K-best lane at BC); the QR unit's top (about 128,800 cells) is no module of its own and is not laid out, the full-size QR unit was not laid out in two attempts, and the whole design is not laid out (Known issues) | `make pnr-UNIT` |
+| Clock | 533 MHz (1,876 ps) in ASAP7 | missed (Known issues): the whole design with the engine and the K-best unit kept as blocks misses by 17 ps in the synthesis estimate, at a kept border (12,052,162 cells, commit 9de6bcc); timed across both borders before repair, its worst path is −1,859.0 ps on a queue write address net that synthesis leaves to layout to buffer, every path across the K-best border meets the clock (+96.5 ps in, +375.7 ps out), and the load bits into the engines, now from per-engine copies, have +652.8 ps; alone, the engine meets it by 7 ps, one K-best lane by 35 ps and every other changed unit by 5 to 8 ps; the three-lane K-best unit alone misses by 144 ps with its lanes kept (161 ps flat) | `make synth SYNTH_UNITS=sit_top "SYNTH_KEEP=sit_tse sit_kbest"`, `make sta-whole`, `make synth` |
+| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | each unit laid out alone, every corner timed against its own port clock: the K-best unit as the reduced build's single lane (900,185 cells, 57 macros), the QR unit at full size (911,220 cells, +58.0 ps WC setup, 31.2 minutes), the dispatch, LLR, register and input units on the release-3.0 RTL, and each of the QR unit's eight row processors and its sort unit pass at WC and BC with no DRC violation and an equivalence proof, as do the engine, rotation and channel memory units of release 2.0 and the reorder and monitor units of release 1.0 (worst setup +62.5 ps, engine; worst hold +3.5 ps, K-best lane at BC); the whole design is not laid out (Known issues) | `make pnr-UNIT` |
 
 The four-stream targets above, the eight-stream checks and the K-best
 checks below were measured again on the release-3.0 tree in the
@@ -199,27 +200,23 @@ Clock and layout:
   now leave per-engine register copies (+652.8 ps in a timing reduced to
   those paths). The release-2.0 run (commit 002490c) gave −18 ps and
   −1,937.2 ps, so this figure is missed after two attempts.
-- The K-best unit's inside paths are not timed by the static timer, whose
-  model of the unit outgrew 14 GB twice, and the three-lane unit was not
-  synthesized alone. In the whole-design run it gives −1,556.8 ps before
-  repair on a fill register that synthesis joined across lanes and stages
-  and that drives 38 register file addresses through one INVx1. One lane
-  alone meets 1,876 ps by 35 ps in the estimate. Every path across its
-  border meets the clock (+96.5 ps in, +375.7 ps out).
+- The three-lane K-best unit misses 1,876 ps alone after two attempts:
+  −160 ps on the landed RTL and, after the leaf and fill retiming, −161 ps
+  flat and −144 ps with its lanes kept (`make synth SYNTH_UNITS=sit_kbest`,
+  `doc/results.rst`, Units alone). The estimate's timing of the whole unit
+  adds the wires of its large die to the fills' product and child paths,
+  which meet by 32 ps inside a kept lane, and one lane alone meets by
+  35 ps. Each fill's two products and their sum should be split over two
+  stages. The unit's inside paths are not timed by the static timer, whose
+  model of it outgrew 14 GB twice. In the whole-design run it gives
+  −1,556.8 ps before repair on a fill register that synthesis joined across
+  lanes and stages. Every path across its border meets the clock (+96.5 ps
+  in, +375.7 ps out).
 - The K-best unit misses its cell budget: 2,458,914 cells for three lanes
   against 1,800,000 (806,623 for one lane alone). The frontier of four
   interleaved vectors with 40-bit PEDs is most of the registers, and both
   are fixed by the specification. A smaller lane of an earlier attempt
   left a set register unknown after reset and was withdrawn.
-- The QR unit is laid out by its units: each of its eight row processors
-  (`make pnr-sit_qrd_row PNR_QRD_ROW=N`) and its sort unit pass at full
-  size. Its top (result stores, output registers with their read select,
-  feeder and control, about 128,800 cells) is not a module of its own and
-  is not laid out, so the late path of the earlier attempts from the result
-  read pointer to `rsp_o` has no layout. The full-size unit was not laid
-  out after two attempts in release 2.0 (the second stopped in clock tree
-  synthesis at 10.5 GB, −832.8 ps before repair), and was not tried again
-  because it needs the machine to itself for several hours.
 - The K-best unit is laid out as one lane, the reduced build's size. The
   lane routes only with its 57 macros moved onto the track grid
   (`syn/pnr/kbest_macro_align.tcl`); placed by the flow alone, the register
@@ -242,12 +239,20 @@ Clock and layout:
 Verification:
 
 - The K-best lane's delivery (every accepted vector once, in order, exactly
-  L_KB = 1,344 cycles after its load) has no proof after two attempts: a
+  L_KB = 1,344 cycles after its load) has no proof after three attempts: a
   k-induction over the lane's control and a proof split at the leaf unit
   (`dv/formal/sit_fv_kbest*.sv`) both ended in counterexamples to their
-  lemmas or undecided, and a bounded proof would need a depth above 1,345.
+  lemmas or undecided, and a bounded proof would need a depth above 1,345,
+  which the lane's vector RAM model makes too large for the solvers here.
   The bench checker `sit_fv_kbest_sva.sv` checks it in every top-level
   test.
+- The leaf and fill retiming of the K-best lane (commit 9ec7418) came
+  after the last full run of continuous integration (bebfa2b). It passed
+  lint, the K-best lane bench (26 runs) and nine K-best top-level tests on
+  the simulator. The lane's layout, gate-level run and coverage figures are
+  those of the RTL before it. The last two-processor run took 122 minutes,
+  over the limit of 90, while a layout, syntheses and proofs held the other
+  six processors; the run on a quiet machine took 62 minutes.
 - A free lane at every K-best decision is fully proved for the dispatch
   unit with three lanes (`sched_lanefree`), with every pair of K-best t_kb
   assumed at least the shortest K-best cadence apart, as the admission and
