@@ -92,8 +92,9 @@ export POST_FINAL_REPORT_TCL    = $(abspath $(LAYOUT_DIR)/signoff.tcl)
 # the WC mode alone (wc_cts.tcl), because before the tree both modes hold
 # the same constraints and the slow libraries give the larger slews, loads
 # and delays, and hold at BC is repaired after global routing in a BC scene
-# (grt_bc_hold.tcl). Placement is timing-driven in the WC mode.
-ifeq ($(UNIT),sit_qrd)
+# (grt_bc_hold.tcl). Placement is timing-driven in the WC mode. The K-best
+# lane takes the same hooks.
+ifneq ($(filter $(UNIT),sit_qrd sit_kbest),)
 export PRE_FLOORPLAN_TCL        =
 export PRE_MACRO_PLACE_TCL      =
 export PRE_PDN_TCL              =
@@ -129,17 +130,5 @@ endif
 # the router left 4,488 violations, the worst at the register file pins.
 ifeq ($(UNIT),sit_kbest)
 export MACRO_PLACE_HALO         = 6 6
-export PRE_FLOORPLAN_TCL        =
-export PRE_MACRO_PLACE_TCL      =
 export POST_MACRO_PLACE_TCL     = $(abspath $(LAYOUT_DIR)/kbest_macro_align.tcl)
-export PRE_PDN_TCL              =
-export PRE_GLOBAL_PLACE_SKIP_IO_TCL =
-export PRE_IO_PLACEMENT_TCL     =
-export PRE_GLOBAL_PLACE_TCL     =
-export PRE_RESIZE_TCL           =
-export PRE_DETAIL_PLACE_TCL     =
-export PRE_CTS_TCL              = $(abspath $(LAYOUT_DIR)/wc_cts.tcl)
-export PRE_GLOBAL_ROUTE_TCL     =
-export POST_GLOBAL_ROUTE_TCL    = $(abspath $(LAYOUT_DIR)/grt_bc_hold.tcl)
-export PRE_DETAIL_ROUTE_TCL     =
 endif

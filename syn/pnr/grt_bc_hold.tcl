@@ -3,9 +3,9 @@
 # ============================================================================
 
 # Global routing of the largest units in both corner modes grew past
-# 12 GB, so they are routed and repaired in the WC mode alone. Hold is then repaired in a
-# single BC scene, which takes the place of the WC scene for the rest of
-# the step. That repair sees setup at BC only, which is why WC setup is
+# 12 GB, so they are routed and repaired in the WC mode alone. Hold is then
+# repaired in a single BC scene, which takes the place of the WC scene for
+# the rest of the step. That repair sees setup at BC only, which is why WC setup is
 # reported again before and after it.
 report_worst_slack -max
 
