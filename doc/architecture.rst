@@ -9,8 +9,9 @@ Design
 
 Situla-SD is a depth-first sphere detector with soft output for up to eight
 spatial streams and eight receive antennas. This document describes release
-2.0, which detects up to eight streams where release 1.0 detected four
-(section Eight streams). It detects every subcarrier
+3.0. Release 2.0 detects up to eight streams where release 1.0 detected four
+(section Eight streams), and release 3.0 adds a K-best mode (section K-best
+mode). It detects every subcarrier
 vector of an OFDM symbol with its own tree search and hands the LLRs to the
 decoder on a fixed schedule. The detection itself follows the partial
 Euclidean distance recursion over the QR-reduced system of "A Multi-mode
@@ -27,17 +28,20 @@ The data flow is shown below.
 .. code-block:: text
 
     s_axis 256b --> sit_ingress --+--> sit_qrd -----------> sit_chmem (bank 0, bank 1)
-                                  |                          | Q^H rows     | R records
+                                  |                          | Q^H row pairs| R records
                                   +--> sit_rot <-------------+              |
                                           | rotated vectors                 |
                                           v                                 v
-                                       sit_sched (vector queue, prepare, dispatch, node pools, deadlines)
-                                          | context loads, stops    ^ pass and leaf events
-                                          v                         |
-                                       sit_tse x 16 (4 contexts each)
-                                          | results, 4 beats each
+                                       sit_sched (vector queue, prepare, dispatch, pools, yields)
+                                          | context loads, stops  ^ pass, leaf, yield    | lane loads at t_kb
+                                          v                       |                      v
+                                       sit_tse x 16 (4 contexts each)              sit_kbest x 3 lanes
+                                          | results, 4 beats each                        | results, 4 beats each
+                                          v                                              |
+                                       sit_llr <-----------------------------------------+
+                                          |
                                           v
-                                       sit_llr ---------> sit_reorder (ROB, timed egress) --> m_axis 384b
+                                       sit_reorder (ROB, timed egress) --> m_axis 384b
     APB4 <--> sit_regs (descriptors, interrupt) <---- sit_mon (counters)
 
 Units
@@ -66,6 +70,9 @@ sit_sched       vector queue, prepare, dispatch, node       one dispatch per 2 c
                 results
 sit_tse (x16)   depth-first soft search, four contexts,     one pass per cycle           flops
                 threshold unit
+sit_kbest       K-best search, three lanes of 16 level      one vector per 16 cycles     SRAM (lane constants),
+                stages (one lane in the reduced build)      per lane                     register files (stage
+                                                                                         boundaries)
 sit_llr         oldest-first result arbiter, LLRs, labels,  one vector per 4 cycles      flops
                 permutation undo
 sit_reorder     reorder buffer, timed egress, drop          one beat per cadence         SRAM (256 beats)

@@ -110,7 +110,8 @@ to 7. A matrix has four columns (0 to 3) when the stream count of its upload
 is at most 4, and eight columns (0 to 7) otherwise. Bits that do not apply
 to the beat kind are ignored. The first and last
 markers are read from the column 0 beat of a matrix, and an upload of a
-single matrix carries both.
+single matrix carries both. The index of a channel beat must be below
+SUBCARRIERS of PARAMS.
 
 A data beat carries eight complex samples :math:`y_i`, antenna i in
 bits :math:`32i+31 : 32i`, with the real part in the lower 16 bits and the
@@ -327,7 +328,8 @@ reset, the pending descriptor applies to the next symbol whatever its apply
 index. A symbol start that finds no applied and no pending descriptor is
 discarded as a framing error.
 
-An applied descriptor occupies the older of two applied slots, and every
+An applied descriptor occupies the older of two applied slots (slot 0 for
+the first descriptor after reset), and every
 vector carries a one-bit slot tag. If the descriptor carries a new channel,
 the active channel bank flips at the same symbol. The register section lists
 the fields and the checks.

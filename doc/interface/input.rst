@@ -212,7 +212,7 @@ any other column                      discarded with the partial matrix,
 ====================================  =========================================
 
 A column 0 beat that interrupts a partial matrix counts one framing error
-and is then handled as a column 0 beat. A discarded upload is checked in the
+in all and is then handled as a column 0 beat. A discarded upload is checked in the
 same way, and its matrices are dropped instead of stored. It opens no bank,
 so it needs no end token.
 
