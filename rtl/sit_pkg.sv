@@ -177,6 +177,9 @@ package sit_pkg;
   localparam int unsigned KB_FRAME = 16;
   localparam int unsigned KB_PERIOD = 80;
   localparam int unsigned L_KB = 1344;
+
+  // Decided erasures waiting for their slot gate or the erasure port
+  localparam int unsigned ERS_QUEUE_DEPTH = 64;
   localparam int unsigned D_KB_MIN = L_KB + D_MIN;
 
   // Shortest cadence of a K-best descriptor: a lane takes one vector per frame
@@ -337,6 +340,12 @@ package sit_pkg;
     logic [C_W-1:0]    cadence_c;
     logic [NVEC_W-1:0] n_vec;
   } sit_pending_t;
+
+  // Commit in check or derivation, from sit_regs to sit_ingress
+  typedef struct packed {
+    logic             busy;
+    logic [SYM_W-1:0] apply_idx;
+  } sit_commit_t;
 
   // ==========================================================================
   // Input framing

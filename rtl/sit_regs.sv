@@ -25,6 +25,7 @@ module sit_regs
     output logic                                     irq,
     output sit_desc_full_t  [             1:0]       applied_desc_o,
     output sit_pending_t                             pending_o,
+    output sit_commit_t                              commit_o,
     output sit_qrd_params_t                          qrd_params_o,
     input  logic                                     apply_i,
     input  logic                                     apply_slot_i,

@@ -63,6 +63,8 @@ module sit_top
 
   sit_desc_full_t  [                  1:0]               applied_desc;
   sit_pending_t                                          pending;
+
+  sit_commit_t                                           commit;
   sit_qrd_params_t                                       qrd_params;
   logic                                                  apply;
   logic                                                  apply_slot;
@@ -183,6 +185,7 @@ module sit_top
       .irq           (irq),
       .applied_desc_o(applied_desc),
       .pending_o     (pending),
+      .commit_o      (commit),
       .qrd_params_o  (qrd_params),
       .apply_i       (apply),
       .apply_slot_i  (apply_slot),
@@ -212,6 +215,7 @@ module sit_top
       .cycle_o          (cycle),
       .cur_sym_o        (cur_sym),
       .pending_i        (pending),
+      .commit_i         (commit),
       .qrd_params_i     (qrd_params),
       .apply_o          (apply),
       .apply_slot_o     (apply_slot),
