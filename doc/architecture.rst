@@ -65,9 +65,9 @@ sit_qrd         sorted MMSE QR, Q^H, R, 1/r_kk              one matrix of at mos
 sit_chmem       two banks of channel records, valid bits,   two Q^H rows per cycle       SRAM macros
                 bank states and upload shapes
 sit_rot         Q^H y with sixteen complex multipliers      one vector per 4 cycles      none
-sit_sched       vector queue, prepare, dispatch, node       one dispatch per 2 cycles    SRAM (1,024 vectors)
-                pools, deadline and budget stops, erasure
-                results
+sit_sched       vector queue, prepare, dispatch, node       one dispatch per 2 cycles    SRAM (1,024 vectors),
+                pools, deadline and budget stops, erasure                                erasure queue (64
+                results                                                                  entries)
 sit_tse (x16)   depth-first soft search, four contexts,     one pass per cycle           flops
                 threshold unit
 sit_kbest       K-best search, three lanes of 16 level      one vector per 16 cycles     SRAM (lane constants),
@@ -395,8 +395,14 @@ load, because its result is written just before its slot.
 Consecutive K-best loads are at least C ≥ 6 cycles apart, so with three
 lanes the lane loaded three loads earlier is free again (18 ≥ 16 cycles),
 and the lowest free lane always exists. A K-best head waits at the head of
-the queue until its load cycle. In-order dispatch could otherwise erase a
-K-best symbol behind a depth-first head that is still waiting, so the
+the queue until its load cycle. An erased vector leaves the head at once
+into an erasure queue of 64 entries, which sends each erasure result when
+the reorder buffer's window reaches its slot and the erasure port is free.
+An erased K-best vector, whose slot lies beyond that window when it is
+decided in the reduced configuration, and a late depth-first vector whose
+erasure waits behind older engine results, therefore never hold back the
+K-best heads behind them. In-order dispatch could still erase a
+K-best symbol behind a depth-first head that is waiting for a context, so the
 admission rules gain a K-best order row: the first latest dispatch time of
 a symbol is at least the last one of the previous symbol plus its cadence,
 whenever either of the two symbols is K-best. A change from depth-first to

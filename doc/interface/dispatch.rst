@@ -6,8 +6,8 @@ unit, keeps them in a queue in arrival order, prepares the search context of
 each one from its R record and its descriptor, and hands the queue head to a
 free engine context, or, for a descriptor with the K-best policy, to a free
 lane of ``sit_kbest`` at the vector's K-best dispatch time. A head that
-cannot be searched gets an erasure result on the unit's own result port
-instead. The unit also issues the deadline stop of
+cannot be searched leaves into an erasure queue, which sends its erasure
+result on the unit's own result port when the reorder buffer can take it. The unit also issues the deadline stop of
 every context that is still busy when its vector's stop time comes, and it
 keeps the pass budget of every symbol that uses the pooled policy.
 
@@ -19,6 +19,7 @@ Store                       Size                                Implementation
 vector queue                QUEUE_DEPTH rotated vectors         1R1W RAM
 prepare pipeline            6 register stages                   flops
 head buffer                 4 prepared contexts                 flop FIFO
+erasure queue               64 erasures (tag and kind)          flop FIFO
 stop times                  one per engine context              flops
 budget pools                2 pools, 4-stage adder trees        flops
 pool state per context      pool, member, no-leaf, stop sent    flops
@@ -211,8 +212,8 @@ decision cycle d (P drops by one at the end of d).
 ======================  ==================================================  =======================
 Case at cycle d         Condition for leaving in cycle d                    Result
 ======================  ==================================================  =======================
-channel erasure         gate open, erasure port free                        erasure, chan_bad = 1
-late                    gate open, erasure port free                        erasure, late = 1
+channel erasure         erasure queue not full                              erasure, chan_bad = 1
+late                    erasure queue not full                              erasure, late = 1
 dispatch                gate open, a context free, no load in cycle d       load
 K-best dispatch         cycle(d) = t_kb − 1, a lane free                    lane load
 ======================  ==================================================  =======================
@@ -229,13 +230,14 @@ load does not wait for a cycle without a load.
 
 The terms are defined as follows.
 
-* The slot gate is open when :math:`\mathit{slot} - \mathit{slot\_ptr}`, taken
-  as a signed 16-bit number, is below ``ROB_DEPTH - ROB_SLACK``, with
-  ``slot_ptr_i`` sampled in cycle d. The difference is signed so that a vector
-  whose slot has already come is released as a late erasure instead of
-  blocking the queue. The reorder unit then discards that result as late.
-* The erasure port is free when ``ers_valid_o`` is low in cycle d, or when
-  the fourth beat of the previous erasure transfers in cycle d.
+* The slot gate of a slot is open in a cycle when :math:`\mathit{slot} -
+  \mathit{slot\_ptr}`, taken as a signed 16-bit number, is below
+  ``ROB_DEPTH - ROB_SLACK``, with ``slot_ptr_i`` sampled in that cycle. The
+  difference is signed so that a vector whose slot has already come is
+  released as a late erasure instead of blocking the queue. The reorder
+  unit then discards that result as late.
+* The erasure queue is full when it holds ``ERS_QUEUE_DEPTH`` = 64 entries
+  in cycle d. An entry that leaves the queue in cycle d still counts.
 * A context is free when any bit of ``ctx_free_i`` is high in cycle d. The
   lowest free context index (engine × ``NUM_CONTEXTS`` + context) is taken.
 * "No load in cycle d" means ``load_valid_o`` is low in cycle d, so loads are
@@ -249,22 +251,58 @@ A load decided in cycle d is presented in cycle d + 1, the dispatch cycle
 cycle). A lane load decided in cycle d is presented in cycle d + 1 =
 t_kb with ``kb_load_valid_o`` high, ``kb_load_lane_o`` naming the lane and
 the same ``load_o``, and ``load_valid_o`` stays low. Because cycle(d) < t_disp, every load happens no later than
-t_disp. An erasure decided in cycle d presents beat 0 in cycle d + 1 and
-each further beat in the cycle after the previous one transferred.
-``ers_next_valid_o`` is high in cycle d + 1 when in cycle d the head is a
-channel or late erasure, the gate is open and ``ers_valid_o`` is high, and
-``ers_next_slot_o`` then holds the head's slot. The LLR unit can grant this
-erasure in the cycle in which beat 3 of the port's result transfers, which
-is the cycle in which the head leaves (Output, section Result arbitration).
-Erasures that wait behind each other therefore leave at one per four
-cycles, the rate at which vectors arrive at the shortest cadence.
+t_disp. An erasure decided in cycle d enters the erasure queue at the end of
+cycle d, with the vector's tag and its kind (channel or late).
 ``vec_dec_valid_o`` pulses with the vector's bank in cycle d + 1 for every
 load, lane load and erasure, and the event of an erasure (``late_dispatch`` or
 ``chan_not_ready``) is high in the same cycle.
 
 A channel erasure takes precedence over a late erasure, so a vector never
-raises both events. A head that waits for a closed gate, a busy erasure port
-or a busy context keeps its place and blocks the heads behind it.
+raises both events. A head that waits for a closed gate, a busy context, its
+t_kb or room in the erasure queue keeps its place and blocks the heads
+behind it. A head never waits for the erasure port.
+
+Erasure queue
+~~~~~~~~~~~~~
+
+The erasure queue holds up to ``ERS_QUEUE_DEPTH`` = 64 decided erasures in
+decision order, in both builds, and is empty after reset. Its oldest entry
+is sent in cycle u when all of the following hold in u.
+
+* The entry entered the queue at the end of a cycle before u.
+* The slot gate of the entry's slot is open.
+* The erasure port is free, that is ``ers_valid_o`` is low, or beat 3 of
+  the port's result transfers in u.
+
+The entry leaves the queue at the end of cycle u, and its result presents
+beat 0 in cycle u + 1 and each further beat in the cycle after the previous
+one transferred. An erasure decided in cycle d is therefore presented in
+cycle d + 2 at the earliest. ``ers_next_valid_o`` is high in cycle u + 1
+when in cycle u the queue holds an entry that entered before u, the slot
+gate of the oldest such entry is open and ``ers_valid_o`` is high, and
+``ers_next_slot_o`` then holds that entry's slot. The LLR unit can grant
+this erasure in the cycle in which beat 3 of the port's result transfers,
+which is the cycle in which the entry leaves the queue (Output, section
+Result arbitration). Erasures that wait behind each other therefore leave
+at one per four cycles, the rate at which vectors arrive at the shortest
+cadence.
+
+The queue keeps an erasure away from the heads behind it, which matters for
+K-best heads in two ways. A K-best head is decided about :math:`L_{KB} +
+L_{tail}` = 1,384 cycles before its slot, which is more slots ahead than
+the gate opens in the reduced configuration (48 slots, 768 cycles at
+C = 16). An erased K-best vector therefore waits in the queue for its gate
+while the K-best heads behind it are loaded at their t_kb. At most
+:math:`\lceil 1{,}385 / C \rceil - 48` such entries wait at once in a
+K-best symbol of the reduced configuration, 39 at the shortest cadence of
+16, and none in the default configuration, whose gate opens 240 slots
+(at least 1,440 cycles) ahead. A late depth-first head, in turn, leaves at
+its decision even while older engine results hold the erasure port, so the
+K-best symbol that follows it finds the head free at its first t_kb. Late
+depth-first entries are sent in order at up to one per four cycles, and
+each falls due one cadence after the one before it, so the entries waiting
+at once are those that older engine results held back. When the queue is
+full, the head waits as any other head does.
 
 Erasure results
 ~~~~~~~~~~~~~~~
@@ -498,7 +536,8 @@ listed in the following table.
 =================  ==================================================
 Event              Raised (one cycle each)
 =================  ==================================================
-late_dispatch      in the cycle after a late erasure is decided
+late_dispatch      in the cycle after a late erasure is decided (it enters
+                   the erasure queue)
 chan_not_ready     in the cycle after a channel erasure is decided
 deadline_stop      in the cycle of every deadline stop
 pool_exhausted     in the cycle after a pool becomes exhausted, once for

@@ -21,6 +21,8 @@ Port                Width or type     Direction  Description
 cycle_o             32                out        free-running cycle counter
 cur_sym_o           16                out        index the next admitted symbol takes
 pending_i           sit_pending_t     in         pending descriptor, derived
+commit_i            sit_commit_t      in         commit in check or derivation, and
+                                                 its apply index
 qrd_params_i        sit_qrd_params_t  in         channel parameters of the last commit
 apply_o             1                 out        pending descriptor applies, one cycle
 apply_slot_o        1                 out        applied slot to write
@@ -259,6 +261,10 @@ Rule                  Condition
 ====================  ========================================================
 spacing               no symbol was admitted in t-1 or t-2
 stable descriptor     ``pending_o`` is equal in t-2, t-1 and t
+descriptor ready      in cycle t-1, ``commit_i.busy`` was low, or a
+                      descriptor had been applied since reset and
+                      :math:`(s - a) \,\mathrm{mod}\, 2^{16} \ge 2^{15}`,
+                      with s = ``cur_sym_o`` and a = ``commit_i.apply_idx``
 room                  fewer than V vectors are held in ingress after t-1
 windows in order      if the last slot of symbol k-1 is at or after t,
                       :math:`t + D(k) \ge t_{last}(k-1) + C(k-1)`
@@ -273,8 +279,16 @@ channel written       if the applying descriptor has a new channel: in cycle
                       and ``chan_wr_busy_i`` were low
 ====================  ========================================================
 
-When no descriptor is applied or pending, only the first three rules apply
-and the beat is discarded. Otherwise the pending descriptor applies when it
+The rule descriptor ready holds back a start to which a commit that is still
+being checked or derived would apply, and lets any other start through.
+After such a commit is accepted, its pending flag keeps the start back for
+two more cycles under the rule stable descriptor, so the start transfers no
+earlier than cycle s + 87 of a commit with its setup cycle in s, and the
+descriptor applies to it. A start in cycle s + 1 is not yet held (Registers
+and counters, section Simultaneous requests).
+
+When no descriptor is applied or pending, only the rules spacing, stable
+descriptor, descriptor ready and room apply, and the beat is discarded. Otherwise the pending descriptor applies when it
 is pending and either none has been applied since reset or
 :math:`(s - a) \,\mathrm{mod}\, 2^{16} < 2^{15}`, where s is ``cur_sym_o`` and a its
 apply index. Every cycle in which a sos beat is offered and not taken

@@ -25,9 +25,10 @@ Event                         Cycle
 read data sampled             register contents of cycle s
 write takes effect            at the clock edge that ends cycle s
 commit check evaluated        cycle s + 1
+apply index checked again     cycle s + 2
 pending descriptor loaded     at the edge that ends cycle s + 2
 PREADY high, normal access    cycle s + 1
-PREADY high, failed commit    cycle s + 2
+PREADY high, failed commit    cycle s + 2, or s + 3 after the second check
 PREADY high, accepted commit  cycle s + 85
 ============================  =================================================
 
@@ -237,13 +238,27 @@ COMMIT_STATUS and raises the commit-error interrupt source, and the access
 completes in cycle s + 2 with PSLVERR. A failed commit changes nothing else,
 and the descriptor that was pending before stays pending.
 
-A commit that passes copies the shadow registers, the apply index and the
+A commit that passes is checked once more in cycle s + 2, for code 9 alone
+and against SYMBOL in cycle s + 2, because a symbol admitted in cycle s + 1
+moves SYMBOL on. If this check fails, the code is written at the edge that
+ends cycle s + 2, the commit-error interrupt source is raised and the access
+completes in cycle s + 3 with PSLVERR. Nothing else changes.
+
+A commit that passes both checks copies the shadow registers, the apply index and the
 new-channel flag into the pending descriptor at the edge that ends cycle
 s + 2, and starts the derivation. At the edge that ends cycle s + 84 the
 derived values are complete, the pending flag is set, COMMIT_STATUS is
 written with code 0 and the channel-path parameters are updated. PREADY is
 high in cycle s + 85, where the access completes without error. The pending
 flag is therefore never seen before the derivation has finished.
+
+The input unit learns of a commit in progress from ``commit_o`` (type
+``sit_commit_t``). ``commit_o.busy`` is high from cycle s + 1 to the cycle
+before PREADY rises, that is in cycles s + 1 to s + 84 of an accepted
+commit, and ``commit_o.apply_idx`` holds the apply index of the commit in
+those cycles. Both are registers. The input unit holds back a symbol start
+to which the commit would apply (Input, section Admission, rule descriptor
+ready), so the descriptor applies at exactly its symbol.
 
 The channel-path parameters (stream and antenna counts, MMSE enable, σ² and
 σ of every stream) are those of the most recently accepted commit. They are
@@ -373,6 +388,19 @@ counter clear and an event or a margin update    the counter is cleared, the
                                                  event is lost
 apply of the pending descriptor and the check    the check fails with code 2
 of a commit
+symbol admitted in the setup cycle s of a        SYMBOL counts the symbol in
+commit                                           s + 1, so a commit with the
+                                                 apply index of that symbol
+                                                 fails with code 9 in s + 1
+symbol admitted in the check cycle s + 1 of a    the symbol takes the
+commit                                           descriptor applied before, and
+                                                 a commit with the apply index
+                                                 of that symbol fails with
+                                                 code 9 in its second check
+symbol start offered in cycles s + 2 to s + 84   held while the commit's
+of a commit                                      descriptor would apply to it,
+                                                 then admitted with it (rule
+                                                 descriptor ready)
 shadow write and a commit                        cannot meet, because the
                                                  port has one access at a time
 ===============================================  ===========================
