@@ -396,7 +396,7 @@ Consecutive K-best loads are at least C ≥ 6 cycles apart, so with three
 lanes the lane loaded three loads earlier is free again (18 ≥ 16 cycles),
 and the lowest free lane always exists. A K-best head waits at the head of
 the queue until its load cycle. An erased vector leaves the head at once
-into an erasure queue of 64 entries, which sends each erasure result when
+into an erasure queue of 128 entries, which sends each erasure result when
 the reorder buffer's window reaches its slot and the erasure port is free.
 An erased K-best vector, whose slot lies beyond that window when it is
 decided in the reduced configuration, and a late depth-first vector whose

@@ -278,9 +278,10 @@ K-best order               when symbol k or symbol :math:`k-1` uses the K-best
                            is at least the last latest dispatch time of symbol
                            :math:`k-1` plus :math:`C(k-1)`, applied only while
                            the last slot of :math:`k-1` has not passed
-descriptor ready           no commit whose descriptor would apply at symbol k
-                           is being checked or derived, and a descriptor due
-                           at k is pending and derived
+descriptor ready           in the cycle before, no commit whose descriptor
+                           would apply at symbol k was being checked or
+                           derived, and a descriptor due at k is pending and
+                           derived
 channel written            when a new channel applies at k, every matrix and
                            end token accepted before the beat has been written,
                            whatever its bank

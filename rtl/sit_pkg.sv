@@ -179,7 +179,7 @@ package sit_pkg;
   localparam int unsigned L_KB = 1344;
 
   // Decided erasures waiting for their slot gate or the erasure port
-  localparam int unsigned ERS_QUEUE_DEPTH = 64;
+  localparam int unsigned ERS_QUEUE_DEPTH = 128;
   localparam int unsigned D_KB_MIN = L_KB + D_MIN;
 
   // Shortest cadence of a K-best descriptor: a lane takes one vector per frame

@@ -19,7 +19,7 @@ Store                       Size                                Implementation
 vector queue                QUEUE_DEPTH rotated vectors         1R1W RAM
 prepare pipeline            6 register stages                   flops
 head buffer                 4 prepared contexts                 flop FIFO
-erasure queue               64 erasures (tag and kind)          flop FIFO
+erasure queue               128 erasures (tag and kind)         flop FIFO
 stop times                  one per engine context              flops
 budget pools                2 pools, 4-stage adder trees        flops
 pool state per context      pool, member, no-leaf, stop sent    flops
@@ -236,8 +236,9 @@ The terms are defined as follows.
   difference is signed so that a vector whose slot has already come is
   released as a late erasure instead of blocking the queue. The reorder
   unit then discards that result as late.
-* The erasure queue is full when it holds ``ERS_QUEUE_DEPTH`` = 64 entries
-  in cycle d. An entry that leaves the queue in cycle d still counts.
+* The erasure queue is full when it holds ``ERS_QUEUE_DEPTH`` = 128
+  entries in cycle d. An entry that leaves the queue in cycle d still
+  counts.
 * A context is free when any bit of ``ctx_free_i`` is high in cycle d. The
   lowest free context index (engine × ``NUM_CONTEXTS`` + context) is taken.
 * "No load in cycle d" means ``load_valid_o`` is low in cycle d, so loads are
@@ -251,8 +252,9 @@ A load decided in cycle d is presented in cycle d + 1, the dispatch cycle
 cycle). A lane load decided in cycle d is presented in cycle d + 1 =
 t_kb with ``kb_load_valid_o`` high, ``kb_load_lane_o`` naming the lane and
 the same ``load_o``, and ``load_valid_o`` stays low. Because cycle(d) < t_disp, every load happens no later than
-t_disp. An erasure decided in cycle d enters the erasure queue at the end of
-cycle d, with the vector's tag and its kind (channel or late).
+t_disp. An erasure decided in cycle d is sent on the erasure port at once
+or enters the erasure queue with the vector's tag and its kind (channel or
+late), as described under Erasure queue.
 ``vec_dec_valid_o`` pulses with the vector's bank in cycle d + 1 for every
 load, lane load and erasure, and the event of an erasure (``late_dispatch`` or
 ``chan_not_ready``) is high in the same cycle.
@@ -265,44 +267,61 @@ behind it. A head never waits for the erasure port.
 Erasure queue
 ~~~~~~~~~~~~~
 
-The erasure queue holds up to ``ERS_QUEUE_DEPTH`` = 64 decided erasures in
-decision order, in both builds, and is empty after reset. Its oldest entry
-is sent in cycle u when all of the following hold in u.
+The erasure queue holds up to ``ERS_QUEUE_DEPTH`` = 128 decided erasures in
+decision order, in both builds, and is empty after reset. In cycle u the
+erasure port sends the oldest entry of the queue, or, when the queue is
+empty in u, the erasure decided in u, if both of the following hold in u.
 
-* The entry entered the queue at the end of a cycle before u.
-* The slot gate of the entry's slot is open.
+* The slot gate of the erasure's slot is open.
 * The erasure port is free, that is ``ers_valid_o`` is low, or beat 3 of
   the port's result transfers in u.
 
-The entry leaves the queue at the end of cycle u, and its result presents
-beat 0 in cycle u + 1 and each further beat in the cycle after the previous
-one transferred. An erasure decided in cycle d is therefore presented in
-cycle d + 2 at the earliest. ``ers_next_valid_o`` is high in cycle u + 1
-when in cycle u the queue holds an entry that entered before u, the slot
-gate of the oldest such entry is open and ``ers_valid_o`` is high, and
-``ers_next_slot_o`` then holds that entry's slot. The LLR unit can grant
-this erasure in the cycle in which beat 3 of the port's result transfers,
-which is the cycle in which the entry leaves the queue (Output, section
-Result arbitration). Erasures that wait behind each other therefore leave
-at one per four cycles, the rate at which vectors arrive at the shortest
-cadence.
+A sent entry leaves the queue at the end of u, and a sent erasure decided in
+u never enters it. An erasure decided in u that is not sent enters the
+queue at the end of u. The result presents beat 0 in cycle u + 1 and each
+further beat in the cycle after the previous one transferred. An erasure
+that finds the queue empty, its gate open and the port free is thus
+presented in the cycle after its decision, as a head that leaves at once.
 
-The queue keeps an erasure away from the heads behind it, which matters for
-K-best heads in two ways. A K-best head is decided about :math:`L_{KB} +
-L_{tail}` = 1,384 cycles before its slot, which is more slots ahead than
-the gate opens in the reduced configuration (48 slots, 768 cycles at
-C = 16). An erased K-best vector therefore waits in the queue for its gate
-while the K-best heads behind it are loaded at their t_kb. At most
-:math:`\lceil 1{,}385 / C \rceil - 48` such entries wait at once in a
-K-best symbol of the reduced configuration, 39 at the shortest cadence of
-16, and none in the default configuration, whose gate opens 240 slots
-(at least 1,440 cycles) ahead. A late depth-first head, in turn, leaves at
-its decision even while older engine results hold the erasure port, so the
-K-best symbol that follows it finds the head free at its first t_kb. Late
-depth-first entries are sent in order at up to one per four cycles, and
-each falls due one cadence after the one before it, so the entries waiting
-at once are those that older engine results held back. When the queue is
-full, the head waits as any other head does.
+``ers_next_valid_o`` is high in cycle u + 1 when ``ers_valid_o`` is high in
+u and the erasure that the port would send next has its gate open in u, that
+is the oldest entry of the queue, or, with the queue empty in u, an erasure
+decided in u. ``ers_next_slot_o`` then holds that erasure's slot. The LLR
+unit can grant this erasure in the cycle in which beat 3 of the port's
+result transfers, which is the cycle in which the erasure is sent (Output,
+section Result arbitration). Erasures that wait behind each other therefore
+leave at one per four cycles, the rate at which vectors arrive at the
+shortest cadence.
+
+The queue keeps an erasure away from the heads behind it. Two kinds of
+entries wait in it. An entry whose gate is closed waits for its slot to come
+within ``ROB_DEPTH - ROB_SLACK`` slots. A K-best head is decided about
+:math:`L_{KB} + L_{tail}` = 1,384 cycles before its slot, which is more
+slots ahead than the gate opens in the reduced configuration (48 slots, 768
+cycles at C = 16), so an erased K-best vector waits there while the K-best
+heads behind it are loaded at their t_kb. With two symbols of at most 64
+vectors in flight, at most 80 entries of the reduced configuration wait
+for their gate. In the default configuration the gate opens 240 slots (at
+least 1,440 cycles) ahead, so a K-best head never waits behind entries
+whose gate is closed.
+
+An entry whose gate is open waits for the erasure port, which older results
+can hold, because the LLR unit grants the oldest slot first. Erasures are
+sent from their gate on, while lane and engine results are offered at their
+stop deadlines, so a run of erasures can meet a run of older results. At a
+cadence C the two runs offer up to 2/C results per cycle against the LLR
+unit's one per four cycles, for at most the :math:`L_{KB}` = 1,344 cycles
+between a lane load and its result, so at most :math:`1{,}344 \cdot (2/C -
+1/4)` erasures wait for the port: 112 at C = 6 and 48 at C = 7 with three
+lanes, and none with the reduced configuration's one lane at C ≥ 16. Late
+depth-first erasures are sent from their t_disp while engine results are
+offered at their t_stop, at most 80 cycles apart, so at C = 4 at most 20 of
+them wait for the port. A late depth-first head therefore leaves at its
+decision even while older engine results hold the port, and the K-best
+symbol that follows finds the head free at its first t_kb.
+
+These bounds are below the depth of 128. When the queue is full, the head
+waits as any other head does.
 
 Erasure results
 ~~~~~~~~~~~~~~~
@@ -536,8 +555,7 @@ listed in the following table.
 =================  ==================================================
 Event              Raised (one cycle each)
 =================  ==================================================
-late_dispatch      in the cycle after a late erasure is decided (it enters
-                   the erasure queue)
+late_dispatch      in the cycle after a late erasure is decided
 chan_not_ready     in the cycle after a channel erasure is decided
 deadline_stop      in the cycle of every deadline stop
 pool_exhausted     in the cycle after a pool becomes exhausted, once for

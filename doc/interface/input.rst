@@ -285,7 +285,10 @@ After such a commit is accepted, its pending flag keeps the start back for
 two more cycles under the rule stable descriptor, so the start transfers no
 earlier than cycle s + 87 of a commit with its setup cycle in s, and the
 descriptor applies to it. A start in cycle s + 1 is not yet held (Registers
-and counters, section Simultaneous requests).
+and counters, section Simultaneous requests). A commit that fails its first
+check is busy in cycle s + 1 only, so a start to which it would have
+applied is held in cycle s + 2 and can transfer from cycle s + 3. One that
+fails its second check holds such a start in cycles s + 2 and s + 3.
 
 When no descriptor is applied or pending, only the rules spacing, stable
 descriptor, descriptor ready and room apply, and the beat is discarded. Otherwise the pending descriptor applies when it
