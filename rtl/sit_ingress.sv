@@ -297,6 +297,7 @@ module sit_ingress
   logic              chan_idle;
   logic              rule_spacing;
   logic              rule_stable;
+  logic              rule_ready;
   logic              rule_windows;
   logic              rule_order;
   logic              rule_two;
@@ -309,6 +310,8 @@ module sit_ingress
   assign chan_idle       = chan_empty && !qrd_busy_i && !chan_wr_busy_i;
   assign rule_spacing    = !admitted && !recent;
   assign rule_stable     = pending_same;
+  assign rule_ready      = !commit_i.busy
+                        || (!none_applied && sym_before(cur_sym, commit_i.apply_idx));
   assign rule_windows    = (last1 < 0) || (window_t'(cand_d) >= end1);
   assign rule_order      = (last1 < 0) || !cand_order || (cand_margin >= end1);
   assign rule_two        = (last2 < 0);
@@ -324,7 +327,8 @@ module sit_ingress
     end else begin
       hold_count <= hold_count_next;
       hold_room <= (hold_count_next < HOLD_W'(HOLD_DEPTH));
-      admit      <= rule_spacing && rule_stable && (hold_count_next < HOLD_W'(HOLD_DEPTH))
+      admit      <= rule_spacing && rule_stable && rule_ready
+          && (hold_count_next < HOLD_W'(HOLD_DEPTH))
           && (!cand_any || (rule_windows && rule_order && rule_two && rule_channel));
     end
   end
@@ -651,6 +655,13 @@ module sit_ingress
   assert property (@(posedge clk) disable iff (!rst_n) start_beat |-> pending_same && $past(
       pending_same
   ));
+  a_start_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   start_beat && $past(rst_n) |-> $past(rule_ready));
+  a_ready_hold_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axis_tvalid && !user.channel && user.sos && $past(rst_n) && !$past(rule_ready)
+                   |-> events_o.admit_hold);
   a_apply_pending :
   assert property (@(posedge clk) disable iff (!rst_n) apply_o |-> pending_i.pending);
   a_shape_erase :

@@ -32,7 +32,7 @@ module sit_regs
     input  logic            [       SYM_W-1:0]       cur_sym_i,
     input  sit_bank_e       [             1:0]       bank_state_i,
     input  logic                                     active_bank_i,
-    // Hold, symbol and vector events are counted but raise no interrupt
+    // Hold and vector events are counted but raise no interrupt
     /* verilator lint_off UNUSEDSIGNAL */
     input  sit_events_t                              events_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -157,6 +157,8 @@ module sit_regs
   logic            [      SYM_W-1:0]       commit_apply;
   logic                                    commit_new_channel;
   logic                                    commit_strobe_ok;
+  logic                                    commit_busy;
+  logic                                    apply_overtaken;
   logic            [     CODE_W-1:0]       commit_code;
   logic                                    applied_any;
   logic                                    last_slot;
@@ -342,6 +344,8 @@ module sit_regs
   logic                    kbest_k_bad;
   logic                    kbest_rate_bad;
   logic [       SYM_W-1:0] apply_distance;
+  logic                    apply_late;
+  logic                    commit_load;
 
   assign levels            = {shadow.n_streams, 1'b0};
   assign first_leaf_passes = FIRST_LEAF_W'(shadow.n_vec) * FIRST_LEAF_W'(levels);
@@ -416,6 +420,13 @@ module sit_regs
     end
   end
 
+  // Second apply check, prepared in s + 1
+  // The index can fall behind SYMBOL in s + 2 only if it equalled SYMBOL in
+  // s + 1 and that symbol was admitted, so the wide copy and derivation
+  // enables hang off a register instead of the SYMBOL compare.
+  assign apply_late  = (state == APB_LOAD) && apply_overtaken;
+  assign commit_load = (state == APB_LOAD) && !apply_overtaken;
+
   // ==========================================================================
   // Derivation, one unit per stream
   // ==========================================================================
@@ -425,7 +436,7 @@ module sit_regs
   logic         [STREAMS-1:0] derive_done;
   sit_derived_t               derived;
 
-  assign derive_start = (state == APB_LOAD);
+  assign derive_start = commit_load;
 
   for (genvar k = 0; k < STREAMS; k++) begin : g_derive
     sit_regs_derive u_derive (
@@ -457,6 +468,8 @@ module sit_regs
       commit_apply       <= '0;
       commit_new_channel <= 1'b0;
       commit_strobe_ok   <= 1'b0;
+      commit_busy        <= 1'b0;
+      apply_overtaken    <= 1'b0;
     end else begin
       case (state)
         APB_IDLE: begin
@@ -466,6 +479,7 @@ module sit_regs
               commit_apply       <= pwdata[SYM_W-1:0];
               commit_new_channel <= pwdata[SYM_W];
               commit_strobe_ok   <= &pstrb[2:0];
+              commit_busy        <= 1'b1;
             end else begin
               state   <= APB_ACCESS;
               ready_q <= 1'b1;
@@ -475,22 +489,32 @@ module sit_regs
           end
         end
         APB_CHECK: begin
+          apply_overtaken <= (commit_apply == cur_sym_i) && events_i.symbol_in;
           if (check_code != CODE_OK) begin
-            state   <= APB_ACCESS;
-            ready_q <= 1'b1;
-            error_q <= 1'b1;
+            state       <= APB_ACCESS;
+            ready_q     <= 1'b1;
+            error_q     <= 1'b1;
+            commit_busy <= 1'b0;
           end else begin
             state <= APB_LOAD;
           end
         end
         APB_LOAD: begin
-          state <= APB_DERIVE;
+          if (apply_late) begin
+            state       <= APB_ACCESS;
+            ready_q     <= 1'b1;
+            error_q     <= 1'b1;
+            commit_busy <= 1'b0;
+          end else begin
+            state <= APB_DERIVE;
+          end
         end
         APB_DERIVE: begin
           if (derive_done[0]) begin
-            state   <= APB_ACCESS;
-            ready_q <= 1'b1;
-            error_q <= 1'b0;
+            state       <= APB_ACCESS;
+            ready_q     <= 1'b1;
+            error_q     <= 1'b0;
+            commit_busy <= 1'b0;
           end
         end
         default: begin
@@ -506,6 +530,9 @@ module sit_regs
   assign prdata  = rdata_q;
   assign pready  = ready_q;
   assign pslverr = error_q;
+
+  assign commit_o.busy      = commit_busy;
+  assign commit_o.apply_idx = commit_apply;
 
   // ==========================================================================
   // Descriptor shadow
@@ -598,8 +625,9 @@ module sit_regs
       if (state == APB_CHECK && check_code != CODE_OK) begin
         commit_code <= check_code;
       end
+      if (apply_late) commit_code <= CODE_APPLY;
 
-      if (state == APB_LOAD) begin
+      if (commit_load) begin
         pending_desc             <= shadow;
         pending_desc.apply_idx   <= commit_apply;
         pending_desc.new_channel <= commit_new_channel;
@@ -657,7 +685,7 @@ module sit_regs
     irq_set[IRQ_MISSING]      = events_i.missing;
     irq_set[IRQ_DROP]         = events_i.drop;
     irq_set[IRQ_APPLIED]      = apply_i;
-    irq_set[IRQ_COMMIT_ERROR] = (state == APB_CHECK) && (check_code != CODE_OK);
+    irq_set[IRQ_COMMIT_ERROR] = ((state == APB_CHECK) && (check_code != CODE_OK)) || apply_late;
   end
 
   assign irq_clear = (write_ok && word_addr == ADDR_IRQ_STATUS)
@@ -724,6 +752,26 @@ module sit_regs
                    (pending_desc.kbest_k != '0) && (32'(pending_desc.kbest_k) <= KB_K_MAX)
                    && (32'(pending_desc.cadence_c) >= KB_CADENCE_MIN)
                    && (32'(pending_desc.latency_d) >= D_KB_MIN));
+
+  // Commit handoff to the input
+  a_busy_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit_busy == (state inside {APB_CHECK, APB_LOAD, APB_DERIVE}));
+  a_busy_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_busy |-> !pready);
+  a_busy_ends_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_busy ##1 !commit_busy |-> pready);
+  a_symbol_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cur_sym_i == $past(cur_sym_i) + SYM_W'($past(events_i.symbol_in)));
+  a_second_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state == APB_LOAD |-> apply_late == apply_distance[SYM_W-1]);
+  a_late_nothing_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   apply_late |=> pready && pslverr && (commit_code == CODE_APPLY)
+                   && irq_status[IRQ_COMMIT_ERROR] && !pending_flag && $stable(pending_desc)
+                   && (derive_busy == '0));
 `endif
 
 endmodule
