@@ -14,6 +14,7 @@ module sit_fv_ingress
     input logic            [S_DATA_W-1:0] s_data,
     input logic            [S_USER_W-1:0] s_user_any,
     input sit_pending_t                   pending,
+    input sit_commit_t                    commit,
     input sit_qrd_params_t                qrd_params,
     input sit_shape_t                     active_shape,
     input sit_bank_e                      target_state,
@@ -106,6 +107,7 @@ module sit_fv_ingress
       .cycle_o          (cycle),
       .cur_sym_o        (cur_sym),
       .pending_i        (pending),
+      .commit_i         (commit),
       .qrd_params_i     (qrd_params),
       .apply_o          (apply),
       .apply_slot_o     (apply_slot),
@@ -159,6 +161,7 @@ module sit_fv_ingress
       .s_ready      (s_ready),
       .s_user       (S_USER_W'(s_user)),
       .pending      (pending),
+      .commit       (commit),
       .path_idle    (u_ingress.chan_idle),
       .vector_in    (events.vector_in),
       .vector_out   (vec_valid && vec_ready),
@@ -193,6 +196,7 @@ module sit_fv_ingress
   logic         [CYCLE_W-1:0] gap;
   logic                       rule_spacing;
   logic                       rule_stable;
+  logic                       rule_ready;
   logic                       rule_room;
 
   assign ref_cycle    = u_ref.cycle_q;
@@ -214,6 +218,7 @@ module sit_fv_ingress
   assign gap          = u_ref.gap;
   assign rule_spacing = u_ref.rule_spacing;
   assign rule_stable  = u_ref.rule_stable;
+  assign rule_ready   = u_ref.rule_ready;
   assign rule_room    = u_ref.rule_room;
 
   // ==========================================================================
@@ -339,7 +344,8 @@ module sit_fv_ingress
       - WIN_W'(lead_of(pend_q1.kbest, pend_q1.shape.n_streams)) : WIN_W'(d_q);
   assign c_order_gap = ref_cycle + CYCLE_W'(c_d) - lead_of(c_kbest, c_streams)
       - (last1_q - u_ref.lead1_q + CYCLE_W'(cad1_q));
-  assign c_rules = !admit_q1 && !admit_q2 && same_before && (held_q < HOLD_W'(HOLD_DEPTH))
+  assign c_rules = !admit_q1 && !admit_q2 && same_before && u_ref.ready_q
+      && (held_q < HOLD_W'(HOLD_DEPTH))
       && (!c_any || ((!live1_q || !c_gap[CYCLE_W-1]) && !live2_q && (!c_flip || path_idle_q)
       && (!live1_q || !(c_kbest || u_ref.kb1_q) || !c_order_gap[CYCLE_W-1])));
   assign to_last1 = last1_q - ref_cycle;
@@ -481,15 +487,34 @@ module sit_fv_ingress
   // ==========================================================================
 
   if (!CHANNEL) begin : g_admit_cover
+    logic busy_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) busy_q <= 1'b0;
+      else busy_q <= commit.busy;
+    end
+
     always_ff @(posedge clk) begin
       if (rst_n && !KBEST) begin
         // A start held by a window whose last slot lies beyond the wrap
         c_wrap_hold :
         cover (offered_start && s_valid && !s_ready && live1_q && gap[CYCLE_W-1]
-                             && (last1_q < ref_cycle) && rule_spacing && rule_stable && rule_room);
+                             && (last1_q < ref_cycle) && rule_spacing && rule_stable && rule_ready
+                             && rule_room);
         // A start admitted so long after the last slot of the symbol before
         // that a plain compare would put that slot in the future
         c_idle_admit : cover (admitted && (sym_q != '0) && !live1_q && since_last1[CYCLE_W-1]);
+        // Starts held by a commit in progress alone, before any descriptor
+        // (the start would be discarded) and after the first was applied
+        c_commit_first :
+        cover (offered_start && s_valid && !s_ready && !rule_ready && !applied_q && !pending.pending
+               && rule_spacing && rule_stable && rule_room);
+        c_commit_hold :
+        cover (offered_start && s_valid && !s_ready && !rule_ready && applied_q && rule_spacing
+               && rule_stable && rule_room && u_ref.rule_windows && u_ref.rule_two
+               && u_ref.rule_channel);
+        // A start admitted during a commit whose apply index lies ahead
+        c_commit_ahead : cover (admitted && busy_q && applied_q);
       end
       // A K-best start held by the order rule alone. After a K-best symbol
       // the rule is never stricter than the windows rule.
@@ -497,7 +522,7 @@ module sit_fv_ingress
         c_order_hold :
         cover (offered_start && s_valid && !s_ready && !u_ref.kb1_q && u_ref.use_kb
                && !u_ref.rule_order && u_ref.rule_windows && u_ref.rule_two && rule_spacing
-               && rule_stable && rule_room);
+               && rule_stable && rule_ready && rule_room);
       end
     end
   end else begin : g_flip_cover

@@ -14,6 +14,7 @@ module sit_fv_ingress_ref
     input  logic                        s_ready,
     input  logic         [S_USER_W-1:0] s_user,
     input  sit_pending_t                pending,
+    input  sit_commit_t                 commit,
     input  logic                        path_idle,
     input  logic                        vector_in,
     input  logic                        vector_out,
@@ -37,6 +38,7 @@ module sit_fv_ingress_ref
   sit_pending_t               pend_q2;
   logic                       admit_q1;
   logic                       admit_q2;
+  logic                       ready_q;
   logic         [ HOLD_W-1:0] held_q;
   logic         [  SYM_W-1:0] sym_q;
   logic                       applied_q;
@@ -67,6 +69,7 @@ module sit_fv_ingress_ref
   logic         [CYCLE_W-1:0] gap;
   logic                       rule_spacing;
   logic                       rule_stable;
+  logic                       rule_ready;
   logic                       rule_room;
   logic                       rule_windows;
   logic                       rule_two;
@@ -103,11 +106,12 @@ module sit_fv_ingress_ref
 
   assign rule_spacing = !admit_q1 && !admit_q2;
   assign rule_stable = same_now && same_before;
+  assign rule_ready = ready_q;
   assign rule_room = (held_q < HOLD_W'(HOLD_DEPTH));
   assign rule_windows = !live1_q || !gap[CYCLE_W-1];
   assign rule_two = !live2_q;
   assign rule_channel = !(applies && pending.new_channel) || idle_q;
-  assign rules_hold = rule_spacing && rule_stable && rule_room
+  assign rules_hold = rule_spacing && rule_stable && rule_ready && rule_room
       && (!any_desc || (rule_windows && rule_order && rule_two && rule_channel));
 
   // ==========================================================================
@@ -121,6 +125,7 @@ module sit_fv_ingress_ref
       pend_q2   <= '0;
       admit_q1  <= 1'b0;
       admit_q2  <= 1'b0;
+      ready_q   <= 1'b1;
       held_q    <= '0;
       idle_q    <= 1'b1;
       sym_q     <= '0;
@@ -145,6 +150,11 @@ module sit_fv_ingress_ref
       admit_q1 <= admitted;
       admit_q2 <= admit_q1;
       held_q   <= held_q + HOLD_W'(vector_in) - HOLD_W'(vector_out);
+
+      // Descriptor ready, from the commit, index and applied flag of this cycle
+      ready_q  <= !commit.busy
+          || (applied_q && (SYM_W'(sym_q - commit.apply_idx) >= SYM_W'(2 ** (SYM_W - 1))));
+
       idle_q   <= path_idle;
       if (admitted) begin
         sym_q   <= sym_q + 1'b1;

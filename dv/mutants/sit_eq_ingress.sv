@@ -14,6 +14,7 @@ module sit_eq_ingress
     output logic           [  TIME_W-1:0]   cycle_o,
     output logic           [   SYM_W-1:0]   cur_sym_o,
     input  sit_pending_t                    pending_i,
+    input  sit_commit_t                     commit_i,
     input  sit_qrd_params_t                 qrd_params_i,
     output logic                            apply_o,
     output logic                            apply_slot_o,
