@@ -720,8 +720,9 @@ Input admission
 The admission rule of ``sit_ingress`` is proved with its cycle counter
 reduced to 12 bits (``CYCLE_W`` 12), so the counter wraps every 4,096 cycles
 and the proof covers the states after any number of wraps. The wrapper
-drives data beats, the pending descriptor, ``vec_ready_i`` and the busy
-inputs freely, every descriptor may take the K-best policy, and every
+drives data beats, the pending descriptor, the commit handoff
+(``commit_i``), ``vec_ready_i`` and the busy inputs freely, every
+descriptor may take the K-best policy, and every
 descriptor is limited to :math:`D + N C + L_{KB} \le 2{,}047` with
 :math:`N \ge 1`. A window and the K-best lead then fit in half of the
 reduced range, as they do in half of the 32-bit range of the product, so
@@ -736,8 +737,11 @@ and evaluates every rule of the admission table of the input section for
 the current cycle. Whether the channel path is idle (the channel FIFO
 empty, ``sit_qrd`` and the write sequencer not busy) is taken from the
 unit's own flags, one cycle late, in the proof and in the checker alike.
-The admission task offers data beats only. The flip task also offers
-channel beats and follows the active bank.
+The rule descriptor ready is a register of the reference, loaded in every
+cycle from the commit handoff, the symbol index and the applied flag of that
+cycle, so that a start is judged by the values of the cycle before it. The
+admission task offers data beats only. The flip task also offers channel
+beats and follows the active bank.
 
 The flip task also proves that the channel FIFO sends every matrix as
 columns 0 to C − 1 in order, where C is 4 or 8 as the matrix's own stream
@@ -764,9 +768,9 @@ Property               Statement                                         Kind   
 =====================  ================================================  ==========  ======
 a_admit_rules          for every offered start beat, ``s_axis_tready``   full        pass
                        equals the conjunction of the admission rules
-                       (spacing, stable descriptor, room, windows in
-                       order, K-best order, two symbols, channel
-                       written)
+                       (spacing, stable descriptor, descriptor ready,
+                       room, windows in order, K-best order, two
+                       symbols, channel written)
 a_t_first              every admitted symbol carries :math:`t + D`       full        pass
                        modulo :math:`2^{CYCLE\_W}`
 a_flip_idle            a flip finds the channel FIFO, ``sit_qrd`` and    full        pass
@@ -793,7 +797,18 @@ last slot lies beyond the wrap (step 22), a start admitted so long after
 the last slot of the symbol before that a plain compare would place that
 slot in the future (step 20), a flip that discards the upload open on the
 bank that starts draining (step 7), and a matrix of a new upload on a bank
-after such a flip (step 8).
+after such a flip (step 8). The admission cover task also reaches a start
+held by a commit in progress alone with no descriptor applied or pending,
+which the unit discarded as a framing error before the rule (step 3), such
+a start after a descriptor was applied (step 7), and a start admitted in the
+cycle after a busy commit whose apply index lies ahead (step 7).
+
+Two copies of ``sit_ingress`` were run once by hand against the admission
+task, one without the rule descriptor ready and one that lets a start
+through during a commit whose apply index lies ahead even when no
+descriptor has been applied. Both failed a_admit_rules at step 3 of the
+base case. They are deliberate test bugs on copies and not part of ``make
+formal``.
 
 A copy of ``sit_ingress`` whose window counters keep counting down past
 −1 instead of stopping there, the fault of design review row 15, was run
@@ -1009,6 +1024,27 @@ changed wrapper and were run once after the change with ``FORMAL_JOBS=2
 taskset -c 2-7 bash dv/formal/run.sh`` and their names. All 12 passed in
 531 seconds of wall time.
 
+Descriptor ready rule
+---------------------
+
+The five tasks of ``sit_fv_ingress.sby`` read the reference with the rule
+descriptor ready and the wrapper with the commit handoff. They were run
+together once with ``FORMAL_BUILD=build/formal FORMAL_JOBS=2 taskset -c 2,3
+bash dv/formal/run.sh`` and their names, on commit af81141, while other
+jobs shared the machine. All five passed in 99 seconds of wall time, model
+builds included, and the four models took 2 to 3 s each. The results are
+listed in the following table.
+
+================  ============  =====  ==========  ======
+Proof             Kind          Depth  Wall (s)    Result
+================  ============  =====  ==========  ======
+ingress_admit     full proof    ---    38          pass
+ingress_flip      full proof    ---    36          pass
+ingress_cover     covers (5)    48     20          pass
+ingress_kb_cov    covers (1)    20     4           pass
+flip_cover        covers (3)    48     5           pass
+================  ============  =====  ==========  ======
+
 Search engine model build
 -------------------------
 
@@ -1117,9 +1153,10 @@ sit_fv_tse_sva.sv          ``sit_tse``          stack bounds, no pass after a st
 sit_fv_reorder_sva.sv      ``sit_reorder``      hold, order, one whole symbol per drop,
                                                 content of every slot, missing beats,
                                                 ``tlast``, timing with the port ready
-sit_fv_ingress_sva.sv      ``sit_ingress``      admission rules with the K-best order, idle
-                                                channel path at a flip, no stale matrix
-                                                after a flip
+sit_fv_ingress_sva.sv      ``sit_ingress``      admission rules with the K-best order and
+                                                the rule descriptor ready, idle channel
+                                                path at a flip, no stale matrix after a
+                                                flip
 =========================  ===================  ===============================================
 
 The bench file list includes ``dv/formal/sva.f``, so every top-level test
@@ -1132,7 +1169,8 @@ bound checkers run, a copy of three checkers was built once by hand with
 one deliberately wrong assertion each (the drop count, the cycle of the
 deadline pulse and the soft bound). All three fired in err_deadline, and
 the first and the last also in err_drop. The copy is a test bug outside
-the repository and not part of any target.
+the repository and not part of any target. The ingress checker with the
+rule descriptor ready has not yet been run in a top-level test.
 
 The K-best checks were run with the tests kbest_equiv_depth_first,
 kbest_two_modes, kbest_late, random_kbest and identity_hard on the reduced
@@ -1222,6 +1260,10 @@ The limits of these results are listed below.
 * The cover task of the free-lane proof, a decision with exactly one free
   lane, is undecided. The case is shown reachable only by the hand run of
   a copy with the negated cover, which is not part of any target.
+* The input admission proofs drive the commit handoff freely. That
+  ``sit_regs`` holds ``commit_o.busy`` high in the cycles of the register
+  section and checks the apply index again in cycle s + 2 is checked by
+  concurrent assertions of ``sit_regs`` in simulation, not proved.
 * The input admission proofs run at ``CYCLE_W`` 12 with windows and the
   K-best lead in half of the reduced range. The wrap covers run at
   ``CYCLE_W`` 5 without K-best descriptors, because the K-best lead does not
