@@ -15,7 +15,9 @@ channel path added row 19. The two-phase soft search was reviewed in the
 same way after it was specified, which added rows 20 and 21, and so were
 yield stops, which added rows 22 to 24. The eight-stream design of release
 2.0 (Architecture, section Eight streams) added rows 25 and 26, and the
-K-best mode (Architecture, section K-best mode) added rows 27 to 30. Every
+K-best mode (Architecture, section K-best mode) added rows 27 to 30. The
+commit hold at admission and the erasure queue of the dispatch unit added
+rows 31 to 34. Every
 fix is in the
 specification, and every row names the test or run that covers it, or says
 that none does. Test names are those of ``dv/tests/tests.list`` (``make
@@ -495,3 +497,47 @@ One choice was made after the review. A K-best vector is loaded exactly at
 :math:`t_{kb}` rather than as early as the ROB window allows, so that its
 result is offered at its stop deadline and a lane never offers more than
 one result at a time (Architecture, section Dispatch and timing).
+
+Commit hold and erasure queue
+=============================
+
+Two changes were reviewed before their RTL was written, by one reviewer who
+had only the requirements, the architecture and the specification. The
+first holds a symbol start while a commit that would apply to it is checked
+or derived, and checks the apply index a second time in s + 2. The second
+lets channel and late erasures leave the queue head at once into an erasure
+queue, so that an erasure waiting for its slot gate or for the erasure port
+no longer holds the K-best heads behind it. The reviewer worked starts in
+every cycle from s to s + 87 of a commit, commits refused in either check,
+a commit while one is pending, the first descriptor after reset, the wrap
+of the symbol index, the arbitration of the erasure port, the reorder
+window, bank draining and pool releases, and mixes of depth-first and
+K-best symbols in both configurations. The faults found are listed in the
+following table.
+
+====  ==================================================  ========  ==================================================  ==========================================
+No.   Failing case                                        Severity  Fix                                                 Covered by
+====  ==================================================  ========  ==================================================  ==========================================
+31    Default configuration, one K-best symbol at C = 6   serious   The queue holds 128 entries. The specification      ``erasure_queue_run`` (full configuration)
+      with subcarriers 300 to 499 not uploaded and the              bounds the entries that wait for the port by
+      input ahead of the cadence. The erasures are sent             :math:`1{,}344 \cdot (2/C - 1/4)`, 112 at C = 6,
+      from their gate while three lanes' results hold               and those that wait for their gate by 80 in the
+      the LLR unit, so they leave at one per 12 cycles              reduced configuration (Dispatch, section Erasure
+      and a queue of 64 fills. Head 500 and about 115               queue).
+      valid K-best heads behind it pass their t_kb.
+32    A late depth-first erasure that finds the queue     minor     An erasure that finds the queue empty, its gate     ``erasure_queue_prompt``
+      empty entered it and was sent a cycle later, so a             open and the erasure port free is sent in its
+      result that reached the reorder buffer 6 cycles               decision cycle, and ``ers_next_valid_o`` also
+      before its slot now arrives 5 cycles before it and            names an erasure decided in that cycle, so such an
+      turns into a missing beat.                                    erasure leaves as in release 2.0.
+33    Reduced configuration, a depth-first symbol of 64   minor     The bound of entries that wait for their gate is    model self-test (two symbols of channel
+      channel erasures with a distant slot followed by              taken over the two symbols in flight, 80 entries,   erasures, 80 entries wait),
+      a K-best symbol of erasures: 80 entries wait for              below the depth of 128.                             ``erasure_queue_shape``
+      their gate, more than the 39 that the text gave
+      for one K-best symbol.
+34    A commit that fails its first check is busy in      minor     The one-cycle hold behind a failing commit is       ``commit_hold_refused``,
+      s + 1, so a start in s + 2 is held for a cycle.               specified (Input, section Admission). The top-      ``commit_hold_check_cycle``
+      The top-level admission row also held a start in              level row now speaks of the cycle before, as the
+      s + 1, where the input rule admits it with the                input rule does.
+      previous descriptor.
+====  ==================================================  ========  ==================================================  ==========================================
