@@ -141,6 +141,10 @@ int sit_model_apb_read(int cycle, int addr, int* data) {
   return error;
 }
 
+int sit_model_apb_response(int cycle, int* slverr) {
+  return g_model.apb_response(static_cast<uint32_t>(cycle), slverr);
+}
+
 void sit_model_in_beat(int cycle, const svBitVecVal* tdata, int tuser) {
   if (g_shadow_on) {
     g_shadow.in_beat(static_cast<uint32_t>(cycle), tdata,
@@ -210,6 +214,20 @@ int sit_model_counter(int index) {
 }
 
 void sit_model_trace(int level) { g_model.trace_ = level; }
+
+void sit_model_log_erasures(int enable) { g_model.log_erasures_ = enable != 0; }
+
+int sit_model_erasure_record(int index, int* slot, int* chan_bad, int* decided,
+                             int* sent, int* taken) {
+  if (index < 0 || index >= static_cast<int>(g_model.erasure_log_.size())) return 0;
+  const sit::ErasureRecord& record = g_model.erasure_log_[index];
+  *slot     = record.slot;
+  *chan_bad = record.chan_bad ? 1 : 0;
+  *decided  = static_cast<int>(record.decided);
+  *sent     = static_cast<int>(record.sent);
+  *taken    = static_cast<int>(record.taken);
+  return 1;
+}
 
 void sit_model_budget_pulses(int* total, int* most_in_one_cycle) {
   *total             = static_cast<int>(g_model.budget_pulses_);

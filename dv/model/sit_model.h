@@ -15,12 +15,14 @@
 // Calling order within a cycle
 // ============================================================================
 //
-// An APB access is passed in its setup cycle s. A commit's check uses the
-// pending flag and SYMBOL of cycle s + 1; the model predicts them from what
-// it knows when the call is made. If a symbol start that applies the pending
-// descriptor transfers in cycle s itself and is passed after the commit,
-// the prediction can be wrong; the model then counts one assumed prediction
-// and says so in sit_model_note().
+// An APB access is passed in its setup cycle s. A commit is checked with the
+// pending flag and SYMBOL of cycle s + 1 and checked again with SYMBOL of
+// s + 2, so the pslverr returned in cycle s is foreseen from what the model
+// knows then. A symbol start passed after the commit in cycle s, or one that
+// transfers in s + 1, can overturn it; the model then counts one assumed
+// prediction and says so in sit_model_note(). sit_model_apb_response, called
+// in the cycle in which PREADY is seen, gives the final completion cycle and
+// pslverr of every access.
 //
 // sit_model_admit_cycle_ok must be called in every cycle in which a symbol
 // start is offered, because the HOLD counter is counted from these calls.
@@ -78,6 +80,12 @@ int sit_model_apb_write(int cycle, int addr, int data, int strb);
 
 // Returns the expected pslverr; *data gets the expected read data
 int sit_model_apb_read(int cycle, int addr, int* data);
+
+// Completion of the last access passed above: returns the expected number
+// of cycles from its setup cycle s to PREADY (1, or for a commit 2 after a
+// failed check in s + 1, 3 after a failed check in s + 2 and 85 when it is
+// accepted) and sets *slverr. The answer is final from cycle s + 2 on.
+int sit_model_apb_response(int cycle, int* slverr);
 
 // ============================================================================
 // Input stream
@@ -217,6 +225,18 @@ void sit_model_keep_kbest_reference(int k);
 
 // K-best hard bits of a vector, as for sit_model_reference_bits
 int sit_model_kbest_reference_bits(int sym_idx, int vec_idx, svBitVecVal* bits);
+
+// With enable set, every erasure result that leaves the erasure queue of the
+// dispatch unit from then on is recorded
+void sit_model_log_erasures(int enable);
+
+// Recorded erasure result index, in the order they left the queue: its
+// slot, its kind (1 for a channel erasure, 0 for a late one), the decision
+// cycle at the head, the cycle in which it left the queue and the cycle in
+// which its beat 0 transferred to the LLR unit (0 until then). Returns 0
+// past the last record.
+int sit_model_erasure_record(int index, int* slot, int* chan_bad, int* decided,
+                             int* sent, int* taken);
 
 // Trace level: 0 silent, 1 symbols and errors, 2 every vector
 void sit_model_trace(int level);

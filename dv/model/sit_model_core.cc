@@ -64,8 +64,21 @@ constexpr uint32_t kIrqMask = 0x00031FC7u;
 constexpr uint32_t kIrqApplied = 16;
 constexpr uint32_t kIrqCommitError = 17;
 
-constexpr int kCommitChecked = 1;   // check in s + 1
-constexpr int kCommitDone = 84;     // derived at the edge ending s + 84
+constexpr int kCommitChecked   = 1;    // check in s + 1
+constexpr int kCommitRechecked = 2;    // apply index checked again in s + 2
+constexpr int kCommitDone      = 84;   // derived at the edge ending s + 84
+constexpr int kCommitApply     = 9;
+
+// APB completion, in cycles after the setup cycle
+constexpr int kDoneNormal   = 1;
+constexpr int kDoneFailed   = 2;
+constexpr int kDoneRefused  = 3;   // failed the second apply check
+constexpr int kDoneAccepted = 85;
+
+// Check of code 9: the apply index lies in the future half from SYMBOL
+bool apply_passed(uint16_t apply_idx, uint16_t symbol) {
+  return static_cast<uint16_t>(apply_idx - symbol) < 0x8000u;
+}
 
 // Writable bits of the shadow registers
 uint32_t rw_mask(uint32_t addr) {
@@ -120,11 +133,13 @@ void Model::reset() {
   int trace = trace_;
   bool keep_reference = keep_reference_;
   int kbest_reference_k = kbest_reference_k_;
+  bool log_erasures = log_erasures_;
   *this = Model();
   config_ = config;
   trace_ = trace;
   keep_reference_ = keep_reference;
   kbest_reference_k_ = kbest_reference_k;
+  log_erasures_ = log_erasures;
   valid_.assign(2, std::vector<bool>(1024, false));
   data_.assign(2, std::vector<QrdResult>(1024));
   contexts_.assign(config_.num_engines * config_.num_contexts, Context());
@@ -178,8 +193,10 @@ std::string Model::limits() const {
       "NUM_SUBCARRIERS is kept at that index; the specification leaves it "
       "open\n"
       "qrd: an end token is taken to wait for wr_ready like a matrix result\n"
-      "regs: a commit whose setup cycle is the cycle of an apply is "
-      "predicted before that beat is known (counted as assumed)\n"
+      "regs: the pslverr returned for a commit in its setup cycle is foreseen "
+      "before the beats of cycles s to s + 1 are known (counted as assumed "
+      "when a check overturns it); sit_model_apb_response gives the final "
+      "answer from cycle s + 2\n"
       "kbest: a lane result that comes due while the previous result of its "
       "lane still waits on the port is offered after it; the specification "
       "only flags the case by an assertion (counted as a lane overrun)\n"
@@ -256,21 +273,40 @@ void Model::end_cycle() {
   }
   if (irq_clear_now_ != 0) irq_status_ &= ~irq_clear_now_;
 
-  if (commit_check_pending_ && commit_check_cycle_ == t) {
-    commit_check_pending_ = false;
-    int code = commit_check(commit_check_strb_, commit_check_apply_, pending_,
-                            cur_sym_);
-    if (code != commit_check_code_) {
-      assume("commit check at setup cycle differs from the check in s + 1");
+  // Rule descriptor ready for a start in t + 1, from commit_o, cur_sym_o and
+  // the applied flag of t
+  bool commit_busy = commit_.phase != 0 && before(commit_.setup, t);
+  commit_hold_ = commit_busy &&
+                 (!applied_any_ || static_cast<uint16_t>(cur_sym_ - commit_.apply) < 0x8000u);
+
+  // Commit checks in s + 1 and s + 2, derivation done at the end of s + 84
+  if (commit_.phase == 1 && t == commit_.setup + kCommitChecked) {
+    commit_.first = commit_check(commit_.strb, commit_.apply, pending_, cur_sym_);
+    if (commit_.first != commit_.predicted) {
+      assume("commit check in s + 1 differs from the one foreseen in the setup cycle");
     }
-    if (code != 0) {
-      commit_code_ = code;
+    if (commit_.first != 0) {
+      commit_code_ = commit_.first;
       irq_status_ |= 1u << kIrqCommitError;
-      commit_busy_ = false;
+      commit_.phase = 0;
+    } else {
+      commit_.phase = 2;
     }
-  }
-  if (commit_busy_ && commit_done_ == t) {
-    commit_busy_ = false;
+  } else if (commit_.phase == 2 && t == commit_.setup + kCommitRechecked) {
+    commit_.second = apply_passed(commit_.apply, cur_sym_) ? 0 : kCommitApply;
+    if (commit_.second != 0) {
+      if (commit_.predicted == 0) {
+        assume("second apply check in s + 2 fails after a symbol admitted in s + 1");
+      }
+      commit_code_ = commit_.second;
+      irq_status_ |= 1u << kIrqCommitError;
+      commit_.phase = 0;
+    } else {
+      commit_desc_ = desc_from_shadow(commit_.apply, commit_.new_channel);
+      commit_.phase = 3;
+    }
+  } else if (commit_.phase == 3 && t == commit_.setup + kCommitDone) {
+    commit_.phase = 0;
     pending_ = true;
     pending_desc_ = commit_desc_;
     commit_code_ = 0;
@@ -418,7 +454,7 @@ int Model::commit_check(uint32_t strb, uint16_t apply_idx, bool pending,
       return kCommitKbestRate;
     }
   }
-  if (static_cast<uint16_t>(apply_idx - symbol) >= 0x8000u) return 9;
+  if (!apply_passed(apply_idx, symbol)) return kCommitApply;
   return 0;
 }
 
@@ -428,24 +464,20 @@ int Model::apb_write(uint32_t cycle, uint32_t addr, uint32_t data,
   addr &= 0xFFCu;
   uint32_t smask = strobe_mask(strb);
 
+  apb_commit_ = addr == kRegCommit;
+  apb_error_ = 0;
   if (addr == kRegCommit) {
-    uint16_t apply_idx = static_cast<uint16_t>(data & 0xFFFFu);
-    int new_channel = (data >> 16) & 1;
     // Pending flag and SYMBOL of s + 1, as far as known in cycle s
     bool pending = pending_ && !apply_now_;
     uint16_t symbol = static_cast<uint16_t>(cur_sym_ + (admit_now_ ? 1 : 0));
-    int code = commit_check(strb, apply_idx, pending, symbol);
-    commit_check_pending_ = true;
-    commit_check_cycle_ = cycle + kCommitChecked;
-    commit_check_code_ = code;
-    commit_check_strb_ = strb;
-    commit_check_apply_ = apply_idx;
-    if (code == 0) {
-      commit_busy_ = true;
-      commit_desc_ = desc_from_shadow(apply_idx, new_channel);
-      commit_done_ = cycle + kCommitDone;
-    }
-    return code != 0 ? 1 : 0;
+    commit_ = Commit();
+    commit_.phase = 1;
+    commit_.setup = cycle;
+    commit_.strb = strb;
+    commit_.apply = static_cast<uint16_t>(data & 0xFFFFu);
+    commit_.new_channel = (data >> 16) & 1;
+    commit_.predicted = commit_check(strb, commit_.apply, pending, symbol);
+    return commit_.predicted != 0 ? 1 : 0;
   }
   if (addr == kRegCounterClear) {
     if ((strb & 1u) && (data & 1u)) {
@@ -469,6 +501,7 @@ int Model::apb_write(uint32_t cycle, uint32_t addr, uint32_t data,
     return 0;
   }
   // Read-only and unmapped addresses both answer with an error
+  apb_error_ = 1;
   return 1;
 }
 
@@ -476,6 +509,8 @@ int Model::apb_read(uint32_t cycle, uint32_t addr, uint32_t* data) {
   advance(cycle);
   addr &= 0xFFCu;
   *data = 0;
+  apb_commit_ = false;
+  apb_error_ = 0;
   switch (addr) {
     case kRegId: *data = 0x53495453u; return 0;
     case kRegParams2: *data = kStreams | (8u << 4); return 0;
@@ -515,7 +550,31 @@ int Model::apb_read(uint32_t cycle, uint32_t addr, uint32_t* data) {
     *data = counters_[(addr - kRegCounter) / 4];
     return 0;
   }
+  apb_error_ = 1;
   return 1;
+}
+
+// The second check reads SYMBOL of s + 2, which is known once the model has
+// reached s + 2, so the answer is final from then on
+int Model::apb_response(uint32_t cycle, int* slverr) {
+  advance(cycle);
+  if (!apb_commit_) {
+    *slverr = apb_error_;
+    return kDoneNormal;
+  }
+  uint32_t checked = commit_.setup + kCommitRechecked;
+  int first = commit_.first >= 0 ? commit_.first : commit_.predicted;
+  int second = commit_.second;
+  if (second < 0) {
+    second = 0;
+    if (first == 0 && !before(now_, checked)) {
+      second = apply_passed(commit_.apply, cur_sym_) ? 0 : kCommitApply;
+    }
+  }
+  *slverr = (first != 0 || second != 0) ? 1 : 0;
+  if (first != 0) return kDoneFailed;
+  if (second != 0) return kDoneRefused;
+  return kDoneAccepted;
 }
 
 // ============================================================================
@@ -539,6 +598,10 @@ bool Model::admission_rules(uint32_t t, bool* discard_only,
   if (pending_hist_[0] != pending_hist_[1] ||
       pending_hist_[1] != pending_hist_[2]) {
     *failed = "stable descriptor";
+    return false;
+  }
+  if (commit_hold_) {
+    *failed = "descriptor ready";
     return false;
   }
   if (held_.size() >= static_cast<size_t>(config_.data_fifo)) {

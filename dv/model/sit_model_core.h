@@ -205,6 +205,33 @@ struct Lane {
   std::deque<LaneResult> results;
 };
 
+// Erasure decided at the head, waiting in the erasure queue
+struct ErasureEntry {
+  ResultHead head;
+  uint32_t   decided = 0;
+};
+
+// Erasure result that left the erasure queue
+struct ErasureRecord {
+  uint16_t slot     = 0;
+  bool     chan_bad = false;
+  uint32_t decided  = 0;
+  uint32_t sent     = 0;
+  uint32_t taken    = 0;   // beat 0 transferred, 0 until then
+};
+
+// Commit between its setup cycle and its last check or derivation
+struct Commit {
+  int      phase       = 0;   // 0 none, 1 first check, 2 second check, 3 derivation
+  uint32_t setup       = 0;
+  uint32_t strb        = 0;
+  uint16_t apply       = 0;
+  int      new_channel = 0;
+  int      predicted   = 0;   // code foreseen in the setup cycle
+  int      first       = -1;  // code of the check in s + 1, -1 until made
+  int      second      = -1;  // code of the check in s + 2, -1 until made
+};
+
 struct LlrResult {
   ResultHead head;
   uint32_t   arrive = 0;        // cycle the beat reaches the reorder unit
@@ -290,6 +317,7 @@ class Model {
 
   int  apb_write(uint32_t cycle, uint32_t addr, uint32_t data, uint32_t strb);
   int  apb_read(uint32_t cycle, uint32_t addr, uint32_t* data);
+  int  apb_response(uint32_t cycle, int* slverr);
   void in_beat(uint32_t cycle, const uint32_t* tdata, uint32_t tuser);
   int  admit_cycle_ok(uint32_t cycle, uint32_t tuser);
   int  data_ready(uint32_t cycle);
@@ -323,6 +351,8 @@ class Model {
   int  kbest_differ_      = 0;
   int  lane_overruns_     = 0;
   int  kbest_reference_k_ = 0;
+  bool log_erasures_      = false;
+  std::vector<ErasureRecord> erasure_log_;
   std::string note_;
 
  private:
@@ -373,9 +403,11 @@ class Model {
   std::map<uint32_t, uint32_t> shadow_;
   bool     pending_ = false;
   Desc     pending_desc_;
-  bool     commit_busy_ = false;
-  uint32_t commit_done_ = 0;
+  Commit   commit_;
   Desc     commit_desc_;
+  bool     commit_hold_ = false;   // rule descriptor ready fails in the next cycle
+  bool     apb_commit_ = false;    // the last access was a commit
+  int      apb_error_ = 0;         // pslverr of the last other access
   Desc     applied_[2];
   bool     applied_any_ = false;
   int      last_slot_ = 0;
@@ -388,11 +420,6 @@ class Model {
   uint32_t clear_cycle_ = 0;
   std::map<uint32_t, std::vector<int>> events_;
   std::map<uint32_t, uint32_t> margins_;
-  bool     commit_check_pending_ = false;
-  uint32_t commit_check_cycle_ = 0;
-  int      commit_check_code_ = 0;
-  uint32_t commit_check_strb_ = 0;
-  uint16_t commit_check_apply_ = 0;
   std::vector<std::pair<uint32_t, uint32_t>> writes_now_;
   uint32_t irq_clear_now_ = 0;
 
@@ -482,7 +509,9 @@ class Model {
   int      load_ctx_ = -1;
   SchedItem load_item_;
   bool     load_pending_ = false;
-  std::deque<ResultHead> ers_queue_;
+  std::deque<ErasureEntry> ers_queue_;
+  bool     ers_sent_ = false;     // left the queue, beat 0 shown from ers_ready_
+  ErasureEntry ers_sent_entry_;
   uint32_t ers_ready_ = 0;
   bool     ers_beat3_now_ = false;
   bool     ers_next_ = false;     // erasure waiting behind the port's result

@@ -30,6 +30,7 @@ constexpr int      kQrdOrder       = 8;
 constexpr uint32_t kTail           = 40;
 constexpr int      kPolicyKbest    = 3;
 constexpr int32_t  kRobMargin      = 6;
+constexpr size_t   kErsQueueDepth  = 64;
 
 bool slot_lower(uint16_t a, uint16_t b) {
   return static_cast<uint16_t>(a - b) >= 0x8000u;
@@ -570,34 +571,59 @@ void Model::step_sched(uint32_t t) {
     }
   }
 
+  // Erasure queue. The engine step has already freed a port whose beat 3
+  // transferred in t, so ers_valid_o of t is active or that beat.
+  int  ers = erasure_port();
+  bool ers_valid = ports_[ers].active || ers_beat3_now_;
+  bool ers_free  = !ports_[ers].active;
+  bool ers_full  = ers_queue_.size() >= kErsQueueDepth;
+  ers_next_ = false;
+  if (!ers_queue_.empty()) {
+    const ErasureEntry& oldest = ers_queue_.front();
+    int16_t ahead = static_cast<int16_t>(oldest.head.tag.slot - slot_ptr_);
+    bool    open  = ahead < config_.rob_depth - config_.rob_slack;
+    if (before(oldest.decided, t) && open) {
+      // Offered to the LLR unit in t + 1 while the port's result transfers
+      if (ers_valid) {
+        ers_next_      = true;
+        ers_next_head_ = oldest.head;
+      }
+      if (ers_free) {
+        ers_sent_       = true;
+        ers_sent_entry_ = oldest;
+        ers_ready_      = t + 1;
+        if (log_erasures_) {
+          ErasureRecord record;
+          record.slot     = oldest.head.tag.slot;
+          record.chan_bad = oldest.head.chan_bad;
+          record.decided  = oldest.decided;
+          record.sent     = t;
+          erasure_log_.push_back(record);
+        }
+        ers_queue_.pop_front();
+      }
+    }
+  }
+
   // Head decision
   load_decided_now_ = false;
-  ers_next_         = false;
   if (prep_.empty()) return;
   SchedItem& head = prep_.front();
   if (!head.prepared || before(t, head.read + 8)) return;
   int16_t distance = static_cast<int16_t>(head.tag.slot - slot_ptr_);
   bool gate     = distance < config_.rob_depth - config_.rob_slack;
-  bool ers_shown = ports_[erasure_port()].active || ers_beat3_now_;
-  bool ers_free  = !ports_[erasure_port()].active || ers_beat3_now_;
-  ers_free       = ers_free && ers_queue_.empty();
   uint32_t latest = head.kbest ? head.t_kb : head.t_disp;
   bool late      = static_cast<int32_t>(t - latest) >= 0;
   if (head.chan_erase || late) {
-    ResultHead res;
-    res.tag      = head.tag;
-    res.erasure  = true;
-    res.chan_bad = head.chan_erase;
-    res.late     = !head.chan_erase;
-
-    // Offered to the LLR unit in t + 1 while the port's result transfers
-    if (gate && ers_shown) {
-      ers_next_      = true;
-      ers_next_head_ = res;
-    }
-    if (!gate || !ers_free) return;
-    ers_queue_.push_back(res);
-    ers_ready_ = t + 1;
+    // An entry sent in t still counts against the depth
+    if (ers_full) return;
+    ErasureEntry entry;
+    entry.head.tag      = head.tag;
+    entry.head.erasure  = true;
+    entry.head.chan_bad = head.chan_erase;
+    entry.head.late     = !head.chan_erase;
+    entry.decided       = t;
+    ers_queue_.push_back(entry);
     event(t + 1, head.chan_erase ? kChanNotReady : kLateDispatch);
     erasure_releases_[t + 1].push_back({head.tag.pool_sel, head.tag.sym_idx});
     count_delta_[head.tag.bank][t + 1] -= 1;
@@ -823,14 +849,14 @@ void Model::step_engines(uint32_t t) {
     port.offered = t;
     lane.results.pop_front();
   }
-  if (!ports_[ers].active && !ers_queue_.empty() && !before(t, ers_ready_)) {
+  if (!ports_[ers].active && ers_sent_ && !before(t, ers_ready_)) {
     Port& port = ports_[ers];
     port.active  = true;
     port.context = -1;
     port.beat    = 0;
-    port.head    = ers_queue_.front();
+    port.head    = ers_sent_entry_.head;
     port.offered = t;
-    ers_queue_.pop_front();
+    ers_sent_    = false;
   }
   for (auto& port : ports_) {
     port.beat0_now = port.active && port.beat == 0;
@@ -850,6 +876,14 @@ void Model::step_engines(uint32_t t) {
     Port& port = ports_[llr_port_];
     int beat = static_cast<int>(t - llr_grant_ - 1);
     port.beat = beat + 1;
+    if (beat == 0 && llr_port_ == ers && log_erasures_) {
+      for (auto record = erasure_log_.rbegin(); record != erasure_log_.rend(); ++record) {
+        if (record->slot == port.head.tag.slot && record->taken == 0) {
+          record->taken = t;
+          break;
+        }
+      }
+    }
     if (beat == 3) {
       port.active = false;
       if (llr_port_ == ers) {
