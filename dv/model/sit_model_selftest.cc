@@ -3,6 +3,7 @@
 // ============================================================================
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <complex>
 #include <cstdint>
@@ -11,6 +12,7 @@
 #include <cstring>
 #include <fstream>
 #include <functional>
+#include <map>
 #include <sstream>
 #include <string>
 #include <random>
@@ -44,6 +46,8 @@ constexpr int kBank = 0x020;
 constexpr int kCommit = 0x024;
 constexpr int kCommitStatus = 0x028;
 constexpr int kStatus = 0x010;
+constexpr int kIrqStatus = 0x014;
+constexpr int kSymbol = 0x01C;
 
 // First label bit of each PAM size in a label table
 const int kLabelOffsets[7] = {0, 0, 2, 10, 34, 98, 258};
@@ -1601,6 +1605,429 @@ void kbest_admission_check() {
 }
 
 // ============================================================================
+// Commit checks and the commit hold
+// ============================================================================
+
+// Symbols on a bank that was never uploaded, so every vector is a channel
+// erasure shown at its slot, and the slot times name the descriptor
+struct CommitBench {
+  Bench bench;
+  std::map<int, std::array<int, 3>> timing;   // symbol: T0, D, C
+  int beats = 0;
+  int timing_errors = 0;
+
+  CommitBench() {
+    sit_model_init(2, 64, 64, 64, 16);
+    sit_model_set_lanes(1);
+    bench.on_beat = [this](const svBitVecVal*, int tuser, int show) {
+      int sym = tuser & 0xFFFF;
+      int vec = (tuser >> 16) & 0x3FF;
+      ++beats;
+      auto found = timing.find(sym);
+      if (found == timing.end() ||
+          show != found->second[0] + found->second[1] + vec * found->second[2]) {
+        ++timing_errors;
+      }
+    };
+    program(bench, 2u | (2u << 4), 0x1111u, 0x100u, 100, 400, 8, 2);
+  }
+
+  // Two vectors from the current cycle, under a descriptor of D and C
+  void symbol(int sym, int latency, int cadence) {
+    timing[sym] = {bench.cycle, latency, cadence};
+    svBitVecVal beat[8] = {};
+    bench.send(beat, data_tuser(0), 1);
+    bench.send(beat, data_tuser(1), 1);
+  }
+
+  // Descriptor A (D 400, C 8) applied to symbol 0, whose slots have passed,
+  // and descriptor B (D 600, C 12) in the shadow registers
+  void first_symbol() {
+    bench.write(kCommit, 0);
+    expect(bench.wait_admit(2, 10), "symbol 0 admitted under descriptor A");
+    symbol(0, 400, 8);
+    bench.tick(700);
+    bench.write(kLatency, 600);
+    bench.write(kCadence, 12u | (2u << 16));
+  }
+
+  // Offers a start in every cycle until it transfers; the APB response is
+  // taken in cycle respond. Returns the cycle of the transfer, or -1.
+  int offer(int respond, int* took, int* slverr) {
+    for (int waited = 0; waited < 400; ++waited) {
+      if (bench.cycle == respond) *took = sit_model_apb_response(bench.cycle, slverr);
+      if (sit_model_admit_cycle_ok(bench.cycle, 2)) return bench.cycle;
+      bench.tick(1);
+    }
+    return -1;
+  }
+
+  void finish() { bench.tick(1200); }
+};
+
+// A commit with APPLY = SYMBOL, whose start transfers in s + 1, fails the
+// second check with code 9 in s + 3. With APPLY = SYMBOL + 1 it passes and
+// the next start is held until the descriptor is pending and stable.
+void commit_recheck_check() {
+  {
+    CommitBench run;
+    run.first_symbol();
+    int s = run.bench.cycle;
+    sit_model_apb_write(s, kCommit, 1, 0xF);
+    run.bench.tick(1);
+    expect(sit_model_admit_cycle_ok(run.bench.cycle, 2) == 1,
+           "second check: a start in s + 1 is not held");
+    run.symbol(1, 400, 8);
+    int slverr = 0;
+    int took = sit_model_apb_response(run.bench.cycle, &slverr);
+    std::printf("%-28s APPLY = SYMBOL, start in s + 1: completes in s + %d, pslverr %d\n",
+                "commit, second check", took, slverr);
+    expect(run.bench.cycle == s + 3 && took == 3 && slverr == 1,
+           "second check: code 9 completes in s + 3 with PSLVERR");
+    expect(run.bench.read(kCommitStatus) == 9, "second check: COMMIT_STATUS is 9");
+    expect((run.bench.read(kIrqStatus) >> 17) & 1, "second check: commit-error source raised");
+    int status = run.bench.read(kStatus);
+    expect((status & 1) == 0 && ((status >> 8) & 15) == 9,
+           "second check: nothing pending, STATUS.CODE is 9");
+    expect(run.bench.read(kSymbol) == 2, "second check: the start in s + 1 took index 1");
+    run.finish();
+    expect(run.beats == 4 && run.timing_errors == 0,
+           "second check: symbol 1 under the descriptor applied before");
+  }
+  {
+    CommitBench run;
+    run.first_symbol();
+    int s = run.bench.cycle;
+    sit_model_apb_write(s, kCommit, 2, 0xF);
+    run.bench.tick(1);
+    expect(sit_model_admit_cycle_ok(run.bench.cycle, 2) == 1,
+           "APPLY = SYMBOL + 1: a start in s + 1 is not held");
+    run.symbol(1, 400, 8);
+    int holds = sit_model_counter(3);
+    int took = 0;
+    int slverr = 1;
+    int offered = run.bench.cycle;
+    int admitted = run.offer(s + 85, &took, &slverr);
+    holds = sit_model_counter(3) - holds;
+    std::printf("%-28s APPLY = SYMBOL + 1: completes in s + %d, pslverr %d, next start "
+                "offered s + %d, admitted s + %d, %d holds\n",
+                "commit, second check", took, slverr, offered - s, admitted - s, holds);
+    expect(took == 85 && slverr == 0, "APPLY = SYMBOL + 1: accepted in s + 85");
+    expect(admitted == s + 87 && holds == 84,
+           "APPLY = SYMBOL + 1: the next start is admitted in s + 87");
+    run.symbol(2, 600, 12);
+    expect((run.bench.read(kStatus) & 7) == 6,
+           "APPLY = SYMBOL + 1: applied into slot 1, none pending");
+    run.finish();
+    expect(run.beats == 6 && run.timing_errors == 0,
+           "APPLY = SYMBOL + 1: the descriptor applies to the next symbol");
+  }
+}
+
+// A due start is held from s + 2 to s + 86, a start that the commit is not
+// due for is not held, and after reset the first commit holds any start
+void commit_hold_check() {
+  {
+    CommitBench run;
+    run.first_symbol();
+    int s = run.bench.cycle;
+    sit_model_apb_write(s, kCommit, 1, 0xF);
+    run.bench.tick(2);
+    int holds = sit_model_counter(3);
+    int took = 0;
+    int slverr = 1;
+    int admitted = run.offer(s + 85, &took, &slverr);
+    holds = sit_model_counter(3) - holds;
+    std::printf("%-28s due start offered from s + 2: admitted s + %d, %d holds\n",
+                "commit hold", admitted - s, holds);
+    expect(took == 85 && slverr == 0, "hold: the commit is accepted in s + 85");
+    expect(admitted == s + 87 && holds == 85,
+           "hold: a due start is held from s + 2 and admitted in s + 87");
+    run.symbol(1, 600, 12);
+    expect((run.bench.read(kStatus) & 7) == 6, "hold: applied into slot 1, none pending");
+    run.finish();
+    expect(run.beats == 4 && run.timing_errors == 0, "hold: the start takes the new descriptor");
+  }
+  {
+    CommitBench run;
+    run.first_symbol();
+    int s = run.bench.cycle;
+    sit_model_apb_write(s, kCommit, 2, 0xF);
+    run.bench.tick(2);
+    int holds = sit_model_counter(3);
+    int took = 0;
+    int slverr = 1;
+    int admitted = run.offer(-1, &took, &slverr);
+    expect(admitted == s + 2 && sit_model_counter(3) == holds,
+           "hold: a start the commit is not due for transfers in s + 2");
+    run.symbol(1, 400, 8);
+    admitted = run.offer(s + 85, &took, &slverr);
+    holds = sit_model_counter(3) - holds;
+    std::printf("%-28s start not due in s + 2: admitted s + 2, next admitted s + %d, "
+                "%d holds\n",
+                "commit hold", admitted - s, holds);
+    expect(took == 85 && slverr == 0, "hold: the commit for the next symbol is accepted");
+    expect(admitted == s + 87 && holds == 83, "hold: the next start is held until s + 87");
+    run.symbol(2, 600, 12);
+    run.finish();
+    expect(run.beats == 6 && run.timing_errors == 0,
+           "hold: the old descriptor, then the new one");
+  }
+  {
+    CommitBench run;
+    int s = run.bench.cycle;
+    sit_model_apb_write(s, kCommit, 5, 0xF);
+    run.bench.tick(1);
+    expect(sit_model_admit_cycle_ok(run.bench.cycle, 2) == 1,
+           "first commit: a start in s + 1 is not held");
+    svBitVecVal beat[8] = {};
+    run.bench.send(beat, data_tuser(0), 1);
+    int holds = sit_model_counter(3);
+    int took = 0;
+    int slverr = 1;
+    int admitted = run.offer(s + 85, &took, &slverr);
+    holds = sit_model_counter(3) - holds;
+    std::printf("%-28s first commit after reset: start in s + 1 discarded, next "
+                "admitted s + %d, %d holds\n",
+                "commit hold", admitted - s, holds);
+    expect(sit_model_counter(0) == 1, "first commit: the start in s + 1 finds no descriptor");
+    expect(took == 85 && slverr == 0, "first commit: accepted in s + 85");
+    expect(admitted == s + 87 && holds == 85,
+           "first commit: any start is held until the descriptor is stable");
+    run.symbol(0, 400, 8);
+    expect((run.bench.read(kStatus) & 7) == 2, "first commit: applied into slot 0");
+    run.finish();
+    expect(run.beats == 2 && run.timing_errors == 0 && sit_model_counter(0) == 1,
+           "first commit: applied to symbol 0 whatever its apply index");
+  }
+  {
+    // Busy is high in s + 1 for a commit that fails there, so a due start
+    // offered in s + 2 waits one cycle
+    CommitBench run;
+    run.first_symbol();
+    int s = run.bench.cycle;
+    sit_model_apb_write(s, kCommit, 1, 0x3);
+    run.bench.tick(2);
+    int holds = sit_model_counter(3);
+    int took = 0;
+    int slverr = 0;
+    int admitted = run.offer(s + 2, &took, &slverr);
+    holds = sit_model_counter(3) - holds;
+    std::printf("%-28s commit refused in s + 1: completes in s + %d, due start "
+                "admitted s + %d\n",
+                "commit hold", took, admitted - s);
+    expect(took == 2 && slverr == 1, "refused commit: code 1 completes in s + 2");
+    expect(admitted == s + 3 && holds == 1, "refused commit: a due start waits one cycle");
+    run.symbol(1, 400, 8);
+    expect(run.bench.read(kCommitStatus) == 1, "refused commit: COMMIT_STATUS is 1");
+    run.finish();
+    expect(run.beats == 4 && run.timing_errors == 0,
+           "refused commit: the start keeps the old descriptor");
+  }
+}
+
+// ============================================================================
+// Erasure queue
+// ============================================================================
+
+struct Erasure {
+  int slot = 0;
+  int chan_bad = 0;
+  int decided = 0;
+  int sent = 0;
+  int taken = 0;
+};
+
+std::vector<Erasure> erasures() {
+  std::vector<Erasure> list;
+  Erasure item;
+  while (sit_model_erasure_record(static_cast<int>(list.size()), &item.slot, &item.chan_bad,
+                                  &item.decided, &item.sent, &item.taken)) {
+    list.push_back(item);
+  }
+  return list;
+}
+
+// Beats of one QPSK symbol; slot n of symbol k comes at T0 + D + nC
+struct ErasureBench {
+  Bench bench;
+  std::map<int, int> t0;
+  int latency = 0;
+  int cadence = 0;
+  int beats = 0;
+  int erased = 0;
+  int missing = 0;
+  int timing_errors = 0;
+  std::vector<int> erased_slots;
+
+  ErasureBench(uint32_t cfg, int d, int c, int vectors) : latency(d), cadence(c) {
+    sit_model_init(2, 64, 64, 64, 16);
+    sit_model_set_lanes(1);
+    sit_model_log_erasures(1);
+    bench.on_beat = [this](const svBitVecVal*, int tuser, int show) {
+      int sym = tuser & 0xFFFF;
+      int vec = (tuser >> 16) & 0x3FF;
+      ++beats;
+      if (!t0.count(sym) || show != t0[sym] + latency + vec * cadence) ++timing_errors;
+      if ((tuser >> 26) & 1) {
+        ++erased;
+        erased_slots.push_back(64 * sym + vec);
+      }
+      if ((tuser >> 27) & 1) ++missing;
+    };
+    program(bench, cfg, 0x1111u, 0x100u, 100, static_cast<uint32_t>(d),
+            static_cast<uint32_t>(c), static_cast<uint32_t>(vectors));
+  }
+
+  void vector(int n, int spacing) {
+    svBitVecVal beat[8] = {};
+    beat[0] = (n & 1) ? 0x0B50F4B0u : 0xF4B00B50u;
+    beat[1] = (n & 2) ? 0x0B500B50u : 0xF4B0F4B0u;
+    bench.send(beat, data_tuser(n), spacing);
+  }
+};
+
+// Eight channel erasures whose gates are open. The first is decided in
+// T + 24 and leaves the queue in T + 25. The second, decided in T + 29,
+// enters too late to be shown behind the first in T + 30, so it is granted
+// in T + 32, one cycle after its predecessor's beat 3. From the third on a
+// result leaves and transfers every four cycles with no idle cycle.
+void erasure_port_check() {
+  ErasureBench run(2u | (2u << 4), 1000, 8, 8);
+  run.bench.write(kCommit, 0);
+  expect(run.bench.wait_admit(2, 10), "erasure port: symbol admitted");
+  int t = run.bench.cycle;
+  run.t0[0] = t;
+  run.vector(0, 5);
+  for (int n = 1; n < 8; ++n) run.vector(n, 4);
+  run.bench.tick(1200);
+
+  std::vector<Erasure> list = erasures();
+  bool order = list.size() == 8;
+  bool decided = order;
+  bool sent = order;
+  bool taken = order;
+  for (int n = 0; n < static_cast<int>(list.size()) && order; ++n) {
+    const Erasure& item = list[n];
+    int want_decided = n == 0 ? 24 : (n == 1 ? 29 : 25 + 4 * n);
+    int want_sent = n == 0 ? 25 : (n == 1 ? 31 : 28 + 4 * n);
+    int want_taken = n == 0 ? 28 : (n == 1 ? 33 : 29 + 4 * n);
+    order = order && item.slot == n && item.chan_bad == 1;
+    decided = decided && item.decided - t == want_decided;
+    sent = sent && item.sent - t == want_sent;
+    taken = taken && item.taken - t == want_taken;
+    std::printf("%-28s slot %d decided T + %d, sent T + %d, beat 0 T + %d\n",
+                n == 0 ? "erasure port" : "", item.slot, item.decided - t, item.sent - t,
+                item.taken - t);
+  }
+  expect(order, "erasure port: every channel erasure leaves in order");
+  expect(decided, "erasure port: decided at r + 8 with the queue not full");
+  expect(sent && list.size() == 8 && list[0].sent == list[0].decided + 1,
+         "erasure port: an entry leaves no earlier than the cycle after its decision");
+  expect(taken, "erasure port: a waiting entry is shown only after its entry cycle, then "
+                "one result every four cycles");
+  expect(run.beats == 8 && run.erased == 8 && run.missing == 0 && run.timing_errors == 0,
+         "erasure port: every erasure shown at its slot");
+  expect(sit_model_counter(2) == 8 && sit_model_counter(6) == 0,
+         "erasure port: channel erasures counted, none late");
+}
+
+// 128 channel erasures over two symbols at C = 4 with D = 4000. Slots 48 to
+// 111 wait for their gates and fill the queue, so the head of slot 112 is
+// decided only in the cycle after slot 48 leaves (T0 + 4002), and each later
+// head in the cycle after the next entry leaves, every four cycles.
+void erasure_full_check() {
+  ErasureBench run(2u | (2u << 4), 4000, 4, 64);
+  run.bench.write(kCommit, 0);
+  expect(run.bench.wait_admit(2, 10), "queue full: symbol 0 admitted");
+  int t = run.bench.cycle;
+  run.t0[0] = t;
+  for (int n = 0; n < 64; ++n) run.vector(n, 4);
+  expect(sit_model_admit_cycle_ok(run.bench.cycle, 2) == 1 && run.bench.cycle == t + 256,
+         "queue full: symbol 1 admitted in T0 + 256");
+  run.t0[1] = run.bench.cycle;
+  for (int n = 0; n < 64; ++n) run.vector(n, 4);
+  run.bench.tick(4400);
+
+  std::vector<Erasure> list = erasures();
+  bool complete = list.size() == 128;
+  bool early = complete;
+  bool waits = complete;
+  for (int j = 0; j < static_cast<int>(list.size()) && complete; ++j) {
+    const Erasure& item = list[j];
+    complete = complete && item.slot == j;
+    if (j < 48) early = early && item.decided - t == 24 + 4 * j &&
+                        item.sent - t == (j == 0 ? 25 : 27 + 4 * j);
+    if (j >= 48 && j < 112) early = early && item.decided - t == 24 + 4 * j;
+  }
+  if (complete) {
+    waits = list[48].sent - t == 4001 && list[49].sent - t == 4007 &&
+            list[50].sent - t == 4011 && list[112].decided - t == 4002 &&
+            list[113].decided - t == 4008 && list[114].decided - t == 4012 &&
+            list[115].decided - t == 4016;
+    std::printf("%-28s slot 111 decided T0 + %d; slots 48 to 50 sent T0 + %d, %d, %d; "
+                "heads 112 to 115 decided T0 + %d, %d, %d, %d\n",
+                "erasure queue full", list[111].decided - t, list[48].sent - t,
+                list[49].sent - t, list[50].sent - t, list[112].decided - t,
+                list[113].decided - t, list[114].decided - t, list[115].decided - t);
+  }
+  expect(complete, "queue full: 128 erasures leave in slot order");
+  expect(early, "queue full: open gates send at once, closed ones queue up to 64 entries");
+  expect(waits, "queue full: the head waits until an entry leaves");
+  expect(run.beats == 128 && run.erased == 128 && run.missing == 0 && run.timing_errors == 0,
+         "queue full: every erasure shown at its slot");
+}
+
+// A K-best symbol of 64 vectors on one lane at C = 16, with subcarrier 50
+// not uploaded. Its head is decided in T0 + 904, after slot 49 leaves for
+// the lane, while its slot lies 50 slots ahead of the pointer. It waits in
+// the queue until slot 2 has come (T0 + 1537), and heads 51 to 63 still
+// reach the lane at their t_kb.
+void erasure_kbest_check() {
+  ErasureBench run(2u | (2u << 4) | (3u << 12), 1504, 16, 64);
+  uint32_t table[21] = {};
+  gray_labels(table, false);
+  for (int w = 0; w < 21; ++w) {
+    run.bench.write(kLabelI + 4 * w, table[w]);
+    run.bench.write(kLabelQ + 4 * w, table[w]);
+  }
+  run.bench.write(kCommit, 0x10000u);
+  for (int sc = 0; sc < 64; ++sc) {
+    if (sc == 50) continue;
+    send_diagonal(run.bench, sc, sc == 0, sc == 63, 0x1000u, 2);
+    run.bench.tick(26);
+  }
+  expect(run.bench.wait_admit(2, 5000), "K-best erasure: symbol admitted");
+  int t = run.bench.cycle;
+  run.t0[0] = t;
+  for (int n = 0; n < 64; ++n) run.vector(n, 4);
+  run.bench.tick(2400);
+
+  std::vector<Erasure> list = erasures();
+  int results = 0;
+  int checked = 0;
+  int differ = 0;
+  int overruns = 0;
+  sit_model_kbest_stats(&results, &checked, &differ, &overruns);
+  bool one = list.size() == 1 && list[0].slot == 50 && list[0].chan_bad == 1;
+  if (one) {
+    std::printf("%-28s slot 50 decided T0 + %d, sent T0 + %d, beat 0 T0 + %d; lane "
+                "results %d\n",
+                "erasure queue, K-best", list[0].decided - t, list[0].sent - t,
+                list[0].taken - t, results);
+  }
+  expect(one, "K-best erasure: one channel erasure, of slot 50");
+  expect(one && list[0].decided - t == 904 && list[0].sent - t == 1537 &&
+             list[0].taken - t == 1540,
+         "K-best erasure: leaves the head at once and waits for its gate in the queue");
+  expect(results == 63 && overruns == 0 && sit_model_counter(6) == 0,
+         "K-best erasure: every other head reaches the lane at its t_kb");
+  expect(run.beats == 64 && run.erased == 1 && run.missing == 0 && run.timing_errors == 0 &&
+             run.erased_slots.size() == 1 && run.erased_slots[0] == 50,
+         "K-best erasure: only vector 50 erased, every beat at its slot");
+}
+
+// ============================================================================
 // End-to-end scenarios
 // ============================================================================
 
@@ -1975,6 +2402,11 @@ int main(int argc, char** argv) {
   }
   kbest_register_check();
   kbest_admission_check();
+  commit_recheck_check();
+  commit_hold_check();
+  erasure_port_check();
+  erasure_full_check();
+  erasure_kbest_check();
   for (const Case& item : kCases) {
     Scenario sc;
     item.setup(sc);
