@@ -377,6 +377,8 @@ class Model {
   void step_chmem(uint32_t t);
   void step_rot(uint32_t t);
   void step_sched(uint32_t t);
+  bool decide_head(uint32_t t, bool ers_full, ErasureEntry* erasure);
+  void serve_erasures(uint32_t t, const ErasureEntry* decided);
   void step_engines(uint32_t t);
   void step_pools(uint32_t t);
   void step_llr(uint32_t t);

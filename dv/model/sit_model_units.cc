@@ -30,7 +30,7 @@ constexpr int      kQrdOrder       = 8;
 constexpr uint32_t kTail           = 40;
 constexpr int      kPolicyKbest    = 3;
 constexpr int32_t  kRobMargin      = 6;
-constexpr size_t   kErsQueueDepth  = 64;
+constexpr size_t   kErsQueueDepth  = 128;
 
 bool slot_lower(uint16_t a, uint16_t b) {
   return static_cast<uint16_t>(a - b) >= 0x8000u;
@@ -571,83 +571,55 @@ void Model::step_sched(uint32_t t) {
     }
   }
 
-  // Erasure queue. The engine step has already freed a port whose beat 3
-  // transferred in t, so ers_valid_o of t is active or that beat.
-  int  ers = erasure_port();
-  bool ers_valid = ports_[ers].active || ers_beat3_now_;
-  bool ers_free  = !ports_[ers].active;
-  bool ers_full  = ers_queue_.size() >= kErsQueueDepth;
-  ers_next_ = false;
-  if (!ers_queue_.empty()) {
-    const ErasureEntry& oldest = ers_queue_.front();
-    int16_t ahead = static_cast<int16_t>(oldest.head.tag.slot - slot_ptr_);
-    bool    open  = ahead < config_.rob_depth - config_.rob_slack;
-    if (before(oldest.decided, t) && open) {
-      // Offered to the LLR unit in t + 1 while the port's result transfers
-      if (ers_valid) {
-        ers_next_      = true;
-        ers_next_head_ = oldest.head;
-      }
-      if (ers_free) {
-        ers_sent_       = true;
-        ers_sent_entry_ = oldest;
-        ers_ready_      = t + 1;
-        if (log_erasures_) {
-          ErasureRecord record;
-          record.slot     = oldest.head.tag.slot;
-          record.chan_bad = oldest.head.chan_bad;
-          record.decided  = oldest.decided;
-          record.sent     = t;
-          erasure_log_.push_back(record);
-        }
-        ers_queue_.pop_front();
-      }
-    }
-  }
+  // Head decision, then the erasure port, which can send an erasure decided
+  // in t at once when the queue is empty
+  bool ers_full = ers_queue_.size() >= kErsQueueDepth;
+  ErasureEntry decided;
+  bool erased = decide_head(t, ers_full, &decided);
+  serve_erasures(t, erased ? &decided : nullptr);
+}
 
-  // Head decision
+bool Model::decide_head(uint32_t t, bool ers_full, ErasureEntry* erasure) {
   load_decided_now_ = false;
-  if (prep_.empty()) return;
+  if (prep_.empty()) return false;
   SchedItem& head = prep_.front();
-  if (!head.prepared || before(t, head.read + 8)) return;
+  if (!head.prepared || before(t, head.read + 8)) return false;
   int16_t distance = static_cast<int16_t>(head.tag.slot - slot_ptr_);
   bool gate     = distance < config_.rob_depth - config_.rob_slack;
   uint32_t latest = head.kbest ? head.t_kb : head.t_disp;
   bool late      = static_cast<int32_t>(t - latest) >= 0;
   if (head.chan_erase || late) {
     // An entry sent in t still counts against the depth
-    if (ers_full) return;
-    ErasureEntry entry;
-    entry.head.tag      = head.tag;
-    entry.head.erasure  = true;
-    entry.head.chan_bad = head.chan_erase;
-    entry.head.late     = !head.chan_erase;
-    entry.decided       = t;
-    ers_queue_.push_back(entry);
+    if (ers_full) return false;
+    erasure->head.tag      = head.tag;
+    erasure->head.erasure  = true;
+    erasure->head.chan_bad = head.chan_erase;
+    erasure->head.late     = !head.chan_erase;
+    erasure->decided       = t;
     event(t + 1, head.chan_erase ? kChanNotReady : kLateDispatch);
     erasure_releases_[t + 1].push_back({head.tag.pool_sel, head.tag.sym_idx});
     count_delta_[head.tag.bank][t + 1] -= 1;
     prep_.pop_front();
     yield_flag_ = false;
-    return;
+    return true;
   }
 
   // A K-best head leaves only in the cycle before its t_kb, with no gate
   if (head.kbest) {
-    if (t != head.t_kb - 1) return;
+    if (t != head.t_kb - 1) return false;
     int lane = -1;
     for (int i = 0; i < config_.num_lanes && lane < 0; ++i) {
       if (lane_free(i, t)) lane = i;
     }
-    if (lane < 0) return;
+    if (lane < 0) return false;
     load_lane(lane, head, t + 1);
     count_delta_[head.tag.bank][t + 1] -= 1;
     prep_.pop_front();
     yield_flag_ = false;
-    return;
+    return false;
   }
 
-  if (!gate) return;
+  if (!gate) return false;
   int chosen = -1;
   for (int index = 0; index < static_cast<int>(contexts_.size()); ++index) {
     if (ctx_free(index, t)) {
@@ -657,9 +629,9 @@ void Model::step_sched(uint32_t t) {
   }
   if (chosen < 0) {
     try_yield(t);
-    return;
+    return false;
   }
-  if (load_decided_prev_) return;
+  if (load_decided_prev_) return false;
   load_pending_     = true;
   load_ctx_         = chosen;
   load_item_        = head;
@@ -667,6 +639,49 @@ void Model::step_sched(uint32_t t) {
   count_delta_[head.tag.bank][t + 1] -= 1;
   prep_.pop_front();
   yield_flag_ = false;
+  return false;
+}
+
+// The engine step has already freed a port whose beat 3 transferred in t,
+// so ers_valid_o of t is an active port or that beat
+void Model::serve_erasures(uint32_t t, const ErasureEntry* decided) {
+  int  ers = erasure_port();
+  bool ers_valid = ports_[ers].active || ers_beat3_now_;
+  bool ers_free  = !ports_[ers].active;
+  ers_next_ = false;
+
+  // Oldest entry, or with the queue empty the erasure decided in t
+  const ErasureEntry* next = ers_queue_.empty() ? decided : &ers_queue_.front();
+  bool sent = false;
+  if (next != nullptr) {
+    int16_t ahead = static_cast<int16_t>(next->head.tag.slot - slot_ptr_);
+    bool    open  = ahead < config_.rob_depth - config_.rob_slack;
+
+    // Offered to the LLR unit in t + 1 while the port's result transfers
+    if (open && ers_valid) {
+      ers_next_      = true;
+      ers_next_head_ = next->head;
+    }
+    if (open && ers_free) {
+      sent            = true;
+      ers_sent_       = true;
+      ers_sent_entry_ = *next;
+      ers_ready_      = t + 1;
+      if (log_erasures_) {
+        ErasureRecord record;
+        record.slot     = next->head.tag.slot;
+        record.chan_bad = next->head.chan_bad;
+        record.decided  = next->decided;
+        record.sent     = t;
+        erasure_log_.push_back(record);
+      }
+    }
+  }
+
+  // A sent erasure decided in t never enters the queue
+  bool sent_decided = sent && next == decided;
+  if (sent && !sent_decided) ers_queue_.pop_front();
+  if (decided != nullptr && !sent_decided) ers_queue_.push_back(*decided);
 }
 
 // ============================================================================
