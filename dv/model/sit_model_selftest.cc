@@ -1858,10 +1858,14 @@ struct ErasureBench {
   int erased = 0;
   int missing = 0;
   int timing_errors = 0;
-  std::vector<int> erased_slots;
+  std::vector<int> erased_vectors;
 
-  ErasureBench(uint32_t cfg, int d, int c, int vectors) : latency(d), cadence(c) {
-    sit_model_init(2, 64, 64, 64, 16);
+  // The reduced configuration unless rob is 256, which takes the default
+  // subcarrier count, queue and reorder buffer
+  ErasureBench(uint32_t cfg, int d, int c, int vectors, int rob = 64)
+      : latency(d), cadence(c) {
+    int depth = rob == 256 ? 1024 : 64;
+    sit_model_init(2, depth, depth, rob, 16);
     sit_model_set_lanes(1);
     sit_model_log_erasures(1);
     bench.on_beat = [this](const svBitVecVal*, int tuser, int show) {
@@ -1871,7 +1875,7 @@ struct ErasureBench {
       if (!t0.count(sym) || show != t0[sym] + latency + vec * cadence) ++timing_errors;
       if ((tuser >> 26) & 1) {
         ++erased;
-        erased_slots.push_back(64 * sym + vec);
+        erased_vectors.push_back(vec);
       }
       if ((tuser >> 27) & 1) ++missing;
     };
@@ -1887,11 +1891,13 @@ struct ErasureBench {
   }
 };
 
-// Eight channel erasures whose gates are open. The first is decided in
-// T + 24 and leaves the queue in T + 25. The second, decided in T + 29,
-// enters too late to be shown behind the first in T + 30, so it is granted
-// in T + 32, one cycle after its predecessor's beat 3. From the third on a
-// result leaves and transfers every four cycles with no idle cycle.
+// Eight channel erasures whose gates are open. The first finds the queue
+// empty and the port free, so it is sent in its decision cycle T + 24. The
+// second, decided in T + 29 while the port is busy, is shown behind the
+// first from T + 30 and granted in T + 31, the cycle after that result's
+// beat 3. Each later one is decided while the port shows beat 1, so from the
+// third on a result is sent and transfers every four cycles with no idle
+// cycle between them.
 void erasure_port_check() {
   ErasureBench run(2u | (2u << 4), 1000, 8, 8);
   run.bench.write(kCommit, 0);
@@ -1910,8 +1916,8 @@ void erasure_port_check() {
   for (int n = 0; n < static_cast<int>(list.size()) && order; ++n) {
     const Erasure& item = list[n];
     int want_decided = n == 0 ? 24 : (n == 1 ? 29 : 25 + 4 * n);
-    int want_sent = n == 0 ? 25 : (n == 1 ? 31 : 28 + 4 * n);
-    int want_taken = n == 0 ? 28 : (n == 1 ? 33 : 29 + 4 * n);
+    int want_sent = n == 0 ? 24 : (n == 1 ? 30 : 27 + 4 * n);
+    int want_taken = n == 0 ? 27 : (n == 1 ? 32 : 28 + 4 * n);
     order = order && item.slot == n && item.chan_bad == 1;
     decided = decided && item.decided - t == want_decided;
     sent = sent && item.sent - t == want_sent;
@@ -1922,60 +1928,96 @@ void erasure_port_check() {
   }
   expect(order, "erasure port: every channel erasure leaves in order");
   expect(decided, "erasure port: decided at r + 8 with the queue not full");
-  expect(sent && list.size() == 8 && list[0].sent == list[0].decided + 1,
-         "erasure port: an entry leaves no earlier than the cycle after its decision");
-  expect(taken, "erasure port: a waiting entry is shown only after its entry cycle, then "
-                "one result every four cycles");
+  expect(sent && list[0].sent == list[0].decided,
+         "erasure port: with the queue empty an erasure is sent in its decision cycle");
+  expect(taken, "erasure port: an erasure decided in the cycle is shown behind the port's "
+                "result, then one result every four cycles");
   expect(run.beats == 8 && run.erased == 8 && run.missing == 0 && run.timing_errors == 0,
          "erasure port: every erasure shown at its slot");
   expect(sit_model_counter(2) == 8 && sit_model_counter(6) == 0,
          "erasure port: channel erasures counted, none late");
 }
 
-// 128 channel erasures over two symbols at C = 4 with D = 4000. Slots 48 to
-// 111 wait for their gates and fill the queue, so the head of slot 112 is
-// decided only in the cycle after slot 48 leaves (T0 + 4002), and each later
-// head in the cycle after the next entry leaves, every four cycles.
+// Channel erasures at C = 4 with D = 4000, so no slot comes before the last
+// vector has arrived. In the reduced configuration two symbols of 64 leave
+// 80 entries (slots 48 to 127) waiting for their gates, fewer than the 128 of
+// the queue, so no head waits. In the default configuration a symbol of 400
+// fills the queue with slots 240 to 367. The head of slot 368 is then
+// decided only in the cycle after slot 240 leaves (T0 + 4002), and each
+// later head in the cycle after the next entry leaves, every four cycles.
 void erasure_full_check() {
-  ErasureBench run(2u | (2u << 4), 4000, 4, 64);
-  run.bench.write(kCommit, 0);
-  expect(run.bench.wait_admit(2, 10), "queue full: symbol 0 admitted");
-  int t = run.bench.cycle;
-  run.t0[0] = t;
-  for (int n = 0; n < 64; ++n) run.vector(n, 4);
-  expect(sit_model_admit_cycle_ok(run.bench.cycle, 2) == 1 && run.bench.cycle == t + 256,
-         "queue full: symbol 1 admitted in T0 + 256");
-  run.t0[1] = run.bench.cycle;
-  for (int n = 0; n < 64; ++n) run.vector(n, 4);
-  run.bench.tick(4400);
+  {
+    ErasureBench run(2u | (2u << 4), 4000, 4, 64);
+    run.bench.write(kCommit, 0);
+    expect(run.bench.wait_admit(2, 10), "80 waiting: symbol 0 admitted");
+    int t = run.bench.cycle;
+    run.t0[0] = t;
+    for (int n = 0; n < 64; ++n) run.vector(n, 4);
+    expect(sit_model_admit_cycle_ok(run.bench.cycle, 2) == 1 && run.bench.cycle == t + 256,
+           "80 waiting: symbol 1 admitted in T0 + 256");
+    run.t0[1] = run.bench.cycle;
+    for (int n = 0; n < 64; ++n) run.vector(n, 4);
+    run.bench.tick(4400);
 
-  std::vector<Erasure> list = erasures();
-  bool complete = list.size() == 128;
-  bool early = complete;
-  bool waits = complete;
-  for (int j = 0; j < static_cast<int>(list.size()) && complete; ++j) {
-    const Erasure& item = list[j];
-    complete = complete && item.slot == j;
-    if (j < 48) early = early && item.decided - t == 24 + 4 * j &&
-                        item.sent - t == (j == 0 ? 25 : 27 + 4 * j);
-    if (j >= 48 && j < 112) early = early && item.decided - t == 24 + 4 * j;
+    std::vector<Erasure> list = erasures();
+    bool complete = list.size() == 128;
+    bool timely = complete;
+    for (int j = 0; j < static_cast<int>(list.size()) && complete; ++j) {
+      const Erasure& item = list[j];
+      complete = complete && item.slot == j;
+      timely = timely && item.decided - t == 24 + 4 * j;
+      if (j < 48) timely = timely && item.sent - t == (j == 0 ? 24 : 26 + 4 * j);
+    }
+    if (complete) {
+      std::printf("%-28s slot 127 decided T0 + %d; slots 48 to 50 sent T0 + %d, %d, %d\n",
+                  "erasure queue, 80 waiting", list[127].decided - t, list[48].sent - t,
+                  list[49].sent - t, list[50].sent - t);
+      timely = timely && list[48].sent - t == 4001 && list[49].sent - t == 4007 &&
+               list[50].sent - t == 4011;
+    }
+    expect(complete, "80 waiting: 128 erasures leave in slot order");
+    expect(timely, "80 waiting: no head waits, each entry leaves as its gate opens");
+    expect(run.beats == 128 && run.erased == 128 && run.missing == 0 &&
+               run.timing_errors == 0,
+           "80 waiting: every erasure shown at its slot");
   }
-  if (complete) {
-    waits = list[48].sent - t == 4001 && list[49].sent - t == 4007 &&
-            list[50].sent - t == 4011 && list[112].decided - t == 4002 &&
-            list[113].decided - t == 4008 && list[114].decided - t == 4012 &&
-            list[115].decided - t == 4016;
-    std::printf("%-28s slot 111 decided T0 + %d; slots 48 to 50 sent T0 + %d, %d, %d; "
-                "heads 112 to 115 decided T0 + %d, %d, %d, %d\n",
-                "erasure queue full", list[111].decided - t, list[48].sent - t,
-                list[49].sent - t, list[50].sent - t, list[112].decided - t,
-                list[113].decided - t, list[114].decided - t, list[115].decided - t);
+  {
+    ErasureBench run(2u | (2u << 4), 4000, 4, 400, 256);
+    run.bench.write(kCommit, 0);
+    expect(run.bench.wait_admit(2, 10), "queue full: symbol admitted");
+    int t = run.bench.cycle;
+    run.t0[0] = t;
+    for (int n = 0; n < 400; ++n) run.vector(n, 4);
+    run.bench.tick(5800);
+
+    std::vector<Erasure> list = erasures();
+    bool complete = list.size() == 400;
+    bool early = complete;
+    bool waits = complete;
+    for (int j = 0; j < static_cast<int>(list.size()) && complete; ++j) {
+      const Erasure& item = list[j];
+      complete = complete && item.slot == j;
+      if (j < 368) early = early && item.decided - t == 24 + 4 * j;
+      if (j < 240) early = early && item.sent - t == (j == 0 ? 24 : 26 + 4 * j);
+    }
+    if (complete) {
+      waits = list[240].sent - t == 4001 && list[241].sent - t == 4007 &&
+              list[242].sent - t == 4011 && list[368].decided - t == 4002 &&
+              list[369].decided - t == 4008 && list[370].decided - t == 4012 &&
+              list[371].decided - t == 4016;
+      std::printf("%-28s slot 367 decided T0 + %d; slots 240 to 242 sent T0 + %d, %d, %d; "
+                  "heads 368 to 371 decided T0 + %d, %d, %d, %d\n",
+                  "erasure queue full", list[367].decided - t, list[240].sent - t,
+                  list[241].sent - t, list[242].sent - t, list[368].decided - t,
+                  list[369].decided - t, list[370].decided - t, list[371].decided - t);
+    }
+    expect(complete, "queue full: 400 erasures leave in slot order");
+    expect(early, "queue full: open gates send at once, closed ones queue up to 128 entries");
+    expect(waits, "queue full: the head waits until an entry leaves");
+    expect(run.beats == 400 && run.erased == 400 && run.missing == 0 &&
+               run.timing_errors == 0,
+           "queue full: every erasure shown at its slot");
   }
-  expect(complete, "queue full: 128 erasures leave in slot order");
-  expect(early, "queue full: open gates send at once, closed ones queue up to 64 entries");
-  expect(waits, "queue full: the head waits until an entry leaves");
-  expect(run.beats == 128 && run.erased == 128 && run.missing == 0 && run.timing_errors == 0,
-         "queue full: every erasure shown at its slot");
 }
 
 // A K-best symbol of 64 vectors on one lane at C = 16, with subcarrier 50
@@ -2023,7 +2065,7 @@ void erasure_kbest_check() {
   expect(results == 63 && overruns == 0 && sit_model_counter(6) == 0,
          "K-best erasure: every other head reaches the lane at its t_kb");
   expect(run.beats == 64 && run.erased == 1 && run.missing == 0 && run.timing_errors == 0 &&
-             run.erased_slots.size() == 1 && run.erased_slots[0] == 50,
+             run.erased_vectors.size() == 1 && run.erased_vectors[0] == 50,
          "K-best erasure: only vector 50 erased, every beat at its slot");
 }
 
