@@ -43,6 +43,10 @@ package sit_tb_pkg;
     input  int addr,
     output int data
   );
+  import "DPI-C" function int sit_model_apb_response(
+    input  int cycle,
+    output int slverr
+  );
   import "DPI-C" function void sit_model_in_beat(
     input int cycle,
     input bit [S_DATA_W-1:0] tdata,

@@ -159,9 +159,9 @@ class sit_scoreboard;
       apb_open = 1'b0;
       coverage.apb_done(apb.pslverr, int'(apb.prdata));
       took = cycle - apb_setup;
-      expected_took = APB_DONE_NORMAL;
-      if (apb_is_write && apb_addr[11:0] == 12'(REG_COMMIT))
-        expected_took = (exp_slverr != 0) ? APB_DONE_FAIL : APB_DONE_COMMIT;
+
+      // A commit's outcome is final only after its second check in s + 2
+      expected_took = int'(sit_model_apb_response(int'(cycle), exp_slverr));
       if (took != expected_took)
         fail($sformatf(
              "APB %s 0x%03h completed %0d cycles after setup, expected %0d",
