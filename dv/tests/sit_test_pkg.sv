@@ -237,7 +237,7 @@ package sit_test_pkg;
           "kbest_reset_mid", "kbest_ber_qam64_8x8", "random_kbest":
       return sit_make_kbest_test(name, env);
       "commit_hold_user", "commit_hold_user_swap", "commit_hold_first", "commit_hold_ahead",
-          "commit_hold_setup_cycle", "commit_hold_check_cycle":
+          "commit_hold_setup_cycle", "commit_hold_check_cycle", "commit_hold_refused":
       return sit_make_commit_hold_test(name, env);
       default: return sit_make_mutant_test(name, env);
     endcase

@@ -483,6 +483,57 @@ class test_commit_hold_race extends test_commit_hold;
 endclass
 
 // ============================================================================
+// Start behind a commit that fails its first check
+// ============================================================================
+
+// The refused commit is busy in s + 1 alone, so a start offered from s + 2
+// is held for one cycle and then takes the descriptor applied before.
+class test_commit_hold_refused extends test_commit_hold;
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task body();
+    sit_desc     first = plain(1, 1, MOD_QPSK, 400, 8, 4);
+    sit_desc     second = first.copy();
+    sit_desc     refused = first.copy();
+    sit_symbol   sym0;
+    sit_symbol   sym1;
+    sit_symbol   sym2;
+    int unsigned setup;
+    int          hold_before;
+
+    second.latency_d  = 500;
+    second.n_vec      = 2;
+    refused.latency_d = 159;
+    start_watch();
+    first_symbol(first, 4, sym0);
+
+    read_counter(CNT_HOLD_IDX, hold_before);
+    env.program_shadow(refused);
+    now(setup);
+    setup = later(setup + 4, sym0.t_last() + 1);
+    fork
+      commit_in(setup, 1, 1'b0);
+      offer_in(first, setup + 2, 1'b1, sym1);
+    join
+    expect_admitted(sym1, setup + 3);
+    expect_held(sym1, 1, hold_before);
+    expect_commit(setup, APB_DONE_FAIL, 1'b1, COMMIT_TIMING);
+    expect_status(1'b0, 0);
+    expect_field(REG_SYMBOL, "SYMBOL", 0, 16, 2);
+
+    env.commit_ok(second, 2, 1'b0);
+    sym2 = env.symbol(second, 0.0, 0, 1'b1);
+    sym2.expect_valid = 1'b1;
+    env.drain();
+    expect_beats(sym0);
+    expect_beats(sym1);
+    expect_beats(sym2);
+  endtask
+endclass
+
+// ============================================================================
 // Test list
 // ============================================================================
 
@@ -506,6 +557,7 @@ function automatic sit_test sit_make_commit_hold_test(string name, sit_env env);
       test_commit_hold_race t = new(env, 1);
       return t;
     end
+    "commit_hold_refused": return sit_test_maker#(test_commit_hold_refused)::make(env);
     default: return null;
   endcase
 endfunction
