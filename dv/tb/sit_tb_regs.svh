@@ -83,3 +83,7 @@ localparam int CNT_MISSING_IDX = 11;
 localparam int CNT_DROP_IDX = 12;
 localparam int CNT_VEC_OUT_IDX = 13;
 localparam int CNT_MARGIN_IDX = 14;
+
+// Access completion, in cycles after the setup cycle
+localparam int APB_DONE_FAIL = 2;
+localparam int APB_DONE_COMMIT = 85;
