@@ -63,7 +63,8 @@ Proof            Configuration
 ===============  ============================================================
 Dispatch         2 engines of 2 contexts, QUEUE_DEPTH 4, ROB_DEPTH 64,
                  ROB_SLACK 16, in every task including the pools. Three
-                 lanes in the order and spacing tasks, one elsewhere
+                 lanes in the order and spacing tasks, one elsewhere. An
+                 erasure queue of 128 entries, 4 in the erasure queue tasks
 Lane rule        1, 2, 3 and 4 lanes
 K-best lane      one ``sit_kbest_lane`` of the product, leaves of the last
                  stage cut
@@ -88,16 +89,23 @@ the cycle after their load until a free choice of the environment releases
 them. In the order, cover and spacing tasks every applied descriptor may
 take the K-best policy in any cycle, and three lanes follow the lane rule
 of the K-best search section: lane i is free in cycle d exactly when it was
-not loaded in the cycles d − 14 to d. A lane load counts as a vector
-leaving the queue, as a context load and an erasure do. Two vectors, A and B, are chosen freely among the accepted vectors
+not loaded in the cycles d − 14 to d. A vector leaves the head in its
+decision cycle as a context load, a lane load or an erasure, and the
+wrapper sees it in the cycle after, when the load copy ``load_o`` still
+holds it and the load, the lane load or the erasure event is raised. Beat
+0 of an erasure result is presented in the cycle of its event when the
+erased vector finds the erasure queue empty, its gate open and the port
+free, and later from the queue otherwise. Two vectors, A and B, are chosen freely among the accepted vectors
 and marked in the low bits of their symbol index. Because A and B can be any
 two vectors, a property stated for them holds for every pair.
 
-The late test, the slot gate and the stop-time compare are cut points in
-the order proof, so the order holds whatever the times are, and every head
-can leave as a load or as an erasure. The products of
+The late test, the slot gates of the head and of the oldest erasure queue
+entry, and the stop-time compare are cut points in the order proof, so the
+order holds whatever the times are, every head can leave as a load or as
+an erasure, and an erasure can wait in its queue for any number of cycles.
+The products of
 the prepare pipeline are cut points in both proofs, because they decide
-nothing that is checked here. The progress proof keeps the slot gate open
+nothing that is checked here. The progress proof keeps both slot gates open
 (every slot 0, slot pointer 0), holds ``ers_ready_i`` high and keeps at
 least one context free. It keeps the K-best policy out, because a K-best
 head waits at the head for its t_kb by rule. A full proof of these
@@ -106,19 +114,33 @@ properties did not finish
 enter behind a full queue, pass the six prepare stages and the head buffer
 and leave as a load or an erasure, with B following, and lets the queue
 pointers and the head buffer wrap. It does not cover longer histories, for
-example a context that stays busy for more than 25 cycles.
+example a context that stays busy for more than 25 cycles. The erasure
+queue holds its 128 entries in both tasks and cannot fill within that depth,
+so the erasure queue tasks (section Erasure queue) run the same properties
+with a queue of four entries.
 
 The properties are listed in the following table.
 
 =====================  ================================================  ==========  ======
 Property               Statement                                         Kind        Result
 =====================  ================================================  ==========  ======
-a_a_once, a_b_once     a vector leaves (load or erasure beat 0) only     depth 25    pass
-                       after it was accepted, and at most once
-a_order                B never leaves before A                           depth 25    pass
-a_single_leave         at most one vector leaves in a cycle              depth 25    pass
+a_a_once, a_b_once     a vector leaves the head (load, lane load or      depth 25    pass
+                       erasure) only after it was accepted, and at most
+                       once
+a_order                B never leaves the head before A                  depth 25    pass
+a_single_leave         at most one vector leaves the head in a cycle     depth 25    pass
 a_dec_pulse            ``vec_dec_valid_o`` pulses exactly when a         depth 25    pass
-                       vector leaves
+                       vector leaves the head
+a_ers_a_once,          beat 0 of the erasure result of A (of B) is       depth 25    pass
+a_ers_b_once           presented only after A (B) left the head as an
+                       erasure, at most once, and with the kind (late
+                       or channel) of that erasure event
+a_ers_order            the erasure result of B never comes before that   depth 25    pass
+                       of A when both are erased
+a_ers_decided          every erasure result follows an erasure event     depth 25    pass
+                       that has no result yet
+a_ers_capacity         no more erasure events wait for their results     depth 25    pass
+                       than the erasure queue holds
 a_load_engine,         a load names an existing engine and context       depth 25    pass
 a_load_ctx
 a_load_free            no load goes to a busy context                    depth 25    pass
@@ -129,21 +151,69 @@ a_stop_busy            a deadline stop reaches only a busy context       depth 2
 a_no_budget_stop       without the pool environment,                     depth 25    pass
                        ``stop_o.budget`` is never raised
 a_budget_busy          a budget stop reaches only a busy context         depth 25    pass
-a_progress             while A waits, some vector leaves at least        depth 25    pass
-                       every 12 cycles, so A leaves
+a_progress             while A waits, some vector leaves the head at     depth 25    pass
+                       least every 12 cycles, so A leaves
+a_ers_progress         while an erasure event has no result yet, a new   depth 25    pass
+                       erasure result is presented at least once in
+                       every four cycles
 =====================  ================================================  ==========  ======
 
 Together, these properties mean that every accepted vector leaves the queue
 exactly once, in order, as a context load, a lane load or an erasure,
-across both modes. The cover task reaches an erasure of A, a load of B
-after A has left, a lane load of B after A has left (step 13), a full queue
-while A waits, and two sixteen-level loads two cycles apart.
+across both modes, and that the erasure results follow in the order of
+the erasures. The cover task reaches an erasure result of A (step 12), a
+load of B after A has left, a lane load of B after A has left (step 13), a
+full queue while A waits, two sixteen-level loads two cycles apart, a load
+of B while the erasure of A waits in its queue (step 13), and the erasure
+results of A and B in that order (step 16).
+
+Erasure queue
+-------------
+
+The erasure queue tasks (``ersq_bmc`` and ``ersq_cover``) run the order
+task with an erasure queue of four entries, set by the parameter
+``ERS_DEPTH`` of the wrapper and of the unit, so that the queue fills within
+the depth. Cut points, properties, engine and depth are those of the order
+task. Both tasks pass (section Erasure queue proofs). The cover task
+reaches, at step 20, an erasure head B that waits for room in the full
+queue while the erasure of A waits in it, and at step 22 the erasure event
+of B after that wait.
+
+The two tasks are not in the list of ``make formal`` and were run by hand
+with SymbiYosys (``sby sit_fv_sched.sby ersq_bmc`` and ``ersq_cover``).
+Four deliberate test bugs were run once by hand on copies, outside the
+repository and not part of any target, and each failed as listed in the
+following table.
+
+=======================================  ============  ===========================
+Fault in the copy                        Task          Failed property
+=======================================  ============  ===========================
+the unit pushes into a full erasure      ersq_bmc      a_ers_capacity, step 22
+queue
+the register of the oldest entry         order_bmc     a_ers_a_once, step 18
+reloads the entry that is sent
+the erasure of the decision is sent      order_bmc     a_ers_a_once, step 17
+while the queue holds entries
+the wrapper allows two idle cycles       progress_bmc  a_ers_progress, step 20
+between erasure results instead of
+three
+=======================================  ============  ===========================
+
+The concurrent assertions of the unit check the queue in the bench: no
+push into a full queue, the count against both pointers, the register of
+the oldest entry against the entry at the read pointer, every entry sent
+from the queue against a model in decision order and entered before the
+cycle in which it is sent, a direct send only from an empty queue and
+never also pushed, an erasure head with room leaving at once, a sent
+result inside the slot gate, a new result only when the port is free, and
+the next-erasure slot placed on the port after the last beat.
 
 Deadline margin
 ---------------
 
 The deadline task (``DEADLINE``) keeps the late test and the stop-time
-compare exact and leaves only the slot gate free. Its properties compare
+compare exact and leaves only the slot gates of the head and of the
+erasure queue free. Its properties compare
 every load and every deadline pulse with the times that the interface
 specification derives from the slot time that the load carries
 (:math:`t_{disp} = t_{slot} - 56 - 4L` and :math:`t_{stop} = t_{slot} -
@@ -184,7 +254,7 @@ Dispatch rate
 
 The rate task (``RATE``) shows that the unit loads contexts at the rate of
 the rotation unit, one vector in four cycles, for every stream count. It
-keeps the slot gate open, holds ``ers_ready_i`` high and keeps at least one
+keeps the slot gates open, holds ``ers_ready_i`` high and keeps at least one
 context free, as the progress task does. Every vector is searchable
 (``tag.chan_bad`` clear and its subcarrier valid), and both applied
 descriptors may take any stream count from 1 to 8 in every cycle, so
@@ -257,7 +327,7 @@ showed it before in two parts, are kept, and the lane rule tasks also cover
 one, two and four lanes.
 
 The spacing task (``KB_PAIR``) runs the wrapper with three lanes, free
-descriptors and the late test and the t_kb compare exact. The slot gate
+descriptors and the late test and the t_kb compare exact. The slot gates
 and the stop-time compare are cut points. A and B are marked as in the
 order task but may be accepted in either order, and their t_kb are assumed
 at least ``kb_cadence_min`` apart (and less than :math:`2^{30}`). Because A
@@ -310,7 +380,7 @@ Free lane at every decision
 
 The free-lane task (``KB_FREE``) runs the wrapper as the spacing task does,
 with three lanes that follow the lane rule, free descriptors, the late test
-and the t_kb compare exact, and the slot gate and the stop-time compare as
+and the t_kb compare exact, and the slot gates and the stop-time compare as
 cut points. No vector is watched. A vector is known to be a K-best vector
 only once it has sampled its descriptor, and a channel erasure only once its
 R record is back, so the wrapper states the spacing in stage 3 of the
@@ -1009,6 +1079,38 @@ changed wrapper and were run once after the change with ``FORMAL_JOBS=2
 taskset -c 2-7 bash dv/formal/run.sh`` and their names. All 12 passed in
 531 seconds of wall time.
 
+Erasure queue proofs
+--------------------
+
+The 13 dispatch tasks of ``make formal`` were run again after the dispatch
+unit gained its erasure queue, with ``FORMAL_BUILD=build/formal
+FORMAL_JOBS=2 dv/formal/run.sh`` and their names, while other jobs loaded
+the machine. All 13 passed in 622 seconds of wall time on at most two
+processors, model builds included. The eight models took 48 to 71 s each.
+The two erasure queue tasks are not in that list and were run by hand with
+SymbiYosys, side by side, so their times include the build of their model.
+The results are listed in the following table.
+
+================  ============  =====  ==========  ======
+Proof             Kind          Depth  Wall (s)    Result
+================  ============  =====  ==========  ======
+sched_rate        full proof    ---    144         pass
+sched_rate_cov    covers (10)   24     36          pass
+sched_rate_bmc    bounded       40     57          pass
+sched_pool_cov    covers (11)   24     68          pass
+sched_pool        bounded       24     121         pass
+sched_deadline    full proof    ---    23          pass
+sched_spacing     full proof    ---    13          pass
+sched_lanefree    full proof    ---    29          pass
+sched_progress    bounded       25     16          pass
+sched_dl_cover    covers (1)    16     10          pass
+sched_order       bounded       25     38          pass
+sched_cover       covers (7)    24     31          pass
+spacing_cover     covers (1)    24     12          pass
+ersq_bmc          bounded       25     78          pass
+ersq_cover        covers (9)    24     86          pass
+================  ============  =====  ==========  ======
+
 Search engine model build
 -------------------------
 
@@ -1091,10 +1193,13 @@ itself.
 =========================  ===================  ===============================================
 File                       Bound into           Properties
 =========================  ===================  ===============================================
-sit_fv_sched_sva.sv        ``sit_sched``        order against a list of accepted tags, single
-                                                leave, ownership, stops, progress while the
-                                                gate is open, the erasure port ready and a
-                                                context free, load by :math:`t_{disp}`,
+sit_fv_sched_sva.sv        ``sit_sched``        order of the vectors leaving the head against
+                                                a list of accepted tags, erasure results in
+                                                the order of the erasures against a list of
+                                                erased tags, single load, ownership, stops,
+                                                progress while the gate is open, a context
+                                                free and the erasure queue has room, load by
+                                                :math:`t_{disp}`,
                                                 deadline pulse at :math:`t_{stop}` and at
                                                 least 16 + 4L cycles after the load, pool
                                                 floor, dispatch rate with a backlog and load
@@ -1147,6 +1252,23 @@ lanes in kbest_qam64_8x8. The last two checks of the lane load (after a
 decision, to the lowest free lane) were added after these runs, and
 kbest_two_modes, kbest_late, kbest_equiv_depth_first and kbest_qam64_8x8
 passed again with them.
+
+The erasure checks of the dispatch checker (erasure results in the order
+of the erasures, no result without an erasure, at most
+``ERS_QUEUE_DEPTH`` erasures without a result, and progress while the
+erasure queue has room) and the erasure queue assertions of the unit were
+run with 25 tests in the simulator of the make include: identity_hard,
+err_chan_not_ready, err_chan_column, err_chan_outside, err_late_vector,
+err_late_dispatch, the four erasure_rate tests, rev3_late_input,
+kbest_equiv_depth_first, kbest_k_values, kbest_k_change, kbest_mixed,
+kbest_near_singular, kbest_ties, kbest_two_modes, kbest_bank_swap,
+kbest_commit_errors, kbest_late, kbest_shape, kbest_reset_mid,
+random_kbest and random_kbest@full. None of these checks fired. Two of
+the tests, err_late_dispatch and erasure_rate_late, fail against the
+reference model, whose late heads still wait at the head for the slot gate
+and the erasure port. Run to their end on a copy of the bench without the
+scoreboard's limit of 20 errors, both hold their own checks (at least one
+late erasure, no late result and no missing beat), and no assertion fired.
 
 To show that the new checks fire, four copies of the RTL were built once
 by hand with one deliberate fault each and run with
@@ -1219,6 +1341,13 @@ The limits of these results are listed below.
   difference also reads two consecutive K-best vectors whose t_kb lie
   :math:`2^{31}` cycles or more apart, after a long idle input, as out of
   order, so such traffic is outside the proof.
+* The erasure queue fills only in the erasure queue tasks, which run with
+  four entries instead of 128, are bounded at depth 25 and are not part of
+  ``make formal``. The order tasks hold the queue at 128 entries, of which
+  a run of 25 cycles uses only a few. A queue of many entries is checked
+  only by the assertions of the unit and of the bench checker in the
+  tests, whose deepest queue, measured once by hand with a probe on a copy
+  of the bench, held 20 entries (erasure_rate_c4, 8 in kbest_shape).
 * The cover task of the free-lane proof, a decision with exactly one free
   lane, is undecided. The case is shown reachable only by the hand run of
   a copy with the negated cover, which is not part of any target.

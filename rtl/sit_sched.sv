@@ -1,14 +1,15 @@
 // ============================================================================
-// sit_sched.sv : Vector queue, engine and lane dispatch, deadline stops
+// sit_sched.sv : Vector and erasure queues, engine and lane dispatch, stops
 // ============================================================================
 
 module sit_sched
   import sit_pkg::*;
 #(
-    parameter sit_cfg_t CFG    = SIT_CFG_DEFAULT,
-    parameter type      vec_t  = sit_rvec_t,
-    parameter type      load_t = sit_ctx_load_t,
-    parameter type      res_t  = sit_result_t
+    parameter sit_cfg_t    CFG       = SIT_CFG_DEFAULT,
+    parameter type         vec_t     = sit_rvec_t,
+    parameter type         load_t    = sit_ctx_load_t,
+    parameter type         res_t     = sit_result_t,
+    parameter int unsigned ERS_DEPTH = ERS_QUEUE_DEPTH
 ) (
     input  logic                                                                 clk,
     input  logic                                                                 rst_n,
@@ -203,13 +204,11 @@ module sit_sched
   logic [         TIME_W-1:0] disp_distance;
   logic                       gate_open;
   logic                       late;
-  logic                       ers_free;
-  logic [                1:0] ers_beat;
+  logic                       ers_full;
   logic                       free_any;
   logic [CONTEXT_INDEX_W-1:0] free_index;
   logic [       ENGINE_W-1:0] free_engine;
   logic [                1:0] free_ctx;
-  logic                       erase_wanted;
   logic                       erase_chan;
   logic                       erase_late;
   logic                       dispatch;
@@ -228,7 +227,6 @@ module sit_sched
   assign late          = !disp_distance[TIME_W-1];
   // Equality with t_kb - 1 needs no carry, so it runs beside the late test
   assign kb_due        = (cycle_i == head.t_kb_early);
-  assign ers_free      = !ers_valid_o || (ers_ready_i && (ers_beat == LAST_BEAT));
 
   // Lowest free context
   always_comb begin
@@ -260,11 +258,11 @@ module sit_sched
     end
   end
 
-  // A K-best head takes neither the gate nor the load spacing, and waits
-  // at the head until the cycle before its t_kb
-  assign erase_wanted = head_valid && (head.chan_bad || late) && gate_open;
-  assign erase_chan = erase_wanted && head.chan_bad && ers_free;
-  assign erase_late = erase_wanted && !head.chan_bad && ers_free;
+  // An erasure waits only for room in the erasure queue. A K-best head takes
+  // neither the gate nor the load spacing, and waits at the head until the
+  // cycle before its t_kb.
+  assign erase_chan = head_valid && head.chan_bad && !ers_full;
+  assign erase_late = head_valid && !head.chan_bad && late && !ers_full;
   assign dispatch = head_valid && !head.kbest && !head.chan_bad && !late && gate_open && free_any
       && !load_valid_o;
   assign kb_dispatch = head_valid && head.kbest && !head.chan_bad && !late && kb_due && lane_any;
@@ -323,16 +321,97 @@ module sit_sched
   assign load_slot_o   = slot_copy_q;
 
   // ==========================================================================
+  // Erasure queue
+  // ==========================================================================
+
+  localparam int unsigned ERS_ADDR_W = $clog2(ERS_DEPTH);
+  localparam int unsigned ERS_COUNT_W = $clog2(ERS_DEPTH + 1);
+
+  typedef struct packed {
+    sit_tag_t tag;
+    logic     chan_bad;
+  } erasure_t;
+
+  // Packed, so that the flow keeps the entries as flops
+  erasure_t [  ERS_DEPTH-1:0] ers_entries;
+  erasure_t                   ers_incoming;
+  erasure_t                   ers_oldest;
+  erasure_t                   ers_outgoing;
+  logic     [ ERS_ADDR_W-1:0] ers_write_ptr;
+  logic     [ ERS_ADDR_W-1:0] ers_read_ptr;
+  logic     [ERS_COUNT_W-1:0] ers_count;
+  logic                       ers_queued;
+  logic                       ers_decided;
+  logic                       ers_push;
+  logic                       ers_send;
+  logic                       ers_send_queue;
+  logic                       ers_send_direct;
+  logic                       ers_next;
+  logic     [     SLOT_W-1:0] ers_slot_distance;
+  logic                       ers_gate_open;
+  logic                       ers_port_free;
+  logic     [            1:0] ers_beat;
+
+  if (2 ** ERS_ADDR_W != ERS_DEPTH) begin : g_ers_depth_check
+    $error("ERS_DEPTH must be a power of two");
+  end
+
+  assign ers_incoming = '{tag: head.load.tag, chan_bad: head.chan_bad};
+  assign ers_queued   = (ers_count != '0);
+  assign ers_full     = (ers_count == ERS_COUNT_W'(ERS_DEPTH));
+  assign ers_decided  = erase_chan || erase_late;
+  assign ers_push     = ers_decided && !ers_send_direct;
+
+  // The free entry at the write pointer takes the head in every cycle, so
+  // that only the pointer and the count wait on the decision
+  always_ff @(posedge clk) begin
+    if (head_valid && !ers_full) ers_entries[ers_write_ptr] <= ers_incoming;
+  end
+
+  // Oldest entry held in a register, to keep the read select off the send
+  // path. An empty queue takes the head, which is dropped unless pushed.
+  always_ff @(posedge clk) begin
+    if (!ers_queued || (ers_send_queue && (ers_count == ERS_COUNT_W'(1)))) begin
+      ers_oldest <= ers_incoming;
+    end else if (ers_send_queue) begin
+      ers_oldest <= ers_entries[ers_read_ptr+1'b1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ers_write_ptr <= '0;
+      ers_read_ptr  <= '0;
+      ers_count     <= '0;
+    end else begin
+      if (ers_push) ers_write_ptr <= ers_write_ptr + 1'b1;
+      if (ers_send_queue) ers_read_ptr <= ers_read_ptr + 1'b1;
+      ers_count <= ers_count + ERS_COUNT_W'(ers_push) - ERS_COUNT_W'(ers_send_queue);
+    end
+  end
+
+  // ==========================================================================
   // Erasure port
   // ==========================================================================
 
   sit_res_head_t ers_head;
 
+  // The oldest entry goes first. Only an empty queue lets the erasure of
+  // this cycle's decision through, on the gate test of the decision.
+  assign ers_slot_distance = ers_oldest.tag.slot - slot_ptr_i;
+  assign ers_gate_open     = ($signed(ers_slot_distance) < $signed(SLOT_W'(GATE_WINDOW)));
+  assign ers_port_free     = !ers_valid_o || (ers_ready_i && (ers_beat == LAST_BEAT));
+  assign ers_next          = ers_queued ? ers_gate_open : (ers_decided && gate_open);
+  assign ers_send_queue    = ers_queued && ers_gate_open && ers_port_free;
+  assign ers_send_direct   = !ers_queued && ers_decided && gate_open && ers_port_free;
+  assign ers_send          = ers_send_queue || ers_send_direct;
+  assign ers_outgoing      = ers_queued ? ers_oldest : ers_incoming;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ers_valid_o <= 1'b0;
       ers_beat    <= '0;
-    end else if (erase_chan || erase_late) begin
+    end else if (ers_send) begin
       ers_valid_o <= 1'b1;
       ers_beat    <= '0;
     end else if (ers_valid_o && ers_ready_i) begin
@@ -342,12 +421,12 @@ module sit_sched
   end
 
   always_ff @(posedge clk) begin
-    if (erase_chan || erase_late) begin
+    if (ers_send) begin
       ers_head          <= '0;
-      ers_head.tag      <= head.load.tag;
+      ers_head.tag      <= ers_outgoing.tag;
       ers_head.erasure  <= 1'b1;
-      ers_head.chan_bad <= erase_chan;
-      ers_head.late     <= erase_late;
+      ers_head.chan_bad <= ers_outgoing.chan_bad;
+      ers_head.late     <= !ers_outgoing.chan_bad;
       for (int stream = 0; stream < STREAMS; stream++) ers_head.perm[stream] <= PERM_W'(stream);
     end
   end
@@ -510,11 +589,11 @@ module sit_sched
     end
   end
 
-  // The erasure event cycle holds the erased tag in ers_head
+  // In the erasure event cycle the load copy still holds the decided head
   for (genvar pool = 0; pool < POOLS; pool++) begin : g_erase_release
     assign erase_release[pool] = (event_late || event_chan)
-                                 && (ers_head.tag.pool_sel == 1'(pool))
-                                 && (ers_head.tag.sym_idx == pool_symbol[pool]);
+                                 && (load_q.tag.pool_sel == 1'(pool))
+                                 && (load_q.tag.sym_idx == pool_symbol[pool]);
   end
 
   logic [POOLS-1:0][   GROUPS-1:0][GROUP_SUM_W-1:0] charge_group;
@@ -747,12 +826,12 @@ module sit_sched
     if (!rst_n) begin
       ers_next_valid_o <= 1'b0;
     end else begin
-      ers_next_valid_o <= erase_wanted && ers_valid_o;
+      ers_next_valid_o <= ers_next && ers_valid_o;
     end
   end
 
   always_ff @(posedge clk) begin
-    ers_next_slot_o <= head.load.tag.slot;
+    ers_next_slot_o <= ers_outgoing.tag.slot;
   end
 
   // ==========================================================================
@@ -820,17 +899,101 @@ module sit_sched
   assert property (@(posedge clk) disable iff (!rst_n) load_valid_o |-> $signed(
       cycle_i - disp_q
   ) <= 0);
+  a_one_leave :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {erase_chan, erase_late, dispatch, kb_dispatch}
+  ));
+
+  // Erasure queue, against a model that numbers the erasures in decision order
+  logic     [ERS_ADDR_W-1:0]             ers_model_in;
+  logic     [ERS_ADDR_W-1:0]             ers_model_out;
+  erasure_t [ ERS_DEPTH-1:0]             ers_model;
+  logic     [ ERS_DEPTH-1:0][TIME_W-1:0] ers_model_cycle;
+  logic                                  ers_sent_q;
+  logic     [    SLOT_W-1:0]             slot_ptr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ers_model_in  <= '0;
+      ers_model_out <= '0;
+      ers_sent_q    <= 1'b0;
+    end else begin
+      if (ers_push) begin
+        ers_model[ers_model_in]       <= ers_incoming;
+        ers_model_cycle[ers_model_in] <= cycle_i;
+        ers_model_in                  <= ers_model_in + 1'b1;
+      end
+      if (ers_send_queue) ers_model_out <= ers_model_out + 1'b1;
+      ers_sent_q <= ers_send;
+    end
+  end
+
+  always_ff @(posedge clk) slot_ptr_q <= slot_ptr_i;
+
+  a_ers_no_push_full :
+  assert property (@(posedge clk) disable iff (!rst_n) ers_push |-> !ers_full);
+  a_ers_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ers_count <= ERS_COUNT_W'(ERS_DEPTH));
+  a_ers_count_ptr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ers_write_ptr == ers_read_ptr + ERS_ADDR_W'(ers_count));
+  a_ers_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ers_count != '0 |-> ers_oldest == ers_entries[ers_read_ptr]);
+  a_ers_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ers_send_queue |-> ers_oldest == ers_model[ers_model_out]);
+  a_ers_direct_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ers_send_direct |-> !ers_queued && ers_decided && !ers_push);
+  a_ers_entered_before :
+  assert property (@(posedge clk) disable iff (!rst_n) ers_send_queue |-> $signed(
+      cycle_i - ers_model_cycle[ers_model_out]
+  ) > 0);
+  a_ers_head_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_valid && (head.chan_bad || late) && !ers_full |-> ers_decided);
+  a_ers_sent_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) ers_sent_q |-> $signed(
+      ers_o.head.tag.slot - slot_ptr_q
+  ) < $signed(
+      SLOT_W'(GATE_WINDOW)
+  ));
+  a_ers_sent_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ers_sent_q |-> ers_valid_o && (ers_beat == 2'd0));
+  a_ers_waits_for_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ers_valid_o && !(ers_ready_i && (ers_beat == LAST_BEAT)) |=> !ers_sent_q);
   a_ers_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ers_valid_o && !ers_ready_i |=> ers_valid_o && $stable(
       ers_o
   ));
+  a_ers_beat_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ers_valid_o && ers_ready_i && (ers_beat != LAST_BEAT) |=>
+                   ers_valid_o && (ers_beat == $past(
+      ers_beat
+  ) + 1'b1) && $stable(
+      ers_o.head
+  ));
+  a_ers_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) ers_valid_o && !$past(
+      ers_valid_o
+  ) |-> ers_beat == 2'd0);
+  a_ers_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ers_valid_o |-> ers_o.head.erasure && (ers_o.head.chan_bad != ers_o.head.late));
   a_next_erasure_shown :
   assert property (@(posedge clk) disable iff (!rst_n) ers_next_valid_o |-> $past(ers_valid_o));
-  a_one_leave :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {erase_chan, erase_late, dispatch, kb_dispatch}
-  ));
+  a_next_erasure_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ers_next_valid_o && ers_valid_o && ers_ready_i && (ers_beat == LAST_BEAT) |=>
+                   ers_valid_o && (ers_beat == 2'd0)
+                   && (ers_o.head.tag.slot == $past(
+      ers_next_slot_o
+  )));
 
   // Lane loads
   logic              kbest_q;

@@ -19,6 +19,8 @@ spacing_prove spacing
 spacing_cover spacing
 lanefree_prove lanefree
 lanefree_cover lanefree
+ersq_bmc ersq bmc
+ersq_cover ersq cover
 
 [options]
 prove: mode prove
@@ -56,26 +58,31 @@ cover: smtbmc yices
 [script]
 order: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 -G KBEST=1 -G LANES=3 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
 progress: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
-# The late test, the slot gate and the stop-time compare are replaced by
-# free values, so ordering and ownership hold whatever the times are.
-order: cutpoint w:u_sched.late w:u_sched.gate_open w:u_sched.stop_hit
+# The erasure queue tasks run the order properties with a queue of four
+# entries, which fills within the depth.
+ersq: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 -G KBEST=1 -G LANES=3 -G ERS_DEPTH=4 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
+# The late test, the slot gates of the head and of the erasure queue and the
+# stop-time compare are replaced by free values, so ordering and ownership
+# hold whatever the times are.
+order: cutpoint w:u_sched.late w:u_sched.gate_open w:u_sched.ers_gate_open w:u_sched.stop_hit
+ersq: cutpoint w:u_sched.late w:u_sched.gate_open w:u_sched.ers_gate_open w:u_sched.stop_hit
 progress: cutpoint w:u_sched.late w:u_sched.stop_hit
 # The pool proof runs two engines of two contexts with the engine contract
 # of the wrapper.
 pool: read_slang -D FORMAL --top sit_fv_sched -G ENGINES=2 -G FRIENDLY=1 -G POOL_ENV=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
 pool: cutpoint w:u_sched.late w:u_sched.stop_hit
 # The deadline proof keeps the late test and the stop compare exact and
-# leaves only the slot gate free.
+# leaves only the slot gates free.
 deadline: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 -G DEADLINE=1 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
-deadline: cutpoint w:u_sched.gate_open
+deadline: cutpoint w:u_sched.gate_open w:u_sched.ers_gate_open
 # The spacing tasks keep the late test and the t_kb compare exact and leave
-# the slot gate and the stop compare free.
+# the slot gates and the stop compare free.
 spacing: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 -G KBEST=1 -G KB_PAIR=1 -G LANES=3 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
-spacing: cutpoint w:u_sched.gate_open w:u_sched.stop_hit
+spacing: cutpoint w:u_sched.gate_open w:u_sched.ers_gate_open w:u_sched.stop_hit
 # The free-lane tasks hold every K-best vector to the spacing and keep the
 # same compares exact as the spacing tasks.
 lanefree: read_slang -D FORMAL --top sit_fv_sched -G FRIENDLY=0 -G KBEST=1 -G KB_FREE=1 -G LANES=3 sit_pkg.sv sit_fifo.sv sit_ram_1r1w.sv sit_sched_prepare.sv sit_sched.sv sit_fv_start.sv sit_fv_sched.sv
-lanefree: cutpoint w:u_sched.gate_open w:u_sched.stop_hit
+lanefree: cutpoint w:u_sched.gate_open w:u_sched.ers_gate_open w:u_sched.stop_hit
 # The rate tasks take the stop compare as free, since stops reach no load.
 # The bounded and cover tasks keep the late test exact, with every vector
 # arriving in time, and the full proofs hold it low as a cut point.

@@ -18,7 +18,8 @@ module sit_fv_sched
     parameter int unsigned KB_SPACING  = kb_cadence_min(LANES),
     parameter bit          KB_PAIR     = 1'b0,
     parameter bit          KB_FREE     = 1'b0,
-    parameter int unsigned FLOOR       = 7 * ENGINES - 1 + ENGINES * CONTEXTS * LEVELS
+    parameter int unsigned FLOOR       = 7 * ENGINES - 1 + ENGINES * CONTEXTS * LEVELS,
+    parameter int unsigned ERS_DEPTH   = ERS_QUEUE_DEPTH
 ) (
     input logic                                       clk,
     input logic                                       vec_valid,
@@ -57,6 +58,8 @@ module sit_fv_sched
   localparam int unsigned TOTAL = ENGINES * CONTEXTS;
   localparam int unsigned ENGINE_W = $clog2(ENGINES + 1);
   localparam int unsigned PROGRESS_BOUND = 12;
+  localparam int unsigned ERS_PROGRESS_BOUND = 3;
+  localparam int unsigned PENDING_W = $clog2(ERS_DEPTH + 1) + 1;
   localparam bit ORDER = !DEADLINE && !RATE && !KB_PAIR && !KB_FREE;
 
   logic                   rst_n;
@@ -113,10 +116,11 @@ module sit_fv_sched
   assign pass_ctx   = POOL_ENV ? pass_ctx_any : '0;
 
   sit_sched #(
-      .CFG   (CFG),
-      .vec_t (sit_rvec_t),
-      .load_t(sit_ctx_load_t),
-      .res_t (sit_result_t)
+      .CFG      (CFG),
+      .vec_t    (sit_rvec_t),
+      .load_t   (sit_ctx_load_t),
+      .res_t    (sit_result_t),
+      .ERS_DEPTH(ERS_DEPTH)
   ) u_sched (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -166,19 +170,33 @@ module sit_fv_sched
   localparam logic [1:0] MARK_B = 2'd2;
   localparam logic [1:0] MARK_NONE = 2'd0;
 
-  logic [TOTAL-1:0] busy_q;
-  logic [TOTAL-1:0] load_hot;
-  logic             ers_held_q;
-  logic             ers_new;
-  logic             leave;
-  logic [      1:0] leave_mark;
-  logic [      1:0] in_mark;
-  logic             accept;
-  logic             a_in_q;
-  logic             a_out_q;
-  logic             b_in_q;
-  logic             b_out_q;
-  logic [      4:0] idle_q;
+  logic [    TOTAL-1:0] busy_q;
+  logic [    TOTAL-1:0] load_hot;
+  logic                 ers_held_q;
+  logic                 ers_new;
+  logic [          1:0] ers_mark;
+  logic                 erased;
+  logic                 leave;
+  logic [          1:0] leave_mark;
+  logic [          1:0] in_mark;
+  logic                 accept;
+  logic                 a_in_q;
+  logic                 a_out_q;
+  logic                 b_in_q;
+  logic                 b_out_q;
+  logic [          4:0] idle_q;
+  logic                 a_erased_q;
+  logic                 a_chan_q;
+  logic                 a_sent_q;
+  logic                 b_erased_q;
+  logic                 b_chan_q;
+  logic                 b_sent_q;
+  logic [PENDING_W-1:0] ers_pending_q;
+  logic                 a_erased_now;
+  logic                 a_chan_now;
+  logic                 b_erased_now;
+  logic                 b_chan_now;
+  logic [          3:0] ers_idle_q;
 
   always_comb begin
     vec = vec_any;
@@ -204,21 +222,39 @@ module sit_fv_sched
     end
   end
 
-  // Beat 0 of an erasure is new unless it was already offered and held
+  // A vector leaves the head in its decision cycle and is seen in the cycle
+  // after it, when the load copy still holds it. An erasure is seen by its
+  // event. Beat 0 of an erasure result is new unless it was already offered
+  // and held.
+  assign erased     = events.late_dispatch || events.chan_not_ready;
+  assign leave      = load_valid || kb_load_valid || erased;
+  assign leave_mark = load.tag.sym_idx[1:0];
   assign ers_new    = ers_valid && (ers.beat == 2'd0) && !ers_held_q;
-  assign leave      = load_valid || kb_load_valid || ers_new;
-  assign leave_mark = ers_new ? ers.head.tag.sym_idx[1:0] : load.tag.sym_idx[1:0];
+  assign ers_mark   = ers.head.tag.sym_idx[1:0];
   assign in_mark    = vec_any.tag.sym_idx[1:0];
   assign accept     = vec_valid && vec_ready;
 
+  // An erasure that finds its queue empty is presented in the cycle of its
+  // event, so the event of that cycle counts
+  assign a_erased_now = a_erased_q || (erased && (leave_mark == MARK_A));
+  assign a_chan_now   = a_erased_q ? a_chan_q : events.chan_not_ready;
+  assign b_erased_now = b_erased_q || (erased && (leave_mark == MARK_B));
+  assign b_chan_now   = b_erased_q ? b_chan_q : events.chan_not_ready;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      a_in_q     <= 1'b0;
-      a_out_q    <= 1'b0;
-      b_in_q     <= 1'b0;
-      b_out_q    <= 1'b0;
-      ers_held_q <= 1'b0;
-      idle_q     <= '0;
+      a_in_q        <= 1'b0;
+      a_out_q       <= 1'b0;
+      b_in_q        <= 1'b0;
+      b_out_q       <= 1'b0;
+      ers_held_q    <= 1'b0;
+      idle_q        <= '0;
+      a_erased_q    <= 1'b0;
+      a_sent_q      <= 1'b0;
+      b_erased_q    <= 1'b0;
+      b_sent_q      <= 1'b0;
+      ers_pending_q <= '0;
+      ers_idle_q    <= '0;
     end else begin
       if (accept && (in_mark == MARK_A)) a_in_q <= 1'b1;
       if (accept && (in_mark == MARK_B)) b_in_q <= 1'b1;
@@ -227,6 +263,21 @@ module sit_fv_sched
       ers_held_q <= ers_valid && (ers.beat == 2'd0) && !ers_ready;
       if (leave || !a_in_q || a_out_q) idle_q <= '0;
       else if (idle_q != '1) idle_q <= idle_q + 1'b1;
+
+      // Erasure events and the results presented for them
+      if (erased && (leave_mark == MARK_A)) begin
+        a_erased_q <= 1'b1;
+        a_chan_q   <= events.chan_not_ready;
+      end
+      if (erased && (leave_mark == MARK_B)) begin
+        b_erased_q <= 1'b1;
+        b_chan_q   <= events.chan_not_ready;
+      end
+      if (ers_new && (ers_mark == MARK_A)) a_sent_q <= 1'b1;
+      if (ers_new && (ers_mark == MARK_B)) b_sent_q <= 1'b1;
+      ers_pending_q <= ers_pending_q + PENDING_W'(erased) - PENDING_W'(ers_new);
+      if (ers_new || (ers_pending_q == '0)) ers_idle_q <= '0;
+      else if (ers_idle_q != '1) ers_idle_q <= ers_idle_q + 1'b1;
     end
   end
 
@@ -361,15 +412,38 @@ module sit_fv_sched
 
   always_ff @(posedge clk) begin
     if (ORDER && rst_n) begin
-      // Every vector leaves once, after every vector accepted before it
+      // Every vector leaves the head once, after every vector accepted
+      // before it
       if (leave) begin
         a_mark_legal : assert (leave_mark inside {MARK_NONE, MARK_A, MARK_B});
         if (leave_mark == MARK_A) a_a_once : assert (a_in_q && !a_out_q);
         if (leave_mark == MARK_B) a_b_once : assert (b_in_q && !b_out_q);
         if (leave_mark == MARK_B) a_order : assert (a_out_q);
       end
-      a_single_leave : assert (32'(load_valid) + 32'(kb_load_valid) + 32'(ers_new) <= 1);
+      a_single_leave :
+      assert (32'(load_valid) + 32'(kb_load_valid) + 32'(events.late_dispatch)
+              + 32'(events.chan_not_ready) <= 1);
       a_dec_pulse : assert (vec_dec_valid == leave);
+
+      // Every erasure result follows the decision of its vector as an
+      // erasure of the same kind, once, and in decision order, and no more
+      // erasures wait for their results than the erasure queue holds
+      a_ers_capacity : assert (ers_pending_q <= PENDING_W'(ERS_DEPTH));
+      if (ers_new) begin
+        a_ers_mark_legal : assert (ers_mark inside {MARK_NONE, MARK_A, MARK_B});
+        a_ers_decided : assert ((ers_pending_q != '0) || erased);
+        if (ers_mark == MARK_A) begin
+          a_ers_a_once :
+          assert (a_erased_now && !a_sent_q && (ers.head.chan_bad == a_chan_now)
+                  && (ers.head.late == !a_chan_now));
+        end
+        if (ers_mark == MARK_B) begin
+          a_ers_b_once :
+          assert (b_erased_now && !b_sent_q && (ers.head.chan_bad == b_chan_now)
+                  && (ers.head.late == !b_chan_now));
+        end
+        if (ers_mark == MARK_B) a_ers_order : assert (!a_erased_now || a_sent_q);
+      end
 
       // Exclusive ownership: a load goes to a free, existing context
       if (load_valid) begin
@@ -379,8 +453,13 @@ module sit_fv_sched
       end
 
       // With the gate open, the erasure port ready and a context free, some
-      // vector leaves at least every bound cycles while A waits, so A leaves
-      if (FRIENDLY) a_progress : assert (idle_q <= 5'(PROGRESS_BOUND));
+      // vector leaves the head at least every bound cycles while A waits, so
+      // A leaves, and a waiting erasure result is presented at least every
+      // bound cycles
+      if (FRIENDLY) begin
+        a_progress : assert (idle_q <= 5'(PROGRESS_BOUND));
+        a_ers_progress : assert (ers_idle_q <= 4'(ERS_PROGRESS_BOUND));
+      end
     end
   end
 
@@ -1065,6 +1144,18 @@ module sit_fv_sched
   // ==========================================================================
 
   logic [1:0] wide_load_q;
+  logic       b_full_wait;
+  logic       b_waited_q;
+
+  // B is an erasure head that waits for room while the erasure of A waits
+  assign b_full_wait = u_sched.head_valid && u_sched.ers_full
+      && (u_sched.head.chan_bad || u_sched.late)
+      && (u_sched.head.load.tag.sym_idx[1:0] == MARK_B) && a_erased_q && !a_sent_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) b_waited_q <= 1'b0;
+    else if (b_full_wait) b_waited_q <= 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -1077,8 +1168,17 @@ module sit_fv_sched
   always_ff @(posedge clk) begin
     if (ORDER && rst_n) begin
       c_wide_back_to_back : cover (wide_load_q[1] && load_valid && (load.n_levels == LEVEL_W'(LEVELS)));
-      c_a_erased : cover (ers_new && (leave_mark == MARK_A));
+      c_a_erased : cover (ers_new && (ers_mark == MARK_A));
       c_b_loaded : cover (load_valid && (leave_mark == MARK_B) && a_out_q);
+      c_b_passes_erasure :
+      cover ((load_valid || kb_load_valid) && (leave_mark == MARK_B) && a_erased_q && !a_sent_q);
+      c_ers_both : cover (ers_new && (ers_mark == MARK_B) && a_sent_q);
+
+      // Only a reduced erasure queue fills within the depth
+      if (ERS_DEPTH < ERS_QUEUE_DEPTH) begin
+        c_ers_full_wait : cover (b_full_wait);
+        c_ers_full_leave : cover (erased && (leave_mark == MARK_B) && b_waited_q);
+      end
       c_queue_full : cover (!vec_ready && a_in_q && !a_out_q);
       if (POOL_ENV) begin
         c_pool_exhausted : cover (events.pool_exhausted);

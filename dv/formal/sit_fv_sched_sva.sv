@@ -48,6 +48,8 @@ module sit_fv_sched_sva
   localparam int unsigned TOTAL = ENGINES * CONTEXTS;
   localparam int unsigned SPAN = QUEUE_DEPTH + 8;
   localparam int unsigned SPAN_W = $clog2(SPAN + 1);
+  localparam int unsigned ERS_SPAN = ERS_QUEUE_DEPTH + 1;
+  localparam int unsigned ERS_SPAN_W = $clog2(ERS_SPAN + 1);
   localparam int unsigned PROGRESS_BOUND = 12;
   localparam int unsigned DISP_LEAD = L_TAIL + LEAF_BASE;
 
@@ -62,32 +64,54 @@ module sit_fv_sched_sva
     logic [TIME_W-1:0] cycle;
   } accepted_t;
 
-  accepted_t             accepted_q [SPAN];
-  logic     [SPAN_W-1:0] write_q;
-  logic     [SPAN_W-1:0] read_q;
-  logic     [SPAN_W-1:0] inside_q;
-  logic                  ers_held_q;
-  logic                  ers_new;
-  logic                  leave;
-  sit_tag_t              leave_tag;
-  logic                  friendly;
-  logic     [       4:0] idle_q;
+  accepted_t                  accepted_q   [    SPAN];
+  logic      [    SPAN_W-1:0] write_q;
+  logic      [    SPAN_W-1:0] read_q;
+  logic      [    SPAN_W-1:0] inside_q;
+  sit_tag_t                   erased_q     [ERS_SPAN];
+  logic      [ERS_SPAN_W-1:0] ers_write_q;
+  logic      [ERS_SPAN_W-1:0] ers_read_q;
+  logic      [ERS_SPAN_W-1:0] ers_inside_q;
+  logic                       ers_held_q;
+  logic                       ers_new;
+  logic                       leave;
+  logic                       erased;
+  logic                       ers_room;
+  logic                       ers_direct;
+  sit_tag_t                   ers_expected;
+  logic                       friendly;
+  logic      [           4:0] idle_q;
 
-  // A lane load presents the same load copy as an engine load. A K-best head
-  // waits for its dispatch time, so progress is not asked of it.
-  assign ers_new   = ers_valid_o && (ers_beat == 2'd0) && !ers_held_q;
-  assign leave     = load_valid_o || kb_load_valid_o || ers_new;
-  assign leave_tag = ers_new ? ers_tag : load_tag;
-  assign friendly  = ers_ready_i && (ctx_free_i != '0) && (!head_valid || (gate_open && !head_kbest));
+  // A vector leaves the head in its decision cycle and is seen in the cycle
+  // after it, with its tag in the load copy. An erasure then waits in the
+  // erasure queue, and its result must follow the erasures decided before
+  // it. A lane load presents the same load copy as an engine load. A K-best
+  // head waits for its dispatch time, so progress is not asked of it.
+  assign leave = vec_dec_valid_o;
+  assign erased = vec_dec_valid_o && !load_valid_o && !kb_load_valid_o;
+  assign ers_new = ers_valid_o && (ers_beat == 2'd0) && !ers_held_q;
+
+  // An erasure that finds the list empty can be presented in the cycle in
+  // which it is seen, and then never enters the list
+  assign ers_direct = ers_new && erased && (ers_inside_q == '0);
+  assign ers_expected = (ers_inside_q != '0) ? erased_q[ers_read_q] : load_tag;
+
+  // The list lags the unit's erasure queue by at most the erasure decided in
+  // the cycle before, so a list below the queue depth less one leaves room
+  assign ers_room = ers_inside_q < ERS_SPAN_W'(ERS_QUEUE_DEPTH - 1);
+  assign friendly = (ctx_free_i != '0) && ers_room && (!head_valid || (gate_open && !head_kbest));
 
   // Order tracking
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_q    <= '0;
-      read_q     <= '0;
-      inside_q   <= '0;
-      ers_held_q <= 1'b0;
-      idle_q     <= '0;
+      write_q      <= '0;
+      read_q       <= '0;
+      inside_q     <= '0;
+      ers_write_q  <= '0;
+      ers_read_q   <= '0;
+      ers_inside_q <= '0;
+      ers_held_q   <= 1'b0;
+      idle_q       <= '0;
     end else begin
       if (vec_valid_i && vec_ready_o) begin
         accepted_q[write_q] <= '{tag: vec_tag, cycle: cycle_i};
@@ -97,6 +121,17 @@ module sit_fv_sched_sva
         read_q <= (read_q == SPAN_W'(SPAN - 1)) ? '0 : read_q + 1'b1;
       end
       inside_q <= inside_q + SPAN_W'(vec_valid_i && vec_ready_o) - SPAN_W'(leave && (inside_q != '0));
+
+      if (erased && !ers_direct) begin
+        erased_q[ers_write_q] <= load_tag;
+        ers_write_q <= (ers_write_q == ERS_SPAN_W'(ERS_SPAN - 1)) ? '0 : ers_write_q + 1'b1;
+      end
+      if (ers_new && (ers_inside_q != '0)) begin
+        ers_read_q <= (ers_read_q == ERS_SPAN_W'(ERS_SPAN - 1)) ? '0 : ers_read_q + 1'b1;
+      end
+      ers_inside_q <= ers_inside_q + ERS_SPAN_W'(erased && !ers_direct)
+          - ERS_SPAN_W'(ers_new && (ers_inside_q != '0));
+
       ers_held_q <= ers_valid_o && (ers_beat == 2'd0) && !ers_ready_i;
       if (leave || (inside_q == '0) || !friendly) idle_q <= '0;
       else if (idle_q != '1) idle_q <= idle_q + 1'b1;
@@ -106,11 +141,18 @@ module sit_fv_sched_sva
   a_sched_no_phantom :
   assert property (@(posedge clk) disable iff (!rst_n) leave |-> inside_q != '0);
   a_sched_order :
-  assert property (@(posedge clk) disable iff (!rst_n) leave |-> leave_tag == accepted_q[read_q].tag);
+  assert property (@(posedge clk) disable iff (!rst_n) leave |-> load_tag == accepted_q[read_q].tag);
   a_sched_single_leave :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({load_valid_o, kb_load_valid_o, ers_new}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({load_valid_o, kb_load_valid_o}));
   a_sched_dec_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) vec_dec_valid_o == leave);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_valid_o || kb_load_valid_o |-> vec_dec_valid_o);
+  a_sched_ers_no_phantom :
+  assert property (@(posedge clk) disable iff (!rst_n) ers_new |-> (ers_inside_q != '0) || erased);
+  a_sched_ers_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ers_new |-> ers_tag == ers_expected);
+  a_sched_ers_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n) ers_inside_q <= ERS_SPAN_W'(ERS_QUEUE_DEPTH));
   a_sched_load_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    load_valid_o |-> (32'(load_engine_o) < ENGINES) && (32'(load_ctx_o) < CONTEXTS));
