@@ -134,6 +134,7 @@ package sit_test_pkg;
   `include "sit_tests_erasure_rate.svh"
   `include "sit_tests_replay.svh"
   `include "sit_tests_kbest.svh"
+  `include "sit_tests_erasure_queue.svh"
 
   // ==========================================================================
   // Test list
@@ -235,6 +236,9 @@ package sit_test_pkg;
           "kbest_two_modes", "kbest_bank_swap", "kbest_commit_errors", "kbest_late", "kbest_shape",
           "kbest_reset_mid", "kbest_ber_qam64_8x8", "random_kbest":
       return sit_make_kbest_test(name, env);
+      "erasure_queue_channel", "erasure_queue_late", "erasure_queue_shape",
+          "erasure_queue_congested":
+      return sit_make_erasure_queue_test(name, env);
       default: return sit_make_mutant_test(name, env);
     endcase
   endfunction
