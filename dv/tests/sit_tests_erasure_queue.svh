@@ -279,7 +279,10 @@ class test_erasure_queue_shape extends sit_erasure_queue_test;
 
   task body();
     int        cadence = $urandom_range(19, 16);
-    int        latency = $urandom_range(1703, KBEST_D_MIN);
+    // The third start waits for the last slot of the first symbol. Below
+    // D = 1,384 + 16 C the last erasures of the second symbol are still
+    // waiting for the gate at the first t_kb of the third.
+    int        latency = $urandom_range(1360 + 16 * cadence, KBEST_D_MIN);
     sit_desc   bank = kb_plain(2, 2, MOD_QPSK, latency, cadence, 64, 4);
     sit_desc   narrow = kb_plain(1, 2, MOD_QPSK, latency, cadence, 64, 4);
     sit_desc   order[3];
