@@ -237,7 +237,7 @@ package sit_test_pkg;
           "kbest_reset_mid", "kbest_ber_qam64_8x8", "random_kbest":
       return sit_make_kbest_test(name, env);
       "erasure_queue_channel", "erasure_queue_late", "erasure_queue_shape",
-          "erasure_queue_congested":
+          "erasure_queue_congested", "erasure_queue_run", "erasure_queue_prompt":
       return sit_make_erasure_queue_test(name, env);
       default: return sit_make_mutant_test(name, env);
     endcase

@@ -90,10 +90,19 @@ virtual class sit_erasure_queue_test extends sit_kbest_test;
   // Checks
   // ==========================================================================
 
+  // Ascending vector indices, with runs written as ranges
   function string vector_list(int vectors[$]);
     string text = "";
-    foreach (vectors[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", vectors[i])};
-    return (vectors.size() == 0) ? "none" : text;
+    int    first = 0;
+    if (vectors.size() == 0) return "none";
+    for (int i = 1; i <= vectors.size(); i++) begin
+      if (i < vectors.size() && vectors[i] == vectors[i-1] + 1) continue;
+      if (text != "") text = {text, ", "};
+      if (i - 1 == first) text = {text, $sformatf("%0d", vectors[first])};
+      else text = {text, $sformatf("%0d to %0d", vectors[first], vectors[i-1])};
+      first = i;
+    end
+    return text;
   endfunction
 
   // Exactly the listed vectors erased, none missing and none stopped early
@@ -410,6 +419,177 @@ class test_erasure_queue_congested extends sit_erasure_queue_test;
 endclass
 
 // ============================================================================
+// Channel erasures in a full-rate K-best symbol
+// ============================================================================
+
+// Subcarriers 300 to 499 are left out of a complete upload, and the input
+// runs ahead of the cadence, so every K-best head waits for its t_kb and
+// the 200 channel erasures leave the head within a few hundred cycles of
+// each other. From their gates on they meet the results of the three lanes
+// at the LLR unit, the longest wait for the port that the erasure queue is
+// sized for. D = 3,000 (+RUN_LATENCY) moves the input further ahead.
+class test_erasure_queue_run extends sit_erasure_queue_test;
+  localparam int FIRST_LEFT_OUT = 300;
+  localparam int LAST_LEFT_OUT = 499;
+  localparam int VECTORS = 1024;
+  localparam int CADENCE = 6;
+
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  // Erased vectors whose first decision can come before their slot gate
+  // opens, which is t_slot - (ROB_DEPTH - ROB_SLACK) C + 1
+  function int ahead_of_gate(sit_symbol sym);
+    int gate_lead = int'(env.cfg.ROB_DEPTH - env.cfg.ROB_SLACK) * int'(sym.desc.cadence_c) - 1;
+    int count = 0;
+    for (int n = FIRST_LEFT_OUT; n <= LAST_LEFT_OUT; n++) begin
+      int unsigned first = arrived[beat_key(epoch, sym.sym_idx, n)] + TO_ROTATION +
+          ROTATION_TO_DECISION;
+      if (int'(t_slot(sym, n) - first) > gate_lead) count++;
+    end
+    return count;
+  endfunction
+
+  task body();
+    int        latency = KBEST_D_MIN;
+    sit_desc   desc;
+    sit_matrix matrices[$];
+    sit_symbol sym;
+    int        left_out[$];
+    int        early;
+
+    void'($value$plusargs("RUN_LATENCY=%d", latency));
+    desc = kb_plain(2, 2, MOD_QPSK, latency, CADENCE, VECTORS, 4);
+    for (int n = FIRST_LEFT_OUT; n <= LAST_LEFT_OUT; n++) left_out.push_back(n);
+    show_build();
+    start_watchers();
+
+    // Upload without subcarriers 300 to 499
+    env.commit_ok(desc, 0, 1'b1);
+    env.new_channel(VECTORS, 1, matrices);
+    for (int n = LAST_LEFT_OUT; n >= FIRST_LEFT_OUT; n--) matrices.delete(n);
+    env.upload(matrices);
+    env.use_channel(matrices);
+
+    $display("symbol 0: %s, input as fast as it is taken", desc.describe());
+    sym = env.symbol(desc, 0.0, 0, 1'b1);
+    env.drain();
+
+    early = ahead_of_gate(sym);
+    $display("%0d of %0d erasures can be decided before their gate opens", early,
+             left_out.size());
+    if (early == 0) env.sb.fail("no erasure can be decided before its gate opens");
+    check_erased(sym, left_out, "subcarriers 300 to 499 not uploaded");
+    expect_counter(CNT_CNR_IDX, left_out.size());
+    expect_counter(CNT_LATE_IDX, 0);
+    expect_counter(CNT_VEC_OUT_IDX, VECTORS);
+    expect_clean_output();
+  endtask
+endclass
+
+// ============================================================================
+// Late depth-first erasure sent at its decision
+// ============================================================================
+
+// An erasure that finds the erasure queue empty, its gate open and the
+// port free presents beat 0 in d + 1. The LLR unit, idle, takes beat 3 in
+// d + 6 and writes the beat into the reorder buffer in d + 12, which takes
+// it only up to t_slot - 6. With the first decision in t + 24 of the data
+// beat, a late vector whose beat transfers in t_slot - 42 comes out as an
+// erasure with a margin of 6, and one in t_slot - 41 comes out missing.
+class test_erasure_queue_prompt extends sit_erasure_queue_test;
+  localparam int VECTORS = 8;
+  localparam int EDGE = VECTORS - 2;
+  localparam int PAST_EDGE = VECTORS - 1;
+  localparam int DECISION_TO_BEAT0 = 1;
+  localparam int BEAT0_TO_BEAT3 = 5;
+  localparam int LLR_TO_REORDER = 6;
+  localparam int MIN_MARGIN = 6;
+
+  function new(sit_env test_env);
+    super.new(test_env);
+  endfunction
+
+  function int lead();
+    return TO_ROTATION + ROTATION_TO_DECISION + DECISION_TO_BEAT0 + BEAT0_TO_BEAT3 +
+        LLR_TO_REORDER + MIN_MARGIN;
+  endfunction
+
+  task send_at(sit_symbol sym, int n, int unsigned planned);
+    int gap;
+    gap_to(planned, gap);
+    env.push_vector(sym, n, gap);
+    env.wait_source_idle();
+    if (arrived[beat_key(epoch, sym.sym_idx, n)] != planned)
+      env.sb.fail($sformatf("beat of vector %0d transferred in cycle %0d, planned for %0d", n,
+                            arrived[beat_key(epoch, sym.sym_idx, n)], planned));
+    $display("vector %0d: beat in cycle %0d, first decided in %0d, t_disp %0d, t_slot %0d", n,
+             planned, planned + TO_ROTATION + ROTATION_TO_DECISION, t_disp(sym, n),
+             t_slot(sym, n));
+  endtask
+
+  function bit [31:0] user_of(sit_symbol sym, int n);
+    longint key = beat_key(epoch, sym.sym_idx, n);
+    if (seen_user.exists(key)) return seen_user[key];
+    env.sb.fail($sformatf("vector %0d never shown", n));
+    return '0;
+  endfunction
+
+  task body();
+    // C of 8 or more leaves the erasure port and the LLR unit idle again
+    // before the second erasure is decided
+    int        cadence = $urandom_range(24, 8);
+    int        latency = $urandom_range(600, 300);
+    sit_desc   desc = plain(2, 2, MOD_QPSK, latency, cadence, VECTORS);
+    sit_symbol sym;
+    bit [31:0] user;
+
+    show_build();
+    start_watchers();
+    $display("symbol 0: %s, the last two beats late, lead of %0d cycles", desc.describe(),
+             lead());
+    switch_channel(desc, 1, 0);
+    sym = env.build_symbol(desc, 0.0, 1'b1);
+    push_range(sym, 0, EDGE - 1, 1);
+    env.wait_source_idle();
+
+    send_at(sym, EDGE, t_slot(sym, EDGE) - lead());
+    send_at(sym, PAST_EDGE, t_slot(sym, PAST_EDGE) - lead() + 1);
+    env.drain();
+
+    // Flags of the two late beats
+    user = user_of(sym, EDGE);
+    $display("vector %0d: erasure %0d missing %0d early_stop %0d", EDGE, user[26], user[27],
+             user[28]);
+    if (!user[26] || user[27] || user[28])
+      env.sb.fail($sformatf("vector %0d: flags erasure %0d missing %0d early_stop %0d, expected an erasure beat",
+                            EDGE, user[26], user[27], user[28]));
+    user = user_of(sym, PAST_EDGE);
+    $display("vector %0d: erasure %0d missing %0d early_stop %0d", PAST_EDGE, user[26], user[27],
+             user[28]);
+    if (!user[26] || !user[27])
+      env.sb.fail($sformatf("vector %0d: flags erasure %0d missing %0d, expected a missing beat",
+                            PAST_EDGE, user[26], user[27]));
+
+    for (int n = 0; n < EDGE; n++) begin
+      user = user_of(sym, n);
+      if (user[26] || user[27] || user[28])
+        env.sb.fail($sformatf("vector %0d: flags 0x%0h, expected a detection result", n,
+                              user[29:26]));
+    end
+
+    // Counters
+    expect_counter(CNT_LATE_IDX, 2);
+    expect_counter(CNT_LATE_RES_IDX, 1);
+    expect_counter(CNT_MISSING_IDX, 1);
+    expect_counter(CNT_MARGIN_IDX, MIN_MARGIN);
+    expect_counter(CNT_CNR_IDX, 0);
+    expect_counter(CNT_DROP_IDX, 0);
+  endtask
+endclass
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -429,6 +609,14 @@ function automatic sit_test sit_make_erasure_queue_test(string name, sit_env env
     end
     "erasure_queue_congested": begin
       test_erasure_queue_congested t = new(env);
+      return t;
+    end
+    "erasure_queue_run": begin
+      test_erasure_queue_run t = new(env);
+      return t;
+    end
+    "erasure_queue_prompt": begin
+      test_erasure_queue_prompt t = new(env);
       return t;
     end
     default: return null;
