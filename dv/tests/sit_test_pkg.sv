@@ -135,6 +135,7 @@ package sit_test_pkg;
   `include "sit_tests_replay.svh"
   `include "sit_tests_kbest.svh"
   `include "sit_tests_commit_hold.svh"
+  `include "sit_tests_erasure_queue.svh"
 
   // ==========================================================================
   // Test list
@@ -239,6 +240,9 @@ package sit_test_pkg;
       "commit_hold_user", "commit_hold_user_swap", "commit_hold_first", "commit_hold_ahead",
           "commit_hold_setup_cycle", "commit_hold_check_cycle", "commit_hold_refused":
       return sit_make_commit_hold_test(name, env);
+      "erasure_queue_channel", "erasure_queue_late", "erasure_queue_shape",
+          "erasure_queue_congested", "erasure_queue_run", "erasure_queue_prompt":
+      return sit_make_erasure_queue_test(name, env);
       default: return sit_make_mutant_test(name, env);
     endcase
   endfunction
