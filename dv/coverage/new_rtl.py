@@ -25,9 +25,10 @@ import sys
 BASE = "002490c"
 
 # Later commits of the shared units outside the K-best mode: the release
-# number of the version register, and the per-engine copies of the load's
-# level count and slot
-OUTSIDE = ["3152523", "244e518"]
+# number of the version register, the per-engine copies of the load's level
+# count and slot, the commit handoff ports, the commit hold at admission and
+# the erasure queue
+OUTSIDE = ["3152523", "244e518", "eac9911", "4e06c82", "b8cf30b"]
 
 WHOLE = "rtl/sit_kbest*.sv"
 SHARED = [
