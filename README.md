@@ -41,7 +41,8 @@ formats and timing, and depth-first traffic keeps those of release 2.0.
   noise variance, LLR scale and clip, bit-label tables, budget policy, D, C)
   applied at a programmed symbol index, with commit checks, serial
   derivation of σ, the LLR multiplier and the clip radius, status, error
-  and deadline counters and an interrupt. Commits of more than four streams
+  and deadline counters and an interrupt. A symbol start waits while a
+  commit that applies to it is checked or derived. Commits of more than four streams
   with a stream above 64-QAM are refused with their own code. The register
   header is `include/sit_regs.h`.
 - Two channel banks with a symbol-indexed swap, held or erased uploads as
@@ -69,7 +70,9 @@ formats and timing, and depth-first traffic keeps those of release 2.0.
   its context to a vector that waits for one, so long hard-mode searches
   get the passes of the whole dispatch window. Deadline stops keep every
   output beat at T0 + D + nC. Stopped searches give early-stop beats, and
-  late or missing vectors give flagged erasure beats.
+  late or missing vectors give flagged erasure beats. Erasures wait in a
+  queue of 128 for the reorder window and the erasure port, so they never
+  hold back the vectors behind them.
 - K-best mode (budget policy 3, K from 1 to 16 in register KBEST): three
   lanes of 16 level stages (one in the reduced build) keep the K best
   partial paths per level, merged in 16 turns from a frontier of the next
@@ -304,9 +307,8 @@ Behaviour:
   bit 8 count them too.
 - Exact metric ties keep every tied node, so a vector whose axes all lie
   halfway between points searches the whole tied subtree.
-- A late K-best head waits while the slot gate is closed, as any late head
-  does. A K-best symbol also loads a first-leaf reserve into its inactive
-  pool, which nothing reads.
+- A K-best symbol loads a first-leaf reserve into its inactive pool, which
+  nothing reads.
 
 Code:
 
