@@ -919,9 +919,19 @@ Mutant row 41
 Mutant row 41 is a deliberate test bug applied to a copy of ``sit_sched``:
 the registered deadline pulse ``stop_q`` resets to one instead of zero. Its
 equivalence proof (``dv/mutants/sit_eq_sched.eqy``, 2 engines of 2
-contexts, a queue of 4) brings out only the tag and the level count of a
-load, and leaves out the coefficient fields (``g``, ``a``, ``a_norm``,
-``center``, ``resid`` and the other prepared fields).
+contexts, a queue of 4, an erasure queue of 4) brings out only the tag and
+the level count of a load, and leaves out the coefficient fields (``g``,
+``a``, ``a_norm``, ``center``, ``resid`` and the other prepared fields).
+
+With the erasure queue at its full 128 entries, its entries form one
+partition of 10,112 bits. In one run of the row, SAT did not settle that
+partition within its minute and SMT had not settled it after 13 minutes,
+when the run was stopped. The wrapper therefore reduces the erasure queue
+to 4 entries, and the row passed in 295 s of wall time with 145
+partitions, in one call of ``dv/mutants/run.sh poppy 41`` on two
+processors of a loaded machine. In the RTL the pulse register drives only
+``stop_o`` and ``events_o``, so the depth of the erasure queue plays no
+part in this row.
 
 The fields cannot be watched again at that size within the time of a
 mutant run. Both runs below used the faulted copy and the set-up of the

@@ -8,6 +8,7 @@ module sit_eq_sched
     parameter int unsigned ENGINES = 2,
     parameter int unsigned CONTEXTS = 4,
     parameter int unsigned QUEUE_DEPTH = 64,
+    parameter int unsigned ERS_DEPTH = 4,
     parameter bit REGISTERED = 1'b1,
     parameter sit_cfg_t CFG = '{
         NUM_ENGINES: ENGINES,
@@ -75,6 +76,10 @@ module sit_eq_sched
 
   assign ctx_free = REGISTERED ? ~busy_q : ~busy_next_i;
 
+  // The erasure queue is reduced as the engines and the vector queue are.
+  // At 128 entries they form one partition, which SAT did not settle in its
+  // minute and SMT had not settled after 13 minutes.
+  //
   // Only the tag and the level count of a load are brought out. The other
   // load fields are formed by the prepare pipeline alone and reach no
   // control, and with them the proof runs past its time limit. The
@@ -86,10 +91,11 @@ module sit_eq_sched
   assign load_levels_o = load.n_levels;
 
   sit_sched #(
-      .CFG   (CFG),
-      .vec_t (sit_rvec_t),
-      .load_t(sit_ctx_load_t),
-      .res_t (sit_result_t)
+      .CFG      (CFG),
+      .vec_t    (sit_rvec_t),
+      .load_t   (sit_ctx_load_t),
+      .res_t    (sit_result_t),
+      .ERS_DEPTH(ERS_DEPTH)
   ) u_sched (
       .clk               (clk),
       .rst_n             (rst_n),
