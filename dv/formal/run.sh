@@ -47,6 +47,8 @@ proofs=(
   "ingress_flip    sit_fv_ingress.sby  flip_prove      full     2"
   "sched_dl_cover  sit_fv_sched.sby    deadline_cover  cover    1"
   "sched_order     sit_fv_sched.sby    order_bmc       bounded  1"
+  "sched_ersq_cov  sit_fv_sched.sby    ersq_cover      cover    1"
+  "sched_ersq      sit_fv_sched.sby    ersq_bmc        bounded  1"
   "ingress_cover   sit_fv_ingress.sby  admit_cover     cover    1"
   "sched_cover     sit_fv_sched.sby    order_cover     cover    1"
   "spacing_cover   sit_fv_sched.sby    spacing_cover   cover    1"
