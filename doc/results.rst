@@ -1644,8 +1644,11 @@ proof that runs out of its budget fails the unit.
 The results are listed in the following table. The rows marked 3.0 were
 laid out on the release-3.0 RTL (the K-best unit as the single lane of the
 reduced configuration from commit 3152523, the QR unit at full size from
-commit 9a3b221, its row processor and sort unit from commit 85e9103, the dispatch and LLR units from commit
-244e518, the register and input units from commit 3152523). The rows marked 2.0 and 1.0
+commit 9a3b221, its row processor and sort unit from commit 85e9103, the LLR unit from commit
+244e518). The rows marked "3.0, hold and queue" were laid out again after
+the commit hold at admission and the erasure queue of the dispatch unit,
+the register and input units on commit b9b1755 and the dispatch unit on
+commit 65b8311. The rows marked 2.0 and 1.0
 are those of the earlier releases' layouts, which were not run again.
 Slacks are in ps, the area is that of the cells without fillers and taps in
 square microns, the utilization is that share of the core in percent, the
@@ -1662,11 +1665,11 @@ sit_qrd       911,220  130,147.4    52.0   +58.0     +47.5     +490.1    +15.1  
 sit_qrd_row   96,974   13,380.2     52.5   +131.4    +55.6    +714.2    +19.2    0    equal        2.0    9.0    pass, 3.0, row 0
 sit_qrd_sort  17,980   2,453.4      52.5   +110.2    +66.3    +699.5    +24.7    0    equal        0.1    1.6    pass, 3.0
 sit_tse       618,978  80,766.7     55.6   +62.5     +40.6    +668.5    +17.1    0    equal        54.8   233.5  pass, 2.0
-sit_sched     374,711  70,705.3     53.2   +77.4     +32.2    +417.2    +14.8    0    equal        3.4    50.7   pass, 3.0
+sit_sched     407,492  76,377.3     53.0   +78.1     +39.1    +416.3    +16.9    0    equal        10.7   44.7   pass, 3.0, hold and queue
 sit_llr       92,161   10,603.5     4.0    +78.0     +53.7    +664.8    +23.1    0    equal        0.5    56.9   pass, 3.0
 sit_chmem     114,565  325,059.1    51.1   +136.9    +24.6    +450.8    +8.8     0    equal        0.5    17.8   pass, 2.0
-sit_regs      46,520   7,046.6      33.7   +150.9    +64.4    +798.8    +25.4    0    equal        0.2    3.0    pass, 3.0
-sit_ingress   35,680   5,108.3      54.2   +209.0    +27.4    +451.2    +13.7    0    equal        0.3    2.7    pass, 3.0
+sit_regs      46,684   7,050.8      33.7   +158.0    +74.0    +745.1    +28.6    0    equal        0.2    3.3    pass, 3.0, hold and queue
+sit_ingress   35,839   5,110.5      54.3   +161.9    +26.1    +433.3    +14.9    0    equal        0.2    2.9    pass, 3.0, hold and queue
 sit_rot       57,154   8,353.0      53.6   +115.9    +42.8    +891.1    +12.9    0    equal        2.1    22.7   pass, 2.0
 sit_reorder   31,387   8,211.7      33.1   +128.4    +43.2    +611.0    +12.1    0    equal        -      4.4    release 1.0
 sit_mon       3,183    408.2        58.8   +335.4    +18.5    +777.2    +28.8    0    equal        -      1.2    release 1.0
@@ -1688,6 +1691,22 @@ pin positions, so the pin placer stopped and the unit is now laid out at
 stopped by a full disk and by memory on the shared machine, and the third
 passed, 24.5 minutes from the floorplan to the end of the layout and 3.4
 minutes of proof.
+
+The commit hold and the erasure queue changed the register, input and
+dispatch units, which were laid out again with ``make pnr-UNIT
+BUILD=build/lay PNR_THREADS=2``. The register and input units took 3.3 and
+2.9 minutes at peaks of 1.3 and 0.9 GiB. The dispatch unit took 44.7
+minutes (34.1 for synthesis and layout, 10.7 for the proof) at a peak of
+8.5 GiB in detailed routing. Its 128-entry erasure queue adds about 10,800
+registers, and its paths meet WC setup by 176.3 ps or more (the gate test
+of the oldest entry, in a timing of the routed netlist with the WC
+libraries and extracted wires). Its layout ran with the second hold repair
+of ``syn/pnr/route_hold.tcl`` as before. That repair found no hold
+violation after the first detailed routing (worst +3.19 ps) and padded 825
+endpoints with 1,445 buffers. A run without it was stopped in clock tree
+synthesis to leave memory to the other jobs, so whether the unit now meets
+hold without it was not measured. The layouts ran beside simulations, a
+synthesis and a run of continuous integration.
 
 The units were laid out by separate calls of ``make pnr-UNIT`` with the
 same build folder, up to five at once, on a machine of 8 cores and 23 GB
