@@ -144,7 +144,7 @@ the simulator there too.
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test`, simulator, full configuration |
 | Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.041, 1.073 and 1.159 times the BER of the search that nothing stops, at 22, 24 and 26 dB (1.150 to 1.168 at 26 dB), default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, over 768 symbols per point of the model-only runner, whose exact stimulus the block takes and answers in every beat and cycle in test `graceful_replay_qam64_4x4` (seed 1, two symbols per point); the two-symbol test `graceful_target_qam64_4x4` gave 1.064, 1.087 and 1.119 on the simulator's stimulus and 1.038, 1.045 and 1.212 on the coverage build's, so 26 dB is missed on that sample | `make -C dv/model graceful` (model only); `make test` (simulator, full configuration) for both tests, and `make coverage` (coverage build) for the target test |
 | Clock | 533 MHz (1,876 ps) in ASAP7 | missed (Known issues): the whole design with the engine and the K-best unit kept as blocks misses by 17 ps in the synthesis estimate, at a kept border (12,052,162 cells, commit 9de6bcc); timed across both borders before repair, its worst path is −1,859.0 ps on a queue write address net that synthesis leaves to layout to buffer, every path across the K-best border meets the clock (+96.5 ps in, +375.7 ps out), and the load bits into the engines, now from per-engine copies, have +652.8 ps; alone, the engine meets it by 7 ps, one K-best lane by 35 ps and every other changed unit by 5 to 8 ps; the three-lane K-best unit alone misses by 144 ps with its lanes kept (161 ps flat) | `make synth SYNTH_UNITS=sit_top "SYNTH_KEEP=sit_tse sit_kbest"`, `make sta-whole`, `make synth` |
-| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | each unit laid out alone, every corner timed against its own port clock: the K-best unit as the reduced build's single lane (900,185 cells, 57 macros), the QR unit at full size (911,220 cells, +58.0 ps WC setup, 31.2 minutes), the dispatch, LLR, register and input units on the release-3.0 RTL, and each of the QR unit's eight row processors and its sort unit pass at WC and BC with no DRC violation and an equivalence proof, as do the engine, rotation and channel memory units of release 2.0 and the reorder and monitor units of release 1.0 (worst setup +62.5 ps, engine; worst hold +3.5 ps, K-best lane at BC); the whole design is not laid out (Known issues) | `make pnr-UNIT` |
+| Clock after layout | 533 MHz (1,876 ps) in ASAP7 | each unit laid out alone, every corner timed against its own port clock: the K-best unit as the reduced build's single lane (900,185 cells, 57 macros), the QR unit at full size (911,220 cells, +58.0 ps WC setup, 31.2 minutes), the dispatch, register and input units with the commit hold and the erasure queue (commits 65b8311 and b9b1755; dispatch 407,492 cells, +78.1 ps WC setup, +16.9 ps BC hold), the LLR unit on the release-3.0 RTL, and each of the QR unit's eight row processors and its sort unit pass at WC and BC with no DRC violation and an equivalence proof, as do the engine, rotation and channel memory units of release 2.0 and the reorder and monitor units of release 1.0 (worst setup +62.5 ps, engine; worst hold +3.5 ps, K-best lane at BC); the whole design is not laid out (Known issues) | `make pnr-UNIT` |
 
 The four-stream targets above, the eight-stream checks and the K-best
 checks below were measured again on the release-3.0 tree in the
@@ -228,16 +228,20 @@ Clock and layout:
 - A stopped layout cannot be taken up where it stopped: every call of
   `make pnr-UNIT` with a netlist starts again from the floorplan, because
   the flow's synthesis stage then leaves one of its stamp files unwritten.
-- The dispatch unit keeps a second hold repair after detailed routing for
-  the input `vec_i[211]`, which otherwise misses hold at BC by 1.55 ps at a
-  queue macro. The dispatch and reorder units route only with their macros
+- The dispatch unit keeps a second hold repair after detailed routing
+  (`syn/pnr/route_hold.tcl`), first added for the input `vec_i[211]`, which
+  missed hold at BC by 1.55 ps at a queue macro. In the layout of commit
+  65b8311 the repair found no violation (worst hold +3.19 ps before it),
+  but a layout without it was not finished, so the repair stays. The
+  dispatch and reorder units route only with their macros
   in the aligned array of `syn/pnr/macro_array.tcl`, because the macros'
   M4 pins lie closer to their supply rails than the spacing rule allows.
 - The LLR unit is pin-bound and is laid out at 3 % utilization. The macro
   libraries have a single corner, which both layout corners use.
-- The dispatch, register and channel memory units meet the clock alone by
-  only 5, 6 and 7 ps in the synthesis estimate, and the reorder unit by
-  5 ps.
+- The register and input units meet the clock alone by only 3 and 7 ps in
+  the synthesis estimate of `make synth` on commit b9b1755, and the channel
+  memory and reorder units by 7 and 5 ps. The dispatch unit with its
+  erasure queue meets it by 24 ps (commit b8cf30b).
 
 Verification:
 
@@ -268,6 +272,14 @@ Verification:
   and 25). The drop proof holds for a slack of 1. The dispatch proofs do
   not drive yield offers. The dispatch rate is proved with the exact late
   test only to a depth of 40.
+- The erasure queue's bound (at most 112 entries waiting for the erasure
+  port at C = 6 in the default configuration, 80 waiting for their gate in
+  the reduced one) is argued in the specification, and
+  `erasure_queue_run` drives its worst case, but the ports do not show the
+  queue's occupancy, and no proof reaches a full queue of 128 entries (the
+  queue proofs `sched_ersq` and `sched_ersq_cov` use four entries).
+  `erasure_queue_prompt` pins an erasure sent in its decision cycle, and
+  the release before the queue passed it too.
 - The counter wrap after 2^31 idle cycles is proved for the admission rule
   at a 12-bit counter and not simulated at 32 bits.
 - Mutant row 41 is proved equivalent only at a reduced size and without
