@@ -1402,6 +1402,34 @@ is the slot bit 0, whose required time inside the engine is the shortest.
 The paths into the K-best unit keep the shared register and were not timed
 again.
 
+Synthesis after the commit hold and the erasure queue
+-----------------------------------------------------
+
+The whole design was synthesized again on commit 5bae58b, whose RTL holds
+the commit hold of the register and input units and the erasure queue of
+the dispatch unit, with ``make synth BUILD=build/lay SYNTH_UNITS=sit_top
+"SYNTH_KEEP=sit_tse sit_kbest" SYNTH_THREADS=4``. The call took 1,441 s
+(1,259.6 s of processor time in synthesis) and peaked at 13.7 GiB resident
+(``/usr/bin/time -v``), beside a run of continuous integration. Its totals
+are listed in the following table, with those of commit 9de6bcc.
+
+==============================  ================  ================
+Quantity                        5bae58b           9de6bcc
+==============================  ================  ================
+Cells, macros included          12,074,564        12,052,162
+Flip-flops                      2,414,651         2,389,671
+RAM and register file macros    369               369
+Area                            2,274,097.5 um²   2,267,774.2 um²
+Slack of the estimate           −18 ps            −17 ps
+Worst slack before repair       −1,556.8 ps       −1,556.8 ps
+==============================  ================  ================
+
+The estimate misses at the same kind of place as before, the engine's
+``first_leaf_o`` register to its port (−18.4 ps), which is the estimate's
+split of the period at a kept border. The worst slack before repair is
+again the joined K-best fill register. The dispatch unit's registers and
+macros grew from 44,279 to 50,941 cells with the 128-entry erasure queue.
+
 Status at 1,876 ps
 ------------------
 
