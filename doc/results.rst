@@ -1430,15 +1430,42 @@ split of the period at a kept border. The worst slack before repair is
 again the joined K-best fill register. The dispatch unit's registers and
 macros grew from 44,279 to 50,941 cells with the 128-entry erasure queue.
 
+That netlist was then timed across the borders of its kept blocks with
+``make sta-whole BUILD=build/lay`` (43 minutes 54 seconds, peak 10.9 GiB).
+The results are listed in the following table.
+
+=========================================  ==============  ================
+Path group                                 5bae58b         Before
+=========================================  ==============  ================
+Inside the engine, expand stage 3 to 4     +1.6 ps         +19.4, +36.3 ps
+First-leaf flags to the dispatch unit      +1,567.2 ps     +1,568.8 ps
+Leaving an engine, result to the LLR unit  +466.2 ps
+Entering an engine, ``load_ctx_i``         +586.3 ps
+Entering an engine, ``load_i`` copies      +639.8 ps       +652.8 ps
+Entering the K-best unit                   +822.2 ps       +96.5 ps
+Leaving the K-best unit                    +503.3 ps       +375.7 ps
+Worst of the design                        −1,983.7 ps     −1,859.0 ps
+Pins over the slew limit                   79,180          77,431
+Pins over the capacitance limit            1,402           1,423
+=========================================  ==============  ================
+
+Every path across a border meets the clock, the worst by 466.2 ps. The
+twenty latest paths of the design all start at the dispatch unit's queue
+write pointer, whose bit 0 drives the 72 write addresses of the queue
+register files and 7 select gates of the rotation unit's FIFO through one
+INVx1 (79 loads, 377.4 fF), a net that synthesis leaves to layout to
+buffer, as in the earlier runs. The engine's inside path lost 17.8 ps on
+unchanged engine RTL, which is the spread of the timing between netlists.
+
 Status at 1,876 ps
 ------------------
 
 Neither the whole design nor the K-best unit is shown to meet 1,876 ps.
 
-* Whole design: the estimate of synthesis misses by 17 ps (second run) at
-  a kept border, and timed across the borders before repair the first
-  netlist misses by 1,859.0 ps on the queue write address net of the
-  dispatch unit (an INVx1 with 75 pins). Without that net and the reset
+* Whole design: the estimate of synthesis misses by 18 ps (commit 5bae58b,
+  17 ps on 9de6bcc) at a kept border, and timed across the borders before
+  repair it misses by 1,983.7 ps (1,859.0 ps on the first netlist) on the
+  queue write address net of the dispatch unit (an INVx1 with 79 pins). Without that net and the reset
   net, the latest paths of the first netlist were the load bits into the
   engines (−78.2 ps), which the load copies turn to +652.8 ps or more. The
   design rule report still counts 77,431 pins over the slew limit and
@@ -1696,7 +1723,7 @@ sit_tse       618,978  80,766.7     55.6   +62.5     +40.6    +668.5    +17.1   
 sit_sched     407,492  76,377.3     53.0   +78.1     +39.1    +416.3    +16.9    0    equal        10.7   44.7   pass, 3.0, hold and queue
 sit_llr       92,161   10,603.5     4.0    +78.0     +53.7    +664.8    +23.1    0    equal        0.5    56.9   pass, 3.0
 sit_chmem     114,565  325,059.1    51.1   +136.9    +24.6    +450.8    +8.8     0    equal        0.5    17.8   pass, 2.0
-sit_regs      46,684   7,050.8      33.7   +158.0    +74.0    +745.1    +28.6    0    equal        0.2    3.3    pass, 3.0, hold and queue
+sit_regs      46,684   7,050.8      33.7   +158.0    +74.0    +745.1    +28.6    0    equal        0.2    3.5    pass, 3.0, hold and queue
 sit_ingress   35,839   5,110.5      54.3   +161.9    +26.1    +433.3    +14.9    0    equal        0.2    2.9    pass, 3.0, hold and queue
 sit_rot       57,154   8,353.0      53.6   +115.9    +42.8    +891.1    +12.9    0    equal        2.1    22.7   pass, 2.0
 sit_reorder   31,387   8,211.7      33.1   +128.4    +43.2    +611.0    +12.1    0    equal        -      4.4    release 1.0
@@ -1722,19 +1749,20 @@ minutes of proof.
 
 The commit hold and the erasure queue changed the register, input and
 dispatch units, which were laid out again with ``make pnr-UNIT
-BUILD=build/lay PNR_THREADS=2``. The register and input units took 3.3 and
+BUILD=build/lay PNR_THREADS=2``. The register and input units took 3.5 and
 2.9 minutes at peaks of 1.3 and 0.9 GiB. The dispatch unit took 44.7
 minutes (34.1 for synthesis and layout, 10.7 for the proof) at a peak of
-8.5 GiB in detailed routing. Its 128-entry erasure queue adds about 10,800
-registers, and its paths meet WC setup by 176.3 ps or more (the gate test
+8.5 GiB in detailed routing. Its 128-entry erasure queue holds 10,112
+entry flops, and its paths meet WC setup by 176.3 ps or more (the gate test
 of the oldest entry, in a timing of the routed netlist with the WC
 libraries and extracted wires). Its layout ran with the second hold repair
 of ``syn/pnr/route_hold.tcl`` as before. That repair found no hold
 violation after the first detailed routing (worst +3.19 ps) and padded 825
 endpoints with 1,445 buffers. A run without it was stopped in clock tree
 synthesis to leave memory to the other jobs, so whether the unit now meets
-hold without it was not measured. The layouts ran beside simulations, a
-synthesis and a run of continuous integration.
+hold without it was not measured. The input ``vec_i[211]``, for which the
+repair was added, meets BC hold by +67.3 ps. The layouts ran beside
+simulations and a run of continuous integration.
 
 The units were laid out by separate calls of ``make pnr-UNIT`` with the
 same build folder, up to five at once, on a machine of 8 cores and 23 GB

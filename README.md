@@ -143,7 +143,7 @@ the simulator there too.
 | Accuracy, LLRs | within 1 LSB of float max-log on 99 % of unclipped bits | 100.000 % (192,365 of 192,365), test `accuracy_qam16_4x4_soft` | `make test`, simulator, full configuration |
 | Throughput | 1,024 vectors per 6,400 cycles, 4x4 4096-QAM soft mode | 4 symbols at 6,400 cycles, no vector erased, missing or without a leaf, test `throughput_qam4096_4x4_soft` | `make test`, simulator, full configuration |
 | Graceful limits | BER within 1.2x of unlimited budget, 4x4 64-QAM | 1.041, 1.073 and 1.159 times the BER of the search that nothing stops, at 22, 24 and 26 dB (1.150 to 1.168 at 26 dB), default budget, recommended LLR setting, 1,024 vectors per 6,400 cycles, over 768 symbols per point of the model-only runner, whose exact stimulus the block takes and answers in every beat and cycle in test `graceful_replay_qam64_4x4` (seed 1, two symbols per point); the two-symbol test `graceful_target_qam64_4x4` gave 1.064, 1.087 and 1.119 on the simulator's stimulus and 1.038, 1.045 and 1.212 on the coverage build's, so 26 dB is missed on that sample | `make -C dv/model graceful` (model only); `make test` (simulator, full configuration) for both tests, and `make coverage` (coverage build) for the target test |
-| Clock | 533 MHz (1,876 ps) in ASAP7 | missed (Known issues): the whole design with the engine and the K-best unit kept as blocks misses by 17 ps in the synthesis estimate, at a kept border (12,052,162 cells, commit 9de6bcc); timed across both borders before repair, its worst path is −1,859.0 ps on a queue write address net that synthesis leaves to layout to buffer, every path across the K-best border meets the clock (+96.5 ps in, +375.7 ps out), and the load bits into the engines, now from per-engine copies, have +652.8 ps; alone, the engine meets it by 7 ps, one K-best lane by 35 ps and every other changed unit by 5 to 8 ps; the three-lane K-best unit alone misses by 144 ps with its lanes kept (161 ps flat) | `make synth SYNTH_UNITS=sit_top "SYNTH_KEEP=sit_tse sit_kbest"`, `make sta-whole`, `make synth` |
+| Clock | 533 MHz (1,876 ps) in ASAP7 | missed (Known issues): the whole design with the engine and the K-best unit kept as blocks misses by 18 ps in the synthesis estimate, at a kept border (12,074,564 cells, commit 5bae58b); timed across both borders before repair, its worst path is −1,983.7 ps on a queue write address net that synthesis leaves to layout to buffer, and every path across a border meets the clock (worst +466.2 ps, the K-best unit +822.2 ps in and +503.3 ps out, the load bits into the engines from per-engine copies +639.8 ps); alone, the engine meets it by 7 ps, one K-best lane by 35 ps and every other changed unit by 5 to 8 ps; the three-lane K-best unit alone misses by 144 ps with its lanes kept (161 ps flat) | `make synth SYNTH_UNITS=sit_top "SYNTH_KEEP=sit_tse sit_kbest"`, `make sta-whole`, `make synth` |
 | Clock after layout | 533 MHz (1,876 ps) in ASAP7 | each unit laid out alone, every corner timed against its own port clock: the K-best unit as the reduced build's single lane (900,185 cells, 57 macros), the QR unit at full size (911,220 cells, +58.0 ps WC setup, 31.2 minutes), the dispatch, register and input units with the commit hold and the erasure queue (commits 65b8311 and b9b1755; dispatch 407,492 cells, +78.1 ps WC setup, +16.9 ps BC hold), the LLR unit on the release-3.0 RTL, and each of the QR unit's eight row processors and its sort unit pass at WC and BC with no DRC violation and an equivalence proof, as do the engine, rotation and channel memory units of release 2.0 and the reorder and monitor units of release 1.0 (worst setup +62.5 ps, engine; worst hold +3.5 ps, K-best lane at BC); the whole design is not laid out (Known issues) | `make pnr-UNIT` |
 
 The four-stream targets above, the eight-stream checks and the K-best
@@ -191,18 +191,19 @@ The verification figures are listed below.
 Clock and layout:
 
 - The whole design misses 533 MHz. With the engine and the K-best unit
-  kept as blocks, the synthesis estimate misses by 17 ps at a kept border
+  kept as blocks, the synthesis estimate misses by 18 ps at a kept border
   (`make synth SYNTH_UNITS=sit_top "SYNTH_KEEP=sit_tse sit_kbest"`, commit
-  9de6bcc, 12,052,162 cells). Timed across the borders before repair
-  (`make sta-whole`, commit 789a4e0), the latest path is −1,859.0 ps: the
+  5bae58b, 12,074,564 cells). Timed across the borders before repair
+  (`make sta-whole`, same netlist), the latest path is −1,983.7 ps: the
   dispatch unit's queue write pointer, which synthesis joined with the
   rotation unit's FIFO read pointer, drives the write addresses of the 72
-  queue register files through one INVx1. This net and 77,431 pins over
-  the slew limit are left to layout to buffer, and the whole design is not
-  laid out. The load bits into the engines, which failed by up to 78.2 ps,
-  now leave per-engine register copies (+652.8 ps in a timing reduced to
-  those paths). The release-2.0 run (commit 002490c) gave −18 ps and
-  −1,937.2 ps, so this figure is missed after two attempts.
+  queue register files through one INVx1 (79 loads). This net and 79,180
+  pins over the slew limit are left to layout to buffer, and the whole
+  design is not laid out. The load bits into the engines, which failed by
+  up to 78.2 ps, leave per-engine register copies (+639.8 ps). The
+  release-2.0 run (commit 002490c) gave −18 ps and −1,937.2 ps and the
+  release-3.0 run (commit 9de6bcc) −17 ps, so this figure is missed after
+  two attempts.
 - The three-lane K-best unit misses 1,876 ps alone after two attempts:
   −160 ps on the landed RTL and, after the leaf and fill retiming, −161 ps
   flat and −144 ps with its lanes kept (`make synth SYNTH_UNITS=sit_kbest`,
