@@ -2274,6 +2274,13 @@ bebfa2b (22nd)             2           7,298 s (122 min)  passed, 33 proofs and 
                                                           over the limit, because the other six processors ran the
                                                           QR layout, three syntheses, simulations and proofs
                                                           throughout
+5bae58b (23rd)             2           stopped            stopped after 62 minutes with 10 of 122 coverage-build
+                                                          tests, 10 of 35 simulator tests, 13 of 101 mutant rows
+                                                          and 6 of 35 proofs done, while a whole-design synthesis
+                                                          with 8 threads, its timing and a layout ran beside it
+f9ffc2e (23rd)             6           3,017 s (50 min)   passed, 35 proofs, 99 mutant rows passed, 2 waived, 0
+                                                          open; a whole-design timing ran beside it for its first
+                                                          40 minutes
 =========================  ==========  =================  ==========================================================
 
 The all-processor run of a29f001 took 198 s longer than that of 20b6b62,

@@ -107,9 +107,11 @@ reduced-configuration tests in the instrumented coverage build (Verilator),
 which also gives the coverage, and the full-configuration tests and those
 of `dv/coverage/skipped.list` on the simulator. A run must end within 90
 minutes on two processors. A run of the release-3.0 tree (commit
-374ebbd) took 62 minutes on two processors on an otherwise quiet machine,
-and the runs and their times are listed in `doc/results.rst`
-(Continuous integration).
+374ebbd) took 62 minutes on two processors on an otherwise quiet machine.
+The tree with the commit hold and the erasure queue (commit f9ffc2e)
+passed in 50 minutes on six processors beside a whole-design timing, and
+its two-processor run was stopped unfinished. The runs and their times are
+listed in `doc/results.rst` (Continuous integration).
 
 | Target | What it runs |
 |---|---|
@@ -183,7 +185,7 @@ The verification figures are listed below.
 | Unit benches, top-level tests | engine bench 45,589 checks in hard and soft mode (two phases, yield offers every cycle) against an independent reference and exhaustive max-log, 41,520 of them in the four-stream runs and 4,069 in 13 runs of 10 to 16 levels in both bit mappings; QR bench 14 runs, bit-exact for 8x4 and 8x8 and within 3 and 4 LSB of NumPy's float QR; rotation bench 9 runs; input framing bench 5 runs; K-best lane bench 26 runs of both builds against an independent fixed-point reference, every result beat and its offer cycle; 157 top-level tests (122 in the coverage build of the reduced configuration and 35 on the simulator in continuous integration), 21 of them for the K-best mode, 14 for the commit hold at admission and 7 for the erasure queue, with the bench's bound checkers of lane delivery, lane loads and dispatch order | `make test` |
 | Formal | 35 proofs: the engine's stack and stop bounds at sixteen levels, its first leaf before any on-time deadline, the dispatch deadline margin, the dispatch rate of one load per 4 cycles for one to eight streams with no late vector, the input admission rule with the K-best order row and the descriptor ready rule (12-bit counter), lane loads at t_kb spaced by the shortest K-best cadence, a free lane at every K-best decision under the lane rule for one to four lanes and in the dispatch unit with three lanes, and the registered FIFO head fully proved; dispatch order across context loads, lane loads and erasures decided into the erasure queue (depth 25), the erasure queue's order, capacity and progress with four entries (depth 25), the dispatch rate with the exact late test (40), reorder delivery (22), reorder delivery across a whole-symbol drop (27, slack 1) and the pool floor with two engines (24) bounded; K-best lane delivery at L_KB not proved (bench checker only) | `make formal` |
 | Mutants | 101 rows (deliberate test bugs on copies of the RTL, `dv/mutants/mutants.tsv`), 13 of them drawn from the eight-stream lines, 32 from the K-best mode's lane, wrapper, dispatch, input, register and QR lines (16 of them from the third K-best draw, rows 100 to 115), 3 from the lines that let erasures leave one every four cycles, 2 from the channel memory's idle write sequencer and 3 from the FIFO: 91 killed, rows 41, 59, 75 and 89 proved equivalent with eqy, rows 60, 64 and 83 shown equivalent by identical optimized netlists, row 88 shown equivalent by the proof `sched_lanefree` that its fault condition cannot occur, and rows 61 and 66 waived with their reasons | `make mutants` |
-| Coverage | reduced configuration, 110 tests, and the full configuration's lane test `cov_noisy@kbest_lanes` on the simulator for its cover bins (commit 876aa9a): 99.7 % of 2,611 lines and 96.4 % of 3,123 branches against 90 %; K-best RTL (the K-best units and the K-best lines of the dispatch, input, LLR and register units) 100.0 % of 475 lines and 95.9 % of 1,186 branches against 90 %, per K-best unit from 92.6 % (`sit_kbest_fill`) to 100 % of branches and 100 % of lines; 192 of 193 cover bins, among them K from 1 to 16 in five bins, lanes 0 to 2 of the default build and lane 0 of the reduced one, both byte layouts in K-best mode, mode changes in both directions, the three K-best erasure kinds (erased, erased after a shape change, missing) and commit codes 11 (KBEST_K) and 12 (KBEST_RATE); the missed bin, an erasure with early stop, cannot occur under the interface rules and is listed with its reason (`doc/coverage.rst`) | `make ci` (its coverage build is that of `make coverage COVERAGE_CONFIG=small`) |
+| Coverage | reduced configuration, 122 tests, and the full configuration's lane test `cov_noisy@kbest_lanes` on the simulator for its cover bins (commit f9ffc2e, a six-processor run of `make ci`): 99.7 % of 2,623 lines and 96.4 % of 3,147 branches against 90 %; K-best RTL (the K-best units and the K-best lines of the dispatch, input, LLR and register units) 100.0 % of 480 lines and 95.9 % of 1,186 branches against 90 %, per K-best unit from 92.6 % (`sit_kbest_fill`) to 100 % of branches and 100 % of lines; 192 of 193 cover bins, among them K from 1 to 16 in five bins, lanes 0 to 2 of the default build and lane 0 of the reduced one, both byte layouts in K-best mode, mode changes in both directions, the three K-best erasure kinds (erased, erased after a shape change, missing) and commit codes 11 (KBEST_K) and 12 (KBEST_RATE); the missed bin, an erasure with early stop, cannot occur under the interface rules and is listed with its reason (`doc/coverage.rst`) | `make ci` (its coverage build is that of `make coverage COVERAGE_CONFIG=small`) |
 | Gate level | `kbest_equiv_depth_first` (K-best with K = 16 and 8 on 2x2 QPSK, 1x2 16-QAM and 3x4 BPSK, hard and soft, then the same vectors after a reset under the unlimited depth-first search, 192 beats equal to the model) and `eight_identity_hard` (8, 5, 6 and 7 streams) pass on the netlist of the reduced configuration (3,248,740 cells, 89 RAM macros, engine, QR row and K-best lane kept as modules, RTL of commit 876aa9a), started from X, with every control output low in reset and known in each of the 13,410 and 5,831 cycles after it; `random_kbest` (eight segments of drawn shapes, four of them K-best), `identity_hard`, `eight_reset_mid` and `eight_commit_errors` pass on the same netlist | `make gls` |
 
 ## Known issues
