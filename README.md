@@ -331,6 +331,8 @@ Code:
   step, the label lookup and the tree-bit mapping), which belong in the
   package as one function each.
 - `rtl/sit_tse.sv` holds about 600 lines of logic, at the limit for one
-  file.
+  file. `rtl/sit_sched.sv` holds about 740 with its erasure queue, past the
+  limit, and the queue belongs in a module of its own, which would need
+  another layout of the dispatch unit.
 - The run times in the documents were measured on a shared machine, so
   they are upper figures.
