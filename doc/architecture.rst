@@ -66,7 +66,7 @@ sit_chmem       two banks of channel records, valid bits,   two Q^H rows per cyc
                 bank states and upload shapes
 sit_rot         Q^H y with sixteen complex multipliers      one vector per 4 cycles      none
 sit_sched       vector queue, prepare, dispatch, node       one dispatch per 2 cycles    SRAM (1,024 vectors),
-                pools, deadline and budget stops, erasure                                erasure queue (64
+                pools, deadline and budget stops, erasure                                erasure queue (128
                 results                                                                  entries)
 sit_tse (x16)   depth-first soft search, four contexts,     one pass per cycle           flops
                 threshold unit
