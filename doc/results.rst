@@ -2281,6 +2281,10 @@ bebfa2b (22nd)             2           7,298 s (122 min)  passed, 33 proofs and 
 f9ffc2e (23rd)             6           3,017 s (50 min)   passed, 35 proofs, 99 mutant rows passed, 2 waived, 0
                                                           open; a whole-design timing ran beside it for its first
                                                           40 minutes
+fbb6901 (23rd)             not known   2,213 s (37 min)   passed (CI machine)
+92f20fa (23rd)             2           5,843 s (97 min)   passed, 443 s over the limit of 5,400 s; the machine was
+                                                          otherwise quiet; the wall times of its runs add up to
+                                                          about 10,300 s besides lint and the coverage build
 =========================  ==========  =================  ==========================================================
 
 The all-processor run of a29f001 took 198 s longer than that of 20b6b62,

@@ -106,12 +106,11 @@ proofs and the mutant table side by side, each top-level test once: the
 reduced-configuration tests in the instrumented coverage build (Verilator),
 which also gives the coverage, and the full-configuration tests and those
 of `dv/coverage/skipped.list` on the simulator. A run must end within 90
-minutes on two processors. A run of the release-3.0 tree (commit
-374ebbd) took 62 minutes on two processors on an otherwise quiet machine.
-The tree with the commit hold and the erasure queue (commit f9ffc2e)
-passed in 50 minutes on six processors beside a whole-design timing, and
-its two-processor run was stopped unfinished. The runs and their times are
-listed in `doc/results.rst` (Continuous integration).
+minutes on two processors. The tree with the commit hold and the erasure
+queue (commit 92f20fa) passed in 97 minutes on two processors on an
+otherwise quiet machine, over that limit (Known issues); the release-3.0
+tree before it (commit 374ebbd) took 62 minutes. The runs and their times
+are listed in `doc/results.rst` (Continuous integration).
 
 | Target | What it runs |
 |---|---|
@@ -257,12 +256,20 @@ Verification:
   The bench checker `sit_fv_kbest_sva.sv` checks it in every top-level
   test.
 - The leaf and fill retiming of the K-best lane (commit 9ec7418) came
-  after the last full run of continuous integration (bebfa2b). It passed
-  lint, the K-best lane bench (26 runs) and nine K-best top-level tests on
-  the simulator. The lane's layout, gate-level run and coverage figures are
-  those of the RTL before it. The last two-processor run took 122 minutes,
-  over the limit of 90, while a layout, syntheses and proofs held the other
-  six processors; the run on a quiet machine took 62 minutes.
+  after the lane's layout and the gate-level run, whose figures are those
+  of the RTL before it. The runs of continuous integration since then
+  include it.
+- Continuous integration misses its limit of 90 minutes on two
+  processors: `bash .ci/run` on a clean clone of commit 92f20fa under
+  `taskset -c 0,1`, with nothing else running, passed in 5,843 s
+  (97 min). The wall times of its runs add up to about 10,300 s
+  (simulator tests 3,356 s, mutant rows 3,584 s, proofs 1,432 s, unit
+  benches 1,240 s, coverage-build tests 688 s), besides lint and the
+  coverage build, so both processors were busy nearly throughout and only
+  less work, not another order, shortens it. Since the 62-minute run of
+  374ebbd, 21 top-level tests and three proofs were added; how much of the
+  35 minutes they take, and how much the larger dispatch unit adds to
+  every simulation, was not measured.
 - A free lane at every K-best decision is fully proved for the dispatch
   unit with three lanes (`sched_lanefree`), with every pair of K-best t_kb
   assumed at least the shortest K-best cadence apart, as the admission and
