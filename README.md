@@ -106,11 +106,9 @@ proofs and the mutant table side by side, each top-level test once: the
 reduced-configuration tests in the instrumented coverage build (Verilator),
 which also gives the coverage, and the full-configuration tests and those
 of `dv/coverage/skipped.list` on the simulator. A run must end within 90
-minutes on two processors. The tree with the commit hold and the erasure
-queue (commit 92f20fa) passed in 97 minutes on two processors on an
-otherwise quiet machine, over that limit (Known issues); the release-3.0
-tree before it (commit 374ebbd) took 62 minutes. The runs and their times
-are listed in `doc/results.rst` (Continuous integration).
+minutes on two processors, which the current tree misses (Known issues).
+The runs and their times are listed in `doc/results.rst` (Continuous
+integration).
 
 | Target | What it runs |
 |---|---|
